@@ -1,0 +1,133 @@
+Framing (mg_cs)
+===============
+
+``mg_cs`` turns frames and control words into blocks for the transmitter, and
+decoded blocks back into frames and control words. Its transmit and receive
+halves are independent and share only the ownership port of the frame store,
+where a receive request goes first when both ask in the same clock.
+
+Frames on air
+-------------
+
+A stored frame is its header word followed by up to 2,040 payload bytes. On
+air the frame is followed by its CRC-32, so a frame of ``len`` payload bytes
+takes A = len + 12 bytes. The CRC-32 is the zlib one (reflected polynomial
+``0xEDB88320``, initial value all ones, final inversion) over the 8 header
+bytes and the payload bytes, and it is sent least significant byte first.
+
+.. list-table:: Frame header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - session number
+   * - 4
+     - frame type, 0 SEQ, 1 EXP
+   * - 7:5
+     - zero
+   * - 15:8
+     - sequence number
+   * - 26:16
+     - payload length in bytes, 0 to 2,040
+   * - 31:27
+     - zero
+   * - 47:32
+     - link address of the receiving modem
+   * - 63:48
+     - zero
+
+The frame fills consecutive data blocks of 128 bytes (K' = 1024). The last
+block takes the smallest size class that holds what is left: K' = 512 for up
+to 64 bytes, 768 for up to 96 and 1024 otherwise, padded with zero bytes. The
+first block is a frame-start block and the others are frame-continuation
+blocks. A frame of 2,040 payload bytes therefore takes 16 full blocks and a
+last block of K' = 512 that holds 4 bytes.
+
+Control blocks
+--------------
+
+A control block has K' = 512 and carries words 0 to 14 followed by the
+CRC-32 of those 60 bytes in word 15. Word w sits in bits 32 (w mod 2) + 31 to
+32 (w mod 2) of beat floor(w/2). Unused words are the null word zero.
+
+Transmit
+--------
+
+At every block boundary the transmit half picks, in this order:
+
+#. a control block, if ``mg_arq`` offers a PLCW or ``mg_mac`` offers a
+   control word. It takes the PLCW first, at most one per block, then
+   ``mg_mac`` words until 15 words are taken or none is offered;
+#. the next block of the frame in progress;
+#. a new frame, if ``mg_arq`` requests one.
+
+So control blocks can fall between any two blocks of a frame. The half sends
+no idle blocks, because ``mg_tx`` fills every gap itself.
+
+A new frame starts with a ``BUF_OP_SEND_BEGIN`` request for its buffer. If
+the frame store refuses it (the buffer is being fetched again or has a
+release pending), the frame request is taken and answered at once with
+``frame_done_o.aborted`` set, and nothing goes on air. Otherwise the half
+reads the payload words 1 to ceil(len/8) from the frame store, up to four
+reads ahead, builds the header word from the request and the peer address,
+and appends the CRC. When the last block has been handed to ``mg_tx`` it sends
+``BUF_OP_SEND_END`` and then pulses ``frame_done_valid_o`` with ``aborted``
+low.
+
+A read that returns a double error aborts the frame. The rest of the block
+in progress is sent as zeros, no further block of the frame is sent,
+``BUF_OP_SEND_END`` is sent and ``frame_done_valid_o`` pulses with
+``aborted`` high. The receiver loses the frame at the next frame start or at
+its CRC check.
+
+``frame_boundary_o`` pulses once when a frame ends, whether completed,
+aborted or refused. Every block carries the code rate
+``session_i.tx_code_rate`` of the clock in which its first beat is offered.
+
+Receive
+-------
+
+Each decoded block is sorted by its header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Action
+   * - uncorrectable, memory error, size 3 or idle
+     - dropped; if it is a frame block and a frame is being assembled, that
+       frame is dropped (partial drop); a control block counts as a bad
+       control block
+   * - control, K' = 512
+     - checked by its CRC; the non-null words go out on ``rx_cw_o`` one per
+       clock in word order, or the block counts as bad
+   * - frame start
+     - a frame being assembled is dropped first (partial drop); a receive
+       buffer is allocated (no buffer: the block is dropped and counted)
+   * - frame continuation of the expected size
+     - appended to the frame being assembled
+   * - frame continuation of another size
+     - the frame being assembled is dropped (length error)
+   * - frame continuation with no frame being assembled
+     - dropped
+
+The first word of a frame-start block is the frame header. The frame is
+dropped as a length error when ``len`` exceeds 2,040 or the block size does
+not match the size class of the frame's first block, and as an address
+mismatch when the link address is not ``local_addr_i``. The header and
+payload words are written to words 0 to ceil(len/8) of the buffer. When the
+last CRC byte has arrived, the rest of the block is discarded and the CRC is
+compared. A good frame is offered on ``rx_frame_o`` and waits for
+``rx_frame_ready_i``, while the buffer stays in ``OWN_RX_ASSEMBLY`` for
+``mg_arq`` to take or free. A frame with a bad CRC is freed and counted.
+
+While a frame waits for ``rx_frame_ready_i``, no further block is taken.
+
+Events
+------
+
+``evt_o`` pulses once per frame or block: ``rx_frame_ok``, ``rx_crc_error``,
+``rx_len_error``, ``rx_partial_drop``, ``rx_addr_mismatch``,
+``rx_no_buffer``, ``rx_ctrl_ok``, ``rx_ctrl_bad``, ``tx_frame_done``,
+``tx_frame_abort`` and ``tx_ctrl_blk``.

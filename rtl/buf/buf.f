@@ -1,0 +1,1 @@
+rtl/buf/mg_buf.sv
