@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Run one test on every seed
+set -uo pipefail
+
+name=$TEST_NAME
+dir=$TEST_DIR
+started=$SECONDS
+
+finish() {
+  echo "$1" > "$dir/status"
+  echo "$1 $name: $2"
+  exit 0
+}
+
+rm -rf "$dir"
+mkdir -p "$dir"
+
+[ -n "$TEST_TOP" ] || finish FAIL "no such test, or it has no top"
+
+# Generate inputs first
+if [ -n "$TEST_PRE" ]; then
+  bash -c "$TEST_PRE" > "$dir/pre.log" 2>&1 || finish FAIL "pre-step failed, see $dir/pre.log"
+fi
+
+sources=()
+for file in $TEST_FILES; do
+  case $file in
+    *.f) sources+=(-f "$file") ;;
+    *) sources+=("$file") ;;
+  esac
+done
+
+# Run each seed, from a random start state of the named modules if any
+for seed in ${TEST_SEEDS:-1}; do
+  log=$dir/seed_$seed.log
+  options=(--top "$TEST_TOP" --seed "$seed" --timescale 1ns/1ps --cache "$dir/cache")
+  if [ -n "$TEST_RANDOM_INIT" ]; then
+    options+=("--two-state=random:$seed")
+    for module in $TEST_RANDOM_INIT; do
+      options+=(--two-state-module "$module")
+    done
+  fi
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-1800}" poppy sim "${sources[@]}" "${options[@]}" $TEST_ARGS > "$log" 2>&1
+  code=$?
+  [ $code -eq 0 ] || finish FAIL "seed $seed exited with $code, see $log"
+  grep -q '^TEST PASSED\s*$' "$log" || finish FAIL "seed $seed printed no TEST PASSED, see $log"
+  if grep -q -E '^(ERROR|FATAL)|[Aa]ssertion .*failed' "$log"; then
+    finish FAIL "seed $seed reported an error, see $log"
+  fi
+done
+
+finish PASS "seeds ${TEST_SEEDS:-1} in $((SECONDS - started)) s"
