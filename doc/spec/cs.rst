@@ -116,7 +116,7 @@ The first word of a frame-start block is the frame header. The frame is
 dropped as a length error when ``len`` exceeds 2,040 or the block size does
 not match the size class of the frame's first block, and as an address
 mismatch when the link address is not ``local_addr_i``. The header and
-payload words are written to words 0 to ceil(len/8) of the buffer. When the
+payload words are written to words 0 to ceil(len/8) of the buffer, with the bytes after the payload in the last word set to zero. When the
 last CRC byte has arrived, the rest of the block is discarded and the CRC is
 compared. A good frame is offered on ``rx_frame_o`` and waits for
 ``rx_frame_ready_i``, while the buffer stays in ``OWN_RX_ASSEMBLY`` for

@@ -389,7 +389,8 @@ module mg_cs_rx
               wr_q.buf_id <= buf_q;
               wr_q.addr   <= BUF_ADDR_W'(air_word_q);
               wr_q.write  <= 1'b1;
-              wr_q.wdata  <= beat;
+              wr_q.wdata  <= (air_word_q == crc_word)
+                  ? beat & ((WORD_W'(1) << crc_shift) - 1'b1) : beat;
             end
             if (!complete_q && air_word_q == crc_word) begin
               rx_crc_q <= 32'(beat >> crc_shift);

@@ -1,0 +1,537 @@
+// Framing loopback testbench
+
+module tb_mg_cs_loop;
+  import mg_pkg::*;
+
+  localparam realtime PERIOD = 2.083ns;
+  localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test: frame store and framing unit
+  // ---------------------------------------------------------------------------
+
+  logic                                buf_init_done;
+  logic             [MEM_CLIENTS-1:0]  mem_req_valid;
+  logic             [MEM_CLIENTS-1:0]  mem_req_ready;
+  mg_buf_mem_req_t  [MEM_CLIENTS-1:0]  mem_req;
+  logic             [MEM_CLIENTS-1:0]  mem_rsp_valid;
+  mg_buf_mem_rsp_t  [MEM_CLIENTS-1:0]  mem_rsp;
+  logic             [XFER_CLIENTS-1:0] xfer_req_valid;
+  logic             [XFER_CLIENTS-1:0] xfer_req_ready;
+  mg_buf_xfer_req_t [XFER_CLIENTS-1:0] xfer_req;
+  logic             [XFER_CLIENTS-1:0] xfer_rsp_valid;
+  mg_buf_xfer_rsp_t [XFER_CLIENTS-1:0] xfer_rsp;
+  logic                                ded_valid;
+  mg_buf_ded_t                         ded;
+  mg_buf_evt_t                         buf_evt;
+
+  mg_session_info_t session;
+  logic             frame_req_valid;
+  logic             frame_req_ready;
+  mg_frame_req_t    frame_req;
+  logic             frame_done_valid;
+  mg_frame_done_t   frame_done;
+  logic             plcw_valid;
+  logic             plcw_ready;
+  logic [CW_W-1:0]  plcw;
+  logic             mac_cw_valid;
+  logic             mac_cw_ready;
+  logic [CW_W-1:0]  mac_cw;
+  logic             txb_valid;
+  logic             txb_ready;
+  mg_tx_beat_t      txb;
+  logic             dec_valid;
+  logic             dec_ready;
+  mg_dec_beat_t     dec;
+  logic             rx_frame_valid;
+  logic             rx_frame_ready;
+  mg_rx_frame_t     rx_frame;
+  logic             rx_cw_valid;
+  logic [CW_W-1:0]  rx_cw;
+  logic             frame_boundary;
+  mg_cs_evt_t       cs_evt;
+
+  localparam logic [LINK_ADDR_W-1:0] PEER_ADDR = 16'h5A3C;
+
+  mg_buf u_buf (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .scrub_enable_i   (1'b1),
+    .init_done_o      (buf_init_done),
+    .mem_req_valid_i  (mem_req_valid),
+    .mem_req_ready_o  (mem_req_ready),
+    .mem_req_i        (mem_req),
+    .mem_rsp_valid_o  (mem_rsp_valid),
+    .mem_rsp_o        (mem_rsp),
+    .xfer_req_valid_i (xfer_req_valid),
+    .xfer_req_ready_o (xfer_req_ready),
+    .xfer_req_i       (xfer_req),
+    .xfer_rsp_valid_o (xfer_rsp_valid),
+    .xfer_rsp_o       (xfer_rsp),
+    .ded_valid_o      (ded_valid),
+    .ded_o            (ded),
+    .evt_o            (buf_evt)
+  );
+
+  mg_cs u_cs (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .session_i          (session),
+    .local_addr_i       (PEER_ADDR),
+    .peer_addr_i        (PEER_ADDR),
+    .frame_req_valid_i  (frame_req_valid),
+    .frame_req_ready_o  (frame_req_ready),
+    .frame_req_i        (frame_req),
+    .frame_done_valid_o (frame_done_valid),
+    .frame_done_o       (frame_done),
+    .plcw_valid_i       (plcw_valid),
+    .plcw_ready_o       (plcw_ready),
+    .plcw_i             (plcw),
+    .mac_cw_valid_i     (mac_cw_valid),
+    .mac_cw_ready_o     (mac_cw_ready),
+    .mac_cw_i           (mac_cw),
+    .txb_valid_o        (txb_valid),
+    .txb_ready_i        (txb_ready),
+    .txb_o              (txb),
+    .dec_valid_i        (dec_valid),
+    .dec_ready_o        (dec_ready),
+    .dec_i              (dec),
+    .rx_frame_valid_o   (rx_frame_valid),
+    .rx_frame_ready_i   (rx_frame_ready),
+    .rx_frame_o         (rx_frame),
+    .rx_cw_valid_o      (rx_cw_valid),
+    .rx_cw_o            (rx_cw),
+    .txm_req_valid_o    (mem_req_valid[MEM_CS_TX]),
+    .txm_req_ready_i    (mem_req_ready[MEM_CS_TX]),
+    .txm_req_o          (mem_req[MEM_CS_TX]),
+    .txm_rsp_valid_i    (mem_rsp_valid[MEM_CS_TX]),
+    .txm_rsp_i          (mem_rsp[MEM_CS_TX]),
+    .rxm_req_valid_o    (mem_req_valid[MEM_CS_RX]),
+    .rxm_req_ready_i    (mem_req_ready[MEM_CS_RX]),
+    .rxm_req_o          (mem_req[MEM_CS_RX]),
+    .rxm_rsp_valid_i    (mem_rsp_valid[MEM_CS_RX]),
+    .rxm_rsp_i          (mem_rsp[MEM_CS_RX]),
+    .xfer_req_valid_o   (xfer_req_valid[XFER_CS]),
+    .xfer_req_ready_i   (xfer_req_ready[XFER_CS]),
+    .xfer_req_o         (xfer_req[XFER_CS]),
+    .xfer_rsp_valid_i   (xfer_rsp_valid[XFER_CS]),
+    .xfer_rsp_i         (xfer_rsp[XFER_CS]),
+    .frame_boundary_o   (frame_boundary),
+    .evt_o              (cs_evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Vectors
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned       session;
+    int unsigned       ftype;
+    int unsigned       seq;
+    int unsigned       len;
+    logic [63:0]       words[$];
+  } frame_t;
+
+  typedef struct {
+    logic [5:0]  hdr;
+    logic [63:0] beats[$];
+  } block_t;
+
+  frame_t          frames[$];
+  block_t          blocks[$];
+  logic [31:0]     mac_words[$];
+  int              errors;
+
+  task automatic load_vectors(string dir);
+    int file;
+    int count;
+    int words;
+    int value;
+    logic [63:0] word;
+    file = $fopen({dir, "/mac_words.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/mac_words.txt", dir);
+    void'($fscanf(file, "%d", count));
+    for (int index = 0; index < count; index++) begin
+      void'($fscanf(file, "%h", value));
+      mac_words.push_back(value);
+    end
+    $fclose(file);
+    file = $fopen({dir, "/frames.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/frames.txt", dir);
+    void'($fscanf(file, "%d", count));
+    for (int index = 0; index < count; index++) begin
+      frame_t frame;
+      void'($fscanf(file, "%d %d %d %d %d", frame.session, frame.ftype, frame.seq, frame.len, words));
+      for (int word_index = 0; word_index < words; word_index++) begin
+        void'($fscanf(file, "%h", word));
+        frame.words.push_back(word);
+      end
+      frames.push_back(frame);
+    end
+    $fclose(file);
+    file = $fopen({dir, "/blocks.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/blocks.txt", dir);
+    void'($fscanf(file, "%d", count));
+    for (int index = 0; index < count; index++) begin
+      block_t block;
+      int hdr;
+      void'($fscanf(file, "%d %d", hdr, words));
+      block.hdr = 6'(hdr);
+      for (int word_index = 0; word_index < words; word_index++) begin
+        void'($fscanf(file, "%h", word));
+        block.beats.push_back(word);
+      end
+      blocks.push_back(block);
+    end
+    $fclose(file);
+    $display("tb_mg_cs_loop: %0d frames, %0d blocks, %0d control words", frames.size(),
+             blocks.size(), mac_words.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port helpers
+  // ---------------------------------------------------------------------------
+
+  semaphore host_mem_lock = new(1);
+
+  task automatic xfer(input int client, input mg_buf_xfer_req_t request,
+                      output mg_buf_xfer_rsp_t response);
+    @(negedge clk);
+    xfer_req_valid[client] = 1'b1;
+    xfer_req[client] = request;
+    #0.1;
+    while (!xfer_req_ready[client]) begin
+      @(negedge clk);
+      #0.1;
+    end
+    @(negedge clk);
+    xfer_req_valid[client] = 1'b0;
+    response = xfer_rsp[client];
+    if (!xfer_rsp_valid[client]) begin
+      $error("no ownership answer on port %0d", client);
+      errors++;
+    end
+  endtask
+
+  task automatic host_access(input mg_buf_mem_req_t request, output logic [63:0] rdata);
+    host_mem_lock.get(1);
+    @(negedge clk);
+    mem_req_valid[MEM_HOST] = 1'b1;
+    mem_req[MEM_HOST] = request;
+    #0.1;
+    while (!mem_req_ready[MEM_HOST]) begin
+      @(negedge clk);
+      #0.1;
+    end
+    @(negedge clk);
+    mem_req_valid[MEM_HOST] = 1'b0;
+    rdata = '0;
+    if (!request.write) begin
+      repeat (3) @(negedge clk);
+      if (!mem_rsp_valid[MEM_HOST]) begin
+        $error("read answer missing four clocks after the request");
+        errors++;
+      end
+      rdata = mem_rsp[MEM_HOST].rdata;
+    end
+    host_mem_lock.put(1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host side: fill buffers and request frames
+  // ---------------------------------------------------------------------------
+
+  mg_frame_req_t pending[$];
+
+  task automatic host_fill();
+    foreach (frames[index]) begin
+      mg_buf_xfer_req_t request;
+      mg_buf_xfer_rsp_t response;
+      logic [63:0] unused;
+      request = '0;
+      request.op = BUF_OP_ALLOC;
+      request.bclass = frames[index].ftype ? CLASS_EXP : CLASS_SEQ;
+      request.to_owner = OWN_HOST_FILL;
+      request.set_len = 1'b1;
+      request.len = LEN_W'(frames[index].len);
+      do begin
+        xfer(XFER_HOST, request, response);
+        if (!response.ok) repeat (50) @(negedge clk);
+      end while (!response.ok);
+      foreach (frames[index].words[word]) begin
+        mg_buf_mem_req_t write;
+        write = '{buf_id: response.buf_id, addr: BUF_ADDR_W'(word + 1), write: 1'b1,
+                  wdata: frames[index].words[word]};
+        host_access(write, unused);
+      end
+      request = '0;
+      request.op = BUF_OP_TRANSFER;
+      request.buf_id = response.buf_id;
+      request.from_owner = OWN_HOST_FILL;
+      request.to_owner = frames[index].ftype ? OWN_EXP_QUEUE : OWN_SEQ_QUEUE;
+      xfer(XFER_HOST, request, response);
+      if (!response.ok) begin
+        $error("queue transfer refused for frame %0d", index);
+        errors++;
+      end
+      pending.push_back('{buf_id: request.buf_id, ftype: mg_frame_type_e'(frames[index].ftype),
+                          seq: SEQ_W'(frames[index].seq), session: SESSION_W'(frames[index].session),
+                          len: LEN_W'(frames[index].len)});
+    end
+  endtask
+
+  int frames_done;
+
+  task automatic sender();
+    while (frames_done < frames.size()) begin
+      mg_frame_req_t request;
+      wait (pending.size() > 0);
+      request = pending.pop_front();
+      @(negedge clk);
+      frame_req_valid = 1'b1;
+      frame_req = request;
+      #0.1;
+      while (!frame_req_ready) begin
+        @(negedge clk);
+        #0.1;
+      end
+      @(negedge clk);
+      frame_req_valid = 1'b0;
+      wait (frame_done_valid);
+      if (frame_done.aborted || frame_done.buf_id != request.buf_id) begin
+        $error("frame %0d done with aborted %0b on buffer %0d", frames_done, frame_done.aborted,
+               frame_done.buf_id);
+        errors++;
+      end
+      begin
+        mg_buf_xfer_req_t release_request;
+        mg_buf_xfer_rsp_t response;
+        release_request = '0;
+        release_request.op = BUF_OP_TRANSFER;
+        release_request.buf_id = request.buf_id;
+        release_request.from_owner = request.ftype == FRAME_EXP ? OWN_EXP_QUEUE : OWN_SEQ_QUEUE;
+        release_request.to_owner = OWN_FREE;
+        xfer(XFER_ARQ, release_request, response);
+        if (!response.ok) begin
+          $error("release refused for buffer %0d", request.buf_id);
+          errors++;
+        end
+      end
+      frames_done++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Control words from the link controller
+  // ---------------------------------------------------------------------------
+
+  int mac_sent = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mac_cw_valid && mac_cw_ready) mac_sent <= mac_sent + 1;
+  end
+
+  always @(negedge clk) begin
+    mac_cw_valid <= rst_n && buf_init_done && mac_sent < mac_words.size();
+    mac_cw <= (mac_sent < mac_words.size()) ? mac_words[mac_sent] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Blocks on air: check and loop back
+  // ---------------------------------------------------------------------------
+
+  mg_dec_beat_t loop[$];
+  int           block_index;
+  int           beat_index;
+
+  always @(negedge clk) begin
+    txb_ready <= rst_n && ($urandom_range(3) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && txb_valid && txb_ready) begin
+      mg_dec_beat_t beat;
+      if (block_index >= blocks.size()) begin
+        $error("more blocks on air than expected");
+        errors++;
+      end else begin
+        if (txb.hdr != blocks[block_index].hdr || txb.data != blocks[block_index].beats[beat_index]
+            || txb.last != (beat_index == blocks[block_index].beats.size() - 1)) begin
+          $error("block %0d beat %0d: got hdr %02h data %016h last %0b, expected hdr %02h data %016h",
+                 block_index, beat_index, txb.hdr, txb.data, txb.last, blocks[block_index].hdr,
+                 blocks[block_index].beats[beat_index]);
+          errors++;
+        end
+        beat = '0;
+        beat.info.hdr = txb.hdr;
+        beat.data = txb.data;
+        beat.last = txb.last;
+        loop.push_back(beat);
+        beat_index++;
+        if (txb.last) begin
+          block_index++;
+          beat_index = 0;
+          if (block_index % 20 == 0) $display("tb_mg_cs_loop: %0d blocks checked", block_index);
+        end
+      end
+    end
+  end
+
+  // Feed the loop to the receive side with gaps
+  always @(posedge clk) begin
+    if (rst_n && dec_valid && dec_ready) void'(loop.pop_front());
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      dec_valid <= 1'b0;
+    end else if (!dec_valid) begin
+      if (loop.size() > 0 && $urandom_range(4) != 0) begin
+        dec_valid <= 1'b1;
+        dec <= loop[0];
+      end
+    end else if (loop.size() > 0) begin
+      dec <= loop[0];
+    end else begin
+      dec_valid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Received frames and control words
+  // ---------------------------------------------------------------------------
+
+  int frames_received;
+  int words_received;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_cw_valid) begin
+      if (words_received >= mac_words.size() || rx_cw != mac_words[words_received]) begin
+        $error("control word %0d: got %08h", words_received, rx_cw);
+        errors++;
+      end
+      words_received++;
+    end
+  end
+
+  task automatic receiver();
+    while (frames_received < frames.size()) begin
+      mg_rx_frame_t got;
+      frame_t want;
+      wait (rx_frame_valid);
+      repeat ($urandom_range(5)) @(negedge clk);
+      @(negedge clk);
+      rx_frame_ready = 1'b1;
+      got = rx_frame;
+      @(negedge clk);
+      rx_frame_ready = 1'b0;
+      want = frames[frames_received];
+      if (got.ftype != mg_frame_type_e'(want.ftype) || got.seq != SEQ_W'(want.seq)
+          || got.session != SESSION_W'(want.session) || got.len != LEN_W'(want.len)
+          || got.link_addr != PEER_ADDR) begin
+        $error("frame %0d: fields differ (len %0d want %0d)", frames_received, got.len, want.len);
+        errors++;
+      end
+      foreach (want.words[word]) begin
+        logic [63:0] data;
+        host_access('{buf_id: got.buf_id, addr: BUF_ADDR_W'(word + 1), write: 1'b0, wdata: '0},
+                    data);
+        if (data != want.words[word]) begin
+          $error("frame %0d word %0d: got %016h want %016h", frames_received, word + 1, data,
+                 want.words[word]);
+          errors++;
+        end
+      end
+      begin
+        mg_buf_xfer_req_t release_request;
+        mg_buf_xfer_rsp_t response;
+        release_request = '0;
+        release_request.op = BUF_OP_TRANSFER;
+        release_request.buf_id = got.buf_id;
+        release_request.from_owner = OWN_RX_ASSEMBLY;
+        release_request.to_owner = OWN_FREE;
+        xfer(XFER_ARQ, release_request, response);
+        if (!response.ok) begin
+          $error("receive buffer %0d release refused", got.buf_id);
+          errors++;
+        end
+      end
+      frames_received++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "missing +vectors=DIR");
+    load_vectors(dir);
+    errors = 0;
+    rst_n = 1'b0;
+    mem_req_valid = '0;
+    mem_req = '0;
+    xfer_req_valid = '0;
+    xfer_req = '0;
+    frame_req_valid = 1'b0;
+    frame_req = '0;
+    plcw_valid = 1'b0;
+    plcw = '0;
+    rx_frame_ready = 1'b0;
+    session = '0;
+    session.tx_code_rate = RATE_1_2;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait (buf_init_done);
+    $display("tb_mg_cs_loop: frame store ready at %0t", $time);
+    fork
+      host_fill();
+      sender();
+      receiver();
+    join
+    wait (words_received == mac_words.size());
+    repeat (20) @(negedge clk);
+    if (block_index != blocks.size()) begin
+      $error("%0d blocks on air, expected %0d", block_index, blocks.size());
+      errors++;
+    end
+    if (u_buf.free_count != NUM_BUFS) begin
+      $error("%0d buffers free at the end, expected %0d", u_buf.free_count, NUM_BUFS);
+      errors++;
+    end
+    if (cs_evt.rx_crc_error) errors++;
+    if (errors == 0) begin
+      $display("tb_mg_cs_loop: %0d frames and %0d control words looped back", frames_received,
+               words_received);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Count receive errors the loop must never see
+  always @(posedge clk) begin
+    if (rst_n && (cs_evt.rx_crc_error || cs_evt.rx_len_error || cs_evt.rx_partial_drop
+                  || cs_evt.rx_ctrl_bad || cs_evt.tx_frame_abort)) begin
+      $error("unexpected framing error event %p", cs_evt);
+      errors++;
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $fatal(1, "watchdog: no progress after %0d clocks (%0d blocks, %0d frames received)",
+           WATCHDOG_CLOCKS, block_index, frames_received);
+  end
+
+endmodule
