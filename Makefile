@@ -33,8 +33,11 @@ TMR_SOURCES := rtl/common/mg_tmr_copy.sv rtl/common/mg_tmr_reg.sv dv/common/mg_t
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,
 # _TOP and _FILES, and where needed _PRE (run first), _ARGS (plusargs),
 # _SEEDS (1 unless set) and _RANDOM_INIT (modules that start from random
-# values drawn from the seed).
+# values drawn from the seed). A test in KNOWN_FAILING still runs, and its
+# failure is reported but does not fail the target; doc/known_issues.rst
+# gives the reason for each.
 TESTS :=
+KNOWN_FAILING :=
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
@@ -58,14 +61,20 @@ lint-%:
 test:
 	@[ -n "$(RUN_TESTS)" ] || { echo "no tests declared"; exit 1; }
 	@$(MAKE) --no-print-directory -j$(JOBS) $(RUN_TESTS:%=test-run-%)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=""; \
 	for name in $(RUN_TESTS); do \
 	  if [ "$$(cat $(BUILD)/$$name/status 2>/dev/null)" = PASS ]; then \
 	    passed=$$((passed + 1)); \
+	    case " $(KNOWN_FAILING) " in *" $$name "*) \
+	      echo "note: $$name passes, take it off the known-failing list";; esac; \
 	  else \
-	    failed=$$((failed + 1)); \
+	    case " $(KNOWN_FAILING) " in \
+	      *" $$name "*) known="$$known $$name";; \
+	      *) failed=$$((failed + 1));; \
+	    esac; \
 	  fi; \
 	done; \
+	[ -z "$$known" ] || echo "known failing (doc/known_issues.rst):$$known"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -1,0 +1,317 @@
+Acquisition (mg_acq)
+====================
+
+``mg_acq`` finds a burst in the CIC output of ``mg_dfe``, pulls the NCO onto
+its carrier and starts the tracking unit. It detects a burst by its in-band
+power rising above a tracked noise floor. It then measures the carrier offset
+by differential power: two band-edge filters at plus and minus
+(1 + roll-off) Rs/2 see equal power only when the spectrum is centered, and
+the normalized difference of their output powers steers the frequency
+register as a frequency-locked loop (FLL). When the discriminator has
+settled, ``mg_acq`` pulses ``trk_start_o`` and from then on folds the
+frequency corrections of ``mg_trk`` into the same register.
+
+The frequency register ``FR`` drives ``freq_offset_o``, which ``mg_dfe`` adds
+to the channel frequency. It is in the units of the NCO word (Fs/2^32 at the
+converter rate Fs), so an estimate stays valid when the symbol rate changes.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``rx_phy_i``
+     - in
+     - ``rate_div`` (R) and ``rolloff`` select the rate tables and filters
+   * - ``cfg_i``
+     - in
+     - ``detect_ratio``, ``fll_gain``, ``settle_symbols``, ``leadin_symbols``
+   * - ``restart_i``
+     - in
+     - parameter switch, acquire again from the carried frequency
+   * - ``cic_valid_i``, ``cic_sample_i``
+     - in
+     - CIC output of ``mg_dfe``, 4.8 (large) or 8 (small) samples per symbol
+   * - ``trk_lock_i``, ``trk_loss_i``
+     - in
+     - lock level and loss-of-lock pulse of ``mg_trk``
+   * - ``trk_freq_valid_i``, ``trk_freq_adj_i``
+     - in
+     - frequency correction of ``mg_trk``, added to ``FR`` while tracking
+   * - ``freq_offset_o``
+     - out
+     - ``FR``, signed
+   * - ``trk_start_o``
+     - out
+     - one-clock pulse at every hand-off
+   * - ``detect_o``
+     - out
+     - burst detected, updated once per power block
+   * - ``state_o``
+     - out
+     - state, see `States`_
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Format
+     - Meaning
+     - Suggested
+   * - ``detect_ratio``
+     - unsigned, 12 fraction bits
+     - detection threshold as a ratio of level to floor
+     - 5120 (1.25)
+   * - ``fll_gain``
+     - unsigned, 16 fraction bits
+     - FLL step in symbol rates per unit of normalized discriminator
+     - 9830 (0.15)
+   * - ``settle_symbols``
+     - symbols
+     - time the discriminator must stay settled before hand-off
+     - 150
+   * - ``leadin_symbols``
+     - symbols
+     - time without detection before a blind pull, 0 turns it off
+     - 1500
+
+Rates and constants
+-------------------
+
+R is ``rx_phy_i.rate_div``, with 0 acting as 1 and values above
+``RATE_DIV_MAX`` acting as ``RATE_DIV_MAX``, as in ``mg_dfe``. Symbol times are
+counted in CIC samples: 24 CIC samples are 5 symbols in the large build and 8
+CIC samples are one symbol in the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Large
+     - Small
+   * - Band-edge taps T
+     - 11
+     - 17
+   * - Hailing divisor ``HAIL_RATE_DIV``
+     - 25
+     - 4
+   * - Pull limit ``LIM`` (1.25 MHz)
+     - 44739243
+     - 167772160
+   * - Search span ``SPAN`` (1 MHz)
+     - 35791394
+     - 134217728
+
+Two values per rate come from a table. With ``Q = 2^17 / (SPS * R)``, where
+SPS is 4.8 or 8, ``SH(R)`` is the smallest shift with
+``round(Q * 2^SH) >= 32768`` and ``MANT(R) = round(Q * 2^SH)`` (for example
+R = 25 in the large build gives SH = 5 and MANT = 34953). The search step,
+close to one symbol rate, is ``STEP = (MANT * 2^15) >> SH``.
+
+Power detector
+--------------
+
+Every CIC sample contributes ``p = re^2 + im^2``, and 32 consecutive samples
+form a power block with sum P. Blocks are counted from the first sample
+after a restart. After each block the detector updates, in this order:
+
+#. The level: the first block after a restart sets ``Ps = P``, and every
+   later block sets ``Ps = Ps + ((P - Ps) >> 3)``.
+#. The floor, only in the search state: the first block after a restart
+   sets ``Nf = P`` and ``n = 1``. Each later block sets ``n = min(n + 1, 256)``
+   and then ``Nf = Ps`` if ``Ps < Nf``, or otherwise
+   ``Nf = Nf + ((P - Nf) >> min(8, floor(log2 n)))``. The floor therefore
+   starts as a running mean and follows the level down at once.
+#. The detection flag: ``detect_o`` is set when ``n >= 8`` and
+   ``Ps * 4096 > Nf * detect_ratio``, and cleared otherwise. The comparison
+   keeps the 17 most significant bits of the larger of Ps and Nf and drops the
+   same number of low bits from both.
+
+The floor stays frozen outside the search state, and a loss of lock keeps
+it, so a burst that is still on after a loss is detected again at once.
+
+Band-edge discriminator
+-----------------------
+
+The prototype of the band-edge filters is
+
+.. code-block:: text
+
+    k_i  = (i - (T-1)/2) * 2 / SPS,             i = 0..T-1
+    q_i  = sinc(a k_i - 0.5) + sinc(a k_i + 0.5),   normalized to sum 1
+    fe   = (1 + a) / (2 SPS)
+    PC_i = round(32768 q_i cos(2 pi fe (i - (T-1)/2)))
+    PS_i = round(32768 q_i sin(2 pi fe (i - (T-1)/2)))
+
+with a the roll-off (the code 3 acts as 0.5) and
+``sinc(x) = sin(pi x)/(pi x)``. The upper filter has taps ``PC_i + j PS_i``
+and the lower filter their conjugates. For a CIC sample x[n], with samples
+before the last restart taken as zero and ``c = (T-1)/2``:
+
+.. code-block:: text
+
+    A = sum over i of PC_i * x_re[n-i]       B = sum over i of PS_i * x_im[n-i]
+    C = sum over i of PS_i * x_re[n-i]       D = sum over i of PC_i * x_im[n-i]
+    up = ((A - B + 2^14) >> 15,  (C + D + 2^14) >> 15)
+    lo = ((A + B + 2^14) >> 15,  (D - C + 2^14) >> 15)
+    Pu = |up|^2,  Pl = |lo|^2
+
+where each component is clamped to -65536..65535.
+
+The band-edge outputs are computed on every D-th CIC sample (samples D-1,
+2D-1 and so on after a restart). D is 1 except at the highest rates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - D = 8
+     - D = 4
+     - D = 2
+     - D = 1
+   * - Large
+     - R = 1
+     - R = 2
+     - R = 3, 4
+     - R >= 5
+   * - Small
+     -
+     -
+     - R = 1
+     - R >= 2
+
+32 band-edge outputs form an FLL block with sums Su of Pu and Sl of Pl. The
+first FLL block starts with the first band-edge output after the FLL is
+started. At the end of each FLL block in the pull or blind state the
+discriminator is
+
+.. code-block:: text
+
+    r = 32768 * (Su - Sl) / (Su + Sl)
+
+computed without a divider. With q the position of the leading one of
+``Su + Sl``, m its next 6 bits below and ``Dn = (Su - Sl) >> (q - 15)``
+(a left shift when q < 15), ``r = (Dn * RECIP[m]) >> 16`` clamped to
+-32767..32767, with ``RECIP[m] = round(65536 / (1 + (m + 0.5)/64))``. r is 0
+when ``Su + Sl`` is 0. A positive r means the carrier is above the NCO.
+
+FLL
+---
+
+Each FLL block then updates the loop:
+
+.. code-block:: text
+
+    v     = (r * fll_gain) >> (16 + gear)
+    FR    = clamp(FR + ((v * MANT(R)) >> SH(R)), E - LIM, E + LIM)
+    rs    = rs + ((r - rs) >> 3)
+
+so one unit of normalized discriminator moves the carrier by
+``fll_gain / 65536`` symbol rates at gear 0. E is the entry frequency of the
+current acquisition. The gear lowers the gain as the loop settles:
+
+* If ``|rs| < 6554`` (0.2), the block counts as settled: the settled time
+  grows by 32D CIC samples, and every sixth settled block in a row raises
+  the gear by one, up to 4.
+* Otherwise the settled time and the count of settled blocks return to 0,
+  and if ``|rs| >= 13107`` (0.4) the gear returns to 0.
+
+When the settled time reaches ``settle_symbols`` (at the end of a block),
+``mg_acq`` pulses ``trk_start_o`` and enters the tracking state. Starting the
+FLL clears rs, the gear, the settled time and the current FLL block.
+
+At Es/N0 of 3 dB with 1 MHz offset at 1 Msym/s and the suggested settings,
+the hand-off comes 250 to 500 symbols after the start of the burst. The
+residual error is about 0.03 to 0.05 Rs RMS, and single bursts can leave up
+to 0.1 Rs, which the tracking loops must pull in.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``state_o``
+     - State
+     - FLL
+     - ``FR``
+   * - 0
+     - search
+     - off
+     - E, or a search step around E
+   * - 1
+     - pull
+     - on
+     - FLL
+   * - 2
+     - blind
+     - on
+     - FLL
+   * - 3
+     - track
+     - off
+     - plus ``trk_freq_adj_i`` on each ``trk_freq_valid_i``
+
+In the search state ``mg_acq`` waits for ``detect_o``. When it is set at the
+end of a power block, the FLL starts and the state becomes pull. In the pull
+state, eight power blocks in a row without detection end the pull: FR
+returns to the frequency of the current search step and the state returns
+to search. The hand-off moves pull or blind to track.
+
+At or above the hailing rate (R at most ``HAIL_RATE_DIV``) the search stays
+on E. If ``leadin_symbols`` is not 0 and no burst has been detected for that
+long since the search began, the FLL starts anyway in the blind state. This
+covers a signal that was already on when the search began, which leaves the
+floor at the signal level. A detection in the blind state moves it to pull
+without touching FR. In the track state after a blind hand-off, as long as
+``trk_lock_i`` has not been seen, a detection restarts the FLL in the pull
+state, because the blind pull may have locked onto noise.
+
+Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
+through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``
+and so on, while the step stays within ``SPAN``, and then starts again at
+E. FR moves to the next step after 24 power blocks without detection. A
+detection starts the FLL from the current step.
+
+While tracking, FR follows the corrections of ``mg_trk``, saturating at the
+32-bit range, and every clock with ``trk_lock_i`` high copies FR into the
+last good frequency G.
+
+Re-entry
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - ``trk_loss_i`` in the track state
+     - E and FR take G, the search starts again at step 0. The power blocks,
+       level and floor continue.
+   * - ``restart_i``, or a change of ``rate_div`` or ``rolloff``
+     - E and FR take G, the search starts again at step 0. The power
+       blocks, level, floor, band-edge delay line and sample counts start
+       again.
+   * - ``rst_ni``
+     - every register clears, G, E and FR are 0
+
+``trk_loss_i`` outside the track state is ignored, and so are the
+corrections of ``mg_trk``. The rate and roll-off in the first clock after
+reset are taken without a restart.
+
+Structure
+---------
+
+One multiplier forms the sample powers, two run the band-edge filters (the
+sine part of the taps is odd and the cosine part even, so each pair of taps
+needs four products) and then square their outputs, one scales the
+detection threshold and one forms the discriminator and the FLL step. All
+five are 18 x 18 bits or smaller with two pipeline stages. A band-edge
+output takes 18 clocks in the large build and 24 in the small build.

@@ -1,0 +1,251 @@
+// Acquisition testbench, with the receive front end in the loop
+
+`timescale 1ns / 1ps
+
+module tb_mg_acq;
+  import mg_pkg::*;
+
+  localparam int unsigned MAX_INPUTS = 1 << 22;
+  localparam int unsigned MAX_CASES = 8;
+  localparam longint WATCHDOG = 64'd80_000_000;
+
+  logic                     clk;
+  logic                     rst_n;
+  logic                     adc_valid;
+  mg_conv_t                 adc;
+  mg_phy_cfg_t              rx_phy;
+  mg_dfe_cfg_t              dfe_cfg;
+  mg_acq_cfg_t              acq_cfg;
+  logic                     restart;
+  logic signed  [NCO_W-1:0] freq_offset;
+  logic                     cic_valid;
+  mg_cplx_t                 cic_sample;
+  logic                     mf_valid;
+  mg_cplx_t                 mf_sample;
+  mg_dfe_snap_t             snap;
+  logic                     trk_lock;
+  logic                     trk_loss;
+  logic                     trk_freq_valid;
+  logic signed  [NCO_W-1:0] trk_freq_adj;
+  logic                     trk_start;
+  logic                     detect;
+  logic         [      2:0] state;
+
+  logic         [     23:0] inputs         [MAX_INPUTS];
+  int                       case_rate      [ MAX_CASES];
+  int                       case_roll      [ MAX_CASES];
+  int                       case_word      [ MAX_CASES];
+  int                       case_pre       [ MAX_CASES];
+  int                       case_samples   [ MAX_CASES];
+  int                       case_tolerance [ MAX_CASES];
+  int                       case_limit     [ MAX_CASES];
+  int                       cases;
+  int                       errors;
+  longint                   cycles;
+
+  mg_dfe u_dfe (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .adc_valid_i  (adc_valid),
+      .adc_i        (adc),
+      .rx_phy_i     (rx_phy),
+      .cfg_i        (dfe_cfg),
+      .restart_i    (restart),
+      .freq_offset_i(freq_offset),
+      .cic_valid_o  (cic_valid),
+      .cic_sample_o (cic_sample),
+      .mf_valid_o   (mf_valid),
+      .mf_sample_o  (mf_sample),
+      .snap_o       (snap)
+  );
+
+  mg_acq u_acq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .rx_phy_i        (rx_phy),
+      .cfg_i           (acq_cfg),
+      .restart_i       (restart),
+      .cic_valid_i     (cic_valid),
+      .cic_sample_i    (cic_sample),
+      .trk_lock_i      (trk_lock),
+      .trk_loss_i      (trk_loss),
+      .trk_freq_valid_i(trk_freq_valid),
+      .trk_freq_adj_i  (trk_freq_adj),
+      .freq_offset_o   (freq_offset),
+      .trk_start_o     (trk_start),
+      .detect_o        (detect),
+      .state_o         (state)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG);
+  end
+
+  task automatic read_cases(input string dir);
+    int fd;
+    int code;
+    fd = $fopen({dir, "/cases.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/cases.txt", dir);
+    code = $fscanf(fd, "%d\n", cases);
+    for (int c = 0; c < cases; c++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d\n",
+          case_rate[c],
+          case_roll[c],
+          case_word[c],
+          case_pre[c],
+          case_samples[c],
+          case_tolerance[c],
+          case_limit[c]
+      );
+      if (code != 7) $fatal(1, "bad line %0d in cases.txt", c);
+    end
+    $fclose(fd);
+    $readmemh({dir, "/inputs.hex"}, inputs);
+  endtask
+
+  // Play the role of the tracking unit after the first hand-off of case 0
+  task automatic check_tracking();
+    logic signed [NCO_W-1:0] start_freq;
+    logic signed [NCO_W-1:0] good;
+    start_freq = freq_offset;
+    for (int i = 0; i < 3; i++) begin
+      trk_freq_valid <= 1'b1;
+      trk_freq_adj   <= NCO_W'(1000 * (i + 1));
+      @(posedge clk);
+      trk_freq_valid <= 1'b0;
+      @(posedge clk);
+    end
+    @(posedge clk);
+    if (freq_offset !== start_freq + NCO_W'(6000)) begin
+      $error("tracking corrections: frequency %0d, expected %0d", freq_offset, start_freq + 6000);
+      errors++;
+    end
+    trk_lock <= 1'b1;
+    repeat (3) @(posedge clk);
+    good = freq_offset;
+    trk_lock       <= 1'b0;
+    trk_freq_valid <= 1'b1;
+    trk_freq_adj   <= NCO_W'(-50000);
+    @(posedge clk);
+    trk_freq_valid <= 1'b0;
+    trk_loss       <= 1'b1;
+    @(posedge clk);
+    trk_loss <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (state !== 3'd0 || freq_offset !== good) begin
+      $error("after loss of lock: state %0d frequency %0d, expected 0 and %0d", state, freq_offset,
+             good);
+      errors++;
+    end
+    $display("tracking corrections and loss of lock checked");
+  endtask
+
+  initial begin
+    string dir;
+    int base;
+    cycles = 0;
+    errors = 0;
+    rst_n = 1'b1;
+    adc_valid = 1'b0;
+    adc = '0;
+    restart = 1'b0;
+    rx_phy = '0;
+    trk_lock = 1'b0;
+    trk_loss = 1'b0;
+    trk_freq_valid = 1'b0;
+    trk_freq_adj = '0;
+    dfe_cfg = '{agc_target: 16'd4096, agc_step: 4'd2, dc_shift: 4'd12};
+    acq_cfg = '{
+        detect_ratio: 16'd5120,
+        fll_gain: 16'd9830,
+        settle_symbols: 16'd150,
+        leadin_symbols: 16'd1500
+    };
+    #0.2 rst_n = 1'b0;
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors=DIR");
+    read_cases(dir);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("tb_mg_acq: %0d cases", cases);
+
+    base = 0;
+    for (int c = 0; c < cases; c++) begin
+      int detect_at;
+      int start_at;
+      longint error_word;
+      detect_at = -1;
+      start_at  = -1;
+      rx_phy.rate_div   <= RATE_DIV_W'(case_rate[c]);
+      rx_phy.rolloff    <= mg_rolloff_e'(case_roll[c]);
+      rx_phy.chan_freq  <= '0;
+      rx_phy.modulation <= MOD_BPSK;
+      @(posedge clk);
+      if (c == 1) begin
+        // Reset, since case 0 left a last good frequency behind
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+      end else begin
+        restart <= 1'b1;
+        @(posedge clk);
+        restart <= 1'b0;
+        repeat (3) @(posedge clk);
+      end
+
+      for (int i = 0; i < case_samples[c]; i++) begin
+        adc_valid <= 1'b1;
+        adc.re    <= inputs[base+i][23:12];
+        adc.im    <= inputs[base+i][11:0];
+        for (int k = 0; k < CLKS_PER_SAMPLE; k++) begin
+          @(posedge clk);
+          adc_valid <= 1'b0;
+          if (detect && detect_at < 0) begin
+            detect_at = i;
+            if (i < case_pre[c]) begin
+              $error("case %0d: detection at sample %0d, before the burst at %0d", c, i,
+                     case_pre[c]);
+              errors++;
+            end
+          end
+          if (trk_start && start_at < 0) begin
+            start_at   = i;
+            error_word = longint'(freq_offset) - longint'(case_word[c]);
+            $display(
+                "case %0d: hand-off %0d samples after the burst start, frequency error %0d (limit %0d)",
+                c, i - case_pre[c], error_word, case_tolerance[c]);
+            if (error_word > case_tolerance[c] || error_word < -case_tolerance[c]) begin
+              $error("case %0d: frequency error %0d beyond %0d", c, error_word, case_tolerance[c]);
+              errors++;
+            end
+            if (i - case_pre[c] > case_limit[c]) begin
+              $error("case %0d: hand-off after %0d samples, limit %0d", c, i - case_pre[c],
+                     case_limit[c]);
+              errors++;
+            end
+            if (c == 0) check_tracking();
+          end
+        end
+      end
+      if (start_at < 0) begin
+        $error("case %0d: no hand-off, state %0d, detect %0b, frequency %0d", c, state, detect,
+               freq_offset);
+        errors++;
+      end
+      $display("case %0d: detection %0d samples after the burst start", c, detect_at - case_pre[c]);
+      base += case_samples[c];
+    end
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// Receive front-end testbench
+
+`timescale 1ns / 1ps
+
+module tb_mg_dfe;
+  import mg_pkg::*;
+
+  localparam int unsigned MAX_INPUTS = 1 << 17;
+  localparam int unsigned MAX_OUTPUTS = 1 << 14;
+  localparam int unsigned MAX_CASES = 16;
+  localparam int unsigned WATCHDOG = 2_000_000;
+
+  localparam int START_RESET = 0;
+  localparam int START_RESTART = 1;
+  localparam int END_DRAIN = 0;
+  localparam int END_KILL = 1;
+  localparam int END_CUT = 2;
+  localparam int END_RESET = 3;
+
+  logic                     clk;
+  logic                     rst_n;
+  logic                     adc_valid;
+  mg_conv_t                 adc;
+  mg_phy_cfg_t              rx_phy;
+  mg_dfe_cfg_t              cfg;
+  logic                     restart;
+  logic signed  [NCO_W-1:0] freq_offset;
+  logic                     cic_valid;
+  mg_cplx_t                 cic_sample;
+  logic                     mf_valid;
+  mg_cplx_t                 mf_sample;
+  mg_dfe_snap_t             snap;
+
+  logic         [     23:0] inputs      [ MAX_INPUTS];
+  logic         [     31:0] cic_expect  [MAX_OUTPUTS];
+  logic         [     31:0] mf_expect   [MAX_OUTPUTS];
+
+  int                       case_start  [  MAX_CASES];
+  int                       case_end    [  MAX_CASES];
+  int                       case_rate   [  MAX_CASES];
+  int                       case_roll   [  MAX_CASES];
+  longint                   case_chan   [  MAX_CASES];
+  longint                   case_offset [  MAX_CASES];
+  int                       case_dc     [  MAX_CASES];
+  int                       case_target [  MAX_CASES];
+  int                       case_step   [  MAX_CASES];
+  int                       case_inputs [  MAX_CASES];
+  int                       case_cic    [  MAX_CASES];
+  int                       case_mf     [  MAX_CASES];
+  int                       case_gain   [  MAX_CASES];
+  int                       cases;
+
+  // monitor state, owned by the driver between cases
+  int                       current;
+  int                       cic_base;
+  int                       mf_base;
+  int                       cic_seen;
+  int                       mf_seen;
+  bit                       monitor_on;
+  int                       errors;
+  longint                   cycles;
+
+  mg_dfe dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .adc_valid_i  (adc_valid),
+      .adc_i        (adc),
+      .rx_phy_i     (rx_phy),
+      .cfg_i        (cfg),
+      .restart_i    (restart),
+      .freq_offset_i(freq_offset),
+      .cic_valid_o  (cic_valid),
+      .cic_sample_o (cic_sample),
+      .mf_valid_o   (mf_valid),
+      .mf_sample_o  (mf_sample),
+      .snap_o       (snap)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG);
+    end
+  end
+
+  // Compare every output with the model, in order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (cic_valid || mf_valid) begin
+        $error("output valid during reset");
+        errors++;
+      end
+    end else if (monitor_on) begin
+      if (cic_valid) begin
+        if (cic_seen >= case_cic[current]) begin
+          $error("case %0d: extra CIC output", current);
+          errors++;
+        end else if ({cic_sample.re, cic_sample.im} !== cic_expect[cic_base+cic_seen]) begin
+          $error("case %0d: CIC output %0d is %h, expected %h", current, cic_seen, {
+                 cic_sample.re, cic_sample.im}, cic_expect[cic_base+cic_seen]);
+          errors++;
+        end
+        cic_seen++;
+      end
+      if (mf_valid) begin
+        if (mf_seen >= case_mf[current]) begin
+          $error("case %0d: extra matched-filter output", current);
+          errors++;
+        end else if ({mf_sample.re, mf_sample.im} !== mf_expect[mf_base+mf_seen]) begin
+          $error("case %0d: matched-filter output %0d is %h, expected %h", current, mf_seen, {
+                 mf_sample.re, mf_sample.im}, mf_expect[mf_base+mf_seen]);
+          errors++;
+        end
+        mf_seen++;
+      end
+    end else if (cic_valid || mf_valid) begin
+      $error("output while no case is active");
+      errors++;
+    end
+    if (errors > 10) $fatal(1, "too many mismatches");
+  end
+
+  task automatic read_cases(input string dir);
+    int fd;
+    int code;
+    fd = $fopen({dir, "/cases.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/cases.txt", dir);
+    code = $fscanf(fd, "%d\n", cases);
+    for (int c = 0; c < cases; c++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          case_start[c],
+          case_end[c],
+          case_rate[c],
+          case_roll[c],
+          case_chan[c],
+          case_offset[c],
+          case_dc[c],
+          case_target[c],
+          case_step[c],
+          case_inputs[c],
+          case_cic[c],
+          case_mf[c],
+          case_gain[c]
+      );
+      if (code != 13) $fatal(1, "bad line %0d in cases.txt", c);
+    end
+    $fclose(fd);
+    $readmemh({dir, "/inputs.hex"}, inputs);
+    $readmemh({dir, "/cic.hex"}, cic_expect);
+    $readmemh({dir, "/mf.hex"}, mf_expect);
+  endtask
+
+  task automatic drive_sample(input logic [23:0] word);
+    adc_valid <= 1'b1;
+    adc.re    <= word[23:12];
+    adc.im    <= word[11:0];
+    @(posedge clk);
+    adc_valid <= 1'b0;
+    adc       <= mg_conv_t'($urandom);
+  endtask
+
+  task automatic gap(input int clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic wait_drained(input int c);
+    int idle;
+    idle = 0;
+    while ((cic_seen < case_cic[c] || mf_seen < case_mf[c]) && idle < 20000) begin
+      @(posedge clk);
+      idle++;
+    end
+    gap(100);
+    if (cic_seen != case_cic[c] || mf_seen != case_mf[c]) begin
+      $error("case %0d: %0d CIC and %0d matched-filter outputs, expected %0d and %0d", c, cic_seen,
+             mf_seen, case_cic[c], case_mf[c]);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    string dir;
+    int next_input;
+    int spacing;
+    cycles      = 0;
+    errors      = 0;
+    monitor_on  = 1'b0;
+    rst_n       = 1'b1;
+    adc_valid   = 1'b0;
+    adc         = '0;
+    restart     = 1'b0;
+    freq_offset = '0;
+    rx_phy      = '0;
+    cfg         = '0;
+    #0.2 rst_n = 1'b0;
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors=DIR");
+    read_cases(dir);
+    $display("tb_mg_dfe: %0d cases, %0d clocks per converter sample", cases, CLKS_PER_SAMPLE);
+
+    next_input = 0;
+    cic_base   = 0;
+    mf_base    = 0;
+    for (int c = 0; c < cases; c++) begin
+      // Parameters of the case
+      rx_phy.rate_div   <= RATE_DIV_W'(case_rate[c]);
+      rx_phy.rolloff    <= mg_rolloff_e'(case_roll[c]);
+      rx_phy.chan_freq  <= NCO_W'(case_chan[c]);
+      rx_phy.modulation <= MOD_QPSK;
+      freq_offset       <= NCO_W'(case_offset[c]);
+      cfg.dc_shift      <= 4'(case_dc[c]);
+      cfg.agc_target    <= 16'(case_target[c]);
+      cfg.agc_step      <= 4'(case_step[c]);
+
+      if (case_start[c] == START_RESET) begin
+        // Reset with samples arriving, then a sample in the first clock after
+        rst_n <= 1'b0;
+        for (int i = 0; i < 6; i++) begin
+          adc_valid <= (i % 2 == 0);
+          adc       <= mg_conv_t'($urandom);
+          @(posedge clk);
+        end
+        adc_valid <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end else if (case_start[c] == START_RESTART) begin
+        @(posedge clk);
+        restart <= 1'b1;
+        @(posedge clk);
+        restart <= 1'b0;
+        gap(2);
+      end else begin
+        gap(3);
+      end
+
+      current    = c;
+      cic_seen   = 0;
+      mf_seen    = 0;
+      monitor_on = 1'b1;
+      $display("case %0d: R=%0d roll-off code %0d, %0d inputs, start %0d, end %0d", c,
+               case_rate[c], case_roll[c], case_inputs[c], case_start[c], case_end[c]);
+
+      for (int i = 0; i < case_inputs[c]; i++) begin
+        if (i == case_inputs[c] - 1 && case_end[c] == END_KILL) begin
+          // Drain, then send the last sample with a restart so it is dropped
+          wait_drained(c);
+          restart <= 1'b1;
+          drive_sample(inputs[next_input+i]);
+          restart <= 1'b0;
+          gap(60);
+        end else if (i == case_inputs[c] - 1 && case_end[c] == END_CUT) begin
+          // Restart while samples are still in flight
+          restart <= 1'b1;
+          drive_sample(inputs[next_input+i]);
+          restart <= 1'b0;
+          @(posedge clk);
+        end else begin
+          drive_sample(inputs[next_input+i]);
+        end
+        spacing = CLKS_PER_SAMPLE - 1 + (($urandom % 4 == 0) ? int'($urandom % 4) : 0);
+        if (i != case_inputs[c] - 1) gap(spacing);
+      end
+
+      if (case_end[c] == END_DRAIN) begin
+        wait_drained(c);
+        if (snap.agc_gain !== AGC_GAIN_W'(case_gain[c])) begin
+          $error("case %0d: AGC gain %0d, expected %0d", c, snap.agc_gain, case_gain[c]);
+          errors++;
+        end
+        if (snap.nco_freq !== NCO_W'(case_chan[c] + case_offset[c])) begin
+          $error("case %0d: NCO word %h, expected %h", c, snap.nco_freq,
+                 NCO_W'(case_chan[c] + case_offset[c]));
+          errors++;
+        end
+      end else if (case_end[c] == END_RESET) begin
+        gap(7);
+        rst_n <= 1'b0;
+        @(posedge clk);
+      end
+      monitor_on = 1'b0;
+      $display("case %0d: %0d of %0d CIC and %0d of %0d matched-filter outputs checked", c,
+               cic_seen, case_cic[c], mf_seen, case_mf[c]);
+      if ((case_end[c] == END_CUT || case_end[c] == END_RESET) && mf_seen == 0) begin
+        $error("case %0d: no output before the cut", c);
+        errors++;
+      end
+      next_input += case_inputs[c];
+      cic_base += case_cic[c];
+      mf_base += case_mf[c];
+    end
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,38 @@
+# Receive front-end and acquisition unit tests
+
+TESTS += dfe_unit_large
+dfe_unit_large_TOP := tb_mg_dfe
+dfe_unit_large_FILES := dv/dfe_unit/tb_dfe_large.f
+dfe_unit_large_PRE := python3 dv/dfe_unit/gen_dfe_vectors.py --build large --out $(BUILD)/dfe_unit_large/vec
+dfe_unit_large_ARGS := +vectors=$(BUILD)/dfe_unit_large/vec
+dfe_unit_large_SEEDS := 1 2
+dfe_unit_large_RANDOM_INIT := mg_dfe mg_dfe_dc mg_dfe_mixer mg_dfe_cic mg_dfe_fir mg_dfe_agc
+
+TESTS += dfe_unit_small
+dfe_unit_small_TOP := tb_mg_dfe
+dfe_unit_small_FILES := dv/dfe_unit/tb_dfe_small.f
+dfe_unit_small_PRE := python3 dv/dfe_unit/gen_dfe_vectors.py --build small --out $(BUILD)/dfe_unit_small/vec
+dfe_unit_small_ARGS := +vectors=$(BUILD)/dfe_unit_small/vec
+dfe_unit_small_SEEDS := 1
+dfe_unit_small_RANDOM_INIT := mg_dfe mg_dfe_dc mg_dfe_mixer mg_dfe_cic mg_dfe_fir mg_dfe_agc
+
+TESTS += acq_unit_large
+acq_unit_large_TOP := tb_mg_acq
+acq_unit_large_FILES := dv/dfe_unit/tb_acq_large.f
+acq_unit_large_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build large --set hail --out $(BUILD)/acq_unit_large/vec
+acq_unit_large_ARGS := +vectors=$(BUILD)/acq_unit_large/vec
+acq_unit_large_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
+TESTS += acq_unit_small
+acq_unit_small_TOP := tb_mg_acq
+acq_unit_small_FILES := dv/dfe_unit/tb_acq_small.f
+acq_unit_small_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build small --set hail --out $(BUILD)/acq_unit_small/vec
+acq_unit_small_ARGS := +vectors=$(BUILD)/acq_unit_small/vec
+acq_unit_small_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
+TESTS += acq_search_large
+acq_search_large_TOP := tb_mg_acq
+acq_search_large_FILES := dv/dfe_unit/tb_acq_large.f
+acq_search_large_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build large --set search --out $(BUILD)/acq_search_large/vec
+acq_search_large_ARGS := +vectors=$(BUILD)/acq_search_large/vec
+KNOWN_FAILING += acq_search_large

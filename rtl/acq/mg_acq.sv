@@ -1,0 +1,352 @@
+// Burst acquisition
+
+`include "mg_assert.svh"
+
+module mg_acq
+  import mg_pkg::*;
+(
+    input  logic                    clk_i,
+    // The assertions sample the reset in their disable condition
+    // verilator lint_off SYNCASYNCNET
+    input  logic                    rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // The modulation and channel fields belong to the other units
+    // verilator lint_off UNUSEDSIGNAL
+    input  mg_phy_cfg_t             rx_phy_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  mg_acq_cfg_t             cfg_i,
+    input  logic                    restart_i,
+    input  logic                    cic_valid_i,
+    input  mg_cplx_t                cic_sample_i,
+    input  logic                    trk_lock_i,
+    input  logic                    trk_loss_i,
+    input  logic                    trk_freq_valid_i,
+    input  logic signed [NCO_W-1:0] trk_freq_adj_i,
+    output logic signed [NCO_W-1:0] freq_offset_o,
+    output logic                    trk_start_o,
+    output logic                    detect_o,
+    output logic        [      2:0] state_o
+);
+
+  typedef enum logic [2:0] {
+    ACQ_SEARCH = 3'd0,
+    ACQ_PULL   = 3'd1,
+    ACQ_BLIND  = 3'd2,
+    ACQ_TRACK  = 3'd3
+  } acq_state_e;
+
+  localparam int signed LIMIT = IS_SMALL ? 167772160 : 44739243;
+  localparam logic [NCO_W-1:0] SPAN = IS_SMALL ? 32'd134217728 : 32'd35791394;
+  // symbol times in units of one fifth (large) or one CIC sample (small)
+  localparam int unsigned SAMPLE_UNITS = IS_SMALL ? 1 : 5;
+  localparam int unsigned SYMBOL_UNITS = IS_SMALL ? 8 : 24;
+  localparam int unsigned TIME_W = 24;
+  localparam int unsigned DWELL_BLOCKS = 24;
+  localparam int unsigned LOST_BLOCKS = 8;
+  localparam int unsigned GEAR_BLOCKS = 6;
+  localparam logic [2:0] GEAR_MAX = 3'd4;
+  localparam int signed SETTLE_LOW = 6554;
+  localparam int signed SETTLE_HIGH = 13107;
+
+  acq_state_e                   state_q;
+  logic                         primed_q;
+  logic        [RATE_DIV_W-1:0] rate_q;
+  mg_rolloff_e                  rolloff_q;
+  logic                         restart_q;
+  logic        [RATE_DIV_W-1:0] rate_eff;
+  logic        [          16:0] mant_q;
+  logic        [           3:0] shift_q;
+  logic        [           1:0] decim_q;
+  logic        [     NCO_W-1:0] step_size_q;
+  logic                         below_hail_q;
+  logic signed [     NCO_W-1:0] freq_q;
+  logic signed [     NCO_W-1:0] entry_q;
+  logic signed [     NCO_W-1:0] good_q;
+  logic        [     NCO_W-1:0] magnitude_q;
+  logic                         negative_q;
+  logic        [           4:0] dwell_q;
+  logic        [           3:0] lost_q;
+  logic        [    TIME_W-1:0] blind_time_q;
+  logic        [    TIME_W-1:0] settle_time_q;
+  logic        [           2:0] gear_q;
+  logic        [           2:0] gear_count_q;
+  logic signed [          16:0] smooth_q;
+  logic                         blind_handoff_q;
+  logic                         start_q;
+  logic                         power_block;
+  logic                         detect;
+  logic                         fll_start;
+  logic                         fll_block;
+  logic        [          39:0] upper_sum;
+  logic        [          39:0] lower_sum;
+  logic                         fll_done;
+  logic signed [          16:0] ratio;
+  logic signed [     NCO_W-1:0] delta;
+  logic signed [          16:0] smooth_next;
+  logic signed [       NCO_W:0] pulled;
+  logic signed [       NCO_W:0] tracked;
+  logic signed [     NCO_W-1:0] step_freq;
+  logic                         settled;
+  logic                         handoff;
+  logic        [    TIME_W-1:0] settle_next;
+  logic        [    TIME_W-1:0] settle_limit;
+  logic        [    TIME_W-1:0] blind_limit;
+
+  // Take a new rate or roll-off as a restart, except in the first clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      primed_q  <= 1'b0;
+      rate_q    <= '0;
+      rolloff_q <= ROLLOFF_025;
+      restart_q <= 1'b0;
+    end else begin
+      primed_q <= 1'b1;
+      rate_q <= rx_phy_i.rate_div;
+      rolloff_q <= rx_phy_i.rolloff;
+      restart_q <= restart_i || (primed_q && (rx_phy_i.rate_div != rate_q || rx_phy_i.rolloff != rolloff_q));
+    end
+  end
+
+  // Look up the rate tables
+  always_comb begin
+    if (rate_q == '0) rate_eff = RATE_DIV_W'(1);
+    else if (rate_q > RATE_DIV_W'(RATE_DIV_MAX)) rate_eff = RATE_DIV_W'(RATE_DIV_MAX);
+    else rate_eff = rate_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mant_q       <= '0;
+      shift_q      <= '0;
+      decim_q      <= '0;
+      step_size_q  <= '0;
+      below_hail_q <= 1'b0;
+    end else begin
+      if (IS_SMALL) begin
+        mant_q  <= mg_acq_tables_pkg::RATE_SMALL_MANT[6'(rate_eff)];
+        shift_q <= mg_acq_tables_pkg::RATE_SMALL_SHIFT[6'(rate_eff)];
+        decim_q <= mg_acq_tables_pkg::RATE_SMALL_DECIM[6'(rate_eff)];
+      end else begin
+        mant_q  <= mg_acq_tables_pkg::RATE_LARGE_MANT[rate_eff];
+        shift_q <= mg_acq_tables_pkg::RATE_LARGE_SHIFT[rate_eff];
+        decim_q <= mg_acq_tables_pkg::RATE_LARGE_DECIM[rate_eff];
+      end
+      step_size_q  <= NCO_W'(({15'd0, mant_q} << 15) >> shift_q);
+      below_hail_q <= rate_eff > RATE_DIV_W'(HAIL_RATE_DIV);
+    end
+  end
+
+  mg_acq_power u_power (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(restart_q),
+      .search_i (state_q == ACQ_SEARCH),
+      .ratio_i  (cfg_i.detect_ratio),
+      .valid_i  (cic_valid_i),
+      .sample_i (cic_sample_i),
+      .block_o  (power_block),
+      .detect_o (detect)
+  );
+
+  mg_acq_band_edge u_band_edge (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .restart_i   (restart_q),
+      .clear_i     (fll_start),
+      .rolloff_i   (rolloff_q),
+      .decim_log2_i(decim_q),
+      .valid_i     (cic_valid_i),
+      .sample_i    (cic_sample_i),
+      .block_o     (fll_block),
+      .upper_o     (upper_sum),
+      .lower_o     (lower_sum)
+  );
+
+  mg_acq_fll u_fll (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(fll_start || restart_q),
+      .block_i(fll_block),
+      .upper_i(upper_sum),
+      .lower_i(lower_sum),
+      .gain_i (cfg_i.fll_gain),
+      .gear_i (gear_q),
+      .mant_i (mant_q),
+      .shift_i(shift_q),
+      .done_o (fll_done),
+      .ratio_o(ratio),
+      .delta_o(delta)
+  );
+
+  // FLL step, clamped around the entry frequency
+  assign pulled = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(delta);
+  assign smooth_next = smooth_q + ((ratio - smooth_q) >>> 3);
+  assign settled = (smooth_next < 17'(SETTLE_LOW)) && (smooth_next > -17'(SETTLE_LOW));
+  assign settle_next = settle_time_q + (TIME_W'(32 * SAMPLE_UNITS) << decim_q);
+  assign settle_limit = TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
+  assign blind_limit = TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
+  assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
+                && settle_next >= settle_limit;
+  assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
+  assign step_freq = negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
+
+  // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
+  always_comb begin
+    fll_start = 1'b0;
+    if (!restart_q && power_block) begin
+      unique case (state_q)
+        ACQ_SEARCH:
+        fll_start = detect || (!below_hail_q && cfg_i.leadin_symbols != '0
+                                           && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
+        ACQ_BLIND: fll_start = detect;
+        ACQ_TRACK: fll_start = detect && blind_handoff_q && !trk_lock_i && !trk_loss_i;
+        default: fll_start = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= ACQ_SEARCH;
+      freq_q          <= '0;
+      entry_q         <= '0;
+      good_q          <= '0;
+      magnitude_q     <= '0;
+      negative_q      <= 1'b0;
+      dwell_q         <= '0;
+      lost_q          <= '0;
+      blind_time_q    <= '0;
+      settle_time_q   <= '0;
+      gear_q          <= '0;
+      gear_count_q    <= '0;
+      smooth_q        <= '0;
+      blind_handoff_q <= 1'b0;
+      start_q         <= 1'b0;
+    end else begin
+      start_q <= 1'b0;
+      if (state_q == ACQ_TRACK && trk_lock_i) begin
+        good_q          <= freq_q;
+        blind_handoff_q <= 1'b0;
+      end
+
+      if (restart_q || (state_q == ACQ_TRACK && trk_loss_i)) begin
+        // Search again from the last good frequency
+        state_q         <= ACQ_SEARCH;
+        freq_q          <= good_q;
+        entry_q         <= good_q;
+        magnitude_q     <= '0;
+        negative_q      <= 1'b0;
+        dwell_q         <= '0;
+        lost_q          <= '0;
+        blind_time_q    <= '0;
+        blind_handoff_q <= 1'b0;
+      end else if (fll_start) begin
+        state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
+        lost_q        <= '0;
+        gear_q        <= '0;
+        gear_count_q  <= '0;
+        smooth_q      <= '0;
+        settle_time_q <= '0;
+      end else begin
+        unique case (state_q)
+          ACQ_SEARCH: begin
+            if (power_block) begin
+              blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
+              if (below_hail_q) begin
+                // Step the NCO after a dwell without detection
+                if (dwell_q == 5'(DWELL_BLOCKS - 1)) begin
+                  dwell_q <= '0;
+                  if (magnitude_q == '0) begin
+                    magnitude_q <= step_size_q;
+                    negative_q  <= 1'b0;
+                    freq_q      <= entry_q + $signed(step_size_q);
+                  end else if (!negative_q) begin
+                    negative_q <= 1'b1;
+                    freq_q     <= entry_q - $signed(magnitude_q);
+                  end else if (magnitude_q + step_size_q <= SPAN) begin
+                    magnitude_q <= magnitude_q + step_size_q;
+                    negative_q  <= 1'b0;
+                    freq_q      <= entry_q + $signed(magnitude_q + step_size_q);
+                  end else begin
+                    magnitude_q <= '0;
+                    negative_q  <= 1'b0;
+                    freq_q      <= entry_q;
+                  end
+                end else begin
+                  dwell_q <= dwell_q + 1'b1;
+                end
+              end
+            end
+          end
+          ACQ_PULL, ACQ_BLIND: begin
+            if (power_block && state_q == ACQ_PULL) begin
+              if (detect) begin
+                lost_q <= '0;
+              end else if (lost_q == 4'(LOST_BLOCKS - 1)) begin
+                state_q      <= ACQ_SEARCH;
+                freq_q       <= step_freq;
+                dwell_q      <= '0;
+                blind_time_q <= '0;
+              end else begin
+                lost_q <= lost_q + 1'b1;
+              end
+            end
+            if (fll_done && !(power_block && state_q == ACQ_PULL && !detect
+                              && lost_q == 4'(LOST_BLOCKS - 1))) begin
+              // Step the frequency and track how long it has settled
+              if (pulled > (NCO_W + 1)'(entry_q) + (NCO_W + 1)'(LIMIT)) begin
+                freq_q <= entry_q + NCO_W'(LIMIT);
+              end else if (pulled < (NCO_W + 1)'(entry_q) - (NCO_W + 1)'(LIMIT)) begin
+                freq_q <= entry_q - NCO_W'(LIMIT);
+              end else begin
+                freq_q <= NCO_W'(pulled);
+              end
+              smooth_q <= smooth_next;
+              if (settled) begin
+                settle_time_q <= settle_next;
+                if (gear_count_q == 3'(GEAR_BLOCKS - 1)) begin
+                  gear_count_q <= '0;
+                  if (gear_q != GEAR_MAX) gear_q <= gear_q + 1'b1;
+                end else begin
+                  gear_count_q <= gear_count_q + 1'b1;
+                end
+              end else begin
+                settle_time_q <= '0;
+                gear_count_q  <= '0;
+                if (smooth_next >= 17'(SETTLE_HIGH) || smooth_next <= -17'(SETTLE_HIGH)) begin
+                  gear_q <= '0;
+                end
+              end
+              if (handoff) begin
+                state_q         <= ACQ_TRACK;
+                start_q         <= 1'b1;
+                blind_handoff_q <= (state_q == ACQ_BLIND);
+              end
+            end
+          end
+          ACQ_TRACK: begin
+            if (trk_freq_valid_i) begin
+              if (tracked > (NCO_W + 1)'(32'sh7fff_ffff)) freq_q <= 32'sh7fff_ffff;
+              else if (tracked < -(NCO_W + 1)'(33'sh8000_0000)) freq_q <= 32'sh8000_0000;
+              else freq_q <= NCO_W'(tracked);
+            end
+          end
+          default: state_q <= ACQ_SEARCH;
+        endcase
+      end
+    end
+  end
+
+  assign freq_offset_o = freq_q;
+  assign trk_start_o = start_q;
+  assign detect_o = detect;
+  assign state_o = state_q;
+
+  `MG_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(start_outside_track, start_q && state_q != ACQ_TRACK, clk_i, rst_ni)
+  `MG_ASSERT(
+      pull_within_limit,
+      state_q != ACQ_PULL || ((NCO_W + 1)'(freq_q) - (NCO_W + 1)'(entry_q) <= (NCO_W + 1)'(LIMIT) && (NCO_W + 1)'(entry_q) - (NCO_W + 1)'(freq_q) <= (NCO_W + 1)'(LIMIT)),
+      clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,117 @@
+// FLL discriminator and step
+
+`include "mg_assert.svh"
+
+module mg_acq_fll
+  import mg_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    input  logic                    block_i,
+    input  logic        [     39:0] upper_i,
+    input  logic        [     39:0] lower_i,
+    input  logic        [     15:0] gain_i,
+    input  logic        [      2:0] gear_i,
+    input  logic        [     16:0] mant_i,
+    input  logic        [      3:0] shift_i,
+    output logic                    done_o,
+    output logic signed [     16:0] ratio_o,
+    output logic signed [NCO_W-1:0] delta_o
+);
+
+  localparam int unsigned SUM_W = 41;
+  localparam int unsigned STEPS = 11;
+
+  logic        [STEPS-1:0] step_q;
+  logic        [SUM_W-1:0] total_q;
+  logic signed [SUM_W-1:0] diff_q;
+  logic        [      5:0] lead;
+  logic signed [     17:0] norm_q;
+  logic        [      5:0] index_q;
+  logic signed [     17:0] mul_a;
+  logic signed [     17:0] mul_b;
+  logic signed [     35:0] product;
+  logic signed [     35:0] scaled;
+  logic signed [     16:0] ratio_q;
+  logic signed [     17:0] velocity_q;
+
+  always_comb begin
+    lead = '0;
+    for (int i = 0; i < SUM_W; i++) begin
+      if (total_q[i]) lead = 6'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (clear_i) begin
+      step_q <= '0;
+    end else begin
+      step_q <= {step_q[STEPS-2:0], block_i};
+    end
+  end
+
+  // Normalize the difference by the leading one of the sum. Only the six bits
+  // below the leading one and the low 18 bits of the shifted difference are kept.
+  // verilator lint_off UNUSEDSIGNAL
+  always_ff @(posedge clk_i) begin
+    logic [SUM_W-1:0] normal;
+    logic signed [SUM_W+14:0] shifted;
+    if (block_i) begin
+      total_q <= SUM_W'(upper_i) + SUM_W'(lower_i);
+      diff_q  <= $signed(SUM_W'(upper_i)) - $signed(SUM_W'(lower_i));
+    end
+    if (step_q[0]) begin
+      normal = total_q << (6'(SUM_W - 1) - lead);
+      index_q <= normal[SUM_W-2-:6];
+      shifted = (lead >= 6'd15) ? (SUM_W + 15)'(diff_q) >>> (lead - 6'd15)
+                                : (SUM_W + 15)'(diff_q) <<< (6'd15 - lead);
+      norm_q <= 18'(shifted);
+    end
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Discriminator, loop gain and rate scaling on one multiplier
+  always_comb begin
+    mul_a = norm_q;
+    mul_b = $signed({1'b0, mg_acq_tables_pkg::RECIP[index_q]});
+    if (step_q[4]) begin
+      mul_a = 18'(ratio_q);
+      mul_b = $signed({2'b00, gain_i});
+    end else if (step_q[7]) begin
+      mul_a = velocity_q;
+      mul_b = $signed({1'b0, mant_i});
+    end
+  end
+
+  mg_acq_mult #(
+      .A_W(18),
+      .B_W(18)
+  ) u_mult (
+      .clk_i(clk_i),
+      .a_i  (mul_a),
+      .b_i  (mul_b),
+      .p_o  (product)
+  );
+
+  assign scaled = product >>> 16;
+
+  always_ff @(posedge clk_i) begin
+    if (step_q[3]) begin
+      if (total_q == '0) ratio_q <= '0;
+      else if (scaled > 36'sd32767) ratio_q <= 17'sd32767;
+      else if (scaled < -36'sd32767) ratio_q <= -17'sd32767;
+      else ratio_q <= 17'(scaled);
+    end
+    if (step_q[6]) velocity_q <= 18'(product >>> (5'd16 + 5'(gear_i)));
+    if (step_q[9]) delta_o <= NCO_W'(product >>> shift_i);
+  end
+
+  assign done_o  = step_q[10];
+  assign ratio_o = ratio_q;
+
+  `MG_ASSERT_NEVER(block_overlap, block_i && (|step_q[9:0]), clk_i, rst_ni)
+
+endmodule
