@@ -1,0 +1,287 @@
+Tracking (mg_trk)
+=================
+
+mg_trk turns the matched-filter output of mg_dfe into one equalized, derotated
+symbol per symbol period. A cubic Farrow interpolator resamples the input to two
+samples per symbol under a Gardner timing loop. A 5-tap T/2 fractionally spaced
+equalizer follows, and a decision-directed carrier loop derotates its output.
+A lock detector and a cycle-slip detector watch the carrier loop, and the
+frequency integrator of the carrier loop is offloaded to the NCO of mg_dfe
+through mg_acq.
+
+Ports
+-----
+
+=================  ======  =================================================================
+Port               Dir     Description
+=================  ======  =================================================================
+``rx_phy_i``       in      ``modulation`` selects BPSK decisions (BPSK, DBPSK) or QPSK
+                           decisions (QPSK, DQPSK). ``rate_div`` (R) sizes the offload quantum.
+``cfg_i``          in      loop gains, equalizer steps and lock detector settings
+``start_i``        in      one-clock pulse from mg_acq: reset the loops and start acquiring
+``mf_valid_i``     in      push, one matched-filter sample
+``mf_sample_i``    in      16-bit complex sample at 2.4 (large) or 4 (small) samples per symbol
+``sym_valid_o``    out     push, one symbol
+``sym_o``          out     equalized, derotated symbol, nominal modulus ``SYM_RADIUS`` (2,896)
+``lock_o``         out     carrier lock, level
+``loss_o``         out     one-clock pulse when lock is lost
+``slip_o``         out     one-clock pulse on a detected cycle slip
+``freq_valid_o``   out     push, one frequency offload
+``freq_adj_o``     out     signed offload in converter-rate NCO units, added to the NCO word
+``snap_o``         out     snapshot sources, see below
+=================  ======  =================================================================
+
+Input samples may arrive at any spacing of at least 4 clocks, as long as the
+symbol rate stays below one symbol per 16 clocks (25 Msym/s is one per 19.2).
+Samples are
+ignored from reset until the first ``start_i``. Every ``start_i`` restores the
+reset state of all loops (listed under Restart) and discards samples in flight.
+
+Signal levels
+-------------
+
+The loops are tuned for matched-filter samples whose symbol-centre modulus is
+near ``SYM_RADIUS``, so QPSK points near (±2,048, ±2,048) and BPSK points near
+(±2,896, 0). The equalizer absorbs a gain error of about -6 dB to +6 dB. The
+timing loop gain scales with the square of the input level.
+
+Interpolator
+------------
+
+The interpolator keeps the last four input samples x(-1), x(0), x(1), x(2),
+with x(2) the newest, and a position accumulator ``acc`` with 24 fractional
+bits (unit: one input sample). At ``start_i``, ``acc`` is 4.0. For every input
+sample, ``acc`` is decremented by 1.0. If the result is below 1.0, one output is
+interpolated between x(0) and x(1) at ``mu`` = the fraction of ``acc`` (the top
+16 fractional bits are used), and ``step`` is added to ``acc``. So the first
+output follows the fourth sample after a start.
+
+The output is cubic Lagrange interpolation, evaluated by Horner's rule on six
+times the coefficients:
+
+====  ============================================
+c1    -2 x(-1) - 3 x(0) + 6 x(1) - x(2)
+c2    3 x(-1) - 6 x(0) + 3 x(1)
+c3    -x(-1) + 3 x(0) - 3 x(1) + x(2)
+y     x(0) + (((c3 mu + c2) mu + c1) mu) / 6
+====  ============================================
+
+Each product with ``mu`` is truncated to whole units (floor), the division by
+six is a multiplication by 10,923 / 65,536 rounded half up, and y is saturated
+to 16 bits. The error of y against exact cubic Lagrange interpolation is below
+4 LSB.
+
+``step`` is the nominal step plus the timing loop adjustment. The nominal step
+is 0x133_3333 (1.2 minus 1.2e-8) in the large build and 0x200_0000 (2.0) in
+the small build, in units of 2^-24 input samples.
+
+Outputs alternate between symbol strobes and midpoints, starting with a
+strobe after each start. The timing loop pulls the strobes to the symbol
+centres.
+
+Symbol engine
+-------------
+
+Each symbol is processed in a schedule that begins when a strobe sample is
+taken. The equalizer window holds the five latest T/2 samples
+x0 (newest strobe), x1, x2 (strobe of the current symbol), x3, x4. A new
+symbol can start 16 clocks after the previous one at the earliest, which is
+below the 19.2 clocks of a symbol at 25 Msym/s, so the four-entry queue in
+front of the engine never overflows. The output for a symbol leaves 14 clocks
+after its schedule starts.
+
+Equalizer
+~~~~~~~~~
+
+The five taps w0 to w4 are complex, 24 bits per part with 20 fractional bits
+(1.0 = 2^20, range -8 to +8). After ``start_i`` the centre tap w2 is 1.0 and
+the others are zero. The filter uses the top 18 bits of each tap:
+
+  y = sum over i of floor((w_i >> 6) x_i / 2^14), saturated to 18 bits per part,
+
+with each complex product shifted before the sum.
+
+The taps adapt once per symbol. While ``lock_o`` is low the error is CMA, and
+while it is high it is decision-directed LMS:
+
+======  ==========================================================================
+Mode    Error e (18 bits per part)
+======  ==========================================================================
+CMA     e = -y * d / 2^15, with d = (abs(y)^2 - SYM_RADIUS^2) / 2^8 saturated to 18 bits
+LMS     e = (a - z) * exp(+j theta) / 2^14, z the derotated symbol, a its decision
+======  ==========================================================================
+
+  w_i = w_i + e * conj(x_i) / 2^(3 + s)
+
+with ``s`` = ``cfg_i.cma_step`` in CMA mode and ``cfg_i.lms_step`` in LMS mode,
+the shift by arithmetic shift right, and the taps saturated to 24 bits. An
+update reaches the filter one or two symbols later (delayed LMS), depending on
+how soon the next symbol starts.
+
+Decisions and carrier loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equalizer output is derotated by the carrier phase theta, a 32-bit word
+(2^32 is one cycle):
+
+  z = y * (c - j s) / 2^14, saturated to 16 bits per part,
+
+where c and s come from a quarter-wave sine table of 256 entries,
+round(16384 sin(2 pi (i + 0.5) / 1024)), addressed by the top 10 bits of theta.
+``sym_o`` is z.
+
+QPSK decisions are a = (±2,048, ±2,048) by the signs of z, and BPSK decisions
+a = (±2,896, 0) by the sign of the real part. A zero counts as positive. The
+phase detector output, about 4,096 per radian in both cases, is
+
+======  ===================================================================
+QPSK    e_p = sgn(z_re) z_im - sgn(z_im) z_re
+BPSK    e_p = floor(sgn(z_re) z_im * 181 / 128)
+======  ===================================================================
+
+The loop updates once per symbol, with f the frequency integrator in phase
+units per symbol:
+
+  theta(k+1) = theta(k) + f(k) + (e_p * 2^16) >> kp
+
+  f(k+1) = f(k) + (e_p * 2^16) >> ki, saturated to ±2^28
+
+with kp = ``cfg_i.carrier_kp`` and ki = ``cfg_i.carrier_ki``. With
+kp = 3 and ki = 10 the loop has a proportional gain of 0.049 and an integral
+gain of 3.8e-4 per symbol.
+
+Frequency offload
+~~~~~~~~~~~~~~~~~
+
+While ``lock_o`` is high, at most once every 16 symbols, the integrator is
+offloaded by one quantum when abs(f) reaches the offload threshold:
+
+=======================  ============================  ============================
+Quantity                 Large build                   Small build
+=======================  ============================  ============================
+``freq_adj_o`` quantum   ±2,560 NCO units (71.5 Hz)    ±2,048 NCO units (15.3 Hz)
+Removed from f           12,288 R                      16,384 R
+Threshold on abs(f)      max(24,576 R, 2^22)           max(32,768 R, 2^22)
+=======================  ============================  ============================
+
+The removed amount equals the quantum times Fs / Rs (4.8 R or 8 R), so the
+offload moves the frequency from the loop to the NCO without a net change.
+The sign of ``freq_adj_o`` is the sign of f, and a positive value raises the
+frequency that the mixer removes. R = 0 is taken as 1. The 2^22 floor (24 kHz
+at 25 Msym/s) keeps the noise of the integrator from toggling the NCO.
+
+Timing loop
+~~~~~~~~~~~
+
+The Gardner detector uses the strobes and the midpoint of the current symbol
+before the equalizer:
+
+  g = Re{(x4 - x2) conj(x3)}
+
+The loop keeps an integrator ``t`` in units of 2^-32 input samples, saturated
+to ±2^22, and updates once per symbol:
+
+  t = t + g >> ki, with ki = ``cfg_i.timing_ki``
+
+  adjustment = g >> kp + t >> 8, with kp = ``cfg_i.timing_kp``, each term and
+  the sum saturated to ±2^20 (units of 2^-24 input samples)
+
+The step used by the interpolator is the nominal step plus the adjustment.
+The ±2^22 integrator limit allows about ±800 ppm in the large build and ±500
+ppm in the small build.
+
+Lock detector
+~~~~~~~~~~~~~
+
+A symbol counts as good when its phase error is within half a decision
+sector: for QPSK, abs(e_p) <= floor((abs(z_re) + abs(z_im)) * 53 / 128), about
+22.5 degrees, and for BPSK, abs(z_im) <= abs(z_re), 45 degrees. The detector
+counts good symbols over consecutive windows of N = ``cfg_i.lock_symbols``
+symbols (0 is taken as 1). At the end of a window:
+
+- If the count is at least ``cfg_i.lock_threshold``, ``lock_o`` is set.
+- If ``lock_o`` is high and this is the second window in a row below the
+  threshold, ``lock_o`` is cleared and ``loss_o`` pulses.
+
+After a loss the loops keep running in CMA mode and can lock again, until
+mg_acq restarts them with ``start_i``. Without lock the good fraction is about
+one half. Locked at Es/N0 3 dB it is
+0.60 for QPSK and 0.86 for BPSK. A window of 1,024 with a threshold of 568
+separates the two with a false-lock probability per window near 5e-4.
+
+Cycle-slip detector
+~~~~~~~~~~~~~~~~~~~
+
+A reference phase r follows theta while unlocked. While locked, for every
+symbol, with f the integrator before the update,
+
+  dev = theta(k+1) - (r + f)
+
+  r = r + f + dev >> 6 if abs(dev) <= H, otherwise r + f + 2 H sgn(dev)
+
+where H is 45 degrees (2^29) for QPSK and 90 degrees (2^30) for BPSK. In the
+second case ``slip_o`` pulses. The detector sees slips of the loop itself.
+A phase jump of the channel moves the loop to the nearest decision point by
+less than H, so it is not reported, and the marker search of mg_dmp resolves it.
+
+Restart
+-------
+
+``start_i`` and reset set ``acc`` to 4.0, the timing integrator and
+adjustment to zero, the taps to the centre-tap state, theta, f and r to zero,
+the lock detector counts to zero, ``lock_o`` low, the engine schedule empty and
+the sample queue flushed. A start while locked does not pulse ``loss_o``.
+
+Configuration
+-------------
+
+These values were used in the unit tests and are the recommended defaults.
+
+======================  =========  ===========  ==================================
+Field                   Large      Small        Notes
+======================  =========  ===========  ==================================
+``timing_kp``           6          5            shift, larger is slower
+``timing_ki``           8          7            shift
+``carrier_kp``          3          3            shift
+``carrier_ki``          10         10           shift
+``cma_step``            8          8            normalized step 2^-8
+``lms_step``            10         10           normalized step 2^-10
+``lock_threshold``      568        568          good symbols per window
+``lock_symbols``        1,024      1,024        window length
+======================  =========  ===========  ==================================
+
+Snapshot
+--------
+
+==================  ==========================================================
+Field               Content
+==================  ==========================================================
+``timing_mu``       ``mu`` of the latest interpolation (2^-16 samples)
+``timing_freq``     timing integrator t >> 8 (2^-24 input samples per output)
+``carrier_freq``    f >> 8 (2^-24 cycles per symbol)
+``eq_taps[i]``      tap i, bits 23 to 8 of each part (1.0 = 4,096)
+==================  ==========================================================
+
+Implementation
+--------------
+
+The engine shares two complex multipliers (four 18 by 18 real multipliers
+each, split into two 18 by 9 partial products per stage) over the symbol:
+the filter, the timing detector, the derotation and abs(y)^2 on one, and the
+error rotation, the CMA error and the tap updates on the other. The
+interpolator has three 18-to-24 by 17 multipliers and a constant multiplier
+per part. Each multiply takes three clock stages after its operands are
+registered.
+
+Measured performance
+--------------------
+
+============================================  ===================================
+Case (unit tests, large build unless noted)   Result
+============================================  ===================================
+QPSK, Es/N0 10 dB, 200 ppm, 0.002 cycles/sym  lock after 1,024 symbols, EVM -10.4 dB
+QPSK, Es/N0 3 dB, 200 ppm                      lock after 1,024 symbols, SER 0.15 (theory 0.15)
+Echo of 0.3 at T/2, Es/N0 15 dB                EVM -16.6 dB
+Input level 0.55 of nominal                   EVM -15.2 dB at Es/N0 15 dB
+Small build, QPSK, 10 dB, 200 ppm              EVM -10.6 dB
+============================================  ===================================

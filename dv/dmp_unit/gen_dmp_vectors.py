@@ -1,0 +1,404 @@
+#!/usr/bin/env python3
+"""Symbol streams in the on-air format and the expected mg_dmp outputs."""
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+MARKER = 0xFF8C9CDA3708A7AD
+HDR_MASK = 0x9E3779B9
+SYM_RADIUS = 2896
+QPSK_LEVEL = 2048
+LLR_UNIT = 0.375
+MODS = {"bpsk": (1, False), "qpsk": (2, False), "dbpsk": (1, True), "dqpsk": (2, True)}
+MOD_CODE = {"bpsk": 0, "qpsk": 1, "dbpsk": 2, "dqpsk": 3}
+
+
+# Tables, built from their rules in the specification
+def mean_abs_ratio(gamma):
+    return math.sqrt(2 / (math.pi * gamma)) * math.exp(-gamma / 2) + math.erf(math.sqrt(gamma / 2))
+
+
+def raw_ratio(gamma):
+    h = mean_abs_ratio(gamma)
+    rho = h * h / (1 + 1 / gamma)
+    return rho / (1 - rho)
+
+
+def corr_entry(code):
+    target = 10 ** ((code / 4 - 8) / 10)
+    if target <= raw_ratio(1e-6):
+        return 0
+    low, high = 1e-6, 1e7
+    for _ in range(200):
+        mid = math.sqrt(low * high)
+        low, high = (mid, high) if raw_ratio(mid) < target else (low, mid)
+    return min(max(round(4 * (10 * math.log10(low) + 8)), 0), 255)
+
+
+def scale_entry(code):
+    gamma = 10 ** ((code / 4 - 8) / 10)
+    return min(round(64 * 2 * gamma * mean_abs_ratio(gamma) / LLR_UNIT), 65535)
+
+
+LOG2 = [round(256 * math.log2(1 + (i + 0.5) / 128)) for i in range(128)]
+RECIP = [round(2 ** 24 / (128 + i + 0.5)) for i in range(128)]
+CORR = [corr_entry(c) for c in range(256)]
+FSCALE = [scale_entry(c) for c in range(256)]
+
+
+def block_length(hdr):
+    rate, size = hdr & 3, (hdr >> 4) & 3
+    k = [512, 768, 1024, 1024][size]
+    return [k, 2 * k, k + k // 2, k + k // 4][rate]
+
+
+def header_bits(hdr):
+    u = [(hdr >> i) & 1 for i in range(6)]
+    bits = []
+    for j in range(32):
+        c = u[0]
+        for i in range(5):
+            c ^= u[i + 1] & ((j >> i) & 1)
+        bits.append(c ^ ((HDR_MASK >> j) & 1))
+    return bits
+
+
+def scrambler(n):
+    s = 0x7FFF
+    out = []
+    for _ in range(n):
+        f = ((s >> 14) ^ (s >> 13)) & 1
+        out.append(f)
+        s = ((s << 1) | f) & 0x7FFF
+    return out
+
+
+def estimate(sum1, sum2, full, bpsk):
+    """Es/N0 code, scale and shift from the component sums."""
+    if sum1 == 0:
+        return 0, 0, 1
+    log_n = 9 if full else 5
+    k1 = sum1.bit_length() - 1
+    a = (sum1 << (47 - k1)) >> 32
+    big_a = a * a
+    e = 2 * (k1 - 15)
+    power = (sum2 << (log_n + 4)) & ((1 << 48) - 1)
+    aligned = (power >> e) if e >= 0 else ((power << -e) & ((1 << 48) - 1))
+    aligned &= (1 << 34) - 1
+    d = aligned - big_a if aligned > big_a else 1
+    la, ld = big_a.bit_length() - 1, d.bit_length() - 1
+    ia = ((big_a << (47 - la)) >> 40) & 127
+    idd = ((d << (47 - ld)) >> 40) & 127
+    log_ratio = (la - ld) * 256 + LOG2[ia] - LOG2[idd]
+    code_raw = ((log_ratio * 3083 + 32768) >> 16) + 32
+    code = CORR[min(max(code_raw, 0), 255)]
+    esn0 = max(code - 12, 0) if bpsk else code
+    p = FSCALE[code] * RECIP[(a >> 8) & 127]
+    ls = p.bit_length() - 1
+    p16 = (p << (47 - ls)) >> 32
+    shift = k1 + 23 - log_n - (ls - 15)
+    return esn0, p16, min(max(shift, 1), 34)
+
+
+def sat(v, lo, hi):
+    return min(max(v, lo), hi)
+
+
+def soft_values(mod, cur, prev, rotation):
+    """Soft values of one symbol, one per bit."""
+    qm, diff = MODS[mod]
+    if diff:
+        if qm == 2:
+            p, q = cur[0] + cur[1], cur[1] - cur[0]
+            pp, qp = prev[0] + prev[1], prev[1] - prev[0]
+            m0 = max(abs(pp + p), abs(qp + q))
+            m1 = max(abs(pp + q), abs(qp - p))
+            m2 = max(abs(pp - p), abs(qp - q))
+            m3 = max(abs(pp - q), abs(qp + p))
+            return [sat((max(m0, m1) - max(m2, m3)) >> 1, -32768, 32767),
+                    sat((max(m0, m3) - max(m1, m2)) >> 1, -32768, 32767)]
+        m0, m2 = abs(prev[0] + cur[0]), abs(prev[0] - cur[0])
+        return [sat((m0 - m2) >> 1, -32768, 32767)]
+
+    def neg(v):
+        return 32767 if v == -32768 else -v
+    i, q = cur
+    if qm == 2:
+        return [(i, q), (q, neg(i)), (neg(i), neg(q)), (neg(q), i)][rotation]
+    return [i if rotation % 2 == 0 else neg(i)]
+
+
+def hard_bits(mod, cur, soft_diff):
+    qm, diff = MODS[mod]
+    if diff:
+        return [1 if v < 0 else 0 for v in soft_diff]
+    return [1 if cur[0] < 0 else 0, 1 if cur[1] < 0 else 0][:qm]
+
+
+def rotate_hard(bits, rotation, qm):
+    out = []
+    for j in range(0, 64, 2):
+        b0, b1 = bits[j], bits[j + 1]
+        if qm == 2:
+            out += [(b0, b1), (b1, 1 - b0), (1 - b0, 1 - b1), (1 - b1, b0)][rotation]
+        else:
+            out += [b0, b1] if rotation % 2 == 0 else [1 - b0, 1 - b1]
+    return out
+
+
+def model(mod, symbols, threshold, flywheel, lock_drop):
+    """Expected event stream of mg_dmp for a symbol list."""
+    qm, diff = MODS[mod]
+    events = []
+    history = [0] * 64
+    state, rotation, count, misses = "search", 0, 0, 0
+    locked = False
+    prev = (0, 0)
+    prev_valid = False
+    use = (0, 0, 1)
+    esn0_out = 0
+    marker_bits = [(MARKER >> j) & 1 for j in range(64)]
+    block = None
+    for index, cur in enumerate(symbols):
+        diff_soft = soft_values(mod, cur, prev, 0) if diff else None
+        prev = cur
+        bits = hard_bits(mod, cur, diff_soft)
+        history = history[qm:] + bits
+
+        if state in ("header", "body"):
+            values = diff_soft if diff else soft_values(mod, cur, None, rotation)
+            comps = [cur[0], cur[1]][:qm]
+            for c in comps:
+                if block["n"] < 512:
+                    mag = min(abs(c), 16383)
+                    block["s1"] += mag
+                    block["s2"] += (mag * mag) >> 4
+                    block["n"] += 1
+                    if block["n"] == 32 and not prev_valid:
+                        use = estimate(block["s1"], block["s2"], False, qm == 1)
+                    if block["n"] == 512:
+                        est = estimate(block["s1"], block["s2"], True, qm == 1)
+                        esn0_out = est[0]
+                        prev_valid = True
+                        use = est
+            if state == "header":
+                for v in values:
+                    quarter = sat(v >> 2, -8191, 8191)
+                    if (HDR_MASK >> len(block["hdr_soft"])) & 1:
+                        quarter = -quarter
+                    block["hdr_soft"].append(quarter)
+                count += qm
+                if count == 32:
+                    r = np.array(block["hdr_soft"], dtype=np.int64)
+                    x = r.copy()
+                    for _ in range(5):
+                        x = np.concatenate([x[0::2] + x[1::2], x[0::2] - x[1::2]])
+                    mags = np.abs(x)
+                    best = int(np.argmax(mags))
+                    hdr = (best << 1) | (1 if x[best] < 0 else 0)
+                    readable = 2 * int(mags[best]) >= int(np.sum(np.abs(r))) and (hdr >> 4) != 3
+                    block.update(hdr=hdr, readable=readable, esn0=use[0], scale=use[1],
+                                 shift=use[2], length=block_length(hdr), bits=0)
+                    state, count = "body", 0
+                    block["decode_at"] = index
+            elif state == "body":
+                if block["bits"] == 0 and block.get("decode_at") is not None:
+                    # header decision lands before the first body LLR leaves
+                    if block["readable"]:
+                        events.append(("H", block["hdr"], block["esn0"]))
+                        if (block["hdr"] >> 2) & 3 != 3:
+                            events.append(("B", block["hdr"], block["esn0"], block["length"]))
+                            block["announced"] = True
+                    else:
+                        locked = False
+                        events.append(("M", 0))
+                        state, count = "search", 0
+                        prev_valid = False
+                    block["decode_at"] = None
+                if state == "body":
+                    for v in values:
+                        if block.get("announced"):
+                            f = block["scrambler"][block["bits"]]
+                            product = v * block["scale"]
+                            llr = sat((product + (1 << (block["shift"] - 1))) >> block["shift"], -31, 31)
+                            events.append(("L", -llr if f else llr))
+                        block["bits"] += 1
+                    if block["bits"] == block["length"]:
+                        if block.get("announced"):
+                            events.append(("E",))
+                        state, count = "marker", 0
+        elif state == "marker":
+            count += qm
+
+        # Marker decision at this symbol
+        if state in ("search", "marker"):
+            best_count, best_rot = 65, 0
+            rotations = 1 if diff else (4 if qm == 2 else 2)
+            for rot in range(rotations):
+                stream = rotate_hard(history, rot, qm)
+                mism = sum(a != b for a, b in zip(stream, marker_bits))
+                if mism < best_count:
+                    best_count, best_rot = mism, rot
+            hit = best_count <= threshold
+            start_block = False
+            if state == "search" and hit:
+                start_block = True
+                rotation = 0 if diff else best_rot
+                misses = 0
+                if not locked:
+                    locked = True
+                    events.append(("M", 1))
+            elif state == "marker" and count == 64:
+                if hit:
+                    start_block = True
+                    rotation = 0 if diff else best_rot
+                    misses = 0
+                elif misses + 1 >= max(flywheel, 1):
+                    state, count, misses = "search", 0, 0
+                    prev_valid = False
+                    locked = False
+                    events.append(("M", 0))
+                else:
+                    start_block = True
+                    misses += 1
+            if start_block:
+                state, count = "header", 0
+                block = {"s1": 0, "s2": 0, "n": 0, "hdr_soft": [], "decode_at": None,
+                         "announced": False, "scrambler": scrambler(2048)}
+
+        # Loss of tracker lock after this symbol
+        if lock_drop is not None and index == lock_drop:
+            if state == "body" and block is not None and block.get("announced"):
+                events.append(("A",))
+            if locked:
+                events.append(("M", 0))
+                locked = False
+            state, count = "search", 0
+            prev_valid = False
+    return events, esn0_out
+
+
+def main():
+    p = argparse.ArgumentParser()
+    p.add_argument("--out", required=True)
+    p.add_argument("--mod", choices=list(MODS), default="qpsk")
+    p.add_argument("--blocks", type=int, default=6)
+    p.add_argument("--headers", default="", help="comma-separated 6-bit header values")
+    p.add_argument("--esn0", type=float, default=20.0)
+    p.add_argument("--rotation", type=int, default=0,
+                   help="phase ambiguity at the start, in quarter turns (half turns in BPSK)")
+    p.add_argument("--turn-at", type=int, default=-1, help="symbol of one more ambiguity step")
+    p.add_argument("--lead", type=int, default=40, help="random symbols before the first marker")
+    p.add_argument("--spoil-marker", type=int, default=-1, help="block whose marker is garbled")
+    p.add_argument("--reset-at", type=int, default=-1, help="symbol after which the DUT is reset")
+    p.add_argument("--spoil-header", type=int, default=-1, help="block whose header is zeroed")
+    p.add_argument("--threshold", type=int, default=10)
+    p.add_argument("--flywheel", type=int, default=2)
+    p.add_argument("--lock-drop", type=int, default=-1, help="symbol after which lock drops")
+    p.add_argument("--seed", type=int, default=1)
+    args = p.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    qm, diff = MODS[args.mod]
+    if args.headers:
+        headers = [int(h, 0) for h in args.headers.split(",")]
+    else:
+        headers = []
+        for _ in range(args.blocks):
+            btype = int(rng.integers(0, 4))
+            rate = 0 if btype == 3 else int(rng.integers(0, 4))
+            size = 0 if btype == 3 else int(rng.integers(0, 3))
+            headers.append((size << 4) | (btype << 2) | rate)
+
+    # Bits on air
+    air = [int(b) for b in rng.integers(0, 2, args.lead * qm)]
+    info = []
+    for k, hdr in enumerate(headers):
+        marker = [(MARKER >> j) & 1 for j in range(64)]
+        if k == args.spoil_marker:
+            marker = [b ^ int(r) for b, r in zip(marker, rng.integers(0, 2, 64))]
+        hbits = header_bits(hdr)
+        if k == args.spoil_header:
+            hbits = [int(b) for b in rng.integers(0, 2, 32)]
+            hbits[:16] = [0] * 16
+        length = block_length(hdr) if (hdr >> 4) != 3 else 512
+        data = [0] * length if (hdr >> 2) & 3 == 3 else [int(b) for b in rng.integers(0, 2, length)]
+        info.append(data)
+        scr = scrambler(length)
+        air += marker + hbits + [d ^ s for d, s in zip(data, scr)]
+    air += [int(b) for b in rng.integers(0, 2, 64 * qm)]
+
+    # Map
+    symbols = []
+    d, m = 0, 0
+    for i in range(0, len(air), qm):
+        b = air[i:i + qm]
+        if args.mod == "bpsk":
+            z = complex(SYM_RADIUS * (1 - 2 * b[0]), 0)
+        elif args.mod == "qpsk":
+            z = complex(QPSK_LEVEL * (1 - 2 * b[0]), QPSK_LEVEL * (1 - 2 * b[1]))
+        elif args.mod == "dbpsk":
+            d ^= b[0]
+            z = complex(SYM_RADIUS * (1 - 2 * d), 0)
+        else:
+            m = (m + {(0, 0): 0, (0, 1): 1, (1, 1): 2, (1, 0): 3}[(b[0], b[1])]) % 4
+            z = SYM_RADIUS * np.exp(1j * (np.pi / 4 + np.pi / 2 * m))
+        symbols.append(z)
+    symbols = np.array(symbols)
+    quarter = 1 if qm == 2 else 2
+    turns = np.full(len(symbols), args.rotation * quarter)
+    if args.turn_at >= 0:
+        turns[args.turn_at:] += quarter
+    symbols = symbols * (1j ** turns)
+    n0 = SYM_RADIUS ** 2 * 10 ** (-args.esn0 / 10)
+    symbols = symbols + np.sqrt(n0 / 2) * (rng.standard_normal(len(symbols))
+                                           + 1j * rng.standard_normal(len(symbols)))
+    ints = [(int(sat(round(z.real), -32768, 32767)), int(sat(round(z.imag), -32768, 32767)))
+            for z in symbols]
+
+    lock_drop = args.lock_drop if args.lock_drop >= 0 else None
+    events, esn0_out = model(args.mod, ints, args.threshold, args.flywheel, lock_drop)
+    if args.reset_at >= 0:
+        # After a reset the unit starts afresh on the remaining symbols
+        after, esn0_out = model(args.mod, ints[args.reset_at + 1:], args.threshold, args.flywheel,
+                                None)
+    else:
+        after = []
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    with open(out / "symbols.txt", "w") as f:
+        for i, q in ints:
+            f.write(f"{i} {q}\n")
+    with open(out / "events.txt", "w") as f:
+        for e in events:
+            f.write(" ".join(str(x) for x in e) + "\n")
+    with open(out / "events_after_reset.txt", "w") as f:
+        for e in after:
+            f.write(" ".join(str(x) for x in e) + "\n")
+    with open(out / "info.txt", "w") as f:
+        f.write(f"{len(ints)} {len(events)} {MOD_CODE[args.mod]} {args.threshold} {args.flywheel} "
+                f"{lock_drop if lock_drop is not None else -1} {esn0_out} {args.reset_at} "
+                f"{len(after)}\n")
+
+    # The model must reproduce the sent bits where the noise allows it
+    wrong = 0
+    llrs = [e[1] for e in events if e[0] == "L"]
+    sent = [b for k, hdr in enumerate(headers) if (hdr >> 2) & 3 != 3 for b in info[k]]
+    if args.esn0 >= 15 and lock_drop is None and args.reset_at < 0 and args.spoil_marker < 0 and args.spoil_header < 0 \
+            and args.turn_at < 0:
+        # Trailing filler may pass for one more block after the last one
+        if len(llrs) < len(sent):
+            sys.exit(f"model gave {len(llrs)} LLRs for {len(sent)} sent bits")
+        wrong = sum((l < 0) != bool(b) for l, b in zip(llrs, sent))
+        if wrong:
+            sys.exit(f"model decodes {wrong} bits wrong at {args.esn0} dB")
+    print(f"gen_dmp_vectors: {args.mod}, {len(headers)} blocks, {len(ints)} symbols, "
+          f"{len(events)} events, {len(llrs)} LLRs, Es/N0 {args.esn0} dB, esn0 code {esn0_out}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,301 @@
+// mg_dmp unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_mg_dmp;
+  import mg_pkg::*;
+
+  localparam int MAX_SYMBOLS = 40000;
+  localparam int MAX_EVENTS = 80000;
+
+  logic clk;
+  logic rst_n;
+  mg_phy_cfg_t rx_phy;
+  mg_dmp_cfg_t cfg;
+  logic restart;
+  logic trk_lock;
+  logic sym_valid;
+  mg_cplx_t sym;
+  logic blk_valid;
+  mg_rx_blk_t blk;
+  logic llr_valid;
+  mg_llr_t llr;
+  logic llr_last;
+  logic blk_abort;
+  logic hdr_valid;
+  mg_rx_blk_t hdr;
+  logic marker_lock;
+  logic [ESN0_W-1:0] esn0;
+  mg_dmp_evt_t evt;
+
+  mg_dmp dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .rx_phy_i     (rx_phy),
+      .cfg_i        (cfg),
+      .restart_i    (restart),
+      .trk_lock_i   (trk_lock),
+      .sym_valid_i  (sym_valid),
+      .sym_i        (sym),
+      .blk_valid_o  (blk_valid),
+      .blk_o        (blk),
+      .llr_valid_o  (llr_valid),
+      .llr_o        (llr),
+      .llr_last_o   (llr_last),
+      .blk_abort_o  (blk_abort),
+      .hdr_valid_o  (hdr_valid),
+      .hdr_o        (hdr),
+      .marker_lock_o(marker_lock),
+      .esn0_o       (esn0),
+      .evt_o        (evt)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int sym_re[MAX_SYMBOLS];
+  int sym_im[MAX_SYMBOLS];
+  int num_symbols;
+  // expected data events: kind, a, b
+  byte exp_kind[MAX_EVENTS];
+  int exp_a[MAX_EVENTS];
+  int exp_b[MAX_EVENTS];
+  int num_data;
+  int exp_lock[$];
+  int data_index;
+  int lock_index;
+  int llr_count;
+  int block_count;
+  int errors;
+  int expected_esn0;
+  string events_file;
+  string after_file;
+  int after_count;
+
+  task automatic fail(string msg);
+    if (errors < 20) $error("ERROR: %s", msg);
+    errors++;
+  endtask
+
+  task automatic load(string dir, output int mod, output int threshold, output int flywheel,
+                      output int lock_drop, output int reset_at);
+    int fd;
+    int count;
+    int count_after;
+    fd = $fopen({dir, "/info.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/info.txt", dir);
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        num_symbols,
+        count,
+        mod,
+        threshold,
+        flywheel,
+        lock_drop,
+        expected_esn0,
+        reset_at,
+        count_after
+    ));
+    $fclose(fd);
+    events_file = {dir, "/events.txt"};
+    after_file  = {dir, "/events_after_reset.txt"};
+    after_count = count_after;
+    if (num_symbols > MAX_SYMBOLS || count > MAX_EVENTS) $fatal(1, "vectors too long");
+    fd = $fopen({dir, "/symbols.txt"}, "r");
+    for (int i = 0; i < num_symbols; i++) begin
+      void'($fscanf(fd, "%d %d", sym_re[i], sym_im[i]));
+    end
+    $fclose(fd);
+    load_events(events_file, count);
+  endtask
+
+  // Read an expected event list, marker events apart
+  task automatic load_events(string name, int count);
+    int fd;
+    int length;
+    int a;
+    int b;
+    string kind;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", name);
+    num_data   = 0;
+    data_index = 0;
+    lock_index = 0;
+    exp_lock.delete();
+    for (int i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%s", kind));
+      a = 0;
+      b = 0;
+      if (kind == "M" || kind == "L") begin
+        void'($fscanf(fd, "%d", a));
+      end else if (kind == "H") begin
+        void'($fscanf(fd, "%d %d", a, b));
+      end else if (kind == "B") begin
+        void'($fscanf(fd, "%d %d %d", a, b, length));
+      end
+      if (kind == "M") begin
+        exp_lock.push_back(a);
+      end else begin
+        exp_kind[num_data] = byte'(kind.getc(0));
+        exp_a[num_data] = a;
+        exp_b[num_data] = b;
+        num_data++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Compare one output event with the next expected one
+  task automatic expect_data(byte kind, int a, int b);
+    if (data_index >= num_data) begin
+      fail($sformatf("unexpected event %c %0d %0d", kind, a, b));
+      return;
+    end
+    if (exp_kind[data_index] != kind || exp_a[data_index] != a || exp_b[data_index] != b) begin
+      fail($sformatf(
+           "event %0d: got %c %0d %0d, expected %c %0d %0d",
+           data_index,
+           kind,
+           a,
+           b,
+           exp_kind[data_index],
+           exp_a[data_index],
+           exp_b[data_index]
+           ));
+    end
+    data_index++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt.marker_lock || evt.marker_lost) begin
+        if (lock_index >= exp_lock.size()) begin
+          fail("unexpected marker lock event");
+        end else if (exp_lock[lock_index] != int'(evt.marker_lock)) begin
+          fail($sformatf(
+               "marker event %0d is %0d, expected %0d",
+               lock_index,
+               evt.marker_lock,
+               exp_lock[lock_index]
+               ));
+        end
+        $display("[%0t] marker %s", $time, evt.marker_lock ? "lock" : "lost");
+        lock_index++;
+      end
+      if (evt.marker_lock && evt.marker_lost) fail("lock and loss together");
+      if (evt.hdr_ok != hdr_valid) fail("hdr_ok without hdr_valid");
+      if (hdr_valid) expect_data("H", int'(hdr.hdr), int'(hdr.esn0));
+      if (blk_valid) begin
+        expect_data("B", int'(blk.hdr), int'(blk.esn0));
+        block_count++;
+        llr_count = 0;
+      end
+      if (llr_valid) begin
+        expect_data("L", int'(llr), 0);
+        llr_count++;
+        if (llr_last) begin
+          expect_data("E", 0, 0);
+          $display("[%0t] block %0d done, %0d LLRs", $time, block_count, llr_count);
+        end
+      end
+      if (llr_last && !llr_valid) fail("llr_last without llr_valid");
+      if (blk_abort) begin
+        expect_data("A", 0, 0);
+        $display("[%0t] block %0d aborted after %0d LLRs", $time, block_count, llr_count);
+      end
+    end
+  end
+
+  initial begin
+    string dir;
+    int mod;
+    int threshold;
+    int flywheel;
+    int lock_drop;
+    int gap;
+    int reset_at;
+    int min_blocks;
+    int min_headers;
+    int headers_seen;
+    longint cycles;
+
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors");
+    if (!$value$plusargs("gap=%d", gap)) gap = 19;
+    if (!$value$plusargs("min_blocks=%d", min_blocks)) min_blocks = 1;
+    if (!$value$plusargs("min_headers=%d", min_headers)) min_headers = 1;
+    load(dir, mod, threshold, flywheel, lock_drop, reset_at);
+    $display("tb_mg_dmp: %0d symbols, %0d data events, %0d lock events from %s", num_symbols,
+             num_data, exp_lock.size(), dir);
+
+    rx_phy = '0;
+    rx_phy.modulation = mg_mod_e'(mod);
+    cfg.marker_threshold = 4'(threshold);
+    cfg.flywheel_misses = 4'(flywheel);
+    restart = 1'b0;
+    trk_lock = 1'b1;
+    sym_valid = 1'b0;
+    sym = '0;
+    errors = 0;
+    block_count = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    cycles = 0;
+    for (int i = 0; i < num_symbols; i++) begin
+      sym_valid <= 1'b1;
+      sym.re <= 16'(sym_re[i]);
+      sym.im <= 16'(sym_im[i]);
+      @(posedge clk);
+      sym_valid <= 1'b0;
+      repeat (gap - 1 + (i % 3 == 0 ? 1 : 0)) @(posedge clk);
+      if (i == reset_at) begin
+        // Reset in mid-traffic, with a symbol in the first clock after it
+        $display("[%0t] reset after symbol %0d with %0d of %0d events seen", $time, i, data_index,
+                 num_data);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        if (llr_valid || blk_valid || hdr_valid || marker_lock) fail("output active in reset");
+        load_events(after_file, after_count);
+        rst_n <= 1'b1;
+        continue;
+      end
+      if (i == lock_drop) begin
+        trk_lock <= 1'b0;
+      end else if (i == lock_drop + 3) begin
+        trk_lock <= 1'b1;
+      end
+      cycles += gap;
+      if (i % 1000 == 0) $display("[%0t] symbol %0d, %0d events matched", $time, i, data_index);
+    end
+    repeat (400) @(posedge clk);
+
+    if (data_index != num_data)
+      fail($sformatf("%0d of %0d data events seen", data_index, num_data));
+    if (lock_index != exp_lock.size()) begin
+      fail($sformatf("%0d of %0d marker events seen", lock_index, exp_lock.size()));
+    end
+    headers_seen = 0;
+    for (int i = 0; i < num_data; i++) begin
+      if (exp_kind[i] == "H") headers_seen++;
+    end
+    if (block_count < min_blocks)
+      fail($sformatf("only %0d blocks, %0d needed", block_count, min_blocks));
+    if (headers_seen < min_headers) begin
+      fail($sformatf("only %0d headers, %0d needed", headers_seen, min_headers));
+    end
+    if (int'(esn0) != expected_esn0) fail($sformatf("esn0 %0d, expected %0d", esn0, expected_esn0));
+    $display("%0d blocks, %0d data events matched, esn0 %0d, %0d errors", block_count, data_index,
+             esn0, errors);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd400000000);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

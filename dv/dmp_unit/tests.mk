@@ -1,0 +1,87 @@
+# Demapper and framer unit tests
+
+DMP_GEN := python3 dv/dmp_unit/gen_dmp_vectors.py
+DMP_INIT := mg_dmp mg_dmp_front mg_dmp_corr mg_dmp_hdr mg_dmp_est mg_dmp_llr
+
+# Marker search in every rotation of every modulation
+DMP_ROTATIONS := qpsk_0 qpsk_1 qpsk_2 qpsk_3 bpsk_0 bpsk_1 dbpsk_1 dqpsk_3
+define dmp_rotation_test
+TESTS += dmp_rot_$(1)
+dmp_rot_$(1)_TOP := tb_mg_dmp
+dmp_rot_$(1)_FILES := dv/dmp_unit/tb_dmp.f
+dmp_rot_$(1)_PRE := $(DMP_GEN) --out $(BUILD)/dmp_rot_$(1)/vec --mod $(word 1,$(subst _, ,$(1))) --rotation $(word 2,$(subst _, ,$(1))) --esn0 8 --headers 1,20,6,9,0x19,0x2e
+dmp_rot_$(1)_ARGS := +vectors=$(BUILD)/dmp_rot_$(1)/vec +min_blocks=5 +min_headers=6
+dmp_rot_$(1)_RANDOM_INIT := $(DMP_INIT)
+endef
+$(foreach r,$(DMP_ROTATIONS),$(eval $(call dmp_rotation_test,$(r))))
+
+TESTS += dmp_headers
+dmp_headers_TOP := tb_mg_dmp
+dmp_headers_FILES := dv/dmp_unit/tb_dmp.f
+dmp_headers_PRE := $(DMP_GEN) --out $(BUILD)/dmp_headers/vec --esn0 12 --seed 7 --headers $(shell seq -s, 0 63)
+dmp_headers_ARGS := +vectors=$(BUILD)/dmp_headers/vec +min_blocks=36 +min_headers=48
+dmp_headers_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_clean_bits
+dmp_clean_bits_TOP := tb_mg_dmp
+dmp_clean_bits_FILES := dv/dmp_unit/tb_dmp.f
+dmp_clean_bits_PRE := $(DMP_GEN) --out $(BUILD)/dmp_clean_bits/vec --mod dqpsk --esn0 20 --seed 4 --headers 0x21,0x15,0x0e,0x0f,0x03
+dmp_clean_bits_ARGS := +vectors=$(BUILD)/dmp_clean_bits/vec +min_blocks=4
+dmp_clean_bits_SEEDS := 1 2
+dmp_clean_bits_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_low_snr
+dmp_low_snr_TOP := tb_mg_dmp
+dmp_low_snr_FILES := dv/dmp_unit/tb_dmp.f
+dmp_low_snr_PRE := $(DMP_GEN) --out $(BUILD)/dmp_low_snr/vec --esn0 2 --seed 5 --headers 1,20,4,9,0x25
+dmp_low_snr_ARGS := +vectors=$(BUILD)/dmp_low_snr/vec +min_blocks=4
+dmp_low_snr_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_flywheel
+dmp_flywheel_TOP := tb_mg_dmp
+dmp_flywheel_FILES := dv/dmp_unit/tb_dmp.f
+dmp_flywheel_PRE := $(DMP_GEN) --out $(BUILD)/dmp_flywheel/vec --esn0 12 --headers 1,20,4,9,0 --spoil-marker 2 --flywheel 2
+dmp_flywheel_ARGS := +vectors=$(BUILD)/dmp_flywheel/vec +min_blocks=5
+dmp_flywheel_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_flywheel_search
+dmp_flywheel_search_TOP := tb_mg_dmp
+dmp_flywheel_search_FILES := dv/dmp_unit/tb_dmp.f
+dmp_flywheel_search_PRE := $(DMP_GEN) --out $(BUILD)/dmp_flywheel_search/vec --mod bpsk --esn0 12 --headers 1,20,4,9,0 --spoil-marker 2 --flywheel 1
+dmp_flywheel_search_ARGS := +vectors=$(BUILD)/dmp_flywheel_search/vec +min_blocks=3
+dmp_flywheel_search_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_bad_header
+dmp_bad_header_TOP := tb_mg_dmp
+dmp_bad_header_FILES := dv/dmp_unit/tb_dmp.f
+dmp_bad_header_PRE := $(DMP_GEN) --out $(BUILD)/dmp_bad_header/vec --esn0 12 --headers 1,20,4,9,0 --spoil-header 1
+dmp_bad_header_ARGS := +vectors=$(BUILD)/dmp_bad_header/vec +min_blocks=3
+dmp_bad_header_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_slip
+dmp_slip_TOP := tb_mg_dmp
+dmp_slip_FILES := dv/dmp_unit/tb_dmp.f
+dmp_slip_PRE := $(DMP_GEN) --out $(BUILD)/dmp_slip/vec --esn0 12 --headers 1,20,4,9,0 --turn-at 1500
+dmp_slip_ARGS := +vectors=$(BUILD)/dmp_slip/vec +min_blocks=5
+dmp_slip_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_abort
+dmp_abort_TOP := tb_mg_dmp
+dmp_abort_FILES := dv/dmp_unit/tb_dmp.f
+dmp_abort_PRE := $(DMP_GEN) --out $(BUILD)/dmp_abort/vec --esn0 12 --headers 1,20,4,9,0 --lock-drop 1500
+dmp_abort_ARGS := +vectors=$(BUILD)/dmp_abort/vec +min_blocks=4
+dmp_abort_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_reset
+dmp_reset_TOP := tb_mg_dmp
+dmp_reset_FILES := dv/dmp_unit/tb_dmp.f
+dmp_reset_PRE := $(DMP_GEN) --out $(BUILD)/dmp_reset/vec --mod dbpsk --esn0 12 --headers 1,20,4,9,0,5,6 --reset-at 2600
+dmp_reset_ARGS := +vectors=$(BUILD)/dmp_reset/vec +min_blocks=4
+dmp_reset_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_high_snr
+dmp_high_snr_TOP := tb_mg_dmp
+dmp_high_snr_FILES := dv/dmp_unit/tb_dmp.f
+dmp_high_snr_PRE := $(DMP_GEN) --out $(BUILD)/dmp_high_snr/vec --esn0 35 --headers 1,20,6,9
+dmp_high_snr_ARGS := +vectors=$(BUILD)/dmp_high_snr/vec +min_blocks=3
+dmp_high_snr_RANDOM_INIT := $(DMP_INIT)

@@ -1,0 +1,365 @@
+// mg_trk unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_mg_trk;
+  import mg_pkg::*;
+
+  localparam int MAX_SAMPLES = 200000;
+  localparam int MAX_SYMBOLS = 80000;
+  localparam real PI = 3.14159265358979;
+
+  logic clk;
+  logic rst_n;
+  mg_phy_cfg_t rx_phy;
+  mg_trk_cfg_t cfg;
+  logic start;
+  logic mf_valid;
+  mg_cplx_t mf_sample;
+  logic sym_valid;
+  mg_cplx_t sym;
+  logic lock;
+  logic loss;
+  logic slip;
+  logic freq_valid;
+  logic signed [NCO_W-1:0] freq_adj;
+  mg_trk_snap_t snap;
+
+  mg_trk dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rx_phy_i    (rx_phy),
+      .cfg_i       (cfg),
+      .start_i     (start),
+      .mf_valid_i  (mf_valid),
+      .mf_sample_i (mf_sample),
+      .sym_valid_o (sym_valid),
+      .sym_o       (sym),
+      .lock_o      (lock),
+      .loss_o      (loss),
+      .slip_o      (slip),
+      .freq_valid_o(freq_valid),
+      .freq_adj_o  (freq_adj),
+      .snap_o      (snap)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // Stimulus and expected symbols
+  int sample_re[MAX_SAMPLES];
+  int sample_im[MAX_SAMPLES];
+  int sent[MAX_SYMBOLS];
+  int num_samples;
+  int num_symbols;
+  string dir;
+  int gap;
+  int bpsk;
+  int rate_div;
+  int use_nco;
+
+  // Observed
+  int out_re[MAX_SYMBOLS];
+  int out_im[MAX_SYMBOLS];
+  int out_count;
+  int lock_symbol;
+  int loss_symbol;
+  int slip_count;
+  int first_slip;
+  longint nco_sum;
+  int offloads;
+  real nco_phase;
+  int errors;
+  int report_every = 2000;
+
+  task automatic fail(string msg);
+    $error("ERROR: %s", msg);
+    errors++;
+  endtask
+
+  task automatic load();
+    int fd;
+    int a;
+    int b;
+    fd = $fopen({dir, "/info.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/info.txt", dir);
+    void'($fscanf(fd, "%d %d", num_samples, num_symbols));
+    $fclose(fd);
+    if (num_samples > MAX_SAMPLES || num_symbols > MAX_SYMBOLS) $fatal(1, "vectors too long");
+    fd = $fopen({dir, "/samples.txt"}, "r");
+    for (int i = 0; i < num_samples; i++) begin
+      void'($fscanf(fd, "%d %d", a, b));
+      sample_re[i] = a;
+      sample_im[i] = b;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/symbols.txt"}, "r");
+    for (int i = 0; i < num_symbols; i++) begin
+      void'($fscanf(fd, "%d", a));
+      sent[i] = a;
+    end
+    $fclose(fd);
+  endtask
+
+  // Collect outputs and events
+  always @(posedge clk) begin
+    if (rst_n && sym_valid) begin
+      if (out_count < MAX_SYMBOLS) begin
+        out_re[out_count] = sym.re;
+        out_im[out_count] = sym.im;
+      end
+      out_count++;
+      if (out_count % report_every == 0) begin
+        $display("[%0t] %0d symbols, lock %0d, carrier freq %0d, timing freq %0d", $time,
+                 out_count, lock, snap.carrier_freq, snap.timing_freq);
+      end
+    end
+    if (rst_n && lock && lock_symbol < 0) begin
+      lock_symbol = out_count;
+      $display("[%0t] lock after %0d symbols", $time, out_count);
+    end
+    if (rst_n && loss) begin
+      if (loss_symbol < 0) loss_symbol = out_count;
+      $display("[%0t] loss of lock at symbol %0d", $time, out_count);
+    end
+    if (rst_n && slip) begin
+      slip_count++;
+      if (first_slip < 0) first_slip = out_count;
+      $display("[%0t] slip at symbol %0d", $time, out_count);
+    end
+    if (rst_n && freq_valid) begin
+      nco_sum += freq_adj;
+      offloads++;
+    end
+  end
+
+  // Decide the quadrant or sign of a symbol
+  function automatic int decide(int re, int im);
+    if (bpsk != 0) return (re < 0) ? 1 : 0;
+    if (re >= 0 && im >= 0) return 0;
+    if (re < 0 && im >= 0) return 1;
+    if (re < 0) return 2;
+    return 3;
+  endfunction
+
+  // Compare the tail with the sent symbols at the best delay and rotation
+  task automatic check_tail(int tail, int ser_limit_ppm, real evm_limit_db);
+    int  best_err;
+    int  best_delay;
+    int  best_rot;
+    int  order;
+    real evm;
+    real ideal_re;
+    real ideal_im;
+    real angle;
+    int  first;
+    order = (bpsk != 0) ? 2 : 4;
+    best_err = tail + 1;
+    first = out_count - tail;
+    if (first < 0) begin
+      fail($sformatf("only %0d symbols out", out_count));
+      return;
+    end
+    for (int d = -8; d <= 40; d++) begin
+      for (int r = 0; r < order; r++) begin
+        int err;
+        err = 0;
+        for (int j = first; j < out_count; j++) begin
+          if (j + d < 0 || j + d >= num_symbols) begin
+            err++;
+          end else if ((decide(
+                  out_re[j], out_im[j]
+              ) - sent[j+d] - r + 2 * order) % order != 0) begin
+            err++;
+          end
+        end
+        if (err < best_err) begin
+          best_err   = err;
+          best_delay = d;
+          best_rot   = r;
+        end
+      end
+    end
+    evm = 0.0;
+    for (int j = first; j < out_count; j++) begin
+      if (bpsk != 0) begin
+        angle = PI * (sent[j+best_delay] + best_rot);
+      end else begin
+        angle = PI / 4 + PI / 2 * (sent[j+best_delay] + best_rot);
+      end
+      ideal_re = SYM_RADIUS * $cos(angle);
+      ideal_im = SYM_RADIUS * $sin(angle);
+      evm += (out_re[j] - ideal_re) ** 2 + (out_im[j] - ideal_im) ** 2;
+    end
+    evm = 10.0 * $log10(evm / tail / (SYM_RADIUS * SYM_RADIUS));
+    $display("tail of %0d symbols: %0d errors at delay %0d rotation %0d, EVM %0.1f dB", tail,
+             best_err, best_delay, best_rot, evm);
+    if (longint'(best_err) * 1000000 > longint'(ser_limit_ppm) * tail) begin
+      fail($sformatf("%0d symbol errors in %0d", best_err, tail));
+    end
+    if (evm > evm_limit_db) begin
+      fail($sformatf("EVM %0.1f dB above %0.1f dB", evm, evm_limit_db));
+    end
+  endtask
+
+  initial begin
+    int lock_by;
+    int tail;
+    int ser_ppm;
+    real evm_db;
+    int expect_slip;
+    int slip_after;
+    int expect_loss;
+    int restart_at;
+    int reset_at;
+    real freq_expect;
+    real freq_tol;
+    int value;
+    longint cycles;
+    longint limit;
+
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors");
+    if (!$value$plusargs("gap=%d", gap)) gap = 8;
+    void'($value$plusargs("report=%d", report_every));
+    if (!$value$plusargs("bpsk=%d", bpsk)) bpsk = 0;
+    if (!$value$plusargs("rate_div=%d", rate_div)) rate_div = 1;
+    if (!$value$plusargs("nco=%d", use_nco)) use_nco = 1;
+    if (!$value$plusargs("lock_by=%d", lock_by)) lock_by = 1500;
+    if (!$value$plusargs("tail=%d", tail)) tail = 1000;
+    if (!$value$plusargs("ser_ppm=%d", ser_ppm)) ser_ppm = 0;
+    if (!$value$plusargs("evm_db=%f", evm_db)) evm_db = -20.0;
+    if (!$value$plusargs("expect_slip=%d", expect_slip)) expect_slip = 0;
+    if (!$value$plusargs("slip_after=%d", slip_after)) slip_after = 0;
+    if (!$value$plusargs("expect_loss=%d", expect_loss)) expect_loss = 0;
+    if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("freq_expect=%f", freq_expect)) freq_expect = 0.0;
+    if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = -1.0;
+    load();
+    $display("tb_mg_trk: %0d samples, %0d symbols from %s, gap %0d", num_samples, num_symbols, dir,
+             gap);
+
+    rx_phy = '0;
+    rx_phy.rate_div = RATE_DIV_W'(rate_div);
+    rx_phy.modulation = (bpsk != 0) ? MOD_BPSK : MOD_QPSK;
+    cfg.timing_kp = IS_SMALL ? 4'd5 : 4'd6;
+    cfg.timing_ki = IS_SMALL ? 4'd7 : 4'd8;
+    cfg.carrier_kp = 4'd3;
+    cfg.carrier_ki = 4'd10;
+    cfg.cma_step = 4'd8;
+    cfg.lms_step = 4'd10;
+    cfg.lock_threshold = 16'd568;
+    cfg.lock_symbols = 16'd1024;
+    if ($value$plusargs("timing_kp=%d", value)) cfg.timing_kp = 4'(value);
+    if ($value$plusargs("timing_ki=%d", value)) cfg.timing_ki = 4'(value);
+    if ($value$plusargs("carrier_kp=%d", value)) cfg.carrier_kp = 4'(value);
+    if ($value$plusargs("carrier_ki=%d", value)) cfg.carrier_ki = 4'(value);
+    if ($value$plusargs("cma_step=%d", value)) cfg.cma_step = 4'(value);
+    if ($value$plusargs("lms_step=%d", value)) cfg.lms_step = 4'(value);
+    if ($value$plusargs("lock_threshold=%d", value)) cfg.lock_threshold = 16'(value);
+    if ($value$plusargs("lock_symbols=%d", value)) cfg.lock_symbols = 16'(value);
+
+    out_count = 0;
+    lock_symbol = -1;
+    loss_symbol = -1;
+    slip_count = 0;
+    first_slip = -1;
+    nco_sum = 0;
+    offloads = 0;
+    nco_phase = 0.0;
+    errors = 0;
+    start = 1'b0;
+    mf_valid = 1'b0;
+    mf_sample = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // A sample in the first clock after reset is ignored before start
+    mf_valid <= 1'b1;
+    mf_sample <= '{re: 16'sd1000, im: -16'sd1000};
+    @(posedge clk);
+    mf_valid <= 1'b0;
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+
+    // Feed samples, emulating the NCO for offloaded frequency
+    cycles = 0;
+    limit  = longint'(num_samples) * gap * 2 + 100000;
+    for (int i = 0; i < num_samples; i++) begin
+      real rot;
+      real re;
+      real im;
+      rot = 2.0 * PI * nco_phase;
+      re  = sample_re[i] * $cos(rot) + sample_im[i] * $sin(rot);
+      im  = sample_im[i] * $cos(rot) - sample_re[i] * $sin(rot);
+      if (use_nco != 0) begin
+        nco_phase += real'(nco_sum) * 2.0 * rate_div / 4294967296.0;
+        nco_phase -= $floor(nco_phase);
+      end else begin
+        re = sample_re[i];
+        im = sample_im[i];
+      end
+      mf_valid <= 1'b1;
+      mf_sample.re <= 16'($rtoi(re));
+      mf_sample.im <= 16'($rtoi(im));
+      @(posedge clk);
+      mf_valid <= 1'b0;
+      repeat (gap - 1) @(posedge clk);
+      cycles += gap;
+      if (out_count == restart_at) begin
+        $display("[%0t] start again at symbol %0d", $time, out_count);
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+        restart_at  = -1;
+        lock_symbol = -2;
+      end
+      if (out_count == reset_at) begin
+        $display("[%0t] reset at symbol %0d", $time, out_count);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        rst_n <= 1'b1;
+        mf_valid <= 1'b1;
+        @(posedge clk);
+        mf_valid <= 1'b0;
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+        reset_at = -1;
+        lock_symbol = -2;
+      end
+      if (lock_symbol == -2 && !lock) lock_symbol = -1;
+      if (cycles > limit) $fatal(1, "watchdog: sample feed stalled");
+    end
+    repeat (200) @(posedge clk);
+
+    // Checks
+    $display("%0d symbols out, lock at %0d, %0d slips, %0d offloads, NCO sum %0d", out_count,
+             lock_symbol, slip_count, offloads, nco_sum);
+    if (expect_loss == 0) begin
+      if (lock_symbol < 0 || lock_symbol > lock_by)
+        fail($sformatf("no lock by symbol %0d", lock_by));
+      if (!lock) fail("lock lost at the end");
+      check_tail(tail, ser_ppm, evm_db);
+    end else begin
+      if (loss_symbol < 0) fail("no loss of lock reported");
+      if (lock) fail("still locked at the end");
+    end
+    if (expect_slip != 0) begin
+      if (first_slip < slip_after)
+        fail($sformatf("slip expected after %0d, first at %0d", slip_after, first_slip));
+    end else if (expect_loss == 0 && slip_count != 0) begin
+      fail($sformatf("%0d unexpected slips", slip_count));
+    end
+    if (freq_tol >= 0.0) begin
+      if (real'(nco_sum) - freq_expect > freq_tol || freq_expect - real'(nco_sum) > freq_tol) begin
+        fail($sformatf("NCO offload sum %0d, expected %0.0f", nco_sum, freq_expect));
+      end
+    end
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+# Tracking unit tests
+
+TRK_GEN := python3 dv/trk_unit/gen_trk_vectors.py
+TRK_INIT := mg_trk mg_trk_farrow mg_trk_engine mg_trk_timing mg_trk_carrier
+
+TESTS += trk_qpsk_track
+trk_qpsk_track_TOP := tb_mg_trk
+trk_qpsk_track_FILES := dv/trk_unit/tb_trk_large.f
+trk_qpsk_track_PRE := $(TRK_GEN) --out $(BUILD)/trk_qpsk_track/vec --symbols 8000 --esn0 10 --ppm 200 --freq 0.002
+trk_qpsk_track_ARGS := +vectors=$(BUILD)/trk_qpsk_track/vec +lock_by=1100 +ser_ppm=5000 +evm_db=-9
+trk_qpsk_track_SEEDS := 1 2
+trk_qpsk_track_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_bpsk_track
+trk_bpsk_track_TOP := tb_mg_trk
+trk_bpsk_track_FILES := dv/trk_unit/tb_trk_large.f
+trk_bpsk_track_PRE := $(TRK_GEN) --out $(BUILD)/trk_bpsk_track/vec --mod bpsk --symbols 8000 --esn0 10 --ppm -200 --freq -0.003 --delay 0.8
+trk_bpsk_track_ARGS := +vectors=$(BUILD)/trk_bpsk_track/vec +bpsk=1 +lock_by=1100 +ser_ppm=1000 +evm_db=-9
+trk_bpsk_track_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_low_snr
+trk_low_snr_TOP := tb_mg_trk
+trk_low_snr_FILES := dv/trk_unit/tb_trk_large.f
+trk_low_snr_PRE := $(TRK_GEN) --out $(BUILD)/trk_low_snr/vec --symbols 6000 --esn0 3 --ppm 200 --freq 0.0005 --seed 3
+trk_low_snr_ARGS := +vectors=$(BUILD)/trk_low_snr/vec +lock_by=2100 +tail=2000 +ser_ppm=180000 +evm_db=-3.5
+trk_low_snr_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_equalizer_isi
+trk_equalizer_isi_TOP := tb_mg_trk
+trk_equalizer_isi_FILES := dv/trk_unit/tb_trk_large.f
+trk_equalizer_isi_PRE := $(TRK_GEN) --out $(BUILD)/trk_equalizer_isi/vec --symbols 8000 --esn0 15 --ppm 100 --freq 0.001 --isi 0.3 --rolloff 0.25
+trk_equalizer_isi_ARGS := +vectors=$(BUILD)/trk_equalizer_isi/vec +lock_by=1100 +evm_db=-13
+trk_equalizer_isi_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_equalizer_gain
+trk_equalizer_gain_TOP := tb_mg_trk
+trk_equalizer_gain_FILES := dv/trk_unit/tb_trk_large.f
+trk_equalizer_gain_PRE := $(TRK_GEN) --out $(BUILD)/trk_equalizer_gain/vec --symbols 8000 --esn0 15 --gain 0.55 --rolloff 0.5
+trk_equalizer_gain_ARGS := +vectors=$(BUILD)/trk_equalizer_gain/vec +lock_by=1100 +evm_db=-13
+trk_equalizer_gain_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_offload
+trk_offload_TOP := tb_mg_trk
+trk_offload_FILES := dv/trk_unit/tb_trk_large.f
+trk_offload_PRE := $(TRK_GEN) --out $(BUILD)/trk_offload/vec --symbols 16000 --esn0 15 --freq 0.003
+trk_offload_ARGS := +vectors=$(BUILD)/trk_offload/vec +lock_by=1100 +evm_db=-13 +freq_expect=2250000 +freq_tol=450000
+trk_offload_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_slip
+trk_slip_TOP := tb_mg_trk
+trk_slip_FILES := dv/trk_unit/tb_trk_large.f
+trk_slip_PRE := $(TRK_GEN) --out $(BUILD)/trk_slip/vec --symbols 8000 --esn0 15 --step-at 4000 --step 0.01
+trk_slip_ARGS := +vectors=$(BUILD)/trk_slip/vec +evm_db=-12 +expect_slip=1 +slip_after=3900
+trk_slip_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_loss
+trk_loss_TOP := tb_mg_trk
+trk_loss_FILES := dv/trk_unit/tb_trk_large.f
+trk_loss_PRE := $(TRK_GEN) --out $(BUILD)/trk_loss/vec --symbols 6000 --esn0 15 --drop-at 2500
+trk_loss_ARGS := +vectors=$(BUILD)/trk_loss/vec +expect_loss=1
+trk_loss_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_restart
+trk_restart_TOP := tb_mg_trk
+trk_restart_FILES := dv/trk_unit/tb_trk_large.f
+trk_restart_PRE := $(TRK_GEN) --out $(BUILD)/trk_restart/vec --symbols 8000 --esn0 12 --ppm 150 --freq 0.001
+trk_restart_ARGS := +vectors=$(BUILD)/trk_restart/vec +restart_at=3000 +lock_by=4200 +evm_db=-11 +ser_ppm=1000
+trk_restart_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_reset
+trk_reset_TOP := tb_mg_trk
+trk_reset_FILES := dv/trk_unit/tb_trk_large.f
+trk_reset_PRE := $(TRK_GEN) --out $(BUILD)/trk_reset/vec --symbols 8000 --esn0 12 --ppm -150 --freq 0.001
+trk_reset_ARGS := +vectors=$(BUILD)/trk_reset/vec +reset_at=2500 +lock_by=3700 +evm_db=-11 +ser_ppm=1000
+trk_reset_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_small_qpsk
+trk_small_qpsk_TOP := tb_mg_trk
+trk_small_qpsk_FILES := dv/trk_unit/tb_trk_small.f
+trk_small_qpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_small_qpsk/vec --build small --symbols 6000 --esn0 10 --ppm 200 --freq 0.001
+trk_small_qpsk_ARGS := +vectors=$(BUILD)/trk_small_qpsk/vec +gap=30 +lock_by=1100 +ser_ppm=5000 +evm_db=-9
+trk_small_qpsk_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_small_bpsk
+trk_small_bpsk_TOP := tb_mg_trk
+trk_small_bpsk_FILES := dv/trk_unit/tb_trk_small.f
+trk_small_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_small_bpsk/vec --build small --mod bpsk --symbols 6000 --esn0 8 --ppm -200 --freq 0.001
+trk_small_bpsk_ARGS := +vectors=$(BUILD)/trk_small_bpsk/vec +gap=30 +bpsk=1 +rate_div=4 +lock_by=1100 +ser_ppm=2000 +evm_db=-7
+trk_small_bpsk_RANDOM_INIT := $(TRK_INIT)

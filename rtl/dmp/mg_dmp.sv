@@ -1,0 +1,434 @@
+// Demapper, marker search and block framer
+
+`include "mg_assert.svh"
+
+module mg_dmp
+  import mg_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Only the modulation is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_phy_cfg_t              rx_phy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mg_dmp_cfg_t              cfg_i,
+    input  logic                     restart_i,
+    input  logic                     trk_lock_i,
+    input  logic                     sym_valid_i,
+    input  mg_cplx_t                 sym_i,
+    output logic                     blk_valid_o,
+    output mg_rx_blk_t               blk_o,
+    output logic                     llr_valid_o,
+    output mg_llr_t                  llr_o,
+    output logic                     llr_last_o,
+    output logic                     blk_abort_o,
+    output logic                     hdr_valid_o,
+    output mg_rx_blk_t               hdr_o,
+    output logic                     marker_lock_o,
+    output logic        [ESN0_W-1:0] esn0_o,
+    output mg_dmp_evt_t              evt_o
+);
+
+  localparam int unsigned TAG_W = 2;
+  localparam int unsigned COUNT_W = 12;
+
+  typedef enum logic [1:0] {
+    SEARCH,
+    HEADER,
+    BODY,
+    MARKER_CHECK
+  } state_e;
+
+  logic qpsk;
+  logic differential;
+  logic trk_lock_q;
+  logic lock_drop;
+  logic clear;
+
+  assign qpsk = rx_phy_i.modulation == MOD_QPSK || rx_phy_i.modulation == MOD_DQPSK;
+  assign differential = rx_phy_i.modulation == MOD_DBPSK || rx_phy_i.modulation == MOD_DQPSK;
+  assign lock_drop = trk_lock_q && !trk_lock_i;
+  assign clear = restart_i || lock_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_lock_q <= 1'b0;
+    end else begin
+      trk_lock_q <= trk_lock_i;
+    end
+  end
+
+  // Soft values of each symbol
+  logic front_valid;
+  logic signed [15:0] comp_re;
+  logic signed [15:0] comp_im;
+  logic signed [15:0] diff0;
+  logic signed [15:0] diff1;
+  logic [1:0] hard;
+
+  mg_dmp_front u_front (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (restart_i),
+      .qpsk_i        (qpsk),
+      .differential_i(differential),
+      .sym_valid_i   (sym_valid_i),
+      .sym_i         (sym_i),
+      .valid_o       (front_valid),
+      .comp_re_o     (comp_re),
+      .comp_im_o     (comp_im),
+      .diff0_o       (diff0),
+      .diff1_o       (diff1),
+      .hard_o        (hard)
+  );
+
+  // Marker correlator
+  logic corr_done;
+  logic [6:0] mismatches;
+  logic [1:0] best_rotation;
+  logic marker_hit;
+
+  mg_dmp_corr u_corr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (restart_i),
+      .qpsk_i        (qpsk),
+      .differential_i(differential),
+      .valid_i       (front_valid),
+      .hard_i        (hard),
+      .done_o        (corr_done),
+      .mismatches_o  (mismatches),
+      .rotation_o    (best_rotation)
+  );
+
+  assign marker_hit = mismatches <= 7'(cfg_i.marker_threshold);
+
+  // Resolve the phase ambiguity of the coherent values
+  state_e state_q;
+  logic [1:0] rotation_q;
+  logic signed [15:0] value0;
+  logic signed [15:0] value1;
+
+  function automatic logic signed [15:0] negate(logic signed [15:0] value);
+    return (value == -16'sd32768) ? 16'sd32767 : -value;
+  endfunction
+
+  always_comb begin
+    if (differential) begin
+      value0 = diff0;
+      value1 = diff1;
+    end else if (qpsk) begin
+      unique case (rotation_q)
+        2'd0: begin
+          value0 = comp_re;
+          value1 = comp_im;
+        end
+        2'd1: begin
+          value0 = comp_im;
+          value1 = negate(comp_re);
+        end
+        2'd2: begin
+          value0 = negate(comp_re);
+          value1 = negate(comp_im);
+        end
+        default: begin
+          value0 = negate(comp_im);
+          value1 = comp_re;
+        end
+      endcase
+    end else begin
+      value0 = rotation_q[0] ? negate(comp_re) : comp_re;
+      value1 = '0;
+    end
+  end
+
+  // Header decoder
+  logic hdr_done;
+  logic hdr_readable;
+  mg_blk_hdr_t hdr_decoded;
+  logic signed [13:0] hdr_value0;
+  logic signed [13:0] hdr_value1;
+
+  function automatic logic signed [13:0] header_soft(logic signed [15:0] value);
+    logic signed [15:0] quarter;
+    quarter = value >>> 2;
+    if (quarter > 16'sd8191) begin
+      return 14'sd8191;
+    end else if (quarter < -16'sd8191) begin
+      return -14'sd8191;
+    end
+    return 14'(quarter);
+  endfunction
+
+  assign hdr_value0 = header_soft(value0);
+  assign hdr_value1 = header_soft(value1);
+
+  mg_dmp_hdr u_hdr (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear || state_q == SEARCH),
+      .valid_i   (front_valid && state_q == HEADER),
+      .pair_i    (qpsk),
+      .value0_i  (hdr_value0),
+      .value1_i  (hdr_value1),
+      .done_o    (hdr_done),
+      .readable_o(hdr_readable),
+      .hdr_o     (hdr_decoded)
+  );
+
+  // Estimator over the header and the first 480 body bits
+  logic est_clear;
+  logic est_done;
+  logic est_full;
+  logic [ESN0_W-1:0] est_esn0;
+  logic [15:0] est_scale;
+  logic [5:0] est_shift;
+
+  mg_dmp_est u_est (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(est_clear),
+      .bpsk_i (!qpsk),
+      .valid_i(front_valid && (state_q == HEADER || state_q == BODY)),
+      .pair_i (qpsk),
+      .comp0_i(comp_re),
+      .comp1_i(comp_im),
+      .done_o (est_done),
+      .full_o (est_full),
+      .esn0_o (est_esn0),
+      .scale_o(est_scale),
+      .shift_o(est_shift)
+  );
+
+  // Framer state
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] length_q;
+  logic length_known_q;
+  logic push_body_q;
+  logic [3:0] misses_q;
+  logic [TAG_W-1:0] tag_q;
+  logic in_block_q;
+  logic prev_valid_q;
+  logic [ESN0_W-1:0] use_esn0_q;
+  logic [15:0] use_scale_q;
+  logic [5:0] use_shift_q;
+  logic [COUNT_W-1:0] bits_per_symbol;
+  logic [COUNT_W-1:0] count_next;
+  logic [3:0] miss_limit;
+  logic hdr_pending_q;
+  logic header_end;
+
+  assign bits_per_symbol = qpsk ? COUNT_W'(2) : COUNT_W'(1);
+  assign count_next = count_q + bits_per_symbol;
+  assign miss_limit = (cfg_i.flywheel_misses == '0) ? 4'd1 : cfg_i.flywheel_misses;
+  assign header_end = front_valid && state_q == HEADER && count_next == COUNT_W'(HDR_BITS);
+  assign est_clear = clear || (corr_done && (state_q == SEARCH || state_q == MARKER_CHECK));
+
+  // Codeblock length from the header
+  function automatic logic [COUNT_W-1:0] block_length(mg_blk_size_e size, mg_rate_e rate);
+    logic [COUNT_W-1:0] k;
+    k = (size == SIZE_512) ? COUNT_W'(512) : (size == SIZE_768) ? COUNT_W'(768) : COUNT_W'(1024);
+    unique case (rate)
+      RATE_1_2: return k << 1;
+      RATE_2_3: return k + (k >> 1);
+      RATE_4_5: return k + (k >> 2);
+      default:  return k;
+    endcase
+  endfunction
+
+  logic info_valid;
+  logic info_drop;
+  mg_rx_blk_t info_blk;
+  logic push;
+  logic abort;
+
+  always_comb begin
+    info_blk.hdr  = hdr_decoded;
+    info_blk.esn0 = use_esn0_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SEARCH;
+      rotation_q <= '0;
+      count_q <= '0;
+      length_q <= '0;
+      length_known_q <= 1'b0;
+      push_body_q <= 1'b0;
+      misses_q <= '0;
+      tag_q <= '0;
+      in_block_q <= 1'b0;
+      prev_valid_q <= 1'b0;
+      use_esn0_q <= '0;
+      use_scale_q <= '0;
+      use_shift_q <= 6'd1;
+      hdr_pending_q <= 1'b0;
+      marker_lock_o <= 1'b0;
+      esn0_o <= '0;
+      hdr_valid_o <= 1'b0;
+      hdr_o <= '0;
+      info_valid <= 1'b0;
+      info_drop <= 1'b0;
+      abort <= 1'b0;
+      evt_o <= '0;
+    end else begin
+      hdr_valid_o <= 1'b0;
+      info_valid <= 1'b0;
+      abort <= 1'b0;
+      evt_o <= '0;
+
+      // Estimates
+      if (est_done && !clear) begin
+        if (est_full) begin
+          esn0_o <= est_esn0;
+          prev_valid_q <= 1'b1;
+        end
+        if (est_full || !prev_valid_q) begin
+          use_esn0_q  <= est_esn0;
+          use_scale_q <= est_scale;
+          use_shift_q <= est_shift;
+        end
+      end
+
+      if (clear) begin
+        state_q <= SEARCH;
+        count_q <= '0;
+        hdr_pending_q <= 1'b0;
+        prev_valid_q <= 1'b0;
+        in_block_q <= 1'b0;
+        if (in_block_q) begin
+          abort <= 1'b1;
+        end
+        if (marker_lock_o) begin
+          marker_lock_o <= 1'b0;
+          evt_o.marker_lost <= 1'b1;
+        end
+      end else begin
+        // Count the bits of each symbol
+        if (front_valid) begin
+          unique case (state_q)
+            HEADER: begin
+              count_q <= count_next;
+              if (header_end) begin
+                state_q <= BODY;
+                count_q <= '0;
+                length_known_q <= 1'b0;
+                push_body_q <= 1'b1;
+                hdr_pending_q <= 1'b1;
+                tag_q <= tag_q + TAG_W'(1);
+                in_block_q <= 1'b1;
+              end
+            end
+            BODY: begin
+              count_q <= count_next;
+              if (length_known_q && count_next == length_q) begin
+                state_q <= MARKER_CHECK;
+                count_q <= '0;
+                push_body_q <= 1'b0;
+                in_block_q <= 1'b0;
+              end
+            end
+            MARKER_CHECK: count_q <= count_next;
+            default: ;
+          endcase
+        end
+
+        // Header decoded
+        if (hdr_done && hdr_pending_q) begin
+          hdr_pending_q <= 1'b0;
+          info_valid <= 1'b1;
+          if (hdr_readable) begin
+            hdr_valid_o <= 1'b1;
+            hdr_o.hdr <= hdr_decoded;
+            hdr_o.esn0 <= use_esn0_q;
+            evt_o.hdr_ok <= 1'b1;
+            info_drop <= hdr_decoded.btype == BLK_IDLE;
+            length_q <= block_length(hdr_decoded.size, hdr_decoded.rate);
+            length_known_q <= 1'b1;
+            if (hdr_decoded.btype == BLK_IDLE) begin
+              push_body_q <= 1'b0;
+            end
+          end else begin
+            evt_o.hdr_bad <= 1'b1;
+            info_drop <= 1'b1;
+            state_q <= SEARCH;
+            count_q <= '0;
+            push_body_q <= 1'b0;
+            in_block_q <= 1'b0;
+            prev_valid_q <= 1'b0;
+            marker_lock_o <= 1'b0;
+            evt_o.marker_lost <= 1'b1;
+          end
+        end
+
+        // Marker decisions, taken before the next symbol arrives
+        if (corr_done) begin
+          if (state_q == SEARCH && marker_hit) begin
+            state_q <= HEADER;
+            count_q <= '0;
+            rotation_q <= differential ? 2'd0 : best_rotation;
+            misses_q <= '0;
+            if (!marker_lock_o) begin
+              marker_lock_o <= 1'b1;
+              evt_o.marker_lock <= 1'b1;
+            end
+          end else if (state_q == MARKER_CHECK && count_q == COUNT_W'(MARKER_BITS)) begin
+            if (marker_hit) begin
+              state_q <= HEADER;
+              count_q <= '0;
+              rotation_q <= differential ? 2'd0 : best_rotation;
+              misses_q <= '0;
+            end else if (misses_q + 4'd1 >= miss_limit) begin
+              state_q <= SEARCH;
+              count_q <= '0;
+              misses_q <= '0;
+              prev_valid_q <= 1'b0;
+              marker_lock_o <= 1'b0;
+              evt_o.marker_lost <= 1'b1;
+            end else begin
+              state_q  <= HEADER;
+              count_q  <= '0;
+              misses_q <= misses_q + 4'd1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Queue body values for the LLR stage
+  assign push = front_valid && state_q == BODY && push_body_q && !clear
+      && !(length_known_q && count_q >= length_q);
+
+  mg_dmp_llr u_llr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (push),
+      .push_tag_i   (tag_q),
+      .push_first_i (count_q == '0),
+      .push_pair_i  (qpsk),
+      .push_value0_i(value0),
+      .push_value1_i(value1),
+      .info_valid_i (info_valid),
+      .info_tag_i   (tag_q),
+      .info_drop_i  (info_drop),
+      .info_blk_i   (info_blk),
+      .info_length_i(length_q),
+      .info_scale_i (use_scale_q),
+      .info_shift_i (use_shift_q),
+      .abort_i      (abort),
+      .abort_tag_i  (tag_q),
+      .blk_valid_o  (blk_valid_o),
+      .blk_o        (blk_o),
+      .llr_valid_o  (llr_valid_o),
+      .llr_o        (llr_o),
+      .llr_last_o   (llr_last_o),
+      .blk_abort_o  (blk_abort_o)
+  );
+
+  `MG_ASSERT_NEVER(marker_decision_late, corr_done && front_valid, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(header_decision_late, hdr_pending_q && state_q == BODY && count_q >= 12'd64,
+                   clk_i, rst_ni)
+  `MG_ASSERT(lock_matches_state, marker_lock_o == (state_q != SEARCH), clk_i, rst_ni)
+
+endmodule

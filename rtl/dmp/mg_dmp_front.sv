@@ -1,0 +1,125 @@
+// Symbol front end and differential decoder
+
+`include "mg_assert.svh"
+
+module mg_dmp_front
+  import mg_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               clear_i,
+    input  logic               qpsk_i,
+    input  logic               differential_i,
+    input  logic               sym_valid_i,
+    input  mg_cplx_t           sym_i,
+    output logic               valid_o,
+    output logic signed [15:0] comp_re_o,
+    output logic signed [15:0] comp_im_o,
+    output logic signed [15:0] diff0_o,
+    output logic signed [15:0] diff1_o,
+    output logic        [ 1:0] hard_o
+);
+
+  localparam int unsigned W = 19;
+
+  function automatic logic signed [W-1:0] abs_w(logic signed [W-1:0] value);
+    return value[W-1] ? -value : value;
+  endfunction
+
+  function automatic logic signed [W-1:0] max_w(logic signed [W-1:0] a, logic signed [W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic signed [15:0] sat16(logic signed [W-1:0] value);
+    if (value > W'(32767)) begin
+      return 16'sd32767;
+    end else if (value < -W'(32768)) begin
+      return -16'sd32768;
+    end
+    return 16'(value);
+  endfunction
+
+  logic valid_q;
+  mg_cplx_t cur_q;
+  mg_cplx_t prev_q;
+  logic signed [W-1:0] m0_q;
+  logic signed [W-1:0] m1_q;
+  logic signed [W-1:0] m2_q;
+  logic signed [W-1:0] m3_q;
+  logic signed [W-1:0] p;
+  logic signed [W-1:0] q;
+  logic signed [W-1:0] p_prev;
+  logic signed [W-1:0] q_prev;
+
+  // Keep the current and the previous symbol
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      valid_o <= 1'b0;
+      cur_q   <= '0;
+      prev_q  <= '0;
+    end else if (clear_i) begin
+      valid_q <= 1'b0;
+      valid_o <= 1'b0;
+      cur_q   <= '0;
+      prev_q  <= '0;
+    end else begin
+      valid_q <= sym_valid_i;
+      valid_o <= valid_q;
+      if (sym_valid_i) begin
+        cur_q  <= sym_i;
+        prev_q <= cur_q;
+      end
+    end
+  end
+
+  // Pair metrics of the four phase steps
+  always_comb begin
+    if (qpsk_i) begin
+      p      = W'(cur_q.re) + W'(cur_q.im);
+      q      = W'(cur_q.im) - W'(cur_q.re);
+      p_prev = W'(prev_q.re) + W'(prev_q.im);
+      q_prev = W'(prev_q.im) - W'(prev_q.re);
+    end else begin
+      p      = W'(cur_q.re);
+      q      = '0;
+      p_prev = W'(prev_q.re);
+      q_prev = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) begin
+      m0_q <= max_w(abs_w(p_prev + p), abs_w(q_prev + q));
+      m1_q <= max_w(abs_w(p_prev + q), abs_w(q_prev - p));
+      m2_q <= max_w(abs_w(p_prev - p), abs_w(q_prev - q));
+      m3_q <= max_w(abs_w(p_prev - q), abs_w(q_prev + p));
+      comp_re_o <= cur_q.re;
+      comp_im_o <= qpsk_i ? cur_q.im : '0;
+    end
+  end
+
+  // Half the max-log differences, one per bit
+  logic signed [W-1:0] diff0;
+  logic signed [W-1:0] diff1;
+
+  always_comb begin
+    if (qpsk_i) begin
+      diff0 = (max_w(m0_q, m1_q) - max_w(m2_q, m3_q)) >>> 1;
+      diff1 = (max_w(m0_q, m3_q) - max_w(m1_q, m2_q)) >>> 1;
+    end else begin
+      diff0 = (m0_q - m2_q) >>> 1;
+      diff1 = '0;
+    end
+    diff0_o = sat16(diff0);
+    diff1_o = sat16(diff1);
+    if (differential_i) begin
+      hard_o = {diff1_o[15], diff0_o[15]};
+    end else begin
+      hard_o = {comp_im_o[15], comp_re_o[15]};
+    end
+  end
+
+  `MG_ASSERT_NEVER(symbols_too_close, sym_valid_i && (valid_q || valid_o), clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,255 @@
+// Carrier loop, lock and slip detectors
+
+`include "mg_assert.svh"
+
+module mg_trk_carrier
+  import mg_pkg::*;
+  import mg_trk_tables_pkg::*;
+#(
+    parameter int unsigned ERR_W = 18
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         start_i,
+    input  logic        [RATE_DIV_W-1:0] rate_div_i,
+    input  logic                         bpsk_i,
+    input  logic                         pd_valid_i,
+    input  logic signed [     ERR_W-1:0] phase_error_i,
+    input  logic                         good_i,
+    input  logic        [           3:0] kp_i,
+    input  logic        [           3:0] ki_i,
+    input  logic        [          15:0] lock_threshold_i,
+    input  logic        [          15:0] lock_symbols_i,
+    output logic signed [          15:0] cos_o,
+    output logic signed [          15:0] sin_o,
+    output logic                         lock_o,
+    output logic                         loss_o,
+    output logic                         slip_o,
+    output logic                         freq_valid_o,
+    output logic signed [     NCO_W-1:0] freq_adj_o,
+    output logic signed [          23:0] freq_o
+);
+
+  localparam int unsigned PHASE_W = 32;
+  localparam int unsigned ERR_SHIFTED_W = ERR_W + 16;
+  localparam logic signed [PHASE_W-1:0] FREQ_LIMIT = PHASE_W'(1) <<< 28;
+  localparam int unsigned SLIP_LEAK = 6;
+  localparam int unsigned HOLDOFF_SYMBOLS = 16;
+  // Offloads start above this frequency even where the quantum is smaller,
+  // so the noise of the integrator does not toggle the NCO
+  localparam logic signed [PHASE_W-1:0] OFFLOAD_FLOOR = PHASE_W'(1) <<< 22;
+  // One offload moves QUANTUM_NCO converter-rate NCO units, which equals
+  // QUANTUM_NCO * Fs / Rs in carrier-loop units, Fs / Rs being 4.8 R (8 R)
+  localparam logic signed [NCO_W-1:0] QUANTUM_NCO = IS_SMALL ? 32'sd2048 : 32'sd2560;
+
+  logic signed [PHASE_W-1:0] phase_q;
+  logic signed [PHASE_W-1:0] freq_q;
+  logic signed [PHASE_W-1:0] ref_q;
+  logic signed [PHASE_W-1:0] quantum_q;
+  logic signed [PHASE_W-1:0] threshold_q;
+  logic signed [ERR_SHIFTED_W-1:0] err_shifted;
+  // The phase wraps, so the proportional term is used modulo 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ERR_SHIFTED_W-1:0] prop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ERR_SHIFTED_W-1:0] inc;
+  logic signed [PHASE_W+1:0] freq_sum;
+  logic signed [PHASE_W-1:0] phase_next;
+  logic signed [PHASE_W-1:0] dev_q;
+  logic signed [PHASE_W-1:0] freq_old_q;
+  logic [1:0] pipe_q;
+  logic [RATE_DIV_W-1:0] rate_div;
+
+  assign err_shifted = ERR_SHIFTED_W'(phase_error_i) <<< 16;
+  assign prop = err_shifted >>> kp_i;
+  assign inc = err_shifted >>> ki_i;
+  assign freq_sum = (PHASE_W + 2)'(freq_q) + (PHASE_W + 2)'(inc);
+  assign phase_next = phase_q + freq_q + PHASE_W'(prop);
+  assign rate_div = (rate_div_i == '0) ? RATE_DIV_W'(1) : rate_div_i;
+
+  // Offload quantum in loop units
+  logic signed [PHASE_W-1:0] quantum;
+
+  always_comb begin
+    if (IS_SMALL) begin
+      quantum = PHASE_W'(rate_div) <<< 14;
+    end else begin
+      quantum = (PHASE_W'(rate_div) <<< 13) + (PHASE_W'(rate_div) <<< 12);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quantum_q   <= '0;
+      threshold_q <= OFFLOAD_FLOOR;
+    end else if (start_i) begin
+      quantum_q   <= quantum;
+      threshold_q <= ((quantum <<< 1) > OFFLOAD_FLOOR) ? quantum <<< 1 : OFFLOAD_FLOOR;
+    end
+  end
+
+  // Second-order loop
+  logic offload;
+  logic offload_up;
+  logic [4:0] holdoff_q;
+  logic signed [PHASE_W-1:0] freq_abs;
+
+  assign freq_abs = freq_q[PHASE_W-1] ? -freq_q : freq_q;
+  assign offload = pipe_q[0] && lock_o && holdoff_q == '0 && freq_abs >= threshold_q;
+  assign offload_up = !freq_q[PHASE_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+      freq_q <= '0;
+      holdoff_q <= '0;
+      freq_valid_o <= 1'b0;
+      freq_adj_o <= '0;
+    end else if (start_i) begin
+      phase_q <= '0;
+      freq_q <= '0;
+      holdoff_q <= '0;
+      freq_valid_o <= 1'b0;
+      freq_adj_o <= '0;
+    end else begin
+      freq_valid_o <= offload;
+      if (pd_valid_i) begin
+        phase_q <= phase_next;
+        if (freq_sum > (PHASE_W + 2)'(FREQ_LIMIT)) begin
+          freq_q <= FREQ_LIMIT;
+        end else if (freq_sum < -(PHASE_W + 2)'(FREQ_LIMIT)) begin
+          freq_q <= -FREQ_LIMIT;
+        end else begin
+          freq_q <= PHASE_W'(freq_sum);
+        end
+        if (holdoff_q != '0) begin
+          holdoff_q <= holdoff_q - 5'd1;
+        end
+      end else if (offload) begin
+        freq_q <= offload_up ? freq_q - quantum_q : freq_q + quantum_q;
+        freq_adj_o <= offload_up ? QUANTUM_NCO : -QUANTUM_NCO;
+        holdoff_q <= 5'(HOLDOFF_SYMBOLS);
+      end
+    end
+  end
+
+  // Look up cosine and sine of the phase
+  logic [9:0] phase_index;
+  logic [7:0] sin_addr;
+  logic [7:0] cos_addr;
+  logic [SINE_W-1:0] sin_mag;
+  logic [SINE_W-1:0] cos_mag;
+
+  assign phase_index = phase_q[PHASE_W-1-:10];
+  assign sin_addr = phase_index[8] ? ~phase_index[7:0] : phase_index[7:0];
+  assign cos_addr = phase_index[8] ? phase_index[7:0] : ~phase_index[7:0];
+  assign sin_mag = SINE_TABLE[sin_addr];
+  assign cos_mag = SINE_TABLE[cos_addr];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cos_o <= '0;
+      sin_o <= '0;
+    end else begin
+      sin_o <= phase_index[9] ? -16'(sin_mag) : 16'(sin_mag);
+      cos_o <= (phase_index[9] ^ phase_index[8]) ? -16'(cos_mag) : 16'(cos_mag);
+    end
+  end
+
+  // Lock detector
+  logic [15:0] window_len;
+  logic [15:0] count_q;
+  logic [15:0] good_q;
+  logic [16:0] good_total;
+  logic bad_window_q;
+  logic window_end;
+  logic pass;
+
+  assign window_len = (lock_symbols_i == '0) ? 16'd1 : lock_symbols_i;
+  assign window_end = pd_valid_i && count_q >= window_len - 16'd1;
+  assign good_total = 17'(good_q) + 17'(good_i);
+  assign pass = good_total >= 17'(lock_threshold_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      good_q <= '0;
+      lock_o <= 1'b0;
+      bad_window_q <= 1'b0;
+      loss_o <= 1'b0;
+    end else if (start_i) begin
+      count_q <= '0;
+      good_q <= '0;
+      lock_o <= 1'b0;
+      bad_window_q <= 1'b0;
+      loss_o <= 1'b0;
+    end else begin
+      loss_o <= 1'b0;
+      if (window_end) begin
+        count_q <= '0;
+        good_q  <= '0;
+        if (pass) begin
+          lock_o <= 1'b1;
+          bad_window_q <= 1'b0;
+        end else if (lock_o && bad_window_q) begin
+          lock_o <= 1'b0;
+          bad_window_q <= 1'b0;
+          loss_o <= 1'b1;
+        end else if (lock_o) begin
+          bad_window_q <= 1'b1;
+        end
+      end else if (pd_valid_i) begin
+        count_q <= count_q + 16'd1;
+        good_q  <= 16'(good_total);
+      end
+    end
+  end
+
+  // Cycle-slip detector on the phase trend
+  logic signed [PHASE_W-1:0] half_step;
+  logic signed [PHASE_W-1:0] dev_abs;
+  logic slip;
+
+  assign half_step = bpsk_i ? (PHASE_W'(1) <<< 30) : (PHASE_W'(1) <<< 29);
+  assign dev_abs = dev_q[PHASE_W-1] ? -dev_q : dev_q;
+  assign slip = pipe_q[1] && lock_o && dev_abs > half_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_q <= '0;
+      dev_q <= '0;
+      freq_old_q <= '0;
+      ref_q <= '0;
+      slip_o <= 1'b0;
+    end else if (start_i) begin
+      pipe_q <= '0;
+      dev_q <= '0;
+      freq_old_q <= '0;
+      ref_q <= '0;
+      slip_o <= 1'b0;
+    end else begin
+      pipe_q <= {pipe_q[0], pd_valid_i};
+      slip_o <= slip;
+      if (pd_valid_i) begin
+        dev_q <= phase_q + PHASE_W'(prop) - ref_q;
+        freq_old_q <= freq_q;
+      end
+      if (pipe_q[1]) begin
+        if (!lock_o) begin
+          ref_q <= phase_q;
+        end else if (slip) begin
+          ref_q <= ref_q + freq_old_q + (dev_q[PHASE_W-1] ? -(half_step <<< 1) : (half_step <<< 1));
+        end else begin
+          ref_q <= ref_q + freq_old_q + (dev_q >>> SLIP_LEAK);
+        end
+      end
+    end
+  end
+
+  assign freq_o = 24'(freq_q >>> 8);
+
+  `MG_ASSERT(freq_bounded, freq_q <= FREQ_LIMIT && freq_q >= -FREQ_LIMIT, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(offload_during_update, offload && pd_valid_i, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(loss_while_unlocked, loss_o && lock_o, clk_i, rst_ni)
+
+endmodule
