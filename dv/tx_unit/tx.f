@@ -1,0 +1,3 @@
+rtl/mg_pkg.sv
+-f rtl/common/common.f
+-f rtl/tx/tx.f
