@@ -44,7 +44,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model format clean tmr-check
+.PHONY: all lint test elab model mutants format clean tmr-check
 
 all: lint test elab
 
@@ -117,6 +117,10 @@ model:
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# Run each drawn mutant of a unit whose tests pass against those tests
+mutants:
+	python3 dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS)
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv' -o -name '*.svh')

@@ -81,6 +81,12 @@ in progress is sent as zeros, no further block of the frame is sent,
 ``aborted`` high. The receiver loses the frame at the next frame start or at
 its CRC check.
 
+A double error in one of ``mg_tx``'s codeword buffers is handled there: the
+block goes out as an idle block instead. The frame it belonged to then lacks a
+block, so the receiver drops it at its size or CRC check, and go-back-n sends
+a SEQ frame again. ``mg_cs`` does not track which frame the block belonged to,
+because ``mg_tx`` may hold blocks of two frames at once.
+
 ``frame_boundary_o`` pulses once when a frame ends, whether completed,
 aborted or refused. Every block carries the code rate
 ``session_i.tx_code_rate`` of the clock in which its first beat is offered.

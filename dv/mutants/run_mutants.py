@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the design and run its tests.
+
+A mutant counts as killed only when one of its tests fails by a check of its
+own (an error, a failed assertion or the cycle watchdog). A copy that does not
+build, or a run that hits the wall-clock limit, is reported as such and is no
+kill. Mutants of a unit whose own tests do not pass on the design are skipped.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
+COPY = ["rtl", "dv", "include", "tools", "Makefile"]
+BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.MULTILINE)
+
+
+def run_tests(root, tests, build):
+    result = subprocess.run(["make", "--no-print-directory", "-C", root, "test", f"T={tests}",
+                             f"BUILD={build}", "JOBS=1"], capture_output=True, text=True)
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def unit_passes(tests, build):
+    for test in tests.split():
+        status = os.path.join(build, test, "status")
+        if not os.path.exists(status):
+            ok, _ = run_tests(".", test, build)
+            if not ok:
+                return False
+        elif open(status).read().strip() != "PASS":
+            return False
+    return True
+
+
+def outcome(root, tests, build):
+    ok, output = run_tests(root, tests, build)
+    if ok:
+        return "survived"
+    logs = ""
+    for test in tests.split():
+        folder = os.path.join(root, build, test)
+        if os.path.isdir(folder):
+            for name in os.listdir(folder):
+                if name.endswith(".log"):
+                    logs += open(os.path.join(folder, name), errors="replace").read()
+    if BUILD_ERROR.search(logs) and "TEST" not in logs:
+        return "not built"
+    if "exited with 124" in output:
+        return "time-out"
+    return "killed"
+
+
+def run_one(row, build):
+    root = os.path.join(build, "mutants", row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    for item in COPY:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(root, item))
+        elif os.path.exists(item):
+            shutil.copy(item, root)
+    path = os.path.join(root, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    result = outcome(root, row["test"], "build")
+    shutil.rmtree(root, ignore_errors=True)
+    return row, result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for row in csv.reader(handle, delimiter="\t"):
+                if row and not row[0].startswith("#"):
+                    waived[row[0]] = row[1]
+    if len(waived) > 2:
+        print(f"run_mutants: {len(waived)} waivers, at most 2 are allowed")
+        return 1
+
+    active, skipped = [], []
+    checked = {}
+    for row in rows:
+        if args.only and row["id"] not in args.only.split(","):
+            continue
+        if row["test"] not in checked:
+            checked[row["test"]] = unit_passes(row["test"], args.build)
+        (active if checked[row["test"]] else skipped).append(row)
+    for row in skipped:
+        print(f"skip {row['id']} ({row['unit']}): its tests do not pass on the design yet")
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(lambda r: run_one(r, args.build), active):
+            results[row["id"]] = result
+            note = f", waived: {waived[row['id']]}" if result == "survived" and row["id"] in waived else ""
+            print(f"{result:9s} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"[{row['test']}]{note}", flush=True)
+
+    counts = {}
+    for result in results.values():
+        counts[result] = counts.get(result, 0) + 1
+    bad = [key for key, value in results.items()
+           if value in ("survived", "time-out") and key not in waived]
+    print("mutants: " + ", ".join(f"{value} {key}" for key, value in sorted(counts.items()))
+          + f", {len(skipped)} skipped")
+    if bad:
+        print("mutants not killed: " + " ".join(bad))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
