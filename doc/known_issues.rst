@@ -16,6 +16,8 @@ Failing tests
      - Reason
    * - ``acq_search_large``
      - The stepped frequency search below the hailing rate does not work yet. At 0.25 Msym/s with +0.9 MHz the frequency loop reports settled on the weak tail of its discriminator and hands off 1.75 Rs off. At 0.125 Msym/s the 160-symbol dwell per step is too slow to finish within the test.
+   * - ``phy_rx_qpsk_1m``, ``phy_rx_bpsk_1m``
+     - The receive chain at 1 Msym/s decodes every block, but the ``info_overrun`` assertion of ``mg_dmp`` fails once per idle block of the lead-in (first at about 1,580 symbols into the burst for BPSK). At 25 Msym/s it does not fire.
 
 Timing
 ------

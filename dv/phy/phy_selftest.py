@@ -1,0 +1,53 @@
+#!/usr/bin/env python3
+# Self-tests of the physical-layer model
+import itertools
+import sys
+from multiprocessing import Pool
+
+from mgphy import onair
+from mgphy.scenario import Scenario
+
+RATES = [onair.UNCODED, onair.RATE_1_2, onair.RATE_2_3, onair.RATE_4_5]
+RATIO_ENDS = {"large": (1, 200), "small": (1, 32)}
+HAILING = {"large": 25, "small": 4}
+
+
+def run(case):
+    """One noise-free burst; every data block must decode to the sent bits."""
+    name, options = case
+    scenario = Scenario(**options)
+    result = scenario.evaluate(scenario.receive(scenario.transmit()))
+    good = result["errors"] == 0 and result["lock_symbols"] is not None
+    return name, good, result
+
+
+def cases():
+    # loopback at both ends of the rate range, every modulation and code rate
+    for build, modulation in itertools.product(("large", "small"), onair.MODULATIONS):
+        for ratio in RATIO_ENDS[build]:
+            yield (f"loopback {build} R={ratio} {modulation}",
+                   dict(build=build, ratio=ratio, modulation=modulation, rate=RATES,
+                        data_blocks=len(RATES), seed=ratio))
+
+    # carrier offset of 1 MHz either way at the hailing rate
+    for build, modulation, offset in itertools.product(("large", "small"), ("bpsk", "qpsk"),
+                                                       (1.0e6, -1.0e6)):
+        yield (f"offset {build} {offset / 1e6:+.0f} MHz {modulation}",
+               dict(build=build, ratio=HAILING[build], modulation=modulation, rate=RATES,
+                    data_blocks=len(RATES), cfo_hz=offset, seed=3))
+
+
+def main():
+    passed = failed = 0
+    with Pool() as pool:
+        for name, good, result in pool.imap(run, list(cases())):
+            print(f"{'pass' if good else 'FAIL'}: {name}: {result['blocks'] - result['errors']} of "
+                  f"{result['blocks']} blocks, lock at {result['lock_symbols']}", flush=True)
+            passed += good
+            failed += not good
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

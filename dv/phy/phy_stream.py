@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+# Converter stream and expected blocks for the receive-chain testbench
+import argparse
+import os
+
+import numpy as np
+
+from mgphy import onair
+from mgphy.channel import Channel, write_samples
+from mgphy.scenario import Scenario
+
+MODULATION_CODES = {"bpsk": 0, "qpsk": 1, "dbpsk": 2, "dqpsk": 3}
+ROLLOFF_CODES = {0.25: 0, 0.35: 1, 0.5: 2}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", default="large")
+    parser.add_argument("--ratio", type=int, default=1)
+    parser.add_argument("--modulation", default="qpsk", choices=sorted(MODULATION_CODES))
+    parser.add_argument("--rolloff", type=float, default=0.35)
+    parser.add_argument("--rates", default="1", help="code rates cycled over the data blocks")
+    parser.add_argument("--blocks", type=int, default=4)
+    parser.add_argument("--esn0", type=float, default=None)
+    parser.add_argument("--esn0-file", help="take Es/N0 from the first number in this file")
+    parser.add_argument("--esn0-offset", type=float, default=0.0)
+    parser.add_argument("--cfo", type=float, default=0.0)
+    parser.add_argument("--ppm", type=float, default=0.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--bursts", type=int, default=1)
+    parser.add_argument("--lead", type=int, default=1500)
+    parser.add_argument("--transmit-only", action="store_true",
+                        help="write the noise-free transmitter samples for the channel class")
+    parser.add_argument("--channel-reference", action="store_true",
+                        help="write the reference for the channel class test instead")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    if args.channel_reference:
+        channel_reference(args.out, args.seed)
+        return
+    if args.transmit_only:
+        transmit_only(args)
+        return
+    rates = [int(r) for r in args.rates.split(",")]
+    esn0 = args.esn0
+    if args.esn0_file:
+        with open(args.esn0_file) as source:
+            esn0 = float(source.read().split()[0])
+    if esn0 is not None:
+        esn0 += args.esn0_offset
+        print(f"Es/N0 {esn0:.2f} dB")
+
+    # write each burst with its expected blocks
+    for burst in range(args.bursts):
+        seed = args.seed + burst
+        scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, rates,
+                            data_blocks=args.blocks, lead_symbols=args.lead, seed=seed,
+                            esn0_db=esn0, cfo_hz=args.cfo, ppm=args.ppm)
+        samples = scenario.transmit()
+        stem = os.path.join(args.out, f"burst{burst}")
+        write_samples(stem + "_samples.txt", samples)
+        with open(stem + "_blocks.txt", "w") as out:
+            for block in scenario.data:
+                words = np.packbits(block.info, bitorder="little").view("<u8")
+                out.write(f"{block.word:02x} " + " ".join(f"{w:016x}" for w in words) + "\n")
+        with open(stem + "_info.txt", "w") as out:
+            # burst start (converter samples), samples per symbol times 1000, data blocks
+            out.write(f"{scenario.pre} {int(round(scenario.sps * 1000))} {len(scenario.data)} "
+                      f"{len(samples)}\n")
+        print(f"burst {burst}: {len(samples)} samples, {len(scenario.data)} data blocks, "
+              f"seed {seed}")
+    with open(os.path.join(args.out, "config.txt"), "w") as out:
+        out.write(f"{args.bursts} {args.ratio} {MODULATION_CODES[args.modulation]} "
+                  f"{ROLLOFF_CODES[args.rolloff]}\n")
+
+
+def transmit_only(args):
+    """Transmitter samples of one burst and the settings the channel class needs."""
+    scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, [1],
+                        data_blocks=args.blocks, lead_symbols=args.lead, seed=args.seed)
+    wave, power = scenario.modulator.burst(scenario.burst.symbols, lead=scenario.pre)
+    write_samples(os.path.join(args.out, "tx.txt"), wave)
+    with open(os.path.join(args.out, "channel.txt"), "w") as out:
+        out.write(f"{len(wave)} {scenario.pre} {int(round(scenario.sps * 1000))} "
+                  f"{scenario.fs!r} {scenario.rs!r} {power!r} {args.esn0!r} {args.cfo!r} "
+                  f"{args.ppm!r} {args.bursts}\n")
+    with open(os.path.join(args.out, "config.txt"), "w") as out:
+        out.write(f"{args.bursts} {args.ratio} {MODULATION_CODES[args.modulation]} "
+                  f"{ROLLOFF_CODES[args.rolloff]}\n")
+    print(f"transmitter burst: {len(wave)} samples, power {power:.0f}")
+
+
+def channel_reference(out, seed):
+    """Noise-free channel output of a modulated burst and the noise statistics."""
+    scenario = Scenario("large", 2, "qpsk", 0.35, [0], data_blocks=1, lead_symbols=0,
+                        pre_symbols=0, post_symbols=0, seed=seed)
+    scenario.modulator.quantize = False
+    wave, power = scenario.modulator.burst(scenario.burst.symbols)
+    channel = Channel(scenario.fs, scenario.rs, None, cfo_hz=1.0e6, drift_hz_s=5.0e6, ppm=200.0,
+                      phase_jumps=[(1000, 0.7)], dropouts=[(2000, 100)], rms_lsb=None, adc=False)
+    expected = channel.apply(wave, power)
+    np.savetxt(os.path.join(out, "input.txt"), np.stack([wave.real, wave.imag], 1), fmt="%.17e")
+    np.savetxt(os.path.join(out, "output.txt"), np.stack([expected.real, expected.imag], 1),
+               fmt="%.17e")
+
+    # noise of the same channel on a silent input
+    count = 40000
+    noisy = Channel(scenario.fs, scenario.rs, 3.0, rms_lsb=None, adc=False, seed=seed)
+    noise = noisy.apply(np.zeros(count), power)
+    with open(os.path.join(out, "config.txt"), "w") as config:
+        config.write(f"{scenario.fs!r} {scenario.rs!r} {channel.cfo_hz!r} {channel.drift_hz_s!r} "
+                     f"{channel.ppm!r} 1000 0.7 2000 100 {len(wave)} {len(expected)}\n")
+        config.write(f"3.0 {power!r} {noisy.noise_power(power)!r} "
+                     f"{float(np.mean(np.abs(noise) ** 2))!r} {count}\n")
+    print(f"channel reference: {len(wave)} samples in, {len(expected)} out, "
+          f"noise power {noisy.noise_power(power):.1f}")
+
+
+if __name__ == "__main__":
+    main()

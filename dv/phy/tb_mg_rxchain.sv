@@ -1,0 +1,477 @@
+// Receive-chain testbench
+
+`timescale 1ns / 1ps
+
+module tb_mg_rxchain;
+  import mg_pkg::*;
+
+  localparam int unsigned MAX_BLOCKS = 4096;
+  localparam real CLK_PERIOD = 1000.0 / 480.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(CLK_PERIOD / 2.0) clk = ~clk;
+
+  // configuration
+  mg_phy_cfg_t rx_phy;
+  mg_dfe_cfg_t dfe_cfg;
+  mg_acq_cfg_t acq_cfg;
+  mg_trk_cfg_t trk_cfg;
+  mg_dmp_cfg_t dmp_cfg;
+  mg_ldd_cfg_t ldd_cfg;
+
+  // converter input
+  logic adc_valid = 1'b0;
+  mg_conv_t adc = '0;
+
+  // unit interconnect
+  logic cic_valid;
+  mg_cplx_t cic_sample;
+  logic mf_valid;
+  mg_cplx_t mf_sample;
+  mg_dfe_snap_t dfe_snap;
+  logic signed [NCO_W-1:0] freq_offset;
+  logic trk_start;
+  logic detect;
+  logic [2:0] acq_state;
+  logic sym_valid;
+  mg_cplx_t sym;
+  logic trk_lock;
+  logic trk_loss;
+  logic trk_slip;
+  logic trk_freq_valid;
+  logic signed [NCO_W-1:0] trk_freq_adj;
+  mg_trk_snap_t trk_snap;
+  logic blk_valid;
+  mg_rx_blk_t blk;
+  logic llr_valid;
+  mg_llr_t llr;
+  logic llr_last;
+  logic blk_abort;
+  logic hdr_valid;
+  mg_rx_blk_t hdr;
+  logic marker_lock;
+  logic [ESN0_W-1:0] esn0;
+  mg_dmp_evt_t dmp_evt;
+  logic dec_valid;
+  mg_dec_beat_t dec;
+  mg_ldd_evt_t ldd_evt;
+
+  mg_dfe u_dfe (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .adc_valid_i   (adc_valid),
+      .adc_i         (adc),
+      .rx_phy_i      (rx_phy),
+      .cfg_i         (dfe_cfg),
+      .restart_i     (1'b0),
+      .freq_offset_i (freq_offset),
+      .cic_valid_o   (cic_valid),
+      .cic_sample_o  (cic_sample),
+      .mf_valid_o    (mf_valid),
+      .mf_sample_o   (mf_sample),
+      .snap_o        (dfe_snap)
+  );
+
+  mg_acq u_acq (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .rx_phy_i         (rx_phy),
+      .cfg_i            (acq_cfg),
+      .restart_i        (1'b0),
+      .cic_valid_i      (cic_valid),
+      .cic_sample_i     (cic_sample),
+      .trk_lock_i       (trk_lock),
+      .trk_loss_i       (trk_loss),
+      .trk_freq_valid_i (trk_freq_valid),
+      .trk_freq_adj_i   (trk_freq_adj),
+      .freq_offset_o    (freq_offset),
+      .trk_start_o      (trk_start),
+      .detect_o         (detect),
+      .state_o          (acq_state)
+  );
+
+  mg_trk u_trk (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .rx_phy_i     (rx_phy),
+      .cfg_i        (trk_cfg),
+      .start_i      (trk_start),
+      .mf_valid_i   (mf_valid),
+      .mf_sample_i  (mf_sample),
+      .sym_valid_o  (sym_valid),
+      .sym_o        (sym),
+      .lock_o       (trk_lock),
+      .loss_o       (trk_loss),
+      .slip_o       (trk_slip),
+      .freq_valid_o (trk_freq_valid),
+      .freq_adj_o   (trk_freq_adj),
+      .snap_o       (trk_snap)
+  );
+
+  mg_dmp u_dmp (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .rx_phy_i      (rx_phy),
+      .cfg_i         (dmp_cfg),
+      .restart_i     (1'b0),
+      .trk_lock_i    (trk_lock),
+      .sym_valid_i   (sym_valid),
+      .sym_i         (sym),
+      .blk_valid_o   (blk_valid),
+      .blk_o         (blk),
+      .llr_valid_o   (llr_valid),
+      .llr_o         (llr),
+      .llr_last_o    (llr_last),
+      .blk_abort_o   (blk_abort),
+      .hdr_valid_o   (hdr_valid),
+      .hdr_o         (hdr),
+      .marker_lock_o (marker_lock),
+      .esn0_o        (esn0),
+      .evt_o         (dmp_evt)
+  );
+
+  mg_ldd u_ldd (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rx_phy_i    (rx_phy),
+      .cfg_i       (ldd_cfg),
+      .blk_valid_i (blk_valid),
+      .blk_i       (blk),
+      .llr_valid_i (llr_valid),
+      .llr_i       (llr),
+      .llr_last_i  (llr_last),
+      .blk_abort_i (blk_abort),
+      .dec_valid_o (dec_valid),
+      .dec_ready_i (1'b1),
+      .dec_o       (dec),
+      .evt_o       (ldd_evt)
+  );
+
+  // expected blocks of the current burst
+  logic [5:0] expected_word[MAX_BLOCKS];
+  logic [63:0] expected_data[MAX_BLOCKS][16];
+  bit block_good[MAX_BLOCKS];
+  int unsigned expected_count;
+  int unsigned next_expected;
+
+  // per-burst and total results
+  longint unsigned clock_count = 0;
+  longint unsigned burst_start_clock;
+  longint unsigned lock_rise_clock;
+  bit lock_pending;
+  bit lock_seen;
+  real lock_symbols;
+  real samples_per_symbol;
+  int unsigned decoded_good;
+  int unsigned decoded_bad;
+  int unsigned decoded_flagged;
+  int unsigned headers;
+  int unsigned total_blocks = 0;
+  int unsigned total_errors = 0;
+  int unsigned bursts_locked = 0;
+  int unsigned bursts_in_time = 0;
+  real lock_sum = 0.0;
+  real lock_worst = 0.0;
+
+  always @(posedge clk) clock_count <= clock_count + 1;
+
+  // marker lock counts once the header behind it is readable
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (marker_lock && !lock_pending && !lock_seen) begin
+        lock_pending <= 1'b1;
+        lock_rise_clock <= clock_count;
+      end
+      if (!marker_lock) lock_pending <= 1'b0;
+      if (hdr_valid) headers <= headers + 1;
+      if (hdr_valid && lock_pending && !lock_seen) begin
+        lock_seen <= 1'b1;
+        lock_symbols <= real'(lock_rise_clock - burst_start_clock) /
+            (real'(CLKS_PER_SAMPLE) * samples_per_symbol);
+      end
+    end
+  end
+
+  // collect decoded blocks and match them to the sent ones in order
+  logic [63:0] beat_data[16];
+  int unsigned beat_count;
+
+  always @(posedge clk) begin
+    if (rst_n && dec_valid) begin
+      beat_data[beat_count] = dec.data;
+      beat_count = beat_count + 1;
+      if (dec.last) begin
+        check_block(dec.info.hdr, dec.info.uncorrectable || dec.info.mem_error, beat_count);
+        beat_count = 0;
+      end
+    end
+  end
+
+  function automatic void check_block(mg_blk_hdr_t header, bit flagged, int unsigned beats);
+    int unsigned found = MAX_BLOCKS;
+    if (flagged) begin
+      decoded_flagged++;
+      return;
+    end
+    for (int unsigned j = next_expected; j < expected_count && found == MAX_BLOCKS; j++) begin
+      bit same = (expected_word[j] == header) && (beats == 16);
+      for (int unsigned w = 0; w < 16 && same; w++) same = (expected_data[j][w] == beat_data[w]);
+      if (same) found = j;
+    end
+    if (found == MAX_BLOCKS) begin
+      decoded_bad++;
+      $display("%0t: block with header %02h matches no sent block", $time, header);
+      if (next_expected < expected_count) begin
+        int unsigned differ;
+        differ = 0;
+        for (int unsigned w = 0; w < beats && w < 16; w++) begin
+          differ += $countones(beat_data[w] ^ expected_data[next_expected][w]);
+        end
+        $display("  %0d bits differ from block %0d (header %02h)", differ, next_expected,
+                 expected_word[next_expected]);
+      end
+    end else begin
+      block_good[found] = 1'b1;
+      decoded_good++;
+      next_expected = found + 1;
+    end
+  endfunction
+
+  // load one burst description
+  string directory;
+  int unsigned bursts;
+  int unsigned burst_samples;
+  int unsigned burst_start_sample;
+
+  task automatic load_expected(input string stem);
+    int fd;
+    int code;
+    fd = $fopen({stem, "_info.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s_info.txt", stem);
+    begin
+      int unsigned sps_milli;
+      code = $fscanf(fd, "%d %d %d %d", burst_start_sample, sps_milli, expected_count,
+                     burst_samples);
+      samples_per_symbol = real'(sps_milli) / 1000.0;
+    end
+    $fclose(fd);
+    if (expected_count > MAX_BLOCKS) $fatal(1, "too many blocks in %s", stem);
+    fd = $fopen({stem, "_blocks.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s_blocks.txt", stem);
+    for (int unsigned j = 0; j < expected_count; j++) begin
+      code = $fscanf(fd, "%h", expected_word[j]);
+      for (int unsigned w = 0; w < 16; w++) code = $fscanf(fd, "%h", expected_data[j][w]);
+      if (code != 1) $fatal(1, "short block list in %s", stem);
+      block_good[j] = 1'b0;
+    end
+    $fclose(fd);
+  endtask
+
+  // feed one converter sample every CLKS_PER_SAMPLE clocks
+  task automatic run_burst(input string stem);
+    int fd;
+    int code;
+    int sample_re;
+    int sample_im;
+    fd = $fopen({stem, "_samples.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s_samples.txt", stem);
+    for (int unsigned n = 0; n < burst_samples; n++) begin
+      code = $fscanf(fd, "%d %d", sample_re, sample_im);
+      if (code != 2) $fatal(1, "short sample file %s at %0d", stem, n);
+      @(negedge clk);
+      adc_valid = 1'b1;
+      adc.re = CONV_W'(sample_re);
+      adc.im = CONV_W'(sample_im);
+      if (n == burst_start_sample) burst_start_clock = clock_count;
+      @(negedge clk);
+      adc_valid = 1'b0;
+      repeat (CLKS_PER_SAMPLE - 2) @(negedge clk);
+      if (n % 200000 == 0 && n > 0) begin
+        $display("%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b",
+                 $time, n, burst_samples, acq_state, trk_lock, marker_lock);
+      end
+    end
+    $fclose(fd);
+
+    // let the decoder finish the last block
+    adc_valid = 1'b0;
+    repeat (60000) @(negedge clk);
+  endtask
+
+  // acquisition bursts: one transmitter burst through a seeded channel each time
+  real tx_re[$];
+  real tx_im[$];
+  real tx_power;
+  real channel_esn0;
+  real channel_cfo;
+  real channel_ppm;
+  real channel_fs;
+  real channel_rs;
+  bit stop_at_lock;
+
+  task automatic load_transmitter();
+    int fd;
+    int code;
+    int unsigned count;
+    int unsigned sps_milli;
+    int unsigned bursts_in_file;
+    int sample_re;
+    int sample_im;
+    fd = $fopen({directory, "/channel.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/channel.txt", directory);
+    code = $fscanf(fd, "%d %d %d %f %f %f %f %f %f %d", count, burst_start_sample, sps_milli,
+                   channel_fs, channel_rs, tx_power, channel_esn0, channel_cfo, channel_ppm,
+                   bursts_in_file);
+    $fclose(fd);
+    if (code != 10) $fatal(1, "malformed %s/channel.txt", directory);
+    samples_per_symbol = real'(sps_milli) / 1000.0;
+    fd = $fopen({directory, "/tx.txt"}, "r");
+    for (int unsigned n = 0; n < count; n++) begin
+      code = $fscanf(fd, "%d %d", sample_re, sample_im);
+      tx_re.push_back(real'(sample_re));
+      tx_im.push_back(real'(sample_im));
+    end
+    $fclose(fd);
+    burst_samples = count;
+    expected_count = 0;
+  endtask
+
+  task automatic run_channel_burst(input int unsigned seed);
+    mg_channel channel;
+    real re;
+    real im;
+    int unsigned fed = 0;
+    channel = new(channel_fs, channel_rs, seed);
+    channel.cfo_hz = channel_cfo;
+    channel.ppm = channel_ppm;
+    channel.reset();
+    channel.set_noise(channel_esn0, tx_power);
+    channel.gain = 512.0 / $sqrt(tx_power + channel.noise_power);
+    for (int unsigned n = 0; n < tx_re.size() && !(stop_at_lock && lock_seen); n++) begin
+      channel.put(tx_re[n], tx_im[n]);
+      while (channel.get(re, im)) begin
+        @(negedge clk);
+        adc_valid = 1'b1;
+        adc.re = CONV_W'(mg_channel::quantize(re));
+        adc.im = CONV_W'(mg_channel::quantize(im));
+        if (fed == burst_start_sample) burst_start_clock = clock_count;
+        fed++;
+        @(negedge clk);
+        adc_valid = 1'b0;
+        repeat (CLKS_PER_SAMPLE - 2) @(negedge clk);
+      end
+    end
+    repeat (2000) @(negedge clk);
+  endtask
+
+  // watchdog
+  longint unsigned watchdog_limit;
+  initial begin
+    wait (watchdog_limit != 0);
+    while (clock_count < watchdog_limit) @(posedge clk);
+    $fatal(1, "watchdog: %0d clocks", clock_count);
+  end
+
+  real fer_limit;
+  real lock_limit;
+  real lock_fraction;
+  int unsigned require_all;
+
+  initial begin
+    int fd;
+    int code;
+    int unsigned rate_div;
+    int unsigned modulation;
+    int unsigned rolloff;
+    if (!$value$plusargs("stream=%s", directory)) $fatal(1, "+stream=DIR is required");
+    if (!$value$plusargs("fer_max=%f", fer_limit)) fer_limit = 0.0;
+    if (!$value$plusargs("lock_max=%f", lock_limit)) lock_limit = 1.0e9;
+    if (!$value$plusargs("lock_fraction=%f", lock_fraction)) lock_fraction = 1.0;
+    stop_at_lock = $test$plusargs("stop_at_lock");
+    fd = $fopen({directory, "/config.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/config.txt", directory);
+    code = $fscanf(fd, "%d %d %d %d", bursts, rate_div, modulation, rolloff);
+    $fclose(fd);
+
+    // settings of the unit specifications
+    rx_phy = '{chan_freq: '0, rate_div: RATE_DIV_W'(rate_div), modulation: mg_mod_e'(modulation),
+               rolloff: mg_rolloff_e'(rolloff)};
+    dfe_cfg = '{agc_target: 16'd2896, agc_step: 4'd4, dc_shift: 4'd12};
+    acq_cfg = '{detect_ratio: 16'd5120, fll_gain: 16'd9830, settle_symbols: 16'd150,
+                leadin_symbols: 16'd1500};
+    trk_cfg = '{timing_kp: 4'(IS_SMALL ? 5 : 6), timing_ki: 4'(IS_SMALL ? 7 : 8), carrier_kp: 4'd3,
+                carrier_ki: 4'd10, cma_step: 4'd8, lms_step: 4'd10, lock_threshold: 16'd568,
+                lock_symbols: 16'd1024};
+    dmp_cfg = '{marker_threshold: 4'd8, flywheel_misses: 4'd4};
+    ldd_cfg = '{max_iter: ITER_W'(30)};
+    $display("receive chain: %0d bursts, R %0d, modulation %0d, roll-off code %0d", bursts,
+             rate_div, modulation, rolloff);
+
+    for (int unsigned b = 0; b < bursts; b++) begin
+      string stem;
+      stem = $sformatf("%s/burst%0d", directory, b);
+      if ($test$plusargs("channel")) begin
+        if (b == 0) load_transmitter();
+      end else begin
+        load_expected(stem);
+      end
+      watchdog_limit = clock_count + longint'(burst_samples + 20000) * CLKS_PER_SAMPLE + 200000;
+
+      // reset the chain before every burst
+      rst_n = 1'b0;
+      repeat (5) @(negedge clk);
+      next_expected = 0;
+      decoded_good = 0;
+      decoded_bad = 0;
+      decoded_flagged = 0;
+      headers = 0;
+      beat_count = 0;
+      lock_seen = 1'b0;
+      lock_pending = 1'b0;
+      lock_symbols = 0.0;
+      burst_start_clock = 0;
+      rst_n = 1'b1;
+      if ($test$plusargs("channel")) run_channel_burst(b + 1);
+      else run_burst(stem);
+
+      // tally the burst
+      begin
+        int unsigned errors;
+        errors = 0;
+        for (int unsigned j = 0; j < expected_count; j++) if (!block_good[j]) errors++;
+        total_blocks += expected_count;
+        total_errors += errors;
+        if (lock_seen) begin
+          bursts_locked++;
+          lock_sum += lock_symbols;
+          if (lock_symbols > lock_worst) lock_worst = lock_symbols;
+          if (lock_symbols <= lock_limit) bursts_in_time++;
+        end
+        $display(
+            "burst %0d: marker lock %s at %0.1f symbols, %0d headers, %0d of %0d blocks good, %0d bad, %0d flagged",
+            b, lock_seen ? "yes" : "no", lock_symbols, headers, expected_count - errors,
+            expected_count, decoded_bad, decoded_flagged);
+      end
+    end
+
+    // summary and verdict
+    begin
+      real fer;
+      real in_time;
+      fer = total_blocks ? real'(total_errors) / real'(total_blocks) : 1.0;
+      in_time = real'(bursts_in_time) / real'(bursts);
+      $display("FER %0.4f (%0d of %0d blocks lost)", fer, total_errors, total_blocks);
+      $display("marker lock in %0d of %0d bursts, %0d within %0.0f symbols (%0.3f), mean %0.1f, worst %0.1f",
+               bursts_locked, bursts, bursts_in_time, lock_limit, in_time,
+               bursts_locked ? lock_sum / bursts_locked : 0.0, lock_worst);
+      if (total_blocks == 0 && !$test$plusargs("channel")) $fatal(1, "no blocks were sent");
+      if (fer > fer_limit) $fatal(1, "FER %0.4f above the limit %0.4f", fer, fer_limit);
+      if (in_time < lock_fraction) $fatal(1, "marker lock in time in %0.3f of bursts, below %0.3f",
+                                          in_time, lock_fraction);
+      $display("TEST PASSED");
+      $finish;
+    end
+  end
+
+endmodule
