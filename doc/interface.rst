@@ -63,13 +63,15 @@ Every port is synchronous to ``clk_i`` (480 MHz). Types come from ``mg_pkg``.
 Reset
 -----
 
-While ``rst_ni`` is low and for two clocks after it rises, every AXI ready
-and valid output is low, ``dac_o`` is zero, ``dac_valid_o`` and ``tx_on_o``
+The reset synchronizer releases the internal reset at the second rising edge
+of ``clk_i`` after ``rst_ni`` rises. Until then every AXI ready and valid
+output is low, ``dac_o`` is zero, ``dac_valid_o`` and ``tx_on_o``
 are low, and converter samples are ignored. Every register returns to its
 reset value, so the host must program the modem again after every reset. The
 AXI4 manager forgets any transaction in flight, so the interconnect and host
-memory model must be reset together with the modem. The register port
-accepts a request in the first clock after the two-clock release.
+memory model must be reset together with the modem. The register port takes
+a request from the third clock after ``rst_ni`` rises, the first clock after
+the internal release.
 
 The frame store then initializes its memories for 2,048 clocks. Until
 ``STATUS.buf_ready`` is set the DMA fetches nothing, but registers can be
@@ -78,12 +80,17 @@ read and written.
 Register access
 ---------------
 
-Registers are 32 bits wide at word-aligned addresses. Byte strobes are
-honored on read-write registers. A read of an unmapped address returns zero
+Registers are 32 bits wide at word-aligned addresses, and address bits 1:0
+are ignored. Byte strobes are honored on read-write registers and on
+``CMD`` and ``IRQ_STATUS``. Bits outside the fields of a read-write register
+read as zero and ignore writes. A read of an unmapped address returns zero
 with an ``OKAY`` response, and a write to it or to a read-only register is
 ignored with an ``OKAY`` response. The port handles one write and one read at
-a time. A write and a read in the same clock are both served, and the read
-returns the value before the write.
+a time. A write is carried out in the clock after both its address and its
+data have been taken, and its response follows in the next clock. A read
+samples the registers in the clock after its address is taken, and its data
+follows three clocks after the address. A write and a read in the same clock
+are both served, and the read returns the value before the write.
 
 Configuration registers (``CFG_*``) have two copies. A write goes to the
 shadow copy, and a read returns the shadow copy. The shadow is applied to
@@ -139,7 +146,7 @@ from the configuration during the session.
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable bit per status bit
+     - [9:0] one enable bit per status bit
    * - 0x018
      - ``END_CAUSE``
      - RO
@@ -193,7 +200,7 @@ from the configuration during the session.
    * - 0x060
      - ``CFG_ARQ``
      - RW
-     - 0x0810
+     - 0x0810 (large), 0x0808 (small)
      - [6:0] SEQ window (1 to the build's maximum), [15:8] retransmission limit
    * - 0x064
      - ``CFG_SENDER_TIMEOUT``
@@ -233,32 +240,32 @@ from the configuration during the session.
    * - 0x080
      - ``CFG_DFE``
      - RW
-     - 0x00C8_0800
+     - 0x00C2_0B50
      - [15:0] AGC target RMS, [19:16] AGC step, [23:20] DC removal shift
    * - 0x084
      - ``CFG_ACQ0``
      - RW
-     - 0x0100_0200
+     - 0x2666_1400
      - [15:0] detection ratio, [31:16] frequency loop gain
    * - 0x088
      - ``CFG_ACQ1``
      - RW
-     - 0x05DC_0100
+     - 0x05DC_0096
      - [15:0] settle symbols, [31:16] acquisition lead-in symbols
    * - 0x08C
      - ``CFG_TRK0``
      - RW
-     - 0x0066_6666
-     - six 4-bit fields: timing kp, timing ki, carrier kp, carrier ki, CMA step, LMS step
+     - 0x00A8_A386
+     - [3:0] timing kp, [7:4] timing ki, [11:8] carrier kp, [15:12] carrier ki, [19:16] CMA step, [23:20] LMS step
    * - 0x090
      - ``CFG_TRK1``
      - RW
-     - 0x0040_0400
+     - 0x0400_0238
      - [15:0] lock threshold, [31:16] lock symbols
    * - 0x094
      - ``CFG_RX``
      - RW
-     - 0x1E48
+     - 0x1E2A
      - [3:0] marker threshold, [7:4] flywheel misses, [12:8] decoder iteration limit (1 to 30)
    * - 0x098
      - ``CFG_TX0``
@@ -322,35 +329,41 @@ Each of the three rings occupies 32 bytes of registers.
    * - Offset in ring
      - Name
      - Access
-     - Description
+     - Fields
    * - 0x00
      - ``BASE_LO``
      - RW
-     - ring base address bits 31:0, 16-byte aligned
+     - [31:0] ring base address bits 31:0, 16-byte aligned (bits 3:0 are ignored)
    * - 0x04
      - ``BASE_HI``
      - RW
-     - ring base address bits 47:32
+     - [15:0] ring base address bits 47:32
    * - 0x08
      - ``SIZE``
      - RW
-     - [3:0] log2 of the number of descriptors, 1 to 10
+     - [3:0] log2 of the number of descriptors, 1 to 10 (0 acts as 1, values above 10 as 10)
    * - 0x0C
      - ``HEAD``
      - RW
-     - index one past the last descriptor the host handed over
+     - [9:0] index one past the last descriptor the host handed over
    * - 0x10
      - ``TAIL``
      - RO
-     - index one past the last descriptor the modem completed
+     - [9:0] index one past the last descriptor the modem completed
    * - 0x14
      - ``CTRL``
      - RW
-     - [0] enable; [8] stopped (RO); [11:9] stop cause (RO): 1 read error, 2 write error, 3 descriptor not owned
+     - [0] enable, [8] stopped (RO), [11:9] stop cause (RO): 1 read error, 2 write error, 3 descriptor not owned, 4 length over 2,040 bytes
 
-Ring registers other than ``HEAD`` and ``CTRL`` may be written only while the
-ring is disabled. Writing ``CTRL.enable`` from 0 to 1 sets the modem's own
-pointers to ``TAIL`` and clears the stopped flag.
+Every ring register resets to zero. ``BASE_LO``, ``BASE_HI`` and ``SIZE`` can
+be written only while the ring is disabled, and a write while it is enabled
+is ignored. Writing ``SIZE`` takes ``HEAD``, ``TAIL`` and the modem's own
+pointers into the new range. Writing ``CTRL.enable`` from 0 to 1 clears the
+stopped flag and the cause, and fetching resumes at the first descriptor
+whose frame the modem has not yet taken (after a stop, the descriptor that
+stopped the ring). While every descriptor handed over has completed, that is
+``TAIL``. Writing ``CTRL.enable`` from 1 to 0 stops fetching. Frames already
+taken still complete, and ``TAIL`` still moves.
 
 A descriptor is 16 bytes.
 
@@ -362,7 +375,7 @@ A descriptor is 16 bytes.
      - Field
    * - 0 to 7
      - 47:0
-     - buffer address in host memory, 8-byte aligned (upper bits zero)
+     - buffer address in host memory, 8-byte aligned (bits 2:0 are ignored, upper bits zero)
    * - 8 to 11
      - 10:0
      - payload length in bytes (transmit: written by the host; receive: written by the modem)
@@ -388,24 +401,46 @@ A descriptor is 16 bytes.
 The host fills the descriptor at index ``HEAD``, sets its owner bit, and then
 writes ``HEAD`` = (``HEAD`` + 1) mod size. The modem fetches descriptors in
 order from its own pointer up to ``HEAD``. A fetched descriptor whose owner
-bit is clear stops the ring with cause 3. On completion the modem writes
-bytes 8 to 11 back with the owner bit clear and then advances ``TAIL``, so a
-descriptor below ``TAIL`` is always complete in host memory. A ring holds at
-most size - 1 descriptors handed over.
+bit is clear stops the ring with cause 3, and a transmit descriptor with a
+length above 2,040 bytes stops it with cause 4. On completion the modem
+writes bytes 8 to 11 back with the owner bit clear and then advances
+``TAIL``, so a descriptor below ``TAIL`` is complete in host memory. A ring
+holds at most size - 1 descriptors handed over.
 
 * A SEQ transmit descriptor completes when its frame is acknowledged
   (status 0) or when the session ends (status 2, unconfirmed). Completions
   come in ring order.
 * An EXP transmit descriptor completes once the frame has been read from
   host memory and sent (status 1), or dropped after a double error (status 3).
+  EXP completions can come out of ring order, and ``TAIL`` passes a
+  descriptor only when every one before it has completed.
+* A transmit completion writes the length as posted, the status and a clear
+  owner bit. The sequence number, session number and frame type read zero.
 * A receive descriptor completes when its frame is in host memory. The
-  buffer must hold 2,040 bytes. SEQ frames arrive in order and exactly once.
-  A received frame waits in the frame store while no receive descriptor is
-  available.
+  buffer must hold 2,040 bytes. Only the bytes of the frame are written (the
+  last word with byte strobes). The completion writes the length, sequence
+  number, session number, frame type, status 0 and a clear owner bit. SEQ
+  frames arrive in order and exactly once. A received frame waits in the
+  frame store while no receive descriptor is available.
+* A received frame that meets a double error in the frame store is not
+  completed. Its descriptor takes the next frame, and the buffer may hold
+  part of the dropped frame beyond the length of the next one.
 
 An AXI error response stops the ring concerned with its cause and sets
-``IRQ_STATUS.dma_error``. A read error while fetching a held SEQ frame again
-ends the session with its own cause.
+``IRQ_STATUS.dma_error``. Stopping ends fetching only:
+
+* A read error on a descriptor or a payload stops the ring at that
+  descriptor. Transmit frames of the same ring fetched behind it are freed
+  and fetched again after the ring is enabled again.
+* A write error on a transmit completion stops the ring, and ``TAIL`` still
+  passes the descriptor, whose owner bit stays set.
+* A write error on a received frame leaves its descriptor incomplete and
+  stops the ring at it. The frame, and any frame already taken behind it,
+  is reported to the link layer as not delivered.
+
+A read error while fetching a held SEQ frame again ends the session with its
+own cause (``END_CAUSE`` 4). It neither stops the ring nor sets
+``dma_error``.
 
 Interrupt
 ---------
@@ -557,8 +592,9 @@ Snapshot
 --------
 
 ``CMD.capture`` freezes, in one clock, the scalars below and the ring of the
-last 64 equalized symbols. They stay frozen until ``CMD.release``. While
-released they follow the modem.
+last 64 equalized symbols. The window holds the values of the clock after the
+write is carried out. They stay frozen until ``CMD.release``. While released
+they follow the modem one clock late. A write with both bits set captures.
 
 .. list-table::
    :header-rows: 1
@@ -604,6 +640,8 @@ Requests that meet
      - either value; the order is free
    * - ``CMD.clear_counters`` in the clock a counter counts
      - the counter reads zero afterwards
+   * - ``CMD.capture`` and ``CMD.release`` in one write
+     - the window is captured
    * - A ``HEAD`` write while the modem compares against ``HEAD``
      - the modem sees the old or the new value; the order is free, and no descriptor is lost because it compares again
    * - ``CMD.teardown`` while a transmit frame is being fetched
@@ -612,5 +650,7 @@ Requests that meet
      - ignored
    * - Two receive descriptors that point to the same host buffer
      - written in delivery order, so the later frame remains
+   * - A double error in a SEQ frame while ``mg_cs`` is sending it
+     - the frame is fetched again once the send has ended
    * - An acknowledgment for a held frame while it is being fetched again
      - the buffer is released when the fetch ends, and the descriptor completes as acknowledged

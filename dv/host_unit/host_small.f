@@ -1,0 +1,2 @@
++define+MG_BUILD_SMALL
+-f dv/host_unit/host_large.f
