@@ -57,8 +57,9 @@ Transmit
 At every block boundary the transmit half picks, in this order:
 
 #. a control block, if ``mg_arq`` offers a PLCW or ``mg_mac`` offers a
-   control word. It takes the PLCW first, at most one per block, then
-   ``mg_mac`` words until 15 words are taken or none is offered;
+   control word. A PLCW offered when the block starts becomes its first word,
+   and ``mg_mac`` words follow until 15 words are taken or none is offered. A
+   PLCW offered later waits for the next control block;
 #. the next block of the frame in progress;
 #. a new frame, if ``mg_arq`` requests one.
 

@@ -316,7 +316,8 @@ module mg_buf
         xfer_last_q       <= xfer_grant;
         xfer_rsp_q.ok     <= op_ok;
         xfer_rsp_q.buf_id <= op_id;
-        xfer_rsp_q.len    <= op_alloc ? (op.set_len ? op.len : '0) : len_q[slot(op.buf_id)];
+        xfer_rsp_q.len    <= (op_alloc || op_ok) && op.set_len ? op.len
+            : (op_alloc ? '0 : len_q[slot(op.buf_id)]);
       end
     end
   end

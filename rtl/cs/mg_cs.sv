@@ -132,18 +132,30 @@ module mg_cs
     .evt_addr_mismatch_o (evt_o.rx_addr_mismatch)
   );
 
-  // Share the ownership port, receive side first
-  assign xfer_req_valid_o = rx_xfer_valid || tx_xfer_valid;
-  assign xfer_req_o = rx_xfer_valid ? rx_xfer_req : tx_xfer_req;
-  assign rx_xfer_ready = rx_xfer_valid && xfer_req_ready_i;
-  assign tx_xfer_ready = !rx_xfer_valid && xfer_req_ready_i;
+  logic pick_rx;
+  logic held_q;
+  logic held_rx_q;
 
-  // Route the answer to the side whose request was taken
+  // Share the ownership port, receive side first, and keep a waiting request
+  // on the port until it is taken
+  assign pick_rx = held_q ? held_rx_q : rx_xfer_valid;
+  assign xfer_req_valid_o = pick_rx ? rx_xfer_valid : tx_xfer_valid;
+  assign xfer_req_o = pick_rx ? rx_xfer_req : tx_xfer_req;
+  assign rx_xfer_ready = pick_rx && xfer_req_ready_i;
+  assign tx_xfer_ready = !pick_rx && xfer_req_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_q      <= 1'b0;
+      held_rx_q   <= 1'b0;
       rsp_to_rx_q <= 1'b0;
-    end else if (xfer_req_valid_o && xfer_req_ready_i) begin
-      rsp_to_rx_q <= rx_xfer_valid;
+    end else begin
+      held_q    <= xfer_req_valid_o && !xfer_req_ready_i;
+      held_rx_q <= pick_rx;
+      // Route the answer to the side whose request was taken
+      if (xfer_req_valid_o && xfer_req_ready_i) begin
+        rsp_to_rx_q <= pick_rx;
+      end
     end
   end
 

@@ -240,7 +240,8 @@ module mg_cs_rx
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    xfer_req_valid_o = state_q inside {RX_ALLOC, RX_FREE};
+    // A free waits for the last write of the frame to leave
+    xfer_req_valid_o = state_q == RX_ALLOC || (state_q == RX_FREE && !wr_valid_q);
     xfer_req_o       = '0;
     xfer_req_o.buf_id = buf_q;
     xfer_req_o.bclass = CLASS_RX;
@@ -437,7 +438,7 @@ module mg_cs_rx
 
         // Return the buffer of a frame that failed
         RX_FREE: begin
-          if (xfer_req_ready_i && !wr_valid_q) begin
+          if (xfer_req_valid_o && xfer_req_ready_i) begin
             state_q <= RX_FREE_WAIT;
           end
         end

@@ -90,6 +90,9 @@ module mg_cs_tx
   logic [4:0]           blocks;
   logic [LEN_W+1:0]     last_bytes;
   logic [4:0]           block_q;
+  mg_rate_e             rate_q;
+  logic                 offered_q;
+  mg_rate_e             block_rate;
   logic [AIR_W-1:0]     air_word_q;
   logic [BLK_BEATS_W-1:0] beat_q;
   logic [BLK_BEATS_W-1:0] block_beats;
@@ -245,7 +248,6 @@ module mg_cs_tx
 
   logic [CW_W-1:0]   ctrl_q [CTRL_WORDS_PER_BLK];
   logic [CTRL_W-1:0] ctrl_count_q;
-  logic              plcw_taken_q;
   logic [3:0]        ctrl_fed_q;
   logic              ctrl_pending;
   logic [WORD_W-1:0] ctrl_beat;
@@ -305,16 +307,33 @@ module mg_cs_tx
 
   assign beat_fire = txb_valid_o && txb_ready_i;
 
+  // Take the code rate in the clock the first beat is offered, then hold it
+  assign block_rate = offered_q ? rate_q : code_rate_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q    <= RATE_UNCODED;
+      offered_q <= 1'b0;
+    end else if (beat_fire && txb_o.last) begin
+      offered_q <= 1'b0;
+    end else if (txb_valid_o && !offered_q) begin
+      rate_q    <= code_rate_i;
+      offered_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
   logic ctrl_take;
+  logic plcw_first;
 
   assign ctrl_take = state_q == TX_CTRL_TAKE && ctrl_count_q != CTRL_W'(CTRL_WORDS_PER_BLK)
-      && ctrl_pending;
-  assign plcw_ready_o = ctrl_take && plcw_valid_i && !plcw_taken_q;
-  assign mac_cw_ready_o = ctrl_take && !(plcw_valid_i && !plcw_taken_q) && mac_cw_valid_i;
+      && (plcw_first || mac_cw_valid_i);
+  assign plcw_first = plcw_valid_i && ctrl_count_q == '0;
+  assign plcw_ready_o = ctrl_take && plcw_first;
+  assign mac_cw_ready_o = ctrl_take && !plcw_first && mac_cw_valid_i;
 
   always_comb begin
     crc_start = 1'b0;
@@ -351,14 +370,14 @@ module mg_cs_tx
     txb_o.last    = beat_q == block_beats - 1'b1;
     if (state_q == TX_CTRL_SEND) begin
       txb_valid_o    = 1'b1;
-      txb_o.hdr      = '{size: SIZE_512, btype: BLK_CONTROL, rate: code_rate_i};
+      txb_o.hdr      = '{size: SIZE_512, btype: BLK_CONTROL, rate: block_rate};
       txb_o.data     = ctrl_beat;
       txb_o.last     = beat_q == BLK_BEATS_W'(7);
     end else if (state_q == TX_DATA) begin
       txb_valid_o    = data_beat_ready;
       txb_o.hdr.size  = block_size;
       txb_o.hdr.btype = (block_q == '0) ? BLK_FRAME_START : BLK_FRAME_CONT;
-      txb_o.hdr.rate  = code_rate_i;
+      txb_o.hdr.rate  = block_rate;
       txb_o.data      = data_beat;
     end
   end
@@ -392,7 +411,6 @@ module mg_cs_tx
       tail_fed_q         <= 1'b0;
       tail_q             <= '0;
       ctrl_count_q       <= '0;
-      plcw_taken_q       <= 1'b0;
       ctrl_fed_q         <= '0;
       frame_done_valid_o <= 1'b0;
       frame_done_o       <= '0;
@@ -421,7 +439,6 @@ module mg_cs_tx
           if (ctrl_pending) begin
             state_q      <= TX_CTRL_TAKE;
             ctrl_count_q <= '0;
-            plcw_taken_q <= 1'b0;
           end else if (active_q) begin
             state_q <= TX_DATA;
           end else if (frame_req_valid_i) begin
@@ -460,11 +477,8 @@ module mg_cs_tx
         // Collect up to 15 words, the PLCW at most once
         TX_CTRL_TAKE: begin
           if (ctrl_take) begin
-            ctrl_q[ctrl_count_q] <= (plcw_valid_i && !plcw_taken_q) ? plcw_i : mac_cw_i;
+            ctrl_q[ctrl_count_q] <= plcw_first ? plcw_i : mac_cw_i;
             ctrl_count_q         <= ctrl_count_q + 1'b1;
-            if (plcw_valid_i && !plcw_taken_q) begin
-              plcw_taken_q <= 1'b1;
-            end
           end else begin
             for (int word = 0; word < CTRL_WORDS_PER_BLK; word++) begin
               if (CTRL_W'(word) >= ctrl_count_q) begin
