@@ -112,8 +112,8 @@ First review
    * - DR-19
      - Below about 0.73 Msym/s the band-edge loop cannot pull in 1 MHz and the CIC aliases signals far off the NCO.
      - minor
-     - Stepped NCO search around the carried-over frequency below the hailing rate.
-     - loss-of-lock test at 0.125 Msym/s with drift (planned)
+     - Stepped NCO search around the carried-over frequency below the hailing rate, and on a detection a scan of the neighbouring steps by band-edge power before the FLL starts.
+     - ``acq_search_large`` and ``acq_search_small`` (0.25 and 0.125 Msym/s, 0.9 and 0.8 MHz off); loss-of-lock test at 0.125 Msym/s with drift (planned)
    * - DR-20
      - Traffic and window figures were off.
      - minor

@@ -258,6 +258,10 @@ States
      - track
      - off
      - plus ``trk_freq_adj_i`` on each ``trk_freq_valid_i``
+   * - 4
+     - locate
+     - off
+     - a candidate step around the detection
 
 In the search state ``mg_acq`` waits for ``detect_o``. When it is set at the
 end of a power block, the FLL starts and the state becomes pull. In the pull
@@ -277,8 +281,22 @@ state, because the blind pull may have locked onto noise.
 Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
 through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``
 and so on, while the step stays within ``SPAN``, and then starts again at
-E. FR moves to the next step after 24 power blocks without detection. A
-detection starts the FLL from the current step.
+E. FR moves to the next step after 12 power blocks without detection.
+
+A detection there does not start the FLL at once. The power detector sees
+the whole CIC band, which reaches 2.4 Rs (large build) or 4 Rs (small build)
+to either side of the NCO, while the band-edge discriminator pulls in only
+about 1 Rs and settles falsely on a carrier further out. The state becomes
+locate, and the candidates ``S - K STEP`` to ``S + K STEP`` around the
+current step S are measured in turn, from the lowest, with K = 3 in the large
+build and 4 in the small build. A candidate further than ``SPAN`` from E is
+passed over. For each candidate FR takes its frequency, the next two FLL
+blocks are skipped, and the two after them are scored by the sum of their
+``64 q + m``, with q and m of ``Su + Sl`` as in the discriminator. Then FR
+takes the candidate with the highest score (the first one on a tie, and S
+when no score is above 0), and the FLL starts in the pull state. The
+band-edge power is high only while the carrier is within about 1 Rs of the
+NCO, so the FLL starts within its pull-in range.
 
 While tracking, FR follows the corrections of ``mg_trk``, saturating at the
 32-bit range, and every clock with ``trk_lock_i`` high copies FR into the
@@ -314,4 +332,12 @@ sine part of the taps is odd and the cosine part even, so each pair of taps
 needs four products) and then square their outputs, one scales the
 detection threshold and one forms the discriminator and the FLL step. All
 five are 18 x 18 bits or smaller with two pipeline stages. A band-edge
-output takes 18 clocks in the large build and 24 in the small build.
+output takes 19 clocks in the large build and 25 in the small build.
+
+No adder is wider than 32 bits. The power sums, the level and the floor are
+formed in a low half of 19 bits and a high half that follows one clock later
+with the registered carry. The band-edge accumulators are split at bit 14,
+the rounding point of the outputs, and the sums Su and Sl and the sum and
+difference in the FLL at bit 20. The FLL also gives its leading-one search
+and its normalizing shift a clock each. These steps add some clocks to the
+detector and the FLL, which act once per block of 32 samples or outputs.

@@ -348,7 +348,11 @@ Every stage is folded over the clocks between its samples. The mixer uses one
 multiplier for its four products, and the sine table is read twice per
 sample. The CIC integrators run in a skewed schedule, one stage per clock,
 and every CIC adder is split in two halves of at most 24 bits with a
-registered carry.
+registered carry. The FIR accumulators add the low 17 bits of the products
+first and the high bits one clock later with the carry, and the AGC block sum
+is split the same way at bit 19. The AGC rounds after a shift by 17 - e that
+is clamped to 18 bits, which gives the rounding of ``y[j]`` without a wide
+adder.
 The halfband and the matched filter are one folded symmetric FIR each: the
 delay line is a circular register array, two taps that share a coefficient
 are added before the multiply, and the unique taps are shared among 2 tap

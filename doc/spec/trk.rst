@@ -271,7 +271,18 @@ the filter, the timing detector, the derotation and abs(y)^2 on one, and the
 error rotation, the CMA error and the tap updates on the other. The
 interpolator has three 18-to-24 by 17 multipliers and a constant multiplier
 per part. Each multiply takes three clock stages after its operands are
-registered.
+registered. The complex multipliers add the partial products of the low and
+the high halves apart and join them in the last stage, so no adder spans a
+full 37-bit product.
+
+The timing loop shifts and clamps the detector output in one clock (the
+increment to +-2^24, which saturates the integrator the same way), updates
+the integrator in the next and forms the step in the third. The carrier loop
+takes four clocks per symbol: it shifts the phase error and clamps the
+increment to +-2^29, adds the proportional term to f and theta and updates
+f, moves theta, and then checks for a slip. Every update is done before the
+next symbol reaches the derotation. A tap update clamps the scaled product to
++-2^25 before the add, which saturates the tap the same way.
 
 Measured performance
 --------------------

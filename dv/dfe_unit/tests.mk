@@ -35,4 +35,11 @@ acq_search_large_TOP := tb_mg_acq
 acq_search_large_FILES := dv/dfe_unit/tb_acq_large.f
 acq_search_large_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build large --set search --out $(BUILD)/acq_search_large/vec
 acq_search_large_ARGS := +vectors=$(BUILD)/acq_search_large/vec
-KNOWN_FAILING += acq_search_large
+acq_search_large_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
+TESTS += acq_search_small
+acq_search_small_TOP := tb_mg_acq
+acq_search_small_FILES := dv/dfe_unit/tb_acq_small.f
+acq_search_small_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build small --set search --out $(BUILD)/acq_search_small/vec
+acq_search_small_ARGS := +vectors=$(BUILD)/acq_search_small/vec
+acq_search_small_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll

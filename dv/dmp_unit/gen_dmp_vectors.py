@@ -12,6 +12,7 @@ HDR_MASK = 0x9E3779B9
 SYM_RADIUS = 2896
 QPSK_LEVEL = 2048
 LLR_UNIT = 0.375
+HEADER_CLOCKS = 41
 MODS = {"bpsk": (1, False), "qpsk": (2, False), "dbpsk": (1, True), "dqpsk": (2, True)}
 MOD_CODE = {"bpsk": 0, "qpsk": 1, "dbpsk": 2, "dqpsk": 3}
 
@@ -149,7 +150,7 @@ def rotate_hard(bits, rotation, qm):
     return out
 
 
-def model(mod, symbols, threshold, flywheel, lock_drop):
+def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
     """Expected event stream of mg_dmp for a symbol list."""
     qm, diff = MODS[mod]
     events = []
@@ -163,6 +164,7 @@ def model(mod, symbols, threshold, flywheel, lock_drop):
     marker_bits = [(MARKER >> j) & 1 for j in range(64)]
     block = None
     for index, cur in enumerate(symbols):
+        decided_header = False
         diff_soft = soft_values(mod, cur, prev, 0) if diff else None
         prev = cur
         bits = hard_bits(mod, cur, diff_soft)
@@ -204,11 +206,22 @@ def model(mod, symbols, threshold, flywheel, lock_drop):
                                  shift=use[2], length=block_length(hdr), bits=0)
                     state, count = "body", 0
                     block["decode_at"] = index
+                    if header_early:
+                        # Decide at once when the decoder finishes before the next symbol
+                        if block["readable"]:
+                            events.append(("H", block["hdr"], block["esn0"]))
+                        else:
+                            locked = False
+                            events.append(("M", 0))
+                            state, count = "search", 0
+                            prev_valid = False
+                            decided_header = True
             elif state == "body":
                 if block["bits"] == 0 and block.get("decode_at") is not None:
                     # header decision lands before the first body LLR leaves
-                    if block["readable"]:
+                    if block["readable"] and not header_early:
                         events.append(("H", block["hdr"], block["esn0"]))
+                    if block["readable"]:
                         if (block["hdr"] >> 2) & 3 != 3:
                             events.append(("B", block["hdr"], block["esn0"], block["length"]))
                             block["announced"] = True
@@ -234,7 +247,7 @@ def model(mod, symbols, threshold, flywheel, lock_drop):
             count += qm
 
         # Marker decision at this symbol
-        if state in ("search", "marker"):
+        if state in ("search", "marker") and not decided_header:
             best_count, best_rot = 65, 0
             rotations = 1 if diff else (4 if qm == 2 else 2)
             for rot in range(rotations):
@@ -298,8 +311,12 @@ def main():
     p.add_argument("--threshold", type=int, default=10)
     p.add_argument("--flywheel", type=int, default=2)
     p.add_argument("--lock-drop", type=int, default=-1, help="symbol after which lock drops")
+    p.add_argument("--lock-drop-header", type=int, default=-1,
+                   help="block after whose last header symbol lock drops")
+    p.add_argument("--gap", type=int, default=19, help="clocks per symbol in the testbench")
     p.add_argument("--seed", type=int, default=1)
     args = p.parse_args()
+    header_early = args.gap > HEADER_CLOCKS
 
     rng = np.random.default_rng(args.seed)
     qm, diff = MODS[args.mod]
@@ -317,6 +334,8 @@ def main():
     air = [int(b) for b in rng.integers(0, 2, args.lead * qm)]
     info = []
     for k, hdr in enumerate(headers):
+        if k == args.lock_drop_header:
+            args.lock_drop = (len(air) + 64 + 32) // qm - 1
         marker = [(MARKER >> j) & 1 for j in range(64)]
         if k == args.spoil_marker:
             marker = [b ^ int(r) for b, r in zip(marker, rng.integers(0, 2, 64))]
@@ -360,11 +379,11 @@ def main():
             for z in symbols]
 
     lock_drop = args.lock_drop if args.lock_drop >= 0 else None
-    events, esn0_out = model(args.mod, ints, args.threshold, args.flywheel, lock_drop)
+    events, esn0_out = model(args.mod, ints, args.threshold, args.flywheel, lock_drop, header_early)
     if args.reset_at >= 0:
         # After a reset the unit starts afresh on the remaining symbols
         after, esn0_out = model(args.mod, ints[args.reset_at + 1:], args.threshold, args.flywheel,
-                                None)
+                                None, header_early)
     else:
         after = []
 

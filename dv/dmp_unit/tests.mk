@@ -85,3 +85,21 @@ dmp_high_snr_FILES := dv/dmp_unit/tb_dmp.f
 dmp_high_snr_PRE := $(DMP_GEN) --out $(BUILD)/dmp_high_snr/vec --esn0 35 --headers 1,20,6,9
 dmp_high_snr_ARGS := +vectors=$(BUILD)/dmp_high_snr/vec +min_blocks=3
 dmp_high_snr_RANDOM_INIT := $(DMP_INIT)
+
+# Idle blocks and an unreadable header at the hailing rate, where each header
+# is decoded before the first symbol of its codeblock arrives
+TESTS += dmp_idle_hailing
+dmp_idle_hailing_TOP := tb_mg_dmp
+dmp_idle_hailing_FILES := dv/dmp_unit/tb_dmp.f
+dmp_idle_hailing_PRE := $(DMP_GEN) --out $(BUILD)/dmp_idle_hailing/vec --esn0 12 --seed 8 --headers 0x0c,0x0c,0x0c,0x0c,0x01,0x0c,0x15,0x0c --spoil-header 2 --gap 480
+dmp_idle_hailing_ARGS := +vectors=$(BUILD)/dmp_idle_hailing/vec +gap=480 +min_blocks=2 +min_headers=7
+dmp_idle_hailing_RANDOM_INIT := $(DMP_INIT)
+
+# Loss of lock between the header and the codeblock of a data block at the
+# hailing rate, then three idle blocks, so the next data block reuses its tag
+TESTS += dmp_idle_hailing_abort
+dmp_idle_hailing_abort_TOP := tb_mg_dmp
+dmp_idle_hailing_abort_FILES := dv/dmp_unit/tb_dmp.f
+dmp_idle_hailing_abort_PRE := $(DMP_GEN) --out $(BUILD)/dmp_idle_hailing_abort/vec --mod bpsk --esn0 12 --seed 9 --headers 0x0c,0x01,0x0c,0x0c,0x0c,0x05,0x0c --lock-drop-header 1 --gap 480
+dmp_idle_hailing_abort_ARGS := +vectors=$(BUILD)/dmp_idle_hailing_abort/vec +gap=480 +min_blocks=1 +min_headers=6
+dmp_idle_hailing_abort_RANDOM_INIT := $(DMP_INIT)

@@ -1,5 +1,4 @@
 rtl/acq/mg_acq_tables_pkg.sv
-rtl/acq/mg_acq_mult.sv
 rtl/acq/mg_acq_power.sv
 rtl/acq/mg_acq_band_edge.sv
 rtl/acq/mg_acq_fll.sv

@@ -5,9 +5,13 @@ Tables: band-edge filter coefficients of both builds, the reciprocal table of
 the discriminator normalization and the per-rate gain and step table.
 Usage: gen_acq_tables.py [OUT.sv], then format OUT.sv with verible-verilog-format.
 """
+import os
 import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from sv_tables import sv_array  # noqa: E402
 
 ROLLOFFS = (0.25, 0.35, 0.5)
 # build, clocks per converter sample, CIC samples per symbol, band-edge taps,
@@ -48,18 +52,6 @@ def rate_entry(rate_div, sps, clocks, busy):
     while (1 << decim_log2) * rate_div * clocks < busy:
         decim_log2 += 1
     return mantissa, shift, decim_log2
-
-
-def sv_array(name, width, values, signed=True, per_line=8):
-    kind = "logic signed" if signed else "logic"
-    lines = [f"  localparam {kind} [{width - 1}:0] {name} [{len(values)}] = '{{"]
-    for start in range(0, len(values), per_line):
-        chunk = values[start : start + per_line]
-        text = ", ".join(str(int(v)) for v in chunk)
-        last = start + per_line >= len(values)
-        lines.append(f"    {text}{'' if last else ','}")
-    lines.append("  };")
-    return lines
 
 
 def main(out_path):

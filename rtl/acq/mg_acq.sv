@@ -32,7 +32,8 @@ module mg_acq
     ACQ_SEARCH = 3'd0,
     ACQ_PULL   = 3'd1,
     ACQ_BLIND  = 3'd2,
-    ACQ_TRACK  = 3'd3
+    ACQ_TRACK  = 3'd3,
+    ACQ_LOCATE = 3'd4
   } acq_state_e;
 
   localparam int signed LIMIT = IS_SMALL ? 167772160 : 44739243;
@@ -41,12 +42,18 @@ module mg_acq
   localparam int unsigned SAMPLE_UNITS = IS_SMALL ? 1 : 5;
   localparam int unsigned SYMBOL_UNITS = IS_SMALL ? 8 : 24;
   localparam int unsigned TIME_W = 24;
-  localparam int unsigned DWELL_BLOCKS = 24;
+  localparam int unsigned DWELL_BLOCKS = 12;
   localparam int unsigned LOST_BLOCKS = 8;
   localparam int unsigned GEAR_BLOCKS = 6;
   localparam logic [2:0] GEAR_MAX = 3'd4;
   localparam int signed SETTLE_LOW = 6554;
   localparam int signed SETTLE_HIGH = 13107;
+  // Locate: candidate steps on either side of a detection, as many as the CIC
+  // band holds, FLL blocks skipped after each move and blocks measured
+  localparam int unsigned LOCATE_REACH = IS_SMALL ? 4 : 3;
+  localparam int unsigned LOCATE_STEPS = 2 * LOCATE_REACH + 1;
+  localparam int unsigned LOCATE_SKIP = 2;
+  localparam int unsigned LOCATE_BLOCKS = 2;
 
   acq_state_e                   state_q;
   logic                         primed_q;
@@ -82,6 +89,19 @@ module mg_acq
   logic                         fll_done;
   logic signed [          16:0] ratio;
   logic signed [     NCO_W-1:0] delta;
+  logic        [          11:0] fll_level;
+  logic signed [     NCO_W-1:0] step_offset;
+  logic signed [     NCO_W-1:0] locate_offset_q;
+  logic signed [     NCO_W-1:0] best_offset_q;
+  logic        [           3:0] locate_index_q;
+  logic        [           2:0] rewind_q;
+  logic        [           1:0] locate_count_q;
+  logic        [          12:0] score_q;
+  logic        [          12:0] best_score_q;
+  logic                         locate_move_q;
+  logic                         locate_end_q;
+  logic                         locate_start_q;
+  logic                         locate_in_span;
   logic signed [          16:0] smooth_next;
   logic signed [       NCO_W:0] pulled;
   logic signed [       NCO_W:0] tracked;
@@ -175,7 +195,8 @@ module mg_acq
       .shift_i(shift_q),
       .done_o (fll_done),
       .ratio_o(ratio),
-      .delta_o(delta)
+      .delta_o(delta),
+      .level_o(fll_level)
   );
 
   // FLL step, clamped around the entry frequency
@@ -189,6 +210,8 @@ module mg_acq
                 && settle_next >= settle_limit;
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
   assign step_freq = negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
+  assign step_offset = negative_q ? -$signed(magnitude_q) : $signed(magnitude_q);
+  assign locate_in_span = locate_offset_q <= $signed(SPAN) && locate_offset_q >= -$signed(SPAN);
 
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
@@ -196,12 +219,15 @@ module mg_acq
     if (!restart_q && power_block) begin
       unique case (state_q)
         ACQ_SEARCH:
-        fll_start = detect || (!below_hail_q && cfg_i.leadin_symbols != '0
-                                           && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
+        fll_start = !below_hail_q && (detect || (cfg_i.leadin_symbols != '0
+                                           && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
         ACQ_BLIND: fll_start = detect;
         ACQ_TRACK: fll_start = detect && blind_handoff_q && !trk_lock_i && !trk_loss_i;
         default: fll_start = 1'b0;
       endcase
+    end
+    if (!restart_q && state_q == ACQ_LOCATE && locate_start_q) begin
+      fll_start = 1'b1;
     end
   end
 
@@ -222,8 +248,19 @@ module mg_acq
       smooth_q        <= '0;
       blind_handoff_q <= 1'b0;
       start_q         <= 1'b0;
+      locate_offset_q <= '0;
+      best_offset_q   <= '0;
+      locate_index_q  <= '0;
+      rewind_q        <= '0;
+      locate_count_q  <= '0;
+      score_q         <= '0;
+      best_score_q    <= '0;
+      locate_move_q   <= 1'b0;
+      locate_end_q    <= 1'b0;
+      locate_start_q  <= 1'b0;
     end else begin
       start_q <= 1'b0;
+      locate_start_q <= 1'b0;
       if (state_q == ACQ_TRACK && trk_lock_i) begin
         good_q          <= freq_q;
         blind_handoff_q <= 1'b0;
@@ -250,7 +287,17 @@ module mg_acq
       end else begin
         unique case (state_q)
           ACQ_SEARCH: begin
-            if (power_block) begin
+            if (power_block && below_hail_q && detect) begin
+              // Measure the steps around this one before the FLL starts
+              state_q         <= ACQ_LOCATE;
+              locate_offset_q <= step_offset;
+              best_offset_q   <= step_offset;
+              locate_index_q  <= '0;
+              rewind_q        <= 3'(LOCATE_REACH);
+              best_score_q    <= '0;
+              locate_move_q   <= 1'b1;
+              locate_end_q    <= 1'b0;
+            end else if (power_block) begin
               blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
               if (below_hail_q) begin
                 // Step the NCO after a dwell without detection
@@ -321,6 +368,51 @@ module mg_acq
                 state_q         <= ACQ_TRACK;
                 start_q         <= 1'b1;
                 blind_handoff_q <= (state_q == ACQ_BLIND);
+              end
+            end
+          end
+          ACQ_LOCATE: begin
+            if (locate_end_q) begin
+              // Go to the step with the most band-edge power and start the FLL
+              freq_q <= entry_q + best_offset_q;
+              locate_end_q <= 1'b0;
+              locate_start_q <= 1'b1;
+            end else if (rewind_q != '0) begin
+              // Start from the lowest candidate
+              locate_offset_q <= locate_offset_q - $signed(step_size_q);
+              rewind_q <= rewind_q - 1'b1;
+            end else if (locate_move_q) begin
+              // Move to the next candidate within the span, or pass it over
+              if (locate_in_span) begin
+                freq_q <= entry_q + locate_offset_q;
+                locate_move_q <= 1'b0;
+                locate_count_q <= '0;
+                score_q <= '0;
+              end else if (locate_index_q == 4'(LOCATE_STEPS - 1)) begin
+                locate_move_q <= 1'b0;
+                locate_end_q  <= 1'b1;
+              end else begin
+                locate_offset_q <= locate_offset_q + $signed(step_size_q);
+                locate_index_q  <= locate_index_q + 1'b1;
+              end
+            end else if (fll_done) begin
+              // Skip the blocks that saw the move, then sum the log power
+              locate_count_q <= locate_count_q + 1'b1;
+              if (locate_count_q >= 2'(LOCATE_SKIP)) begin
+                score_q <= score_q + 13'(fll_level);
+              end
+              if (locate_count_q == 2'(LOCATE_SKIP + LOCATE_BLOCKS - 1)) begin
+                if (score_q + 13'(fll_level) > best_score_q) begin
+                  best_score_q  <= score_q + 13'(fll_level);
+                  best_offset_q <= locate_offset_q;
+                end
+                if (locate_index_q == 4'(LOCATE_STEPS - 1)) begin
+                  locate_end_q <= 1'b1;
+                end else begin
+                  locate_offset_q <= locate_offset_q + $signed(step_size_q);
+                  locate_index_q  <= locate_index_q + 1'b1;
+                  locate_move_q   <= 1'b1;
+                end
               end
             end
           end

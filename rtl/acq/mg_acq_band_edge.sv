@@ -26,15 +26,19 @@ module mg_acq_band_edge
   localparam int unsigned OP_W = SAMPLE_W + 1;
   localparam int unsigned P_W = 2 * (OP_W + 1);
   localparam int unsigned ACC_W = 36;
+  // The accumulators split at the rounding point of the outputs
+  localparam int unsigned ACC_LO_W = 14;
+  localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
   localparam int unsigned OUT_W = 17;
-  localparam int unsigned POWER_W = 2 * OUT_W;
   localparam int unsigned SUM_W = 40;
-  // operands, two multiply stages, accumulate
-  localparam int unsigned MAC_STEPS = 4;
-  // form outputs, two squares, two multiply stages, accumulate
-  localparam int unsigned TAIL_STEPS = 5;
+  localparam int unsigned SUM_LO_W = 20;
+  localparam int unsigned SUM_HI_W = SUM_W - SUM_LO_W;
+  // operands, two multiply stages, low half, high half
+  localparam int unsigned MAC_STEPS = 5;
+  // form outputs, two squares, two multiply stages, three half sums, output
+  localparam int unsigned TAIL_STEPS = 7;
 
-  logic signed [  SAMPLE_W-1:0] line_q        [2] [DEPTH];
+  logic signed [  SAMPLE_W-1:0] line_q         [2] [DEPTH];
   logic        [     PTR_W-1:0] wr_ptr_q;
   logic        [     PTR_W-1:0] base_q;
   logic        [           2:0] count_q;
@@ -43,64 +47,55 @@ module mg_acq_band_edge
   logic                         busy_q;
   logic        [     IDX_W-1:0] issue_q;
   logic        [ MAC_STEPS-1:0] mac_q;
-  logic        [ MAC_STEPS-1:0] odd_q;
-  logic        [ MAC_STEPS-1:0] first_q;
+  logic        [ MAC_STEPS-2:0] odd_q;
+  logic        [ MAC_STEPS-2:0] first_q;
   logic        [ MAC_STEPS-1:0] final_q;
   logic        [TAIL_STEPS-1:0] tail_q;
   logic        [     IDX_W-1:0] pair_q;
-  logic signed [  SAMPLE_W-1:0] near_q        [2];
-  logic signed [  SAMPLE_W-1:0] far_q         [2];
-  logic signed [      OP_W-1:0] op_q          [2];
+  logic signed [  SAMPLE_W-1:0] near_q         [2];
+  logic signed [  SAMPLE_W-1:0] far_q          [2];
+  logic signed [      OP_W-1:0] op_q           [2];
   logic signed [          15:0] coef_q;
-  logic signed [        OP_W:0] mul_a         [2];
-  logic signed [        OP_W:0] mul_b         [2];
-  logic signed [       P_W-1:0] product       [2];
-  logic signed [     ACC_W-1:0] acc_a_q;
-  logic signed [     ACC_W-1:0] acc_b_q;
-  logic signed [     ACC_W-1:0] acc_c_q;
-  logic signed [     ACC_W-1:0] acc_d_q;
-  logic signed [     OUT_W-1:0] out_q         [4];
-  logic        [     POWER_W:0] upper_power_q;
-  logic        [     SUM_W-1:0] upper_sum_q;
-  logic        [     SUM_W-1:0] lower_sum_q;
+  logic signed [        OP_W:0] mul_a          [2];
+  logic signed [        OP_W:0] mul_b          [2];
+  logic signed [       P_W-1:0] product        [2];
+  // Accumulators A, B, C, D in low and high halves
+  logic        [  ACC_LO_W-1:0] acc_lo         [4];
+  logic        [  ACC_HI_W-1:0] acc_hi         [4];
+  logic signed [     OUT_W-1:0] out_q          [4];
+  // Sums of the upper (0) and lower (1) filter
+  logic        [  SUM_LO_W-1:0] sum_lo         [2];
+  logic        [  SUM_HI_W-1:0] sum_hi         [2];
+  logic                         first_output_q;
+  logic                         live_q;
   logic        [           4:0] outputs_q;
   logic                         block_q;
 
-  // Cosine and sine parts of tap i for the selected roll-off. The index is
+  // Cosine or sine part of tap i for the selected roll-off. The index is
   // wider than one of the two builds needs.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic signed [15:0] tap_cos(input logic [IDX_W-1:0] i, input mg_rolloff_e a);
+  function automatic logic signed [15:0] tap(input logic [IDX_W-1:0] i, input mg_rolloff_e a,
+                                             input logic sine);
     if (IS_SMALL) begin
       unique case (a)
-        ROLLOFF_025: return mg_acq_tables_pkg::BE_SMALL_COS_025[4'(i)];
-        ROLLOFF_035: return mg_acq_tables_pkg::BE_SMALL_COS_035[4'(i)];
-        default:     return mg_acq_tables_pkg::BE_SMALL_COS_050[4'(i)];
+        ROLLOFF_025:
+        return sine ? mg_acq_tables_pkg::BE_SMALL_SIN_025[4'(i)] : mg_acq_tables_pkg::BE_SMALL_COS_025[4'(i)];
+        ROLLOFF_035:
+        return sine ? mg_acq_tables_pkg::BE_SMALL_SIN_035[4'(i)] : mg_acq_tables_pkg::BE_SMALL_COS_035[4'(i)];
+        default:
+        return sine ? mg_acq_tables_pkg::BE_SMALL_SIN_050[4'(i)] : mg_acq_tables_pkg::BE_SMALL_COS_050[4'(i)];
       endcase
     end else begin
       unique case (a)
-        ROLLOFF_025: return mg_acq_tables_pkg::BE_LARGE_COS_025[3'(i)];
-        ROLLOFF_035: return mg_acq_tables_pkg::BE_LARGE_COS_035[3'(i)];
-        default:     return mg_acq_tables_pkg::BE_LARGE_COS_050[3'(i)];
+        ROLLOFF_025:
+        return sine ? mg_acq_tables_pkg::BE_LARGE_SIN_025[3'(i)] : mg_acq_tables_pkg::BE_LARGE_COS_025[3'(i)];
+        ROLLOFF_035:
+        return sine ? mg_acq_tables_pkg::BE_LARGE_SIN_035[3'(i)] : mg_acq_tables_pkg::BE_LARGE_COS_035[3'(i)];
+        default:
+        return sine ? mg_acq_tables_pkg::BE_LARGE_SIN_050[3'(i)] : mg_acq_tables_pkg::BE_LARGE_COS_050[3'(i)];
       endcase
     end
   endfunction
-
-  function automatic logic signed [15:0] tap_sin(input logic [IDX_W-1:0] i, input mg_rolloff_e a);
-    if (IS_SMALL) begin
-      unique case (a)
-        ROLLOFF_025: return mg_acq_tables_pkg::BE_SMALL_SIN_025[4'(i)];
-        ROLLOFF_035: return mg_acq_tables_pkg::BE_SMALL_SIN_035[4'(i)];
-        default:     return mg_acq_tables_pkg::BE_SMALL_SIN_050[4'(i)];
-      endcase
-    end else begin
-      unique case (a)
-        ROLLOFF_025: return mg_acq_tables_pkg::BE_LARGE_SIN_025[3'(i)];
-        ROLLOFF_035: return mg_acq_tables_pkg::BE_LARGE_SIN_035[3'(i)];
-        default:     return mg_acq_tables_pkg::BE_LARGE_SIN_050[3'(i)];
-      endcase
-    end
-  endfunction
-
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [PTR_W-1:0] back(input logic [PTR_W-1:0] base,
@@ -110,12 +105,32 @@ module mg_acq_band_edge
     return PTR_W'(wrapped >= (PTR_W + 1)'(DEPTH) ? wrapped - (PTR_W + 1)'(DEPTH) : wrapped);
   endfunction
 
-  function automatic logic signed [OUT_W-1:0] clamp_out(input logic signed [ACC_W:0] value);
-    logic signed [ACC_W:0] shifted;
-    shifted = (value + (ACC_W + 1)'(1 << 14)) >>> 15;
-    if (shifted > (ACC_W + 1)'(65535)) return OUT_W'(65535);
-    if (shifted < -(ACC_W + 1)'(65536)) return OUT_W'(-65536);
-    return OUT_W'(shifted);
+  // Round (x + y) / 2^15 to nearest and clamp, from the high halves of x and
+  // y and the carry in of their low halves
+  function automatic logic signed [OUT_W-1:0] clamp_out(
+      input logic [ACC_HI_W-1:0] x, input logic [ACC_HI_W-1:0] y, input logic subtract,
+      input logic [1:0] carry);
+    logic signed [ACC_HI_W+1:0] sum;
+    logic signed [  ACC_HI_W:0] rounded;
+    sum = subtract ? (ACC_HI_W + 2)'($signed(x)) -
+        (ACC_HI_W + 2)'($signed(y)) : (ACC_HI_W + 2)'($signed(x)) + (ACC_HI_W + 2)'($signed(y));
+    rounded = (ACC_HI_W + 1)'((sum + (ACC_HI_W + 2)'(carry)) >>> 1);
+    if (rounded > (ACC_HI_W + 1)'(65535)) return OUT_W'(65535);
+    if (rounded < -(ACC_HI_W + 1)'(65536)) return OUT_W'(-65536);
+    return OUT_W'(rounded);
+  endfunction
+
+  // Carry into bit 14 of x - y + 2^14, and of x + y + 2^14
+  function automatic logic [1:0] carry_sub(input logic [ACC_LO_W-1:0] x,
+                                           input logic [ACC_LO_W-1:0] y);
+    return {1'b0, x >= y};
+  endfunction
+
+  function automatic logic [1:0] carry_add(input logic [ACC_LO_W-1:0] x,
+                                           input logic [ACC_LO_W-1:0] y);
+    logic [ACC_LO_W:0] sum;
+    sum = {1'b0, x} + {1'b0, y};
+    return 2'd1 + 2'(sum[ACC_LO_W]);
   endfunction
 
   assign start = valid_i && ((count_q & ((3'(1) << decim_log2_i) - 1'b1)) == ((3'(1) << decim_log2_i) - 1'b1));
@@ -173,7 +188,7 @@ module mg_acq_band_edge
     for (int r = 0; r < 2; r++) begin
       op_q[r] <= odd_q[0] ? OP_W'(near_q[r]) - OP_W'(far_q[r]) : OP_W'(near_q[r]) + OP_W'(far_q[r]);
     end
-    coef_q <= odd_q[0] ? tap_sin(pair_q, rolloff_i) : tap_cos(pair_q, rolloff_i);
+    coef_q <= tap(pair_q, rolloff_i, odd_q[0]);
   end
 
   // Multiply taps, then square the outputs
@@ -196,7 +211,7 @@ module mg_acq_band_edge
   end
 
   for (genvar m = 0; m < 2; m++) begin : g_mult
-    mg_acq_mult #(
+    mg_mult #(
         .A_W(OP_W + 1),
         .B_W(OP_W + 1)
     ) u_mult (
@@ -224,8 +239,8 @@ module mg_acq_band_edge
       busy_q  <= 1'b0;
     end else begin
       mac_q   <= {mac_q[MAC_STEPS-2:0], run_q};
-      odd_q   <= {odd_q[MAC_STEPS-2:0], run_q && issue_q[0]};
-      first_q <= {first_q[MAC_STEPS-2:0], run_q && issue_q == '0};
+      odd_q   <= {odd_q[MAC_STEPS-3:0], run_q && issue_q[0]};
+      first_q <= {first_q[MAC_STEPS-3:0], run_q && issue_q == '0};
       final_q <= {final_q[MAC_STEPS-2:0], run_q && issue_q == IDX_W'(TAPS - 1)};
       tail_q  <= {tail_q[TAIL_STEPS-2:0], mac_q[MAC_STEPS-1] && final_q[MAC_STEPS-1]};
       if (start) busy_q <= 1'b1;
@@ -233,57 +248,92 @@ module mg_acq_band_edge
     end
   end
 
-  // Accumulate A and D on cosine issues, C and B on sine issues
-  always_ff @(posedge clk_i) begin
-    if (mac_q[MAC_STEPS-1]) begin
-      if (first_q[MAC_STEPS-1]) begin
-        acc_a_q <= ACC_W'(product[0]);
-        acc_d_q <= ACC_W'(product[1]);
-        acc_c_q <= '0;
-        acc_b_q <= '0;
-      end else if (odd_q[MAC_STEPS-1]) begin
-        acc_c_q <= acc_c_q + ACC_W'(product[0]);
-        acc_b_q <= acc_b_q + ACC_W'(product[1]);
-      end else begin
-        acc_a_q <= acc_a_q + ACC_W'(product[0]);
-        acc_d_q <= acc_d_q + ACC_W'(product[1]);
-      end
-    end
-    if (tail_q[0]) begin
-      out_q[0] <= clamp_out((ACC_W + 1)'(acc_a_q) - (ACC_W + 1)'(acc_b_q));
-      out_q[1] <= clamp_out((ACC_W + 1)'(acc_c_q) + (ACC_W + 1)'(acc_d_q));
-      out_q[2] <= clamp_out((ACC_W + 1)'(acc_a_q) + (ACC_W + 1)'(acc_b_q));
-      out_q[3] <= clamp_out((ACC_W + 1)'(acc_d_q) - (ACC_W + 1)'(acc_c_q));
-    end
-    if (tail_q[3]) upper_power_q <= (POWER_W + 1)'(product[0]) + (POWER_W + 1)'(product[1]);
+  // Accumulate A and D on cosine issues, C and B on sine issues. The first
+  // issue clears C and B.
+  localparam logic [1:0] A = 2'd0;
+  localparam logic [1:0] B = 2'd1;
+  localparam logic [1:0] C = 2'd2;
+  localparam logic [1:0] D = 2'd3;
+
+  for (genvar k = 0; k < 4; k++) begin : g_acc
+    localparam bit SINE = k == B || k == C;
+    localparam int unsigned LANE = (k == A || k == C) ? 0 : 1;
+
+    mg_split_acc #(
+        .W     (ACC_W),
+        .LO_W  (ACC_LO_W),
+        .ADD_W (P_W),
+        .SIGNED(1'b1)
+    ) u_acc (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(mac_q[3] && (odd_q[3] == SINE || first_q[3])),
+        .first_i(first_q[3]),
+        .a_i    ((SINE && first_q[3]) ? '0 : product[LANE]),
+        .b_i    ('0),
+        .lo_o   (acc_lo[k]),
+        .hi_o   (acc_hi[k])
+    );
   end
 
-  // Sum 32 outputs per block
+  always_ff @(posedge clk_i) begin
+    // Form the outputs of both filters
+    if (tail_q[0]) begin
+      out_q[0] <= clamp_out(acc_hi[A], acc_hi[B], 1'b1, carry_sub(acc_lo[A], acc_lo[B]));
+      out_q[1] <= clamp_out(acc_hi[C], acc_hi[D], 1'b0, carry_add(acc_lo[C], acc_lo[D]));
+      out_q[2] <= clamp_out(acc_hi[A], acc_hi[B], 1'b0, carry_add(acc_lo[A], acc_lo[B]));
+      out_q[3] <= clamp_out(acc_hi[D], acc_hi[C], 1'b1, carry_sub(acc_lo[D], acc_lo[C]));
+    end
+  end
+
+  // Sum 32 outputs per block, Pu after the first squares and Pl after the
+  // second. A clear drops the output in flight.
+  logic sum_first;
+
+  assign sum_first = tail_q[3] ? outputs_q == '0 : first_output_q;
+
+  for (genvar k = 0; k < 2; k++) begin : g_sum
+    mg_split_acc #(
+        .W    (SUM_W),
+        .LO_W (SUM_LO_W),
+        .ADD_W(P_W)
+    ) u_sum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(!restart_i && !clear_i && (k == 0 ? tail_q[3] : tail_q[4] && live_q)),
+        .first_i(sum_first),
+        .a_i    (product[0]),
+        .b_i    (product[1]),
+        .lo_o   (sum_lo[k]),
+        .hi_o   (sum_hi[k])
+    );
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outputs_q   <= '0;
-      upper_sum_q <= '0;
-      lower_sum_q <= '0;
-      block_q     <= 1'b0;
-      upper_o     <= '0;
-      lower_o     <= '0;
+      outputs_q      <= '0;
+      first_output_q <= 1'b0;
+      live_q         <= 1'b0;
+      block_q        <= 1'b0;
+      upper_o        <= '0;
+      lower_o        <= '0;
     end else if (restart_i || clear_i) begin
       outputs_q <= '0;
+      live_q    <= 1'b0;
       block_q   <= 1'b0;
     end else begin
       block_q <= 1'b0;
-      if (tail_q[4]) begin
-        logic [SUM_W-1:0] upper_next;
-        logic [SUM_W-1:0] lower_next;
-        upper_next = (outputs_q == '0 ? '0 : upper_sum_q) + SUM_W'(upper_power_q);
-        lower_next = (outputs_q == '0 ? '0 : lower_sum_q) + SUM_W'(product[0]) + SUM_W'(product[1]);
-        upper_sum_q <= upper_next;
-        lower_sum_q <= lower_next;
-        outputs_q   <= outputs_q + 1'b1;
+      if (tail_q[3]) begin
+        live_q         <= 1'b1;
+        first_output_q <= outputs_q == '0;
+      end
+      if (tail_q[6] && live_q) begin
+        live_q    <= 1'b0;
+        outputs_q <= outputs_q + 1'b1;
         if (outputs_q == 5'd31) begin
           block_q <= 1'b1;
-          upper_o <= upper_next;
-          lower_o <= lower_next;
+          upper_o <= {sum_hi[0], sum_lo[0]};
+          lower_o <= {sum_hi[1], sum_lo[1]};
         end
       end
     end

@@ -17,31 +17,39 @@ module mg_acq_fll
     input  logic        [      3:0] shift_i,
     output logic                    done_o,
     output logic signed [     16:0] ratio_o,
-    output logic signed [NCO_W-1:0] delta_o
+    output logic signed [NCO_W-1:0] delta_o,
+    output logic        [     11:0] level_o
 );
 
   localparam int unsigned SUM_W = 41;
-  localparam int unsigned STEPS = 11;
+  localparam int unsigned IN_LO_W = 20;
+  localparam int unsigned IN_HI_W = 40 - IN_LO_W;
+  localparam int unsigned STEPS = 13;
 
-  logic        [STEPS-1:0] step_q;
-  logic        [SUM_W-1:0] total_q;
-  logic signed [SUM_W-1:0] diff_q;
-  logic        [      5:0] lead;
-  logic signed [     17:0] norm_q;
-  logic        [      5:0] index_q;
-  logic signed [     17:0] mul_a;
-  logic signed [     17:0] mul_b;
-  logic signed [     35:0] product;
-  logic signed [     35:0] scaled;
-  logic signed [     16:0] ratio_q;
-  logic signed [     17:0] velocity_q;
+  logic        [  STEPS-1:0] step_q;
+  logic        [IN_LO_W-1:0] total_lo_q;
+  logic        [IN_LO_W-1:0] diff_lo_q;
+  logic                      total_carry_q;
+  logic                      diff_borrow_q;
+  logic        [  SUM_W-1:0] total_q;
+  logic signed [  SUM_W-1:0] diff_q;
+  logic        [        5:0] lead_q;
+  logic signed [       17:0] norm_q;
+  logic        [        5:0] index_q;
+  logic signed [       17:0] mul_a;
+  logic signed [       17:0] mul_b;
+  logic signed [       35:0] product;
+  logic signed [       35:0] scaled;
+  logic signed [       16:0] ratio_q;
+  logic signed [       17:0] velocity_q;
 
-  always_comb begin
+  // Leading-one position
+  function automatic logic [5:0] lead(input logic [SUM_W-1:0] value);
     lead = '0;
     for (int i = 0; i < SUM_W; i++) begin
-      if (total_q[i]) lead = 6'(i);
+      if (value[i]) lead = 6'(i);
     end
-  end
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,21 +61,37 @@ module mg_acq_fll
     end
   end
 
-  // Normalize the difference by the leading one of the sum. Only the six bits
-  // below the leading one and the low 18 bits of the shifted difference are kept.
+  // Form the sum and the difference in two halves, find the leading one of
+  // the sum, then normalize the difference by it. Only the six bits below the
+  // leading one and the low 18 bits of the shifted difference are kept.
   // verilator lint_off UNUSEDSIGNAL
   always_ff @(posedge clk_i) begin
     logic [SUM_W-1:0] normal;
     logic signed [SUM_W+14:0] shifted;
     if (block_i) begin
-      total_q <= SUM_W'(upper_i) + SUM_W'(lower_i);
-      diff_q  <= $signed(SUM_W'(upper_i)) - $signed(SUM_W'(lower_i));
+      {total_carry_q, total_lo_q} <= {1'b0, upper_i[IN_LO_W-1:0]} + {1'b0, lower_i[IN_LO_W-1:0]};
+      {diff_borrow_q, diff_lo_q}  <= {1'b0, upper_i[IN_LO_W-1:0]} - {1'b0, lower_i[IN_LO_W-1:0]};
     end
     if (step_q[0]) begin
-      normal = total_q << (6'(SUM_W - 1) - lead);
+      total_q <= {
+        (IN_HI_W + 1)'(upper_i[39:IN_LO_W]) + (IN_HI_W + 1)'(lower_i[39:IN_LO_W])
+                  + (IN_HI_W + 1)'(total_carry_q),
+        total_lo_q
+      };
+      diff_q <= {
+        (IN_HI_W + 1)'(upper_i[39:IN_LO_W]) - (IN_HI_W + 1)'(lower_i[39:IN_LO_W])
+                 - (IN_HI_W + 1)'(diff_borrow_q),
+        diff_lo_q
+      };
+    end
+    if (step_q[1]) begin
+      lead_q <= lead(total_q);
+    end
+    if (step_q[2]) begin
+      normal = total_q << (6'(SUM_W - 1) - lead_q);
       index_q <= normal[SUM_W-2-:6];
-      shifted = (lead >= 6'd15) ? (SUM_W + 15)'(diff_q) >>> (lead - 6'd15)
-                                : (SUM_W + 15)'(diff_q) <<< (6'd15 - lead);
+      shifted = (lead_q >= 6'd15) ? (SUM_W + 15)'(diff_q) >>> (lead_q - 6'd15)
+                                  : (SUM_W + 15)'(diff_q) <<< (6'd15 - lead_q);
       norm_q <= 18'(shifted);
     end
   end
@@ -77,16 +101,16 @@ module mg_acq_fll
   always_comb begin
     mul_a = norm_q;
     mul_b = $signed({1'b0, mg_acq_tables_pkg::RECIP[index_q]});
-    if (step_q[4]) begin
+    if (step_q[6]) begin
       mul_a = 18'(ratio_q);
       mul_b = $signed({2'b00, gain_i});
-    end else if (step_q[7]) begin
+    end else if (step_q[9]) begin
       mul_a = velocity_q;
       mul_b = $signed({1'b0, mant_i});
     end
   end
 
-  mg_acq_mult #(
+  mg_mult #(
       .A_W(18),
       .B_W(18)
   ) u_mult (
@@ -99,19 +123,20 @@ module mg_acq_fll
   assign scaled = product >>> 16;
 
   always_ff @(posedge clk_i) begin
-    if (step_q[3]) begin
+    if (step_q[5]) begin
       if (total_q == '0) ratio_q <= '0;
       else if (scaled > 36'sd32767) ratio_q <= 17'sd32767;
       else if (scaled < -36'sd32767) ratio_q <= -17'sd32767;
       else ratio_q <= 17'(scaled);
     end
-    if (step_q[6]) velocity_q <= 18'(product >>> (5'd16 + 5'(gear_i)));
-    if (step_q[9]) delta_o <= NCO_W'(product >>> shift_i);
+    if (step_q[8]) velocity_q <= 18'(product >>> (5'd16 + 5'(gear_i)));
+    if (step_q[11]) delta_o <= NCO_W'(product >>> shift_i);
   end
 
-  assign done_o  = step_q[10];
+  assign done_o  = step_q[12];
   assign ratio_o = ratio_q;
+  assign level_o = {lead_q, index_q};
 
-  `MG_ASSERT_NEVER(block_overlap, block_i && (|step_q[9:0]), clk_i, rst_ni)
+  `MG_ASSERT_NEVER(block_overlap, block_i && (|step_q[STEPS-2:0]), clk_i, rst_ni)
 
 endmodule

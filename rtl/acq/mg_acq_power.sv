@@ -17,13 +17,15 @@ module mg_acq_power
 );
 
   localparam int unsigned SUM_W = 37;
+  localparam int unsigned LO_W = 19;
+  localparam int unsigned HI_W = SUM_W - LO_W;
   localparam int unsigned MANT_W = 17;
-  localparam int unsigned STEPS = 4;
-  localparam int unsigned SEQ_STEPS = 7;
+  localparam int unsigned STEPS = 6;
+  localparam int unsigned SEQ_STEPS = 14;
 
   logic        [     STEPS-1:0] step_q;
   logic        [     STEPS-1:0] last_q;
-  logic        [     STEPS-1:0] first_q;
+  logic        [           3:0] first_q;
   logic        [           4:0] index_q;
   logic signed [  SAMPLE_W-1:0] re_q;
   logic signed [  SAMPLE_W-1:0] im_q;
@@ -33,7 +35,8 @@ module mg_acq_power
   // verilator lint_off UNUSEDSIGNAL
   logic signed [2*SAMPLE_W+1:0] square_p;
   logic        [2*SAMPLE_W-1:0] square_q;
-  logic        [     SUM_W-1:0] sum_q;
+  logic        [      LO_W-1:0] sum_lo;
+  logic        [      HI_W-1:0] sum_hi;
   logic        [     SUM_W-1:0] block_sum_q;
   logic        [ SEQ_STEPS-1:0] seq_q;
   logic                         have_level_q;
@@ -42,13 +45,30 @@ module mg_acq_power
   logic        [           8:0] count_q;
   logic        [           8:0] count_next;
   logic        [           3:0] floor_shift;
-  logic        [           5:0] lead;
+  logic        [           5:0] lead_q;
   logic        [    MANT_W-1:0] level_mant_q;
   logic        [    MANT_W-1:0] floor_mant_q;
   logic signed [          35:0] threshold_p;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [       SUM_W:0] level_step;
-  logic        [       SUM_W:0] floor_step;
+  logic        [      LO_W-1:0] diff_lo_q;
+  logic                         borrow_q;
+  logic                         below_borrow_q;
+  logic signed [        HI_W:0] diff_hi_q;
+  logic signed [       SUM_W:0] diff;
+  logic        [     SUM_W-1:0] step;
+  logic        [        LO_W:0] add_low;
+  logic                         add_carry_q;
+  logic                         below_q;
+  logic                         floor_update_q;
+  logic                         floor_first_q;
+
+  // Leading-one position
+  function automatic logic [5:0] lead(input logic [SUM_W-1:0] value);
+    lead = '0;
+    for (int i = 0; i < SUM_W; i++) begin
+      if (value[i]) lead = 6'(i);
+    end
+  endfunction
 
   // Square and add the rails of each sample
   always_ff @(posedge clk_i) begin
@@ -60,7 +80,7 @@ module mg_acq_power
 
   assign square_a = step_q[0] ? re_q : im_q;
 
-  mg_acq_mult #(
+  mg_mult #(
       .A_W(SAMPLE_W + 1),
       .B_W(SAMPLE_W + 1)
   ) u_square (
@@ -84,7 +104,7 @@ module mg_acq_power
     end else begin
       step_q  <= {step_q[STEPS-2:0], valid_i};
       last_q  <= {last_q[STEPS-2:0], valid_i && index_q == 5'd31};
-      first_q <= {first_q[STEPS-2:0], valid_i && index_q == 5'd0};
+      first_q <= {first_q[2:0], valid_i && index_q == 5'd0};
       if (valid_i) index_q <= index_q + 1'b1;
     end
   end
@@ -92,12 +112,25 @@ module mg_acq_power
   // Sum the block
   always_ff @(posedge clk_i) begin
     if (step_q[2]) square_q <= (2 * SAMPLE_W)'(square_p);
-    if (step_q[3]) begin
-      sum_q <= (first_q[3] ? '0 : sum_q) + SUM_W'(square_q) + SUM_W'((2 * SAMPLE_W)'(square_p));
-    end
   end
 
-  // Update the level, then the floor, then the flag
+  mg_split_acc #(
+      .W    (SUM_W),
+      .LO_W (LO_W),
+      .ADD_W(2 * SAMPLE_W)
+  ) u_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(step_q[3]),
+      .first_i(first_q[3]),
+      .a_i    (square_q),
+      .b_i    ((2 * SAMPLE_W)'(square_p)),
+      .lo_o   (sum_lo),
+      .hi_o   (sum_hi)
+  );
+
+  // Update the level, then the floor, then the flag. Each 37-bit sum takes
+  // two steps, the low 19 bits and then the high bits with the carry.
   assign count_next = (count_q == 9'd256) ? count_q : count_q + 1'b1;
 
   always_comb begin
@@ -107,17 +140,12 @@ module mg_acq_power
     end
   end
 
-  assign level_step = ({1'b0, block_sum_q} - {1'b0, level_q});
-  assign floor_step = ({1'b0, block_sum_q} - {1'b0, floor_q});
+  assign diff = {diff_hi_q, diff_lo_q};
+  assign step = SUM_W'(seq_q[2] || seq_q[3] ? diff >>> 3 : diff >>> floor_shift);
+  assign add_low = seq_q[2] ? {1'b0, level_q[LO_W-1:0]} + {1'b0, step[LO_W-1:0]}
+                            : {1'b0, floor_q[LO_W-1:0]} + {1'b0, step[LO_W-1:0]};
 
-  always_comb begin
-    lead = '0;
-    for (int i = 0; i < SUM_W; i++) begin
-      if (level_q[i] || floor_q[i]) lead = 6'(i);
-    end
-  end
-
-  mg_acq_mult #(
+  mg_mult #(
       .A_W(MANT_W + 1),
       .B_W(18)
   ) u_threshold (
@@ -129,44 +157,103 @@ module mg_acq_power
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q        <= '0;
-      have_level_q <= 1'b0;
-      level_q      <= '0;
-      floor_q      <= '0;
-      count_q      <= '0;
-      detect_o     <= 1'b0;
-      block_sum_q  <= '0;
-      level_mant_q <= '0;
-      floor_mant_q <= '0;
+      seq_q          <= '0;
+      have_level_q   <= 1'b0;
+      level_q        <= '0;
+      floor_q        <= '0;
+      count_q        <= '0;
+      detect_o       <= 1'b0;
+      block_sum_q    <= '0;
+      lead_q         <= '0;
+      level_mant_q   <= '0;
+      floor_mant_q   <= '0;
+      diff_lo_q      <= '0;
+      borrow_q       <= 1'b0;
+      below_borrow_q <= 1'b0;
+      diff_hi_q      <= '0;
+      add_carry_q    <= 1'b0;
+      below_q        <= 1'b0;
+      floor_update_q <= 1'b0;
+      floor_first_q  <= 1'b0;
     end else if (restart_i) begin
       seq_q        <= '0;
       have_level_q <= 1'b0;
       count_q      <= '0;
       detect_o     <= 1'b0;
     end else begin
-      seq_q <= {seq_q[SEQ_STEPS-2:0], step_q[3] && last_q[3]};
-      if (step_q[3] && last_q[3]) begin
-        block_sum_q <= (first_q[3] ? '0 : sum_q) + SUM_W'(square_q) + SUM_W'((2 * SAMPLE_W)'(square_p));
+      seq_q <= {seq_q[SEQ_STEPS-2:0], step_q[5] && last_q[5]};
+      if (step_q[5] && last_q[5]) begin
+        block_sum_q <= {sum_hi, sum_lo};
       end
+
+      // Level: Ps + ((P - Ps) >> 3), or P for the first block
       if (seq_q[0]) begin
-        have_level_q <= 1'b1;
-        level_q <= have_level_q ? level_q + SUM_W'($signed(level_step) >>> 3) : block_sum_q;
+        {borrow_q, diff_lo_q} <= {1'b0, block_sum_q[LO_W-1:0]} - {1'b0, level_q[LO_W-1:0]};
       end
-      if (seq_q[1] && search_i) begin
-        if (count_q == '0) begin
-          floor_q <= block_sum_q;
-          count_q <= 9'd1;
-        end else begin
-          count_q <= count_next;
-          if (level_q < floor_q) floor_q <= level_q;
-          else floor_q <= floor_q + SUM_W'($signed(floor_step) >>> floor_shift);
-        end
+      if (seq_q[1]) begin
+        diff_hi_q <= (HI_W + 1)'(block_sum_q[SUM_W-1:LO_W]) - (HI_W + 1)'(level_q[SUM_W-1:LO_W])
+                   - (HI_W + 1)'(borrow_q);
       end
       if (seq_q[2]) begin
-        level_mant_q <= MANT_W'(level_q >> ((lead > 6'(MANT_W - 1)) ? lead - 6'(MANT_W - 1) : 6'd0));
-        floor_mant_q <= MANT_W'(floor_q >> ((lead > 6'(MANT_W - 1)) ? lead - 6'(MANT_W - 1) : 6'd0));
+        if (have_level_q) begin
+          level_q[LO_W-1:0] <= add_low[LO_W-1:0];
+          add_carry_q <= add_low[LO_W];
+        end else begin
+          level_q[LO_W-1:0] <= block_sum_q[LO_W-1:0];
+          add_carry_q <= 1'b0;
+        end
+      end
+      if (seq_q[3]) begin
+        have_level_q <= 1'b1;
+        level_q[SUM_W-1:LO_W] <= have_level_q
+            ? level_q[SUM_W-1:LO_W] + step[SUM_W-1:LO_W] + HI_W'(add_carry_q)
+            : block_sum_q[SUM_W-1:LO_W];
+      end
+
+      // Floor, in the search state only: P for the first block, the level
+      // when it is lower, else Nf + ((P - Nf) >> min(8, log2 n))
+      if (seq_q[4]) begin
+        floor_update_q <= search_i;
+        floor_first_q <= count_q == '0;
+        {borrow_q, diff_lo_q} <= {1'b0, block_sum_q[LO_W-1:0]} - {1'b0, floor_q[LO_W-1:0]};
+        below_borrow_q <= level_q[LO_W-1:0] < floor_q[LO_W-1:0];
       end
       if (seq_q[5]) begin
+        diff_hi_q <= (HI_W + 1)'(block_sum_q[SUM_W-1:LO_W]) - (HI_W + 1)'(floor_q[SUM_W-1:LO_W])
+                   - (HI_W + 1)'(borrow_q);
+        below_q <= level_q[SUM_W-1:LO_W] < floor_q[SUM_W-1:LO_W]
+                || (level_q[SUM_W-1:LO_W] == floor_q[SUM_W-1:LO_W] && below_borrow_q);
+      end
+      if (seq_q[6] && floor_update_q) begin
+        if (floor_first_q) begin
+          floor_q[LO_W-1:0] <= block_sum_q[LO_W-1:0];
+        end else if (below_q) begin
+          floor_q[LO_W-1:0] <= level_q[LO_W-1:0];
+        end else begin
+          floor_q[LO_W-1:0] <= add_low[LO_W-1:0];
+          add_carry_q <= add_low[LO_W];
+        end
+      end
+      if (seq_q[7] && floor_update_q) begin
+        count_q <= floor_first_q ? 9'd1 : count_next;
+        if (floor_first_q) begin
+          floor_q[SUM_W-1:LO_W] <= block_sum_q[SUM_W-1:LO_W];
+        end else if (below_q) begin
+          floor_q[SUM_W-1:LO_W] <= level_q[SUM_W-1:LO_W];
+        end else begin
+          floor_q[SUM_W-1:LO_W] <= floor_q[SUM_W-1:LO_W] + step[SUM_W-1:LO_W] + HI_W'(add_carry_q);
+        end
+      end
+
+      // Flag: compare the 17 leading bits of level and floor
+      if (seq_q[8]) begin
+        lead_q <= lead(level_q | floor_q);
+      end
+      if (seq_q[9]) begin
+        level_mant_q <= MANT_W'(level_q >> ((lead_q > 6'(MANT_W - 1)) ? lead_q - 6'(MANT_W - 1) : 6'd0));
+        floor_mant_q <= MANT_W'(floor_q >> ((lead_q > 6'(MANT_W - 1)) ? lead_q - 6'(MANT_W - 1) : 6'd0));
+      end
+      if (seq_q[12]) begin
         detect_o <= (count_q >= 9'd8) && ({5'd0, level_mant_q, 12'd0} > 34'(threshold_p));
       end
     end

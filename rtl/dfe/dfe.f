@@ -1,5 +1,4 @@
 rtl/dfe/mg_dfe_tables_pkg.sv
-rtl/dfe/mg_dfe_mult.sv
 rtl/dfe/mg_dfe_dc.sv
 rtl/dfe/mg_dfe_mixer.sv
 rtl/dfe/mg_dfe_cic.sv

@@ -6,10 +6,14 @@ gain shifts, the two halfband coefficient sets and the matched-filter
 coefficients of both builds.
 Usage: gen_dfe_tables.py [OUT.sv], then format OUT.sv with verible-verilog-format.
 """
+import os
 import sys
 
 import numpy as np
 from scipy import signal
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from sv_tables import sv_array  # noqa: E402
 
 RATE_DIV_ENTRIES = 201
 SIN_ENTRIES = 1024
@@ -77,18 +81,6 @@ def matched(taps, sps, rolloff):
     pulse = rrc(time, rolloff)
     pulse /= pulse.sum()
     return np.round(pulse * 32768).astype(int)
-
-
-def sv_array(name, width, values, signed=True, per_line=8):
-    kind = "logic signed" if signed else "logic"
-    lines = [f"  localparam {kind} [{width - 1}:0] {name} [{len(values)}] = '{{"]
-    for start in range(0, len(values), per_line):
-        chunk = values[start : start + per_line]
-        text = ", ".join(str(int(v)) for v in chunk)
-        last = start + per_line >= len(values)
-        lines.append(f"    {text}{'' if last else ','}")
-    lines.append("  };")
-    return lines
 
 
 def main(out_path):

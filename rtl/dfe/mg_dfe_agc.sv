@@ -22,8 +22,11 @@ module mg_dfe_agc
   localparam int unsigned MANT_W = 16;
   localparam int unsigned P_W = SAMPLE_W + MANT_W;
   localparam int unsigned SUM_W = 37;
+  localparam int unsigned LO_W = 19;
+  localparam int unsigned HI_W = SUM_W - LO_W;
+  localparam int unsigned COARSE_W = SAMPLE_W + 2;
   localparam int unsigned LOG_W = 9;
-  localparam int unsigned STEPS = 11;
+  localparam int unsigned STEPS = 13;
 
   logic        [    GAIN_W-1:0] gain_q;
   logic        [           4:0] index_q;
@@ -40,34 +43,40 @@ module mg_dfe_agc
   logic signed [    MANT_W-1:0] gain_b;
   logic signed [  SAMPLE_W-1:0] gain_a;
   logic signed [       P_W-1:0] gain_p;
-  logic signed [         P_W:0] round_q;
-  logic signed [         P_W:0] round_const;
-  logic signed [         P_W:0] shifted;
+  logic signed [       P_W-1:0] shifted;
+  logic signed [  COARSE_W-1:0] coarse_q;
+  logic signed [    COARSE_W:0] rounded;
   logic signed [  SAMPLE_W-1:0] saturated;
   logic signed [  SAMPLE_W-1:0] out_re_q;
   logic signed [  SAMPLE_W-1:0] out_im_q;
   logic signed [  SAMPLE_W-1:0] power_a;
   logic signed [2*SAMPLE_W-1:0] power_p;
   logic        [2*SAMPLE_W-1:0] square_q;
-  logic        [     SUM_W-1:0] sum_q;
+  logic        [      LO_W-1:0] sum_lo;
+  logic        [      HI_W-1:0] sum_hi;
   logic        [     SUM_W-1:0] sum_done_q;
   logic        [     SUM_W-1:0] target_sum_q;
+  logic        [           5:0] lead_sum_q;
+  logic        [           5:0] lead_target_q;
   logic        [     LOG_W-1:0] log_sum_q;
   logic        [     LOG_W-1:0] log_target_q;
   logic signed [       LOG_W:0] error;
   logic signed [    GAIN_W+1:0] step_value;
   logic signed [    GAIN_W+2:0] gain_next;
 
-  // Base-2 logarithm in eighths: 8p plus the three bits below the leading one
-  function automatic logic [LOG_W-1:0] log8(input logic [SUM_W-1:0] value);
-    logic [2:0] frac;
-    logic [5:0] lead;
+  // Leading-one position
+  function automatic logic [5:0] lead(input logic [SUM_W-1:0] value);
     lead = '0;
     for (int i = 0; i < SUM_W; i++) begin
       if (value[i]) lead = 6'(i);
     end
-    frac = 3'((value << (6'(SUM_W - 1) - lead)) >> (SUM_W - 4));
-    return (value == '0) ? '0 : {lead, 3'b000} + LOG_W'(frac);
+  endfunction
+
+  // Base-2 logarithm in eighths: 8p plus the three bits below the leading one
+  function automatic logic [LOG_W-1:0] log8(input logic [SUM_W-1:0] value, input logic [5:0] p);
+    logic [2:0] frac;
+    frac = 3'((value << (6'(SUM_W - 1) - p)) >> (SUM_W - 4));
+    return (value == '0) ? '0 : {p, 3'b000} + LOG_W'(frac);
   endfunction
 
   // Latch the sample and the gain of its block
@@ -111,7 +120,7 @@ module mg_dfe_agc
   assign gain_a = step_q[0] ? in_re_q : in_im_q;
   assign gain_b = $signed({1'b0, mant_q});
 
-  mg_dfe_mult #(
+  mg_mult #(
       .A_W(SAMPLE_W),
       .B_W(MANT_W)
   ) u_gain_mult (
@@ -121,18 +130,23 @@ module mg_dfe_agc
       .p_o  (gain_p)
   );
 
-  // Round, shift by 18 - e and saturate
-  assign round_const = (P_W + 1)'(1) <<< (5'd17 - 5'(exp_q));
-  assign shifted = round_q >>> (5'd18 - 5'(exp_q));
+  // Round, shift by 18 - e and saturate. The shift by 17 - e comes first and
+  // is clamped to 18 bits, so the rounding needs no wide adder.
+  assign shifted = gain_p >>> (5'd17 - 5'(exp_q));
+  assign rounded = ((COARSE_W + 1)'(coarse_q) + (COARSE_W + 1)'(1)) >>> 1;
 
   always_comb begin
-    if (shifted > (P_W + 1)'(32767)) saturated = 16'sd32767;
-    else if (shifted < -(P_W + 1)'(32768)) saturated = -16'sd32768;
-    else saturated = SAMPLE_W'(shifted);
+    if (rounded > (COARSE_W + 1)'(32767)) saturated = 16'sd32767;
+    else if (rounded < -(COARSE_W + 1)'(32768)) saturated = -16'sd32768;
+    else saturated = SAMPLE_W'(rounded);
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_q[2] || step_q[3]) round_q <= (P_W + 1)'(gain_p) + round_const;
+    if (step_q[2] || step_q[3]) begin
+      if (shifted > P_W'(2 ** (COARSE_W - 1) - 1)) coarse_q <= COARSE_W'(2 ** (COARSE_W - 1) - 1);
+      else if (shifted < -P_W'(2 ** (COARSE_W - 1))) coarse_q <= COARSE_W'(-(2 ** (COARSE_W - 1)));
+      else coarse_q <= COARSE_W'(shifted);
+    end
     if (step_q[3]) out_re_q <= saturated;
     if (step_q[4]) out_im_q <= saturated;
   end
@@ -148,7 +162,7 @@ module mg_dfe_agc
     else if (step_q[6]) power_a = $signed(target_i);
   end
 
-  mg_dfe_mult #(
+  mg_mult #(
       .A_W(SAMPLE_W),
       .B_W(SAMPLE_W)
   ) u_power_mult (
@@ -159,18 +173,36 @@ module mg_dfe_agc
   );
 
   // Accumulate the block power
+  mg_split_acc #(
+      .W    (SUM_W),
+      .LO_W (LO_W),
+      .ADD_W(2 * SAMPLE_W)
+  ) u_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(step_q[7]),
+      .first_i(first_q[7]),
+      .a_i    (square_q),
+      .b_i    (power_p),
+      .lo_o   (sum_lo),
+      .hi_o   (sum_hi)
+  );
+
   always_ff @(posedge clk_i) begin
     if (step_q[6]) square_q <= power_p;
-    if (step_q[7]) begin
-      sum_q <= first_q[7] ? SUM_W'(square_q) + SUM_W'(power_p) : sum_q + SUM_W'(square_q) + SUM_W'(power_p);
-    end
     if (step_q[8] && last_q[8]) begin
-      sum_done_q   <= sum_q;
       target_sum_q <= SUM_W'(power_p) << 5;
     end
     if (step_q[9] && last_q[9]) begin
-      log_sum_q    <= log8(sum_done_q);
-      log_target_q <= log8(target_sum_q);
+      sum_done_q <= {sum_hi, sum_lo};
+    end
+    if (step_q[10] && last_q[10]) begin
+      lead_sum_q    <= lead(sum_done_q);
+      lead_target_q <= lead(target_sum_q);
+    end
+    if (step_q[11] && last_q[11]) begin
+      log_sum_q    <= log8(sum_done_q, lead_sum_q);
+      log_target_q <= log8(target_sum_q, lead_target_q);
     end
   end
 
@@ -184,8 +216,8 @@ module mg_dfe_agc
     end else if (flush_i) begin
       pending_q <= '{default: '0};
     end else begin
-      if (step_q[10] && last_q[10]) begin
-        pending_q[parity_pipe_q[10]] <= step_value;
+      if (step_q[12] && last_q[12]) begin
+        pending_q[parity_pipe_q[12]] <= step_value;
       end
       if (step_q[0] && last_q[0]) begin
         pending_q[!parity_pipe_q[0]] <= '0;

@@ -29,12 +29,15 @@ module mg_dfe_fir
   localparam int unsigned U_W = SAMPLE_W + 1;
   localparam int unsigned P_W = U_W + COEF_W;
   localparam int unsigned ACC_W = 34;
+  localparam int unsigned LO_W = 17;
+  localparam int unsigned HI_W = ACC_W - LO_W;
   localparam int unsigned SHIFT = 15;
-  // read, pre-add, two multiply stages, slot sum, accumulate
+  // read, pre-add, two multiply stages, low half, high half
   localparam int unsigned LATENCY = 5;
 
   `MG_ASSERT_INIT(taps_odd, TAPS % 2 == 1)
   `MG_ASSERT_INIT(decim_legal, DECIM inside {1, 2})
+  `MG_ASSERT_INIT(slots_legal, SLOTS inside {1, 2})
 
   logic signed [SAMPLE_W-1:0] line_q      [2] [DEPTH];
   logic        [   PTR_W-1:0] wr_ptr_q;
@@ -46,7 +49,6 @@ module mg_dfe_fir
   logic        [ LATENCY-1:0] active_q;
   logic        [ LATENCY-1:0] first_q;
   logic        [ LATENCY-1:0] last_q;
-  logic signed [   ACC_W-1:0] acc_q       [2];
   logic                       done_q;
   logic                       out_valid_q;
   logic signed [SAMPLE_W-1:0] out_q       [2];
@@ -112,10 +114,14 @@ module mg_dfe_fir
   end
 
   for (genvar r = 0; r < 2; r++) begin : g_rail
-    logic signed [P_W:0] slot_sum;
-    logic signed [P_W:0] slot_sum_q;
     logic signed [P_W-1:0] product[SLOTS];
-    logic signed [ACC_W-1:0] acc_next;
+    // The bits below the rounding point only feed the carry into the high half
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LO_W-1:0] acc_lo;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [HI_W-1:0] acc_hi;
+    logic signed [ACC_W-SHIFT+1:0] coarse;
+    logic signed [ACC_W-SHIFT+1:0] coarse_up;
     logic signed [ACC_W-SHIFT:0] rounded;
 
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -158,7 +164,7 @@ module mg_dfe_fir
         coef_mul_q <= coef_q;
       end
 
-      mg_dfe_mult #(
+      mg_mult #(
           .A_W(U_W),
           .B_W(COEF_W)
       ) u_mult (
@@ -169,21 +175,27 @@ module mg_dfe_fir
       );
     end
 
-    // Add the slots, then accumulate over the cycles of one output
-    always_comb begin
-      slot_sum = '0;
-      for (int s = 0; s < SLOTS; s++) slot_sum += (P_W + 1)'(product[s]);
-    end
+    // Accumulate the slots over the cycles of one output
+    mg_split_acc #(
+        .W     (ACC_W),
+        .LO_W  (LO_W),
+        .ADD_W (P_W),
+        .SIGNED(1'b1)
+    ) u_acc (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(active_q[LATENCY-2]),
+        .first_i(first_q[LATENCY-2]),
+        .a_i    (product[0]),
+        .b_i    ((SLOTS > 1) ? product[SLOTS-1] : '0),
+        .lo_o   (acc_lo),
+        .hi_o   (acc_hi)
+    );
 
-    assign acc_next = first_q[LATENCY-1] ? ACC_W'(slot_sum_q) : acc_q[r] + ACC_W'(slot_sum_q);
-
-    always_ff @(posedge clk_i) begin
-      slot_sum_q <= slot_sum;
-      if (active_q[LATENCY-1]) acc_q[r] <= acc_next;
-    end
-
-    // Round and saturate
-    assign rounded = (ACC_W - SHIFT + 1)'((acc_q[r] + ACC_W'(1 << (SHIFT - 1))) >>> SHIFT);
+    // Round and saturate, on the bits from 2^(SHIFT-1) up
+    assign coarse = (ACC_W - SHIFT + 2)'($signed({acc_hi, acc_lo[LO_W-1:SHIFT-1]}));
+    assign coarse_up = coarse + (ACC_W - SHIFT + 2)'(1);
+    assign rounded = (ACC_W - SHIFT + 1)'(coarse_up >>> 1);
 
     always_ff @(posedge clk_i) begin
       if (done_q) begin

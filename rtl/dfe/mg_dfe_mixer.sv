@@ -102,7 +102,7 @@ module mg_dfe_mixer
     end
   end
 
-  mg_dfe_mult #(
+  mg_mult #(
       .A_W(A_W),
       .B_W(TRIG_W)
   ) u_mult (

@@ -1,5 +1,4 @@
 rtl/dmp/mg_dmp_tables_pkg.sv
-rtl/dmp/mg_dmp_mult.sv
 rtl/dmp/mg_dmp_front.sv
 rtl/dmp/mg_dmp_corr.sv
 rtl/dmp/mg_dmp_hdr.sv

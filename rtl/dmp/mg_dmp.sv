@@ -216,6 +216,8 @@ module mg_dmp
   logic [COUNT_W-1:0] count_next;
   logic [3:0] miss_limit;
   logic hdr_pending_q;
+  logic queued_q;
+  logic info_held_q;
   logic header_end;
 
   assign bits_per_symbol = qpsk ? COUNT_W'(2) : COUNT_W'(1);
@@ -238,14 +240,8 @@ module mg_dmp
 
   logic info_valid;
   logic info_drop;
-  mg_rx_blk_t info_blk;
   logic push;
   logic abort;
-
-  always_comb begin
-    info_blk.hdr  = hdr_decoded;
-    info_blk.esn0 = use_esn0_q;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,6 +259,8 @@ module mg_dmp
       use_scale_q <= '0;
       use_shift_q <= 6'd1;
       hdr_pending_q <= 1'b0;
+      queued_q <= 1'b0;
+      info_held_q <= 1'b0;
       marker_lock_o <= 1'b0;
       esn0_o <= '0;
       hdr_valid_o <= 1'b0;
@@ -290,13 +288,24 @@ module mg_dmp
         end
       end
 
+      if (push) begin
+        queued_q <= 1'b1;
+      end
+
+      // Send a held block description with the first queued value
+      if (info_held_q && push) begin
+        info_held_q <= 1'b0;
+        info_valid  <= 1'b1;
+      end
+
       if (clear) begin
         state_q <= SEARCH;
         count_q <= '0;
         hdr_pending_q <= 1'b0;
+        info_held_q <= 1'b0;
         prev_valid_q <= 1'b0;
         in_block_q <= 1'b0;
-        if (in_block_q) begin
+        if (in_block_q && queued_q) begin
           abort <= 1'b1;
         end
         if (marker_lock_o) begin
@@ -315,6 +324,7 @@ module mg_dmp
                 length_known_q <= 1'b0;
                 push_body_q <= 1'b1;
                 hdr_pending_q <= 1'b1;
+                queued_q <= 1'b0;
                 tag_q <= tag_q + TAG_W'(1);
                 in_block_q <= 1'b1;
               end
@@ -333,10 +343,16 @@ module mg_dmp
           endcase
         end
 
-        // Header decoded
+        // Describe the block to the LLR stage only once it has a queued value.
+        // At low symbol rates the header is decoded before the first codeblock
+        // symbol arrives, and a dropped block then queues nothing at all.
         if (hdr_done && hdr_pending_q) begin
           hdr_pending_q <= 1'b0;
-          info_valid <= 1'b1;
+          if (queued_q || push) begin
+            info_valid <= 1'b1;
+          end else if (hdr_readable && hdr_decoded.btype != BLK_IDLE) begin
+            info_held_q <= 1'b1;
+          end
           if (hdr_readable) begin
             hdr_valid_o <= 1'b1;
             hdr_o.hdr <= hdr_decoded;
@@ -412,7 +428,7 @@ module mg_dmp
       .info_valid_i (info_valid),
       .info_tag_i   (tag_q),
       .info_drop_i  (info_drop),
-      .info_blk_i   (info_blk),
+      .info_blk_i   (hdr_o),
       .info_length_i(length_q),
       .info_scale_i (use_scale_q),
       .info_shift_i (use_shift_q),
@@ -430,5 +446,6 @@ module mg_dmp
   `MG_ASSERT_NEVER(header_decision_late, hdr_pending_q && state_q == BODY && count_q >= 12'd64,
                    clk_i, rst_ni)
   `MG_ASSERT(lock_matches_state, marker_lock_o == (state_q != SEARCH), clk_i, rst_ni)
+  `MG_ASSERT(info_after_value, !info_valid || queued_q, clk_i, rst_ni)
 
 endmodule

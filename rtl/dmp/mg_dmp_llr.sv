@@ -94,10 +94,24 @@ module mg_dmp_llr
 
   assign {head_tag, head_first, head_pair, head_value1, head_value0} = head;
 
-  logic block_start;
+  // Walk the queue block by block
+  logic emit;
+  logic head_ours;
+  logic aborted;
+  logic abort_done;
+  logic signed [15:0] emit_value;
 
-  assign block_start = head_valid && head_first
-      && (state_q == IDLE || (state_q == DROP && head_tag != tag_q));
+  assign head_ours = head_valid && head_tag == tag_q && !head_first;
+  assign aborted = abort_q && abort_tag_q == tag_q;
+  assign emit = state_q == RUN && head_valid && head_tag == tag_q
+      && (!head_first || bit_q == '0 || second_q);
+  assign emit_value = second_q ? head_value1 : head_value0;
+
+  // Retire an abort once its block is dropped or cut short. The framer aborts
+  // only blocks with queued values, so the tag is always reached.
+  assign abort_done = aborted && (state_q == DROP
+      || (state_q == WAIT && !(info_q && info_tag_q == tag_q))
+      || (state_q == RUN && !emit && !head_ours));
 
   // Block description from the framer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,23 +140,11 @@ module mg_dmp_llr
       if (abort_i) begin
         abort_q <= 1'b1;
         abort_tag_q <= abort_tag_i;
-      end else if (abort_q && block_start && head_tag != abort_tag_q) begin
+      end else if (abort_done) begin
         abort_q <= 1'b0;
       end
     end
   end
-
-  // Walk the queue block by block
-  logic emit;
-  logic head_ours;
-  logic aborted;
-  logic signed [15:0] emit_value;
-
-  assign head_ours = head_valid && head_tag == tag_q && !head_first;
-  assign aborted = abort_q && abort_tag_q == tag_q;
-  assign emit = state_q == RUN && head_valid && head_tag == tag_q
-      && (!head_first || bit_q == '0 || second_q);
-  assign emit_value = second_q ? head_value1 : head_value0;
 
   always_comb begin
     head_pop = 1'b0;
@@ -217,17 +219,23 @@ module mg_dmp_llr
     end
   end
 
-  // Scale, round and saturate
-  logic [2:0] valid_pipe_q;
-  logic [2:0] last_pipe_q;
-  logic [2:0] first_pipe_q;
+  // Scale, round and saturate. The rounding is split around the shift to avoid
+  // a wide adder: floor((p + 2^(T-1)) / 2^T) equals
+  // floor((floor(p / 2^(T-1)) + 1) / 2), and the coarse value clamped to
+  // 7 bits still saturates the same way.
+  localparam int unsigned COARSE_W = 7;
+
+  logic [3:0] valid_pipe_q;
+  logic [3:0] last_pipe_q;
+  logic [3:0] first_pipe_q;
   logic [5:0] shift_pipe_q[2];
   logic signed [32:0] product;
-  logic signed [34:0] rounded;
-  logic signed [34:0] shifted;
+  logic signed [32:0] shifted;
+  logic signed [COARSE_W-1:0] coarse_q;
+  logic signed [COARSE_W:0] rounded;
   mg_llr_t llr_q;
 
-  mg_dmp_mult #(
+  mg_mult #(
       .A_W(16),
       .B_W(17)
   ) u_scale (
@@ -237,8 +245,8 @@ module mg_dmp_llr
       .p_o  (product)
   );
 
-  assign rounded = 35'(product) + (35'sd1 <<< (shift_pipe_q[1] - 6'd1));
-  assign shifted = rounded >>> shift_pipe_q[1];
+  assign shifted = product >>> (shift_pipe_q[1] - 6'd1);
+  assign rounded = ((COARSE_W + 1)'(coarse_q) + 8'sd1) >>> 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,19 +255,31 @@ module mg_dmp_llr
       first_pipe_q <= '0;
       shift_pipe_q[0] <= '0;
       shift_pipe_q[1] <= '0;
+      coarse_q <= '0;
       llr_q <= '0;
     end else begin
-      valid_pipe_q <= {valid_pipe_q[1:0], emit};
-      last_pipe_q <= {last_pipe_q[1:0], emit && bit_q == length_q - E_W'(1)};
-      first_pipe_q <= {first_pipe_q[1:0], emit && bit_q == '0};
+      valid_pipe_q <= {valid_pipe_q[2:0], emit};
+      last_pipe_q <= {last_pipe_q[2:0], emit && bit_q == length_q - E_W'(1)};
+      first_pipe_q <= {first_pipe_q[2:0], emit && bit_q == '0};
       shift_pipe_q[0] <= shift_q;
       shift_pipe_q[1] <= shift_pipe_q[0];
-      if (shifted > 35'sd31) begin
+
+      // Shift and clamp
+      if (shifted > 33'sd63) begin
+        coarse_q <= 7'sd63;
+      end else if (shifted < -33'sd64) begin
+        coarse_q <= -7'sd64;
+      end else begin
+        coarse_q <= COARSE_W'(shifted);
+      end
+
+      // Round and saturate
+      if (rounded > 8'sd31) begin
         llr_q <= mg_llr_t'(LLR_MAX);
-      end else if (shifted < -35'sd31) begin
+      end else if (rounded < -8'sd31) begin
         llr_q <= mg_llr_t'(-LLR_MAX);
       end else begin
-        llr_q <= mg_llr_t'(shifted);
+        llr_q <= mg_llr_t'(rounded);
       end
     end
   end
@@ -268,7 +288,7 @@ module mg_dmp_llr
   logic [14:0] lfsr_now;
   logic flip;
 
-  assign lfsr_now = first_pipe_q[2] ? SCRAMBLER_SEED : lfsr_q;
+  assign lfsr_now = first_pipe_q[3] ? SCRAMBLER_SEED : lfsr_q;
   assign flip = lfsr_now[14] ^ lfsr_now[13];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,9 +298,9 @@ module mg_dmp_llr
       llr_o <= '0;
       llr_last_o <= 1'b0;
     end else begin
-      llr_valid_o <= valid_pipe_q[2];
-      llr_last_o  <= last_pipe_q[2];
-      if (valid_pipe_q[2]) begin
+      llr_valid_o <= valid_pipe_q[3];
+      llr_last_o  <= last_pipe_q[3];
+      if (valid_pipe_q[3]) begin
         lfsr_q <= {lfsr_now[13:0], flip};
         llr_o  <= flip ? -llr_q : llr_q;
       end

@@ -32,7 +32,10 @@ module mg_trk_carrier
 
   localparam int unsigned PHASE_W = 32;
   localparam int unsigned ERR_SHIFTED_W = ERR_W + 16;
+  localparam int unsigned INC_W = 31;
   localparam logic signed [PHASE_W-1:0] FREQ_LIMIT = PHASE_W'(1) <<< 28;
+  // An increment beyond this limit saturates the integrator whatever its value
+  localparam logic signed [INC_W-1:0] INC_LIMIT = INC_W'(1) <<< 29;
   localparam int unsigned SLIP_LEAK = 6;
   localparam int unsigned HOLDOFF_SYMBOLS = 16;
   // Offloads start above this frequency even where the quantum is smaller,
@@ -48,23 +51,24 @@ module mg_trk_carrier
   logic signed [PHASE_W-1:0] quantum_q;
   logic signed [PHASE_W-1:0] threshold_q;
   logic signed [ERR_SHIFTED_W-1:0] err_shifted;
-  // The phase wraps, so the proportional term is used modulo 2^32
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ERR_SHIFTED_W-1:0] prop;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ERR_SHIFTED_W-1:0] inc;
-  logic signed [PHASE_W+1:0] freq_sum;
-  logic signed [PHASE_W-1:0] phase_next;
+  logic signed [PHASE_W-1:0] prop_q;
+  logic signed [INC_W-1:0] inc_q;
+  logic signed [INC_W:0] freq_sum;
+  logic signed [PHASE_W-1:0] freq_prop_q;
+  logic signed [PHASE_W-1:0] phase_prop_q;
   logic signed [PHASE_W-1:0] dev_q;
   logic signed [PHASE_W-1:0] freq_old_q;
-  logic [1:0] pipe_q;
+  logic signed [PHASE_W-1:0] correction_q;
+  logic [3:0] pipe_q;
   logic [RATE_DIV_W-1:0] rate_div;
 
+  // The update takes four clocks: shift the error, add the frequency and the
+  // proportional term, move the phase, then check for a slip. Each step has
+  // two-operand adds of at most 32 bits.
   assign err_shifted = ERR_SHIFTED_W'(phase_error_i) <<< 16;
-  assign prop = err_shifted >>> kp_i;
   assign inc = err_shifted >>> ki_i;
-  assign freq_sum = (PHASE_W + 2)'(freq_q) + (PHASE_W + 2)'(inc);
-  assign phase_next = phase_q + freq_q + PHASE_W'(prop);
+  assign freq_sum = (INC_W + 1)'(freq_q) + (INC_W + 1)'(inc_q);
   assign rate_div = (rate_div_i == '0) ? RATE_DIV_W'(1) : rate_div_i;
 
   // Offload quantum in loop units
@@ -95,8 +99,28 @@ module mg_trk_carrier
   logic signed [PHASE_W-1:0] freq_abs;
 
   assign freq_abs = freq_q[PHASE_W-1] ? -freq_q : freq_q;
-  assign offload = pipe_q[0] && lock_o && holdoff_q == '0 && freq_abs >= threshold_q;
+  assign offload = pipe_q[2] && lock_o && holdoff_q == '0 && freq_abs >= threshold_q;
   assign offload_up = !freq_q[PHASE_W-1];
+
+  // Shift the phase error, the increment clamped, then add the proportional
+  // term to f and theta. These registers hold data only, under the pipe flags.
+  always_ff @(posedge clk_i) begin
+    if (pd_valid_i) begin
+      prop_q <= PHASE_W'(err_shifted >>> kp_i);
+      if (inc > ERR_SHIFTED_W'(INC_LIMIT)) begin
+        inc_q <= INC_LIMIT;
+      end else if (inc < -ERR_SHIFTED_W'(INC_LIMIT)) begin
+        inc_q <= -INC_LIMIT;
+      end else begin
+        inc_q <= INC_W'(inc);
+      end
+    end
+    if (pipe_q[0]) begin
+      freq_prop_q  <= freq_q + prop_q;
+      phase_prop_q <= phase_q + prop_q;
+      freq_old_q   <= freq_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,11 +137,12 @@ module mg_trk_carrier
       freq_adj_o <= '0;
     end else begin
       freq_valid_o <= offload;
-      if (pd_valid_i) begin
-        phase_q <= phase_next;
-        if (freq_sum > (PHASE_W + 2)'(FREQ_LIMIT)) begin
+
+      // Integrate
+      if (pipe_q[0]) begin
+        if (freq_sum > (INC_W + 1)'(FREQ_LIMIT)) begin
           freq_q <= FREQ_LIMIT;
-        end else if (freq_sum < -(PHASE_W + 2)'(FREQ_LIMIT)) begin
+        end else if (freq_sum < -(INC_W + 1)'(FREQ_LIMIT)) begin
           freq_q <= -FREQ_LIMIT;
         end else begin
           freq_q <= PHASE_W'(freq_sum);
@@ -125,7 +150,14 @@ module mg_trk_carrier
         if (holdoff_q != '0) begin
           holdoff_q <= holdoff_q - 5'd1;
         end
-      end else if (offload) begin
+      end
+
+      // Move the phase
+      if (pipe_q[1]) begin
+        phase_q <= phase_q + freq_prop_q;
+      end
+
+      if (offload) begin
         freq_q <= offload_up ? freq_q - quantum_q : freq_q + quantum_q;
         freq_adj_o <= offload_up ? QUANTUM_NCO : -QUANTUM_NCO;
         holdoff_q <= 5'(HOLDOFF_SYMBOLS);
@@ -207,41 +239,50 @@ module mg_trk_carrier
 
   // Cycle-slip detector on the phase trend
   logic signed [PHASE_W-1:0] half_step;
-  logic signed [PHASE_W-1:0] dev_abs;
   logic slip;
+  logic track_q;
 
   assign half_step = bpsk_i ? (PHASE_W'(1) <<< 30) : (PHASE_W'(1) <<< 29);
-  assign dev_abs = dev_q[PHASE_W-1] ? -dev_q : dev_q;
-  assign slip = pipe_q[1] && lock_o && dev_abs > half_step;
+  assign slip = pipe_q[2] && lock_o && (dev_q > half_step || dev_q < -half_step);
+
+  // Deviation of theta(k+1) from r + f, and the correction of r
+  always_ff @(posedge clk_i) begin
+    if (pipe_q[1]) begin
+      dev_q <= phase_prop_q - ref_q;
+    end
+    if (pipe_q[2]) begin
+      track_q <= lock_o;
+      if (slip) begin
+        correction_q <= dev_q[PHASE_W-1] ? -(half_step <<< 1) : (half_step <<< 1);
+      end else begin
+        correction_q <= dev_q >>> SLIP_LEAK;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_q <= '0;
-      dev_q <= '0;
-      freq_old_q <= '0;
-      ref_q <= '0;
+      ref_q  <= '0;
       slip_o <= 1'b0;
     end else if (start_i) begin
       pipe_q <= '0;
-      dev_q <= '0;
-      freq_old_q <= '0;
-      ref_q <= '0;
+      ref_q  <= '0;
       slip_o <= 1'b0;
     end else begin
-      pipe_q <= {pipe_q[0], pd_valid_i};
+      pipe_q <= {pipe_q[2:0], pd_valid_i};
       slip_o <= slip;
-      if (pd_valid_i) begin
-        dev_q <= phase_q + PHASE_W'(prop) - ref_q;
-        freq_old_q <= freq_q;
-      end
-      if (pipe_q[1]) begin
+
+      // Follow theta while unlocked, else advance by f, then correct
+      if (pipe_q[2]) begin
         if (!lock_o) begin
           ref_q <= phase_q;
-        end else if (slip) begin
-          ref_q <= ref_q + freq_old_q + (dev_q[PHASE_W-1] ? -(half_step <<< 1) : (half_step <<< 1));
         end else begin
-          ref_q <= ref_q + freq_old_q + (dev_q >>> SLIP_LEAK);
+          ref_q <= ref_q + freq_old_q;
         end
+      end
+      if (pipe_q[3] && track_q) begin
+        ref_q <= ref_q + correction_q;
       end
     end
   end
@@ -249,7 +290,7 @@ module mg_trk_carrier
   assign freq_o = 24'(freq_q >>> 8);
 
   `MG_ASSERT(freq_bounded, freq_q <= FREQ_LIMIT && freq_q >= -FREQ_LIMIT, clk_i, rst_ni)
-  `MG_ASSERT_NEVER(offload_during_update, offload && pd_valid_i, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(offload_during_update, offload && (pd_valid_i || pipe_q[0]), clk_i, rst_ni)
   `MG_ASSERT_NEVER(loss_while_unlocked, loss_o && lock_o, clk_i, rst_ni)
 
 endmodule

@@ -65,13 +65,27 @@ module mg_trk_engine
     return 16'(value);
   endfunction
 
-  function automatic logic signed [TAP_W-1:0] sat_tap(logic signed [PROD_W:0] value);
-    if (value > (PROD_W + 1)'(TAP_MAX)) begin
+  // Add a scaled product to a tap and saturate. The product is clamped to
+  // +-2^(TAP_W+1) first, which saturates the sum the same way, so the adder
+  // is only TAP_W + 3 bits wide.
+  function automatic logic signed [TAP_W-1:0] add_tap(logic signed [TAP_W-1:0] tap,
+                                                      logic signed [PROD_W-1:0] value);
+    logic signed [TAP_W+2:0] clamped;
+    logic signed [TAP_W+2:0] sum;
+    if (value > PROD_W'(2 ** (TAP_W + 1))) begin
+      clamped = (TAP_W + 3)'(2 ** (TAP_W + 1));
+    end else if (value < -PROD_W'(2 ** (TAP_W + 1))) begin
+      clamped = -(TAP_W + 3)'(2 ** (TAP_W + 1));
+    end else begin
+      clamped = (TAP_W + 3)'(value);
+    end
+    sum = (TAP_W + 3)'(tap) + clamped;
+    if (sum > (TAP_W + 3)'(TAP_MAX)) begin
       return TAP_MAX;
-    end else if (value < (PROD_W + 1)'(TAP_MIN)) begin
+    end else if (sum < (TAP_W + 3)'(TAP_MIN)) begin
       return TAP_MIN;
     end
-    return TAP_W'(value);
+    return TAP_W'(sum);
   endfunction
 
   logic [STAGES-1:0] stage_q;
@@ -280,8 +294,10 @@ module mg_trk_engine
       phase_err_q <= phase_err;
       good_q <= good;
     end
+    // The low 8 bits of the squared radius are zero, so the subtraction can
+    // follow the shift and needs no wide adder
     if (stage_q[14]) begin
-      modulus_err_q <= sat_op((pa_re - RADIUS_SQ) >>> 8);
+      modulus_err_q <= sat_op(PROD_W'((PROD_W - 7)'(pa_re >>> 8) - (PROD_W - 7)'(RADIUS_SQ >>> 8)));
     end
   end
 
@@ -378,12 +394,8 @@ module mg_trk_engine
     end else begin
       for (int i = 0; i < TAPS; i++) begin
         if (stage_q[25+i]) begin
-          tap_re_q[i] <= sat_tap(
-              (PROD_W + 1)'(tap_re_q[i]) + (PROD_W + 1)'(pb_re >>> (3 + step_shift_q))
-          );
-          tap_im_q[i] <= sat_tap(
-              (PROD_W + 1)'(tap_im_q[i]) + (PROD_W + 1)'(pb_im >>> (3 + step_shift_q))
-          );
+          tap_re_q[i] <= add_tap(tap_re_q[i], pb_re >>> (3 + step_shift_q));
+          tap_im_q[i] <= add_tap(tap_im_q[i], pb_im >>> (3 + step_shift_q));
         end
       end
     end
@@ -402,6 +414,7 @@ module mg_trk_engine
   assign phase_error_o = phase_err_q;
   assign good_o        = good_q;
 
+  `MG_ASSERT_INIT(radius_aligned, RADIUS_SQ[7:0] == '0)
   `MG_ASSERT(one_frame_head, $onehot0(stage_q[15:0]), clk_i, rst_ni)
   `MG_ASSERT(multiplier_b_free, $onehot0({stage_q[25:21], stage_q[16:15]}), clk_i, rst_ni)
 

@@ -130,7 +130,7 @@ module mg_trk_farrow
     end
 
     // Evaluate the cubic by Horner's rule
-    mg_trk_mult #(
+    mg_mult #(
         .A_W(COEF_W),
         .B_W(MU_W)
     ) u_m1 (
@@ -144,7 +144,7 @@ module mg_trk_farrow
       s1_q <= S1_W'(m1 >>> 16) + S1_W'(c2_q[2]);
     end
 
-    mg_trk_mult #(
+    mg_mult #(
         .A_W(S1_W),
         .B_W(MU_W)
     ) u_m2 (
@@ -158,7 +158,7 @@ module mg_trk_farrow
       s2_q <= S2_W'(m2 >>> 16) + S2_W'(c1_q[5]);
     end
 
-    mg_trk_mult #(
+    mg_mult #(
         .A_W(S2_W),
         .B_W(MU_W)
     ) u_m3 (
@@ -173,7 +173,7 @@ module mg_trk_farrow
     end
 
     // Divide by six and add the base sample
-    mg_trk_mult #(
+    mg_mult #(
         .A_W(V_W),
         .B_W(16)
     ) u_sixth (

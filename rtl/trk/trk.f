@@ -1,5 +1,4 @@
 rtl/trk/mg_trk_tables_pkg.sv
-rtl/trk/mg_trk_mult.sv
 rtl/trk/mg_trk_cmul.sv
 rtl/trk/mg_trk_farrow.sv
 rtl/trk/mg_trk_engine.sv

@@ -198,7 +198,7 @@ module mg_tx_upconv
     end
   end
 
-  mg_tx_mul #(
+  mg_mult #(
       .A_W(MA_A_W),
       .B_W(MA_B_W)
   ) u_mul_interp (
@@ -231,7 +231,7 @@ module mg_tx_upconv
 
   assign mb_a = tok_q[9] ? y_i_q : y_q_q;
 
-  mg_tx_mul #(
+  mg_mult #(
       .A_W(SUM_W),
       .B_W(MB_B_W)
   ) u_mul_gain (
@@ -274,7 +274,7 @@ module mg_tx_upconv
     end
   end
 
-  mg_tx_mul #(
+  mg_mult #(
       .A_W(Z_W),
       .B_W(TRIG_W)
   ) u_mul_mix (
