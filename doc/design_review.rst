@@ -58,7 +58,7 @@ First review
      - A posterior memory in single-port macros needs a load pass and too many accesses, so 30 iterations miss the two-buffer deadline.
      - serious
      - Posterior and check-message memories are banked register arrays, and the first iteration reads the codeword buffer. Deadline restated as 6,759 clocks.
-     - mg_ldd throughput test (rate 1/2 K' = 1024 at 30 iterations, then uncoded K' = 512)
+     - ``ldd_unit_budget``, ``ldpc_ldd_throughput`` (rate 1/2 K' = 1024 at 30 iterations, then uncoded K' = 512 at 25 Msym/s timing, no drop) and ``ldd_unit_cycles`` (clocks per rate and size class)
    * - DR-9
      - A FER of 1e-2 through two full modems needs hours per point.
      - serious

@@ -32,7 +32,7 @@ def main():
     parser.add_argument("--iterations", type=int, default=30)
     parser.add_argument("--posterior-bits", type=int, default=8)
     parser.add_argument("--magnitude-bits", type=int, default=6)
-    parser.add_argument("--norm-offset", type=int, default=2, help="rounding term of floor((3m + offset) / 4)")
+    parser.add_argument("--norm-offset", type=int, default=0, help="rounding term of floor((3m + offset) / 4)")
     parser.add_argument("--crosscheck", type=int, default=0, help="blocks per point also decoded by py3gpp")
     args = parser.parse_args()
 

@@ -127,7 +127,7 @@ def channel_llr(bits, qm, esn0_db, rng, scale=LLR_SCALE, quantize=True):
 class Decoder:
     """Layered normalized min-sum, in floating point or in the decoder's fixed point."""
 
-    def __init__(self, fixed=False, iterations=30, alpha=0.75, posterior_bits=8, magnitude_bits=6, norm_offset=2):
+    def __init__(self, fixed=False, iterations=30, alpha=0.75, posterior_bits=8, magnitude_bits=6, norm_offset=0):
         self.fixed = fixed
         self.norm_offset = norm_offset
         self.iterations = min(max(iterations, 1), 30)
