@@ -1,0 +1,764 @@
+Link protocol (mg_arq, mg_mac)
+==============================
+
+The link layer offers two services, as the STI-PRX-01 Proximity-1 modem
+paper describes in its section "Functional Architecture". The
+sequence-controlled service (SEQ) delivers frames exactly once, in order and
+without gaps, by go-back-n with 8-bit sequence numbers. The expedited service
+(EXP) sends a frame once, ahead of SEQ traffic, and never repeats it. The
+receiver acknowledges SEQ frames in link control words (PLCW). ``mg_arq``
+runs go-back-n in both directions, and ``mg_mac`` sets up, maintains and ends
+the session in which it runs. The formats below are this design's own and
+make no claim of Proximity-1 interoperability.
+
+Frames
+------
+
+A stored frame is one 64-bit header word followed by up to 255 payload words,
+2,048 bytes in all. The payload holds 0 to 2,040 bytes. ``mg_cs`` appends the
+CRC-32 on air and strips it on reception, as the framing chapter describes.
+
+.. list-table:: Frame header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - session number
+   * - 4
+     - frame type, 0 SEQ, 1 EXP
+   * - 7:5
+     - zero
+   * - 15:8
+     - sequence number (SEQ), zero (EXP)
+   * - 26:16
+     - payload length in bytes, 0 to 2,040
+   * - 31:27
+     - zero
+   * - 47:32
+     - link address of the receiving modem
+   * - 63:48
+     - zero
+
+Control words
+-------------
+
+Control words travel in control blocks of 15 words, as the framing chapter
+describes. Every word has its type in bits 31:28 and, except the null word,
+the session number in bits 27:24. A word of an unknown type (9 to 15) is
+ignored.
+
+.. list-table:: Control words
+   :header-rows: 1
+
+   * - Type
+     - Word
+     - Bits 23:0
+   * - 0
+     - null
+     - zero (the whole word is zero)
+   * - 1
+     - PLCW
+     - [23:16] N(R), [15:8] V(R), [7] retransmit flag, [6:0] Es/N0 report
+   * - 2
+     - hail
+     - [23] new-session mark (always 1), [22:16] zero, [15:0] link address
+       of the called modem
+   * - 3
+     - hail reply
+     - [23] new-session mark, [22] small build, [21] full duplex supported,
+       [20:16] zero, [15:0] link address of the answering modem
+   * - 4
+     - proposal
+     - [23:22] proposal tag, [21:19] part, [18:16] zero, [15:0] part data
+   * - 5
+     - accept or reject
+     - [23] 1 accept, 0 reject, [22:21] proposal tag, [20:18] reject cause,
+       [17:0] zero
+   * - 6
+     - confirm
+     - [23:22] proposal tag, [21:0] zero
+   * - 7
+     - turn
+     - [23] 1, [22:0] zero
+   * - 8
+     - teardown
+     - [23:21] end cause, [20:0] zero
+
+The Es/N0 report is the receiver's Es/N0 code (round(4 (Es/N0 in dB + 8)),
+see the demapper chapter) saturated to 127. A hail reply with the mark set
+answers a hail. Without the mark it tells the caller that the responder waits
+at the hailing parameters within the session. A reject cause is 1 for an
+unknown session and 2 for parameters the responder cannot use.
+
+A proposal is six words with the same tag, parts 0 to 5 in order. Words of
+other types may fall between them, and a proposal may span two control
+blocks.
+
+.. list-table:: Proposal parts
+   :header-rows: 1
+
+   * - Part
+     - Data bits 15:0
+   * - 0
+     - [15:8] rate divisor R caller to responder, [7:6] modulation, [5:4]
+       roll-off, [3] full duplex, [2] caller is a small build, [1:0] zero
+   * - 1
+     - [15:8] rate divisor R responder to caller, [7:6] modulation, [5:4]
+       roll-off, [3:0] zero
+   * - 2, 3
+     - channel frequency word caller to responder, bits 15:0 and 31:16
+   * - 4, 5
+     - channel frequency word responder to caller, bits 15:0 and 31:16
+
+The rate divisor is that of the caller's build. A responder of the other
+build converts it: large R = 25 k matches small R = 4 k for k = 1 to 8, and
+any other value is rejected with cause 2.
+
+Sending SEQ and EXP frames
+--------------------------
+
+``mg_arq`` takes frames from ``mg_host`` on ``txq`` while a session is active,
+SEQ frames while it holds fewer than the build's SEQ quota, EXP frames while
+it holds fewer than the EXP quota. Each SEQ frame gets the next sequence
+number when it is taken, so frames keep the order of the ring. The sender
+keeps four sequence pointers.
+
+.. list-table:: Sender state
+   :header-rows: 1
+
+   * - Name
+     - Meaning
+   * - V(C)
+     - oldest frame not yet completed to the host
+   * - V(A)
+     - oldest frame not yet acknowledged (``va_o``)
+   * - N(S)
+     - next frame to send, below V(S) after a go-back
+   * - V(S)
+     - next frame to send for the first time (``vs_o``)
+
+Frames V(S) onwards wait for their first transmission, and a frame is sent
+for the first time only while V(S) - V(A) is below the window (``CFG_ARQ``,
+1 to the build's maximum, 0 taken as 1). All sequence arithmetic is modulo
+256. A SEQ buffer stays in ``OWN_SEQ_QUEUE`` until it is acknowledged, so
+``mg_arq`` never uses ``OWN_HELD``.
+
+``mg_arq`` requests one frame at a time from ``mg_cs`` and offers the next
+request only after ``frame_done`` of the previous one. At each request it
+picks:
+
+#. the oldest queued EXP frame;
+#. the SEQ frame N(S), if N(S) is below V(S) (a resend);
+#. the SEQ frame V(S), if one is queued and the window allows it.
+
+SEQ frames are requested only while the session is committed and, in a
+half-duplex session, while this side holds the turn. EXP frames follow the
+same rule. The request carries the buffer, type, sequence number (zero for
+EXP), session number and length. The ``seq_tx`` or ``seq_retx`` event pulses
+when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
+
+An EXP frame is completed with status sent (1) at its ``frame_done``, or
+dropped (3) when ``frame_done`` reports it aborted, and its buffer is then
+freed. A double error reported in a queued EXP frame drops it the same way,
+without sending it. An aborted SEQ frame is requested again at once. This
+go-back is not a retransmission and is not counted, because the frame never
+left complete.
+
+Acknowledgments and go-back
+---------------------------
+
+A PLCW of the session (``rx_cw``, type 1, the session number in use) is
+checked first. When N(R) - V(A) or V(R) - V(A) exceeds V(S) - V(A), or V(R)
+is behind N(R), the PLCW is ignored. Otherwise, in this order:
+
+#. V(A) moves to N(R). Every frame passed is acknowledged. When V(A) moves,
+   the retransmission count is cleared and the sender timer restarts. If N(S)
+   falls behind V(A) it is set to V(A), and a pending go-back whose frame was
+   acknowledged is dropped.
+#. If the retransmit flag is set, V(R) is below V(S), and the sender is not
+   holding V(R), the sender goes back to V(R) (N(S) = V(R)) and holds V(R).
+
+A hold means that further flags with the same V(R) are ignored. It ends when
+the sender timer expires, or when an acknowledgment passes the held frame.
+The sender therefore acts once per resume point, and one lost frame causes
+one go-back however many frames are in flight.
+
+The sender timer counts microseconds while a frame is unacknowledged and no
+go-back is pending. It restarts from zero when a SEQ request is taken and
+when V(A) moves. When it reaches the sender timeout in force (see Link
+timers), the sender goes back to V(A), the hold ends, and the ``timeout``
+event pulses.
+
+A go-back leaves the go-back pending until ``mg_cs`` takes the request for
+the frame it restarts from. Only then does the retransmission count step by
+one and the sender timer start. While EXP frames or ``mg_mac`` keep the frame
+from being sent, the timer stands still and nothing is counted. A go-back
+found with the count already at the retransmission limit does not go back.
+It pulses ``retx_limit_o`` one clock later instead, and ``mg_mac`` ends the
+session with cause 2. With a limit of 0 the first go-back ends the session.
+
+Completed frames leave in order: from V(C) up to V(A), ``mg_arq`` offers
+``tx_done`` {buffer, status acknowledged (0)} and, after the handshake,
+frees the buffer. EXP completions go ahead of SEQ ones.
+
+In one clock the sender applies, in this order: the hand-over of the offered
+request to ``mg_cs``, ``frame_done``, the PLCW, and the sender timer. A timer
+expiry in the clock of a PLCW that moves V(A) or goes back is dropped. The
+next request is chosen from the pointers at the start of the clock, so a
+go-back shows in the request after the one being chosen. A request once
+offered is never withdrawn, even when a go-back or the end of the session
+makes it unnecessary. No frame is taken from ``txq`` in the clock of
+``session_end_i`` or ``session_reset_i``.
+
+Receiving frames
+----------------
+
+``mg_arq`` takes a frame record from ``mg_cs`` on ``rx_frame`` when it can
+note the buffer transfer that follows. A record of another session, or one
+that arrives outside a session, is dropped. An EXP record is accepted and
+queued for delivery. A SEQ record is sorted by d = seq - V(R) modulo 256.
+
+.. list-table:: SEQ records
+   :header-rows: 1
+
+   * - d
+     - Action
+     - Event
+   * - 0
+     - accepted: V(R) steps, the record joins the delivery queue, PLCW
+       requested
+     - ``seq_rx_ok``
+   * - 1 to 127
+     - gap: dropped; on the first gap since V(R) last moved the retransmit
+       flag is set and a PLCW requested
+     - ``seq_rx_gap``
+   * - 128 to 255
+     - repeat: dropped, PLCW requested
+     - ``seq_rx_rep``
+
+The window is at most 64, so every frame a sender can send falls into the
+right row. A dropped record's buffer is freed, an accepted record's buffer is
+moved to ``OWN_RX_DELIVERY``. A gap episode is open from its first gap until
+V(R) next moves or rewinds.
+
+Delivery and acknowledgment
+---------------------------
+
+V(R) counts frames accepted and N(R) counts frames in host memory. The
+delivery queue holds the accepted SEQ frames N(R) to V(R) - 1, and a
+separate queue holds accepted EXP frames. ``mg_arq`` offers one frame at a
+time on ``rxq``, an EXP frame first if one waits, and offers the next only
+after ``rx_delivered`` has answered the previous one. ``mg_host`` answers ok
+once the frame and its descriptor are in host memory, and not ok when its
+own read of the frame store found a double error or the ring failed.
+
+Delivery is serial on purpose. ``mg_host`` could read two frames ahead, but
+then a frame answered not ok could be followed by its successor answered ok,
+and the successor would reach host memory ahead of the resent frame. One
+frame of 2,048 bytes takes about a microsecond to deliver, far below its
+airtime at the highest rate.
+
+For a SEQ frame, ok moves N(R) by one, requests a PLCW and frees the buffer.
+Not ok rewinds to that frame (below). An EXP frame's buffer is freed after
+either answer.
+
+A double error reported by ``mg_buf`` (``ded``) for a buffer in the SEQ
+delivery queue, other than the frame offered or handed to ``mg_host``,
+rewinds to that frame: V(R) is set to its sequence number s, that frame and
+every later accepted one are dropped and freed, the gap episode closes, the
+retransmit flag is set and a PLCW requested. The frame offered or handed over
+is left to its answer, because ``mg_host`` reads every word and answers not
+ok if one holds a double error. N(R) therefore never passes a bad frame, and
+frames below s are delivered once. A double error in an EXP frame waiting
+for delivery drops it, and in a buffer ``mg_arq`` does not hold it is
+ignored.
+
+In one clock the receiver applies, in this order: the answer from
+``mg_host``, a rewind, and the frame record. A rewind in the same clock as a
+record drops the record unseen, and the record is compared with the V(R) of
+the start of that clock. An answer and a rewind of a later frame in the same
+clock both apply.
+
+PLCW generation
+---------------
+
+A PLCW is requested by an accepted record, a repeat, a gap that opens an
+episode, an N(R) step, a rewind, and the PLCW timer. Requests that meet are
+merged into one PLCW. When a request waits and no PLCW is offered,
+``mg_arq`` captures N(R), V(R), the retransmit flag, the session number and
+the Es/N0 report into a word, clears the request and the flag, and offers the
+word on ``plcw_o`` until ``mg_cs`` takes it. A request or flag raised in the
+capture clock or later survives the capture, so the next PLCW carries it.
+
+The PLCW timer counts microseconds while a session is active and restarts at
+every capture. When it reaches ``CFG_PLCW_TIMER`` it requests a PLCW, and the
+flag is set again if a gap episode is still open. This is the only way the
+flag repeats within an episode.
+
+Sessions and resets
+-------------------
+
+``session_reset_i`` clears every pointer, table and timer for a new session.
+``session_end_i`` ends the session at once:
+
+* SEQ frames V(C) to V(A) - 1 complete as acknowledged, and every other held
+  SEQ frame completes as unconfirmed (2), in sequence order;
+* queued EXP frames complete as dropped (3);
+* a frame requested from ``mg_cs`` is completed after its ``frame_done``;
+* received frames not yet offered are freed. A frame already offered on
+  ``rxq`` stays offered, because an offer is never withdrawn, and it is
+  delivered with the session number in its header.
+
+A reset that arrives while this flush runs takes effect when it ends.
+``rst_ni`` resets everything at once and frees nothing, because ``mg_buf`` and
+``mg_host`` are reset with it.
+
+Link timers
+-----------
+
+Every link timer counts microseconds on ``us_tick_i``, which pulses once
+every 480 clocks. Timers in symbol periods would follow the symbol rate by
+themselves, but with unequal rates in the two directions one side's PLCW
+timer can outlast the other side's sender timeout many times over. In
+microseconds both sides share one time base, and the airtimes of both
+directions are added to the sender timeout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timer
+     - Register
+     - Counts
+   * - sender timeout
+     - ``CFG_SENDER_TIMEOUT`` (allowance)
+     - while a SEQ frame is unacknowledged and no go-back is pending
+   * - PLCW timer
+     - ``CFG_PLCW_TIMER``
+     - while a session is active, restarted at each PLCW capture
+   * - recovery
+     - ``CFG_RECOVERY``
+     - while no readable block header arrives in a session
+   * - switch deadline
+     - ``CFG_SWITCH_DEADLINE``
+     - from the accept until commit
+   * - session watchdog
+     - ``CFG_WATCHDOG``
+     - while the session is not committed
+   * - turn timeout
+     - ``CFG_TURN`` [15:0], 10 us units
+     - after passing the turn, until a block is heard
+
+The sender timeout in force follows the parameters in use. ``mg_mac`` gives
+the airtime terms on ``sender_timeout_us_o`` three clocks after any change
+of parameters, and ``mg_arq`` adds the allowance one clock later:
+
+    T = allowance + C(tx) R(tx) + C(rx) R(rx), saturated at 2^24 - 1 us
+
+where R is the rate divisor of the direction in this build and C is the
+airtime of one maximum-length frame at rate 1/2, in microseconds per unit of
+R. The frame of 2,052 bytes on air takes 16 blocks of K' = 1024 and one of
+K' = 512, 35,424 bits with markers and headers.
+
+.. list-table:: Airtime constant C (us per unit of R)
+   :header-rows: 1
+
+   * - Build
+     - BPSK, DBPSK
+     - QPSK, DQPSK
+   * - large (25/R Msym/s)
+     - 1,417
+     - 709
+   * - small (4/R Msym/s)
+     - 8,856
+     - 4,428
+
+A maximum frame from a side that is already sending one can delay the PLCW
+by one more frame, which is what the second term covers. The allowance must
+cover propagation both ways, delivery into host memory and the PLCW timer of
+the peer if that is shorter, because a repeat also asks for a PLCW.
+
+Sessions
+--------
+
+A session joins a caller and a responder (``CFG_MODE`` bit 1). The caller
+hails on the hailing channel with the hailing parameters (``CFG_HAIL_*``,
+BPSK, rate 1/2, by default 1 Msym/s), in half-duplex bursts as the section
+on bursts and turns describes. It hails again when a turn timeout passes
+without a readable block header. The responder listens on the hailing
+channel.
+
+#. The caller picks the next session number (the first after reset is 1) and
+   sends hails with the mark set and the called link address.
+#. A responder that hears a hail for its own address ends any session it
+   holds (cause 6, new session), clears ``mg_arq`` and answers with a marked
+   hail reply. It is then in the session, waiting at the hailing parameters.
+#. The caller takes a marked hail reply of its session from the peer address
+   (``CFG_ADDR`` [31:16]), clears ``mg_arq`` and sends a proposal.
+#. The responder answers accept, or reject with a cause. After an accept it
+   switches two blocks after the word has left and starts its switch
+   deadline. The caller switches when it hears the accept and starts its own
+   deadline.
+#. After the switch each side sends a lead-in and then, once it has heard a
+   readable block header on the new parameters, a confirm with the proposal
+   tag in every control block until its deadline passes.
+#. A side commits when it has heard a confirm with the tag from its peer.
+   SEQ and EXP frames flow only while committed.
+
+After a reset, and after the end of a session, a caller waits one recovery
+time in silence before it hails, so no word of the earlier exchange can
+still reach it. Hails repeat until a reply comes or the watchdog expires.
+
+Revert and recovery
+-------------------
+
+A side that has not committed when its switch deadline passes reverts to the
+parameters it had before the switch: a committed parameter set, or the
+hailing parameters within the session. A side that hears no readable block
+header for the recovery time moves to the hailing parameters within the
+session, without touching ``mg_arq``. A responder there repeats an unmarked
+hail reply in every control block, and a caller there proposes again. A
+caller that hears an unmarked hail reply while committed also proposes
+again, because its peer has lost the session parameters. Silence drives both
+sides to the hailing parameters, so the two ends never settle on different
+sets.
+
+After a failed switch (a revert), or a loss of contact on parameters other
+than the hailing ones, the caller's next proposal is one step more robust. A
+successful commit keeps the step reached, and a new session starts again at
+step 0.
+
+.. list-table:: Proposal steps
+   :header-rows: 1
+
+   * - Step
+     - Proposal
+   * - 0
+     - ``CFG_FWD_*`` and ``CFG_REV_*``
+   * - 1
+     - as step 0 with BPSK in both directions and R doubled (at most the
+       build's maximum)
+   * - 2 and later
+     - the hailing parameters in both directions
+
+With ``CFG_MODE`` bit 4 (pin session parameters) every proposal is step 0.
+The session watchdog runs while hailing and while a session is not
+committed. It restarts only when hailing starts and at commit. Contact at the
+hailing parameters does not restart it, so a session whose proposals keep
+failing ends with cause 3. The watchdog must be set longer than three switch
+deadlines plus three recovery times, so that the steps are used up first.
+
+Proposals within a session carry no mark. A responder that does not hold the
+session named in a proposal rejects it with cause 1, and the caller then ends
+its session with cause 5. A responder ignores a teardown for a session it
+does not hold. A caller ignores an accept or confirm whose tag is not that of
+its outstanding proposal, and a confirm outside a switch.
+
+A responder that receives a proposal while it is switching accepts it and
+starts a new switch. Its revert target stays the parameters it last
+committed to.
+
+Bursts and turns
+----------------
+
+The hailing parameters are half duplex, and so are session parameters
+proposed without full duplex. There a side transmits only while it holds the
+turn. The caller takes it when it starts to hail, after a switch, and when it
+proposes from the hailing parameters. A holder sends its lead-in, then the
+words of its burst, and after at least two blocks (in a committed
+half-duplex session, after ``CFG_TURN`` [31:16] blocks) a turn word. Two
+blocks after the turn word has left it stops transmitting. A side takes the
+turn when it receives a turn word of its session, or any turn word while it
+listens for hails. A caller that does not hold the turn and hears no
+readable block header for the turn timeout takes the turn back.
+
+.. list-table:: Words of a burst
+   :header-rows: 1
+
+   * - Side and state
+     - Words
+   * - caller hailing
+     - one hail
+   * - caller proposing
+     - the six proposal words
+   * - responder after a marked hail
+     - a marked hail reply
+   * - responder after a proposal
+     - accept, or reject with cause 2
+   * - responder waiting after silence
+     - an unmarked hail reply, in every burst
+   * - any side switching, having heard a block
+     - one confirm per block sent, while no other word waits
+
+A responder switches two blocks after its accept has left. In a full-duplex
+session both sides transmit continuously and always hold the turn.
+
+Code rate
+---------
+
+The transmit code rate starts at 1/2 at every commit. Each Es/N0 report in a
+PLCW from the peer is compared with ``CFG_ADAPT``: a report below the
+down threshold steps the rate down at once (uncoded, 4/5, 2/3, 1/2 in that
+order), and a report at or above the up threshold that follows hold - 1
+others at or above it steps the rate up. ``CFG_MODE`` bit 5 pins the rate to
+bits 7:6. Hailing and control of the session always use rate 1/2 until
+commit.
+
+Teardown
+--------
+
+.. list-table:: End causes (``END_CAUSE``)
+   :header-rows: 1
+
+   * - Cause
+     - Reason
+   * - 1
+     - host teardown command
+   * - 2
+     - retransmission limit
+   * - 3
+     - session watchdog
+   * - 4
+     - read error while fetching a held SEQ frame again
+   * - 5
+     - peer: teardown word, or reject of an unknown session
+   * - 6
+     - new session: a marked hail arrived while a session was held
+
+A side that ends a session pulses ``session_end_o`` with the cause, sends a
+teardown word with its cause (cause 5 and 6 excepted) and keeps transmitting
+until the word has left. A caller then hails again after the silent recovery
+time when ``CFG_MODE`` bit 2 is set, and a responder listens again. A
+responder that ends its session for a marked hail (cause 6) enters the new
+session at once.
+
+.. list-table:: ``mg_mac`` states (``state_o``, ``STATUS`` [11:8])
+   :header-rows: 1
+
+   * - Value
+     - State
+   * - 0
+     - off, waiting for the connect command
+   * - 1
+     - caller silent before hailing
+   * - 2
+     - caller hailing
+   * - 3
+     - responder listening for hails
+   * - 4
+     - caller proposing
+   * - 5
+     - responder in a session, waiting for a proposal
+   * - 6
+     - switching
+   * - 7
+     - committed
+   * - 8
+     - ending, the teardown word still to leave
+
+Protocol models
+---------------
+
+Two Murphi models check the protocol with rumur (``make model``). Both pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time
+   * - ``model/gbn_session.m``
+     - 7,244,696
+     - 173 s, 549 MB
+   * - ``model/rx_pipeline.m``
+     - 18,989
+     - 5 s
+
+``gbn_session.m`` holds a caller and a responder joined by two ordered,
+lossy channels. Words sent on parameters the receiver is not using, or that
+fail in that direction, are lost. It checks that SEQ frames are accepted
+exactly once and in order, that no frame of another session is accepted,
+that a sender releases nothing its peer has not delivered, that the
+retransmission limit is reached only by retransmissions actually sent, that
+committed parameters work both ways, that every word arrives where a state
+expects it, and that from every state a settled session with every frame
+acknowledged, or the end of the run, can be reached. It uses 3-bit sequence
+numbers starting at 6, a window of 3, three frames in the first session and
+one in the second, a retransmission limit of 1, one proposed parameter set
+that fails in each way, and one fault shared among a lost word, a caller or
+responder reset, a fade and a receive rewind.
+
+It leaves out:
+
+* data from the responder to the caller, which is the same protocol;
+* timing. A timer may expire at any time its condition holds, except that
+  the long timers (switch deadline, recovery, watchdog, PLCW timer) wait for
+  empty channels and the sender timeout waits until no frame is on its way;
+* EXP frames, half duplex, the code rate and the proposal contents;
+* the ladder beyond one step, and a ceiling that never rises again.
+
+``rx_pipeline.m`` steps ``mg_arq``'s receiver one clock per rule against a
+delivery engine and a scrub: frame records within the window, upsets in
+queued buffers, scrub reports, answers and PLCW captures, in any
+combination in one clock. It checks that the queue always holds frames
+N(R) to V(R) - 1 in order, that every buffer has one owner, that N(R) equals
+the frames in host memory, that a frame read with a double error is never
+delivered, that a retransmit flag is never lost, and that every frame can
+still reach the host. It uses 3-bit sequence numbers starting at 5, a window
+and three receive buffers, frames of two words, six frames and two upsets. It
+leaves out EXP deliveries and the buffer transfers, which it takes as
+immediate.
+
+Each check was tried against faults put into the models. These were caught:
+a receiver that keeps its state on a marked hail, a count taken at the
+go-back, a commit on hearing the lead-in alone, a hailing caller that takes
+an unmarked hail reply, a caller that never proposes a more robust step, a
+responder that never sends the unmarked hail reply, acceptance in a rewind
+clock, a capture that wins over a new flag, a rewind of the frame handed
+over, an answer of not ok that is ignored, and a rewind to N(R). The step
+rule and the waiting reply each have two sites in the model, and removing
+only one of them is not caught. Dropping the silent time before a hail is
+not caught either, because counterexample 1 needs a PLCW sent between two
+hails and the PLCW timer of the model waits for empty channels. The rule
+stays, because the real timer does not wait.
+
+Counterexamples found
+---------------------
+
+Each of these failed a model run until the rule in brackets was added. The
+test list below covers each.
+
+#. After a caller reset its session number restarts, and a hail reply to the
+   hail sent before the reset was taken for the reply to the new hail, with
+   PLCWs of the old session behind it (silent recovery time before hailing).
+#. A repeated proposal was accepted after the caller had reverted and
+   proposed a lower step, and the stale accept reached the caller (tag in
+   the accept).
+#. A teardown for the caller's newer session, which the responder never
+   heard hailed, reached the responder in the old session (teardown of an
+   unknown session ignored).
+#. The caller committed, its confirms were lost, and its next proposal
+   reached a responder still switching (proposal accepted during a switch,
+   revert target kept).
+#. A repeated confirm reached the caller after commit and during its next
+   proposal (confirm outside a switch ignored).
+#. After a renegotiation to the hailing parameters the caller committed while
+   the responder reverted, lost contact and waited at the hailing parameters.
+   The caller, committed on those same parameters, heard no silence and never
+   proposed again (unmarked hail reply from a waiting responder).
+#. That unmarked reply of the old session reached a caller hailing after a
+   reset with the same session number, and was taken for the reply to its
+   hail (mark in the hail reply).
+
+Working the delivery engine through the pipeline model showed two more
+races, fixed in the design before the model settled: a cancel raised one
+clock after a double-error report can meet a completion already written, and
+a read-ahead of two frames can complete a frame behind one answered not ok.
+
+Decisions
+---------
+
+* Link timers count microseconds, and the sender timeout in force adds one
+  maximum frame airtime per direction to a programmed allowance, from a
+  constant per build and modulation times R.
+* A repeated SEQ frame requests a PLCW, so a lost PLCW is repaired at the
+  next resend whatever the peer's PLCW timer.
+* SEQ and EXP frames flow only on committed parameters.
+* A retransmission is counted when the restarted frame is requested by
+  ``mg_cs``, and the sender timer stands still meanwhile.
+* The hold on a resume point ends with a sender timeout or with an
+  acknowledgment past it, not with any later flag.
+* A PLCW whose N(R) or V(R) lies outside the frames sent is ignored.
+* Receive delivery is serial, and the answer of ``mg_host`` decides the fate
+  of the frame handed over. ``mg_arq`` never cancels a delivery.
+* ``OWN_HELD`` is not used. SEQ buffers stay in ``OWN_SEQ_QUEUE`` until
+  acknowledged.
+* Hails and hail replies carry a new-session mark. A responder ends its
+  session on a marked hail, and rejects a proposal of a session it does not
+  hold.
+* The caller keeps silent for one recovery time after a reset or a session
+  end before it hails.
+* A failed switch makes the next proposal one step more robust. Only commit
+  restarts the watchdog, and the watchdog must outlast the steps.
+* Proposals, accepts and confirms carry a 2-bit tag.
+
+Test cases
+----------
+
+The verifiers turn each row into a test. The first column names the
+counterexample above, the finding of the design review, or the pipeline
+model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Case
+     - Expected
+   * - counterexample 1
+     - caller resets right after hailing, before the reply arrives, and hails
+       again with the same session number
+     - no PLCW of the old session is acted on, the new session starts at
+       sequence 0
+   * - counterexample 2
+     - accept lost, caller repeats the proposal, responder accepts it twice,
+       caller reverts and proposes step 1
+     - the late accept of step 0 is ignored, the session commits at step 1
+   * - counterexample 3
+     - caller ends its session by watchdog, its teardown and next hail are
+       lost, its next teardown reaches the responder
+     - the responder ignores it and keeps its session
+   * - counterexample 4
+     - responder's confirms to the caller get through, caller's confirms are
+       lost, caller renegotiates after its deadline
+     - responder accepts the proposal during its switch, both commit to it
+   * - counterexample 5
+     - a repeated confirm arrives after commit
+     - ignored
+   * - counterexample 6
+     - renegotiation to the hailing parameters with the caller's confirms
+       lost
+     - responder sends unmarked hail replies, the caller proposes again, both
+       commit, no watchdog teardown
+   * - counterexample 7
+     - responder waiting at the hailing parameters with an old session number
+       while the caller resets and hails with that number
+     - the caller does not take the unmarked reply, the responder ends the
+       old session at the marked hail
+   * - R2-1
+     - caller resets in a session with N(R) = 57 and hails again
+     - responder ends the old session (cause 6), the new session delivers
+       frames 0 onwards, none is released unacknowledged
+   * - R2-3
+     - proposal at a rate that fails both ways while hailing works
+     - steps 1 and 2 follow, the session commits at the hailing parameters or
+       ends by watchdog with cause 3
+   * - R2-4
+     - lost SEQ frame while about 800 EXP frames are queued
+     - no retransmission counted until the frame is requested again, no
+       session end
+   * - R2-5
+     - 25 Msym/s one way, 0.125 Msym/s back, the PLCW acknowledging the last
+       frame lost
+     - the resend draws a PLCW, no session end
+   * - DR-1
+     - one SEQ frame lost with about 30 frames in flight
+     - one go-back, one retransmission counted, no session end
+   * - DR-6
+     - double error in an accepted undelivered frame behind others, and in
+       the frame handed to the DMA
+     - frames before it delivered once, V(R) rewound to it, the handed frame
+       answered not ok and delivered after its resend
+   * - DR-17
+     - window full, the last frame accepted while its delivery is in progress
+     - a PLCW with the new N(R) follows the delivery
+   * - pipeline
+     - a double error report and a frame record in the same clock
+     - the record is dropped, V(R) is the bad frame's number
+   * - pipeline
+     - a PLCW capture in the clock that opens a gap episode or rewinds
+     - the next PLCW carries the retransmit flag
+   * - pipeline
+     - an answer for the head and a double error in a later frame in one
+       clock
+     - N(R) steps and V(R) rewinds to the later frame

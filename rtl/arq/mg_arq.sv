@@ -1,0 +1,288 @@
+// Go-back-n link unit
+
+`include "mg_assert.svh"
+
+module mg_arq
+  import mg_pkg::*;
+  import mg_arq_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          us_tick_i,
+    input  mg_arq_cfg_t                   cfg_i,
+    input  logic             [      23:0] sender_timeout_us_i,
+    input  mg_session_info_t              session_i,
+    input  logic                          session_reset_i,
+    input  logic                          session_end_i,
+    input  logic             [ESN0_W-1:0] esn0_i,
+    // host side
+    input  logic                          txq_valid_i,
+    output logic                          txq_ready_o,
+    input  mg_txq_t                       txq_i,
+    output logic                          tx_done_valid_o,
+    input  logic                          tx_done_ready_i,
+    output mg_tx_done_t                   tx_done_o,
+    output logic                          rxq_valid_o,
+    input  logic                          rxq_ready_i,
+    output mg_rx_deliver_t                rxq_o,
+    input  logic                          rx_delivered_valid_i,
+    input  mg_rx_delivered_t              rx_delivered_i,
+    // mg_cs
+    output logic                          frame_req_valid_o,
+    input  logic                          frame_req_ready_i,
+    output mg_frame_req_t                 frame_req_o,
+    input  logic                          frame_done_valid_i,
+    input  mg_frame_done_t                frame_done_i,
+    output logic                          plcw_valid_o,
+    input  logic                          plcw_ready_i,
+    output logic             [  CW_W-1:0] plcw_o,
+    input  logic                          rx_frame_valid_i,
+    output logic                          rx_frame_ready_o,
+    input  mg_rx_frame_t                  rx_frame_i,
+    input  logic                          rx_cw_valid_i,
+    input  logic             [  CW_W-1:0] rx_cw_i,
+    // mg_buf
+    output logic                          xfer_req_valid_o,
+    input  logic                          xfer_req_ready_i,
+    output mg_buf_xfer_req_t              xfer_req_o,
+    input  logic                          xfer_rsp_valid_i,
+    input  mg_buf_xfer_rsp_t              xfer_rsp_i,
+    input  logic                          ded_valid_i,
+    // the owner is not needed: the buffer number alone finds the frame
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_buf_ded_t                   ded_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // mg_mac
+    output logic                          peer_esn0_valid_o,
+    output logic             [ESN0_W-1:0] peer_esn0_o,
+    output logic                          retx_limit_o,
+    // status
+    output mg_seq_t                       vs_o,
+    output mg_seq_t                       va_o,
+    output mg_seq_t                       vr_o,
+    output mg_seq_t                       nr_o,
+    output mg_arq_evt_t                   evt_o
+);
+
+  logic                      active;
+  logic                      send_allowed;
+  logic       [        24:0] timeout_sum;
+  logic       [        23:0] timeout_q;
+  logic                      ready_q;
+  logic                      plcw_valid_q;
+  // type and session were checked when the word was taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  mg_plcw_t                  plcw_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      ded_valid_q;
+  mg_buf_id_t                ded_buf_q;
+  logic                      rx_frame_ready;
+  logic                      txq_ready;
+
+  logic                      tx_seq_free;
+  logic                      tx_exp_free;
+  mg_buf_id_t                tx_free_buf;
+  logic                      rx_set;
+  mg_buf_id_t                rx_buf;
+  xfer_op_e                  rx_op;
+  logic       [NUM_BUFS-1:0] rx_release;
+  logic                      xfer_busy;
+  logic                      retx_limit;
+  logic                      tx_idle;
+
+  logic                      evt_seq_tx;
+  logic                      evt_seq_retx;
+  logic                      evt_exp_tx;
+  logic                      evt_go_back;
+  logic                      evt_timeout;
+  logic                      evt_seq_rx_ok;
+  logic                      evt_seq_rx_gap;
+  logic                      evt_seq_rx_rep;
+  logic                      evt_exp_rx_ok;
+  logic                      evt_plcw_tx;
+
+  assign active = session_i.active;
+  assign send_allowed = session_i.active && session_i.committed
+                     && (session_i.full_duplex || session_i.tx_turn);
+
+  // Add the programmed allowance to the airtimes from mg_mac, saturated
+  assign timeout_sum = {1'b0, cfg_i.sender_timeout_us} + {1'b0, sender_timeout_us_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= '1;
+    end else begin
+      timeout_q <= timeout_sum[24] ? '1 : timeout_sum[23:0];
+    end
+  end
+
+  // Open the ports one clock after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // Register PLCWs of this session and double-error reports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plcw_valid_q <= 1'b0;
+      plcw_q       <= '0;
+      ded_valid_q  <= 1'b0;
+      ded_buf_q    <= '0;
+    end else begin
+      plcw_valid_q <= rx_cw_valid_i && rx_cw_i[31:28] == CW_PLCW && active
+                   && rx_cw_i[27:24] == session_i.session;
+      if (rx_cw_valid_i) plcw_q <= rx_cw_i;
+      ded_valid_q <= ded_valid_i;
+      ded_buf_q   <= ded_i.buf_id;
+    end
+  end
+
+  assign peer_esn0_valid_o = plcw_valid_q;
+  assign peer_esn0_o = ESN0_W'(plcw_q.esn0);
+
+  mg_arq_tx u_tx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .us_tick_i         (us_tick_i),
+      .window_i          (cfg_i.window),
+      .retx_limit_i      (cfg_i.retx_limit),
+      .timeout_us_i      (timeout_q),
+      .active_i          (active),
+      .send_allowed_i    (send_allowed),
+      .session_i         (session_i.session),
+      .session_reset_i   (session_reset_i),
+      .session_end_i     (session_end_i),
+      .txq_valid_i       (txq_valid_i && ready_q),
+      .txq_ready_o       (txq_ready),
+      .txq_i             (txq_i),
+      .tx_done_valid_o   (tx_done_valid_o),
+      .tx_done_ready_i   (tx_done_ready_i),
+      .tx_done_o         (tx_done_o),
+      .frame_req_valid_o (frame_req_valid_o),
+      .frame_req_ready_i (frame_req_ready_i),
+      .frame_req_o       (frame_req_o),
+      .frame_done_valid_i(frame_done_valid_i),
+      .frame_done_i      (frame_done_i),
+      .plcw_valid_i      (plcw_valid_q),
+      .plcw_nr_i         (plcw_q.nr),
+      .plcw_vr_i         (plcw_q.vr),
+      .plcw_flag_i       (plcw_q.retransmit),
+      .ded_valid_i       (ded_valid_q),
+      .ded_buf_i         (ded_buf_q),
+      .seq_free_o        (tx_seq_free),
+      .exp_free_o        (tx_exp_free),
+      .free_buf_o        (tx_free_buf),
+      .retx_limit_o      (retx_limit),
+      .idle_o            (tx_idle),
+      .vs_o              (vs_o),
+      .va_o              (va_o),
+      .evt_seq_tx_o      (evt_seq_tx),
+      .evt_seq_retx_o    (evt_seq_retx),
+      .evt_exp_tx_o      (evt_exp_tx),
+      .evt_go_back_o     (evt_go_back),
+      .evt_timeout_o     (evt_timeout)
+  );
+
+  assign txq_ready_o = txq_ready && ready_q;
+
+  mg_arq_rx u_rx (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .us_tick_i           (us_tick_i),
+      .plcw_timer_us_i     (cfg_i.plcw_timer_us),
+      .active_i            (active),
+      .session_i           (session_i.session),
+      .session_reset_i     (session_reset_i),
+      .session_end_i       (session_end_i),
+      .esn0_i              (esn0_i),
+      .rx_frame_valid_i    (rx_frame_valid_i && ready_q),
+      .rx_frame_ready_o    (rx_frame_ready),
+      .rx_frame_i          (rx_frame_i),
+      .plcw_valid_o        (plcw_valid_o),
+      .plcw_ready_i        (plcw_ready_i),
+      .plcw_o              (plcw_o),
+      .rxq_valid_o         (rxq_valid_o),
+      .rxq_ready_i         (rxq_ready_i),
+      .rxq_o               (rxq_o),
+      .rx_delivered_valid_i(rx_delivered_valid_i),
+      .rx_delivered_i      (rx_delivered_i),
+      .ded_valid_i         (ded_valid_q),
+      .ded_buf_i           (ded_buf_q),
+      .xfer_set_o          (rx_set),
+      .xfer_buf_o          (rx_buf),
+      .xfer_op_o           (rx_op),
+      .release_o           (rx_release),
+      .vr_o                (vr_o),
+      .nr_o                (nr_o),
+      .evt_seq_rx_ok_o     (evt_seq_rx_ok),
+      .evt_seq_rx_gap_o    (evt_seq_rx_gap),
+      .evt_seq_rx_rep_o    (evt_seq_rx_rep),
+      .evt_exp_rx_ok_o     (evt_exp_rx_ok),
+      .evt_plcw_tx_o       (evt_plcw_tx)
+  );
+
+  assign rx_frame_ready_o = rx_frame_ready && ready_q;
+
+  mg_arq_xfer u_xfer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tx_set_i        (tx_seq_free),
+      .tx_buf_i        (tx_free_buf),
+      .tx_op_i         (XOP_SEQ_FREE),
+      .rx_set_i        (rx_set),
+      .rx_buf_i        (rx_buf),
+      .rx_op_i         (rx_op),
+      .exp_set_i       (tx_exp_free),
+      .exp_buf_i       (tx_free_buf),
+      .release_i       (rx_release),
+      .busy_o          (xfer_busy),
+      .xfer_req_valid_o(xfer_req_valid_o),
+      .xfer_req_ready_i(xfer_req_ready_i),
+      .xfer_req_o      (xfer_req_o),
+      .xfer_rsp_valid_i(xfer_rsp_valid_i),
+      .xfer_rsp_i      (xfer_rsp_i)
+  );
+
+  // Register the limit pulse for mg_mac
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retx_limit_o <= 1'b0;
+    end else begin
+      retx_limit_o <= retx_limit;
+    end
+  end
+
+  // Collect the events for the link counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_o <= '0;
+    end else begin
+      evt_o.exp_tx     <= evt_exp_tx;
+      evt_o.seq_tx     <= evt_seq_tx;
+      evt_o.seq_retx   <= evt_seq_retx;
+      evt_o.exp_rx_ok  <= evt_exp_rx_ok;
+      evt_o.seq_rx_ok  <= evt_seq_rx_ok;
+      evt_o.seq_rx_gap <= evt_seq_rx_gap;
+      evt_o.seq_rx_rep <= evt_seq_rx_rep;
+      evt_o.plcw_tx    <= evt_plcw_tx;
+      evt_o.plcw_rx    <= plcw_valid_q;
+      evt_o.go_back    <= evt_go_back;
+      evt_o.timeout    <= evt_timeout;
+    end
+  end
+
+  // The idle flags serve the testbench's end checks through hierarchy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = xfer_busy ^ tx_idle ^ ^session_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  `MG_ASSERT(txq_stable_seen, txq_valid_i && !txq_ready_o |=> txq_valid_i, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(tx_and_exp_free, tx_seq_free && tx_exp_free, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(free_meets_record, tx_seq_free && rx_set && tx_free_buf == rx_buf, clk_i, rst_ni)
+
+endmodule

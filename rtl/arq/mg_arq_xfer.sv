@@ -1,0 +1,204 @@
+// Buffer transfers of the go-back-n unit
+
+`include "mg_assert.svh"
+
+module mg_arq_xfer
+  import mg_pkg::*;
+  import mg_arq_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // requests from the sender and the receiver
+    input  logic                            tx_set_i,
+    input  mg_buf_id_t                      tx_buf_i,
+    input  xfer_op_e                        tx_op_i,
+    input  logic                            rx_set_i,
+    input  mg_buf_id_t                      rx_buf_i,
+    input  xfer_op_e                        rx_op_i,
+    input  logic                            exp_set_i,
+    input  mg_buf_id_t                      exp_buf_i,
+    input  logic             [NUM_BUFS-1:0] release_i,
+    output logic                            busy_o,
+    // mg_buf ownership port
+    output logic                            xfer_req_valid_o,
+    input  logic                            xfer_req_ready_i,
+    output mg_buf_xfer_req_t                xfer_req_o,
+    input  logic                            xfer_rsp_valid_i,
+    // only ok is read; the buffer and length echo the request
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_buf_xfer_rsp_t                xfer_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned SLOT_W = $clog2(NUM_BUFS);
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  // Sized to a power of two so that every index is in range. Entries past
+  // the last buffer are never written and synthesis removes them.
+
+  xfer_op_e                op_q        [SLOTS];
+  xfer_op_e                op_d        [SLOTS];
+  logic       [SLOT_W-1:0] scan_q;
+  logic                    issue_q;
+  logic                    wait_q;
+  mg_buf_id_t              issue_buf_q;
+  xfer_op_e                issue_op_q;
+
+  // The identifier is wider than the small build needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SLOT_W-1:0] slot(mg_buf_id_t buf_id);
+    return buf_id[SLOT_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic mg_buf_xfer_req_t request(mg_buf_id_t buf_id, xfer_op_e op);
+    mg_buf_xfer_req_t req;
+    req = '0;
+    req.op = BUF_OP_TRANSFER;
+    req.buf_id = buf_id;
+    req.bclass = CLASS_RX;
+    unique case (op)
+      XOP_ACCEPT: begin
+        req.from_owner = OWN_RX_ASSEMBLY;
+        req.to_owner   = OWN_RX_DELIVERY;
+      end
+      XOP_DROP: begin
+        req.from_owner = OWN_RX_ASSEMBLY;
+        req.to_owner   = OWN_FREE;
+      end
+      XOP_RX_FREE: begin
+        req.from_owner = OWN_RX_DELIVERY;
+        req.to_owner   = OWN_FREE;
+      end
+      XOP_SEQ_FREE: begin
+        req.bclass     = CLASS_SEQ;
+        req.from_owner = OWN_SEQ_QUEUE;
+        req.to_owner   = OWN_FREE;
+      end
+      XOP_EXP_FREE: begin
+        req.bclass     = CLASS_EXP;
+        req.from_owner = OWN_EXP_QUEUE;
+        req.to_owner   = OWN_FREE;
+      end
+      default: begin
+        req.from_owner = OWN_FREE;
+        req.to_owner   = OWN_FREE;
+      end
+    endcase
+    return req;
+  endfunction
+
+  // Register every request, so the table sees them one clock late. This
+  // cuts the rewind search in the receiver off the table update.
+  logic                      tx_set_q;
+  mg_buf_id_t                tx_buf_q;
+  xfer_op_e                  tx_op_q;
+  logic                      rx_set_q;
+  mg_buf_id_t                rx_buf_q;
+  xfer_op_e                  rx_op_q;
+  logic                      exp_set_q;
+  mg_buf_id_t                exp_buf_q;
+  logic       [NUM_BUFS-1:0] release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_set_q  <= 1'b0;
+      tx_buf_q  <= '0;
+      tx_op_q   <= XOP_NONE;
+      rx_set_q  <= 1'b0;
+      rx_buf_q  <= '0;
+      rx_op_q   <= XOP_NONE;
+      exp_set_q <= 1'b0;
+      exp_buf_q <= '0;
+      release_q <= '0;
+    end else begin
+      tx_set_q  <= tx_set_i;
+      tx_buf_q  <= tx_buf_i;
+      tx_op_q   <= tx_op_i;
+      rx_set_q  <= rx_set_i;
+      rx_buf_q  <= rx_buf_i;
+      rx_op_q   <= rx_op_i;
+      exp_set_q <= exp_set_i;
+      exp_buf_q <= exp_buf_i;
+      release_q <= release_i;
+    end
+  end
+
+  // Merge new requests into the table of pending operations. A release
+  // comes after the request of the same clock, so a release that meets the
+  // accept of its buffer turns it into a drop.
+  always_comb begin
+    for (int b = 0; b < SLOTS; b++) begin
+      op_d[b] = op_q[b];
+    end
+
+    if (rx_set_q) op_d[slot(rx_buf_q)] = rx_op_q;
+    if (tx_set_q) op_d[slot(tx_buf_q)] = tx_op_q;
+    if (exp_set_q) op_d[slot(exp_buf_q)] = XOP_EXP_FREE;
+
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (release_q[b]) begin
+        op_d[b] = (op_d[b] == XOP_ACCEPT) ? XOP_DROP : XOP_RX_FREE;
+      end
+    end
+
+    // Clear the operation that was just issued. An accept that turned into a
+    // drop while it waited has moved the buffer, so the drop becomes a free.
+    if (issue_q && xfer_req_ready_i) begin
+      if (op_d[slot(issue_buf_q)] == issue_op_q) begin
+        op_d[slot(issue_buf_q)] = XOP_NONE;
+      end else if (issue_op_q == XOP_ACCEPT && op_d[slot(issue_buf_q)] == XOP_DROP) begin
+        op_d[slot(issue_buf_q)] = XOP_RX_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < SLOTS; b++) op_q[b] <= XOP_NONE;
+    end else begin
+      for (int b = 0; b < SLOTS; b++) op_q[b] <= op_d[b];
+    end
+  end
+
+  // Scan one buffer per clock, and issue what it holds when the port is free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q      <= '0;
+      issue_q     <= 1'b0;
+      wait_q      <= 1'b0;
+      issue_buf_q <= '0;
+      issue_op_q  <= XOP_NONE;
+    end else begin
+      if (issue_q && xfer_req_ready_i) begin
+        issue_q <= 1'b0;
+        wait_q  <= 1'b1;
+      end
+      if (xfer_rsp_valid_i) wait_q <= 1'b0;
+
+      if (!issue_q && !wait_q && op_q[scan_q] != XOP_NONE) begin
+        issue_q     <= 1'b1;
+        issue_buf_q <= BUF_ID_W'(scan_q);
+        issue_op_q  <= op_q[scan_q];
+      end else begin
+        scan_q <= (scan_q == SLOT_W'(NUM_BUFS - 1)) ? '0 : scan_q + 1'b1;
+      end
+    end
+  end
+
+  assign xfer_req_valid_o = issue_q;
+  assign xfer_req_o = request(issue_buf_q, issue_op_q);
+
+  // Report whether any operation is still to go
+  always_comb begin
+    busy_o = issue_q || wait_q || tx_set_q || rx_set_q || exp_set_q || |release_q;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (op_q[b] != XOP_NONE) busy_o = 1'b1;
+    end
+  end
+
+  `MG_ASSERT(req_stable, xfer_req_valid_o && !xfer_req_ready_i |=> xfer_req_valid_o && $stable
+                         (xfer_req_o), clk_i, rst_ni)
+  `MG_ASSERT(rsp_ok, xfer_rsp_valid_i |-> xfer_rsp_i.ok, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(rsp_unasked, xfer_rsp_valid_i && !wait_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/mac/mg_mac_pkg.sv
+rtl/mac/mg_mac_words.sv
+rtl/mac/mg_mac.sv

@@ -1,0 +1,690 @@
+// Session unit
+
+`include "mg_assert.svh"
+
+module mg_mac
+  import mg_pkg::*;
+  import mg_mac_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          us_tick_i,
+    input  mg_mac_cfg_t                   cfg_i,
+    input  logic                          connect_i,
+    input  logic                          teardown_i,
+    input  logic                          hdr_valid_i,
+    // block details are not needed, a readable header is contact
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_rx_blk_t                    hdr_i,
+    input  logic                          marker_lock_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          rx_cw_valid_i,
+    input  logic             [  CW_W-1:0] rx_cw_i,
+    output logic                          mac_cw_valid_o,
+    input  logic                          mac_cw_ready_i,
+    output logic             [  CW_W-1:0] mac_cw_o,
+    input  logic                          peer_esn0_valid_i,
+    input  logic             [ESN0_W-1:0] peer_esn0_i,
+    input  logic                          retx_limit_i,
+    input  logic                          refetch_error_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_tx_evt_t                    tx_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output mg_phy_cfg_t                   tx_phy_o,
+    output mg_phy_cfg_t                   rx_phy_o,
+    output logic                          tx_enable_o,
+    output logic                          tx_restart_o,
+    output logic                          rx_restart_o,
+    output mg_session_info_t              session_o,
+    output logic                          session_reset_o,
+    output logic                          session_end_o,
+    output mg_end_cause_e                 end_cause_o,
+    output logic                          session_start_o,
+    output logic             [      23:0] sender_timeout_us_o,
+    output logic             [       3:0] state_o
+);
+
+  localparam int unsigned TIMER_W = 24;
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned STEP_HAIL = 2;
+
+  typedef enum logic [2:0] {
+    ANS_NONE    = 3'd0,
+    ANS_REPLY   = 3'd1,
+    ANS_WAITING = 3'd2,
+    ANS_ACCEPT  = 3'd3,
+    ANS_REJECT  = 3'd4
+  } answer_e;
+
+  typedef enum logic [1:0] {
+    TURN_NONE    = 2'd0,
+    TURN_SENDING = 2'd1,
+    TURN_PASSING = 2'd2,
+    TURN_DRAIN   = 2'd3
+  } turn_e;
+
+  // session state, voted
+  typedef struct packed {
+    mac_state_e         state;
+    mg_session_t        session;
+    mg_session_t        next_session;
+    logic [1:0]         tag;
+    logic [1:0]         step;
+    params_t            in_use;
+    params_t            committed;
+    params_t            target;
+    logic               revert_run;
+    logic               heard;
+    logic               confirming;
+    logic               want;
+    logic [TIMER_W-1:0] silence;
+    logic [TIMER_W-1:0] phase;
+    logic [TIMER_W-1:0] watchdog;
+    turn_e              turn;
+    logic [15:0]        blocks;
+    logic [2:0]         prop_left;
+    logic               switch_after_send;
+    logic [1:0]         sent_wait;
+    answer_e            answer;
+    logic               burst_words;
+    mg_rate_e           rate;
+    logic [3:0]         rate_count;
+    mg_end_cause_e      cause;
+  } state_t;
+
+  state_t                                   state_q;
+  state_t                                   state_d;
+
+  // An upset copy is outvoted and written back by the register itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                     push;
+  logic          [                CW_W-1:0] push_word;
+  logic                                     push_ready;
+  logic          [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic                                     fifo_empty;
+  logic                                     proposal_valid;
+  proposal_t                                proposal;
+  logic          [                    23:0] airtime;
+  logic                                     tick;
+  logic                                     in_session;
+  logic                                     holding;
+  logic                                     restart;
+  logic                                     end_now;
+  mg_end_cause_e                            end_cause;
+  logic                                     start_pulse;
+  logic                                     reset_pulse;
+  logic                                     take_turn;
+  logic                                     repropose;
+  logic                                     adapt_now;
+  logic                                     send_burst;
+  logic                                     caller;
+  logic          [                     3:0] rx_type;
+  mg_session_t                              rx_session;
+  logic                                     rx_ours;
+  params_t                                  hail_params;
+  params_t                                  proposal_params;
+  logic          [                    23:0] turn_timeout;
+
+  assign caller = cfg_i.caller;
+  assign tick = us_tick_i;
+  assign rx_type = rx_cw_i[31:28];
+  assign rx_session = rx_cw_i[27:24];
+  assign in_session = state_q.state inside {MAC_WAIT, MAC_PROPOSE, MAC_SWITCH, MAC_RUN};
+  assign rx_ours = rx_cw_valid_i && in_session && rx_session == state_q.session;
+  assign fifo_empty = fifo_count == '0;
+  assign holding = state_q.turn != TURN_NONE;
+  assign turn_timeout = cfg_i.turn_timeout_us;
+
+  // Parameters of the hailing channel, and of the proposal step
+  always_comb begin
+    hail_params = '{fwd: cfg_i.hail_phy, rev: cfg_i.hail_phy, full_duplex: 1'b0, hailing: 1'b1};
+    proposal_params = '{
+        fwd: cfg_i.proposal_fwd,
+        rev: cfg_i.proposal_rev,
+        full_duplex: cfg_i.full_duplex,
+        hailing: 1'b0
+    };
+    if (!cfg_i.pin_params && state_q.step == 2'd1) begin
+      proposal_params.fwd.modulation = MOD_BPSK;
+      proposal_params.rev.modulation = MOD_BPSK;
+      proposal_params.fwd.rate_div   = double_rate(cfg_i.proposal_fwd.rate_div);
+      proposal_params.rev.rate_div   = double_rate(cfg_i.proposal_rev.rate_div);
+    end else if (!cfg_i.pin_params && state_q.step >= 2'(STEP_HAIL)) begin
+      proposal_params = hail_params;
+      proposal_params.hailing = 1'b0;
+    end
+  end
+
+  function automatic logic [7:0] double_rate(logic [7:0] rate);
+    return (32'(rate) * 2 > RATE_DIV_MAX) ? 8'(RATE_DIV_MAX) : {rate[6:0], 1'b0};
+  endfunction
+
+  // The hailing flag stays local
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [15:0] part_data(params_t p, int unsigned part);
+    unique case (part)
+      0: return {p.fwd.rate_div, p.fwd.modulation, p.fwd.rolloff, p.full_duplex, IS_SMALL, 2'b00};
+      1: return {p.rev.rate_div, p.rev.modulation, p.rev.rolloff, 4'b0000};
+      2: return p.fwd.chan_freq[15:0];
+      3: return p.fwd.chan_freq[31:16];
+      4: return p.rev.chan_freq[15:0];
+      default: return p.rev.chan_freq[31:16];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [23:0] reply_body(logic mark);
+    return {mark, IS_SMALL, 1'b1, 5'd0, cfg_i.local_addr};
+  endfunction
+
+  mg_mac_words u_words (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rx_cw_valid_i   (rx_cw_valid_i),
+      .rx_cw_i         (rx_cw_i),
+      .proposal_valid_o(proposal_valid),
+      .proposal_o      (proposal),
+      .tx_phy_i        (tx_phy_o),
+      .rx_phy_i        (rx_phy_o),
+      .airtime_us_o    (airtime)
+  );
+
+  // Words to send
+  mg_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(CW_W)
+  ) u_words_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push),
+      .push_ready_o(push_ready),
+      .push_data_i (push_word),
+      .pop_valid_o (mac_cw_valid_o),
+      .pop_ready_i (mac_cw_ready_i),
+      .pop_data_o  (mac_cw_o),
+      .count_o     (fifo_count)
+  );
+
+  always_comb begin
+    state_d = state_q;
+    push = 1'b0;
+    push_word = '0;
+    restart = 1'b0;
+    end_now = 1'b0;
+    end_cause = END_NONE;
+    start_pulse = 1'b0;
+    reset_pulse = 1'b0;
+    take_turn = 1'b0;
+    repropose = 1'b0;
+    adapt_now = 1'b0;
+    send_burst = 1'b0;
+
+    // Count contact, the phase timer and the watchdog
+    if (hdr_valid_i) begin
+      state_d.silence = '0;
+    end else if (tick && state_q.silence != '1 && !(holding && !state_q.in_use.full_duplex)) begin
+      state_d.silence = state_q.silence + 1'b1;
+    end
+    if (tick && state_q.phase != '1) state_d.phase = state_q.phase + 1'b1;
+    if (tick && (in_session || state_q.state == MAC_HAIL) && state_q.state != MAC_RUN
+        && state_q.watchdog != '1) begin
+      state_d.watchdog = state_q.watchdog + 1'b1;
+    end
+
+    // Host connect, remembered until the unit can act on it
+    if (connect_i) state_d.want = 1'b1;
+
+    // Send the proposal words one per clock
+    if (state_q.prop_left != '0 && push_ready) begin
+      push = 1'b1;
+      push_word = word(
+        CW_PROPOSAL,
+        state_q.session,
+        {
+          state_q.tag,
+          3'(6 - 32'(state_q.prop_left)),
+          3'b000,
+          part_data(proposal_params, 6 - 32'(state_q.prop_left))
+        }
+      );
+      state_d.prop_left = state_q.prop_left - 1'b1;
+    end
+
+    unique case (state_q.state)
+      MAC_OFF: begin
+        if (cfg_i.enable && state_q.want) begin
+          state_d.want = 1'b0;
+          state_d.phase = '0;
+          state_d.in_use = hail_params;
+          restart = 1'b1;
+          state_d.state = caller ? MAC_QUIET : MAC_LISTEN;
+        end
+      end
+
+      // Keep silent for a recovery time before hailing
+      MAC_QUIET: begin
+        if (state_q.phase >= cfg_i.recovery_us) begin
+          state_d.state = MAC_HAIL;
+          // next_session holds the number less one, so the first is 1
+          state_d.session = state_q.next_session + 1'b1;
+          state_d.next_session = state_q.next_session + 1'b1;
+          state_d.step = '0;
+          state_d.watchdog = '0;
+          take_turn = 1'b1;
+        end
+      end
+
+      MAC_HAIL: begin
+        if (rx_cw_valid_i && rx_type == CW_HAIL_REPLY && rx_cw_i[23]
+            && rx_session == state_q.session && rx_cw_i[15:0] == cfg_i.peer_addr) begin
+          reset_pulse = 1'b1;
+          state_d.state = MAC_PROPOSE;
+          state_d.revert_run = 1'b0;
+          state_d.tag = state_q.tag + 1'b1;
+          state_d.prop_left = 3'd6;
+        end
+      end
+
+      MAC_LISTEN: begin
+        if (rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_cw_i[21:19] == 3'd0 && push_ready) begin
+          push = 1'b1;
+          push_word = word(CW_ACCEPT, rx_session, {1'b0, rx_cw_i[23:22], REJECT_SESSION, 18'd0});
+        end
+      end
+
+      MAC_PROPOSE: begin
+        if (rx_ours && rx_type == CW_ACCEPT && rx_cw_i[22:21] == state_q.tag) begin
+          if (rx_cw_i[23]) begin
+            state_d.state = MAC_SWITCH;
+            state_d.target = state_q.in_use;
+            state_d.in_use = proposal_params;
+            state_d.heard = 1'b0;
+            state_d.phase = '0;
+            restart = 1'b1;
+          end else begin
+            end_now   = 1'b1;
+            end_cause = END_PEER;
+          end
+        end
+      end
+
+      MAC_SWITCH: begin
+        if (hdr_valid_i && !state_q.heard) state_d.heard = 1'b1;
+        if (rx_ours && rx_type == CW_CONFIRM && rx_cw_i[23:22] == state_q.tag) begin
+          state_d.state = MAC_RUN;
+          state_d.committed = state_q.in_use;
+          state_d.confirming = 1'b1;
+          state_d.watchdog = '0;
+          state_d.rate = cfg_i.pin_code_rate ? cfg_i.pinned_code_rate : RATE_1_2;
+          state_d.rate_count = '0;
+          start_pulse = 1'b1;
+          if (!state_q.heard) state_d.heard = 1'b1;
+        end else if (state_q.phase >= cfg_i.switch_deadline_us) begin
+          // revert to what was in use before the switch
+          restart = 1'b1;
+          if (caller && !state_q.in_use.hailing) state_d.step = bump(state_q.step);
+          if (state_q.revert_run) begin
+            state_d.state = MAC_RUN;
+            state_d.in_use = state_q.committed;
+            state_d.confirming = 1'b0;
+          end else begin
+            state_d.in_use = hail_params;
+            state_d.state  = caller ? MAC_PROPOSE : MAC_WAIT;
+            if (caller) begin
+              state_d.tag = state_q.tag + 1'b1;
+              state_d.prop_left = 3'd6;
+            end
+          end
+        end
+      end
+
+      MAC_RUN: begin
+        if (state_q.confirming && state_q.phase >= cfg_i.switch_deadline_us) begin
+          state_d.confirming = 1'b0;
+        end
+        if (peer_esn0_valid_i) begin
+          adapt_now = 1'b1;
+        end
+        if (caller && rx_ours && rx_type == CW_HAIL_REPLY && !rx_cw_i[23]) begin
+          // the responder waits at the hailing parameters
+          repropose = 1'b1;
+        end
+      end
+
+      MAC_WAIT: begin
+      end
+
+      MAC_ENDING: begin
+        if (fifo_empty && !mac_cw_valid_o && state_q.phase >= 24'd2) begin
+          state_d.state = MAC_OFF;
+          state_d.want  = cfg_i.auto_rehail || !caller;
+          state_d.turn  = TURN_NONE;
+        end
+      end
+
+      default: begin
+        state_d.state = MAC_OFF;
+      end
+    endcase
+
+    // Responder: a marked hail for this modem starts a new session
+    if (!caller && rx_cw_valid_i && rx_type == CW_HAIL && rx_cw_i[23]
+        && rx_cw_i[15:0] == cfg_i.local_addr && state_q.state inside {MAC_LISTEN, MAC_WAIT,
+        MAC_SWITCH, MAC_RUN}) begin
+      if (in_session) begin
+        end_now   = 1'b1;
+        end_cause = END_NEW_SESSION;
+      end
+      reset_pulse = 1'b1;
+      state_d.state = MAC_WAIT;
+      state_d.session = rx_session;
+      state_d.watchdog = '0;
+      if (!state_q.in_use.hailing) begin
+        state_d.in_use = hail_params;
+        restart = 1'b1;
+      end
+      state_d.answer = ANS_REPLY;
+      state_d.switch_after_send = 1'b0;
+      state_d.burst_words = 1'b1;
+    end
+
+    // Responder: answer a proposal of the session
+    if (!caller && proposal_valid && in_session && proposal.session == state_q.session) begin
+      state_d.burst_words = 1'b1;
+      if (proposal.usable) begin
+        state_d.answer = ANS_ACCEPT;
+        state_d.tag = proposal.tag;
+        state_d.target = proposal.params;
+        if (state_q.state != MAC_SWITCH) state_d.revert_run = state_q.state == MAC_RUN;
+      end else begin
+        state_d.answer = ANS_REJECT;
+      end
+    end
+
+    // Responder: switch two blocks after the accept has gone out
+    if (state_q.switch_after_send && fifo_empty && !mac_cw_valid_o && tx_evt_i.blk_done) begin
+      state_d.sent_wait = state_q.sent_wait + 1'b1;
+    end
+    if (state_q.switch_after_send && state_q.sent_wait >= 2'd2) begin
+      state_d.switch_after_send = 1'b0;
+      state_d.sent_wait = '0;
+      state_d.state = MAC_SWITCH;
+      if (state_q.state == MAC_RUN) state_d.committed = state_q.in_use;
+      state_d.in_use = state_q.target;
+      state_d.heard = 1'b0;
+      state_d.phase = '0;
+      restart = 1'b1;
+    end
+
+    // Confirm while switching once blocks are heard, and until the deadline
+    if ((state_q.state == MAC_SWITCH && state_q.heard || state_q.state == MAC_RUN
+         && state_q.confirming) && fifo_empty && !push && tx_evt_i.blk_done) begin
+      push = 1'b1;
+      push_word = word(CW_CONFIRM, state_q.session, {state_q.tag, 22'd0});
+    end
+
+    // Silence: move to the hailing parameters within the session
+    if (in_session && state_q.silence >= cfg_i.recovery_us
+        && !(state_q.in_use.hailing && (state_q.state == MAC_WAIT || caller))) begin
+      state_d.silence = '0;
+      if (caller) begin
+        repropose = 1'b1;
+      end else begin
+        state_d.state = MAC_WAIT;
+        state_d.in_use = hail_params;
+        state_d.switch_after_send = 1'b0;
+        state_d.answer = ANS_WAITING;
+        state_d.burst_words = 1'b1;
+        restart = 1'b1;
+      end
+    end
+
+    // Words from the peer that end the session
+    if (rx_ours && rx_type == CW_TEARDOWN) begin
+      end_now   = 1'b1;
+      end_cause = END_PEER;
+    end
+    if (caller && rx_cw_valid_i && rx_type == CW_ACCEPT && !rx_cw_i[23]
+        && rx_cw_i[20:18] == REJECT_SESSION && rx_session == state_q.session && in_session) begin
+      end_now   = 1'b1;
+      end_cause = END_PEER;
+    end
+
+    // Local reasons to end the session
+    if (in_session || state_q.state == MAC_HAIL) begin
+      if (teardown_i) begin
+        end_now   = 1'b1;
+        end_cause = END_HOST;
+      end else if (retx_limit_i) begin
+        end_now   = 1'b1;
+        end_cause = END_RETX_LIMIT;
+      end else if (refetch_error_i) begin
+        end_now   = 1'b1;
+        end_cause = END_REFETCH_ERR;
+      end else if (state_q.watchdog >= cfg_i.watchdog_us
+                   && (in_session || state_q.state == MAC_HAIL)) begin
+        end_now   = 1'b1;
+        end_cause = END_WATCHDOG;
+      end
+    end
+
+    // Go to the hailing parameters and propose again, one step more robust
+    // if the parameters lost were not the hailing ones
+    if (repropose) begin
+      if (!state_q.in_use.hailing) begin
+        state_d.step = bump(state_q.step);
+        restart = 1'b1;
+      end
+      state_d.in_use = hail_params;
+      state_d.state = MAC_PROPOSE;
+      state_d.revert_run = 1'b0;
+      state_d.confirming = 1'b0;
+      state_d.tag = state_q.tag + 1'b1;
+      state_d.prop_left = 3'd6;
+      take_turn = 1'b1;
+    end
+
+    // Step the transmit code rate from the peer's Es/N0 report
+    if (adapt_now) begin
+      if (cfg_i.pin_code_rate) begin
+        state_d.rate = cfg_i.pinned_code_rate;
+      end else if (peer_esn0_i < cfg_i.adapt_down_esn0) begin
+        state_d.rate_count = '0;
+        unique case (state_q.rate)
+          RATE_UNCODED: state_d.rate = RATE_4_5;
+          RATE_4_5: state_d.rate = RATE_2_3;
+          default: state_d.rate = RATE_1_2;
+        endcase
+      end else if (peer_esn0_i >= cfg_i.adapt_up_esn0) begin
+        if (state_q.rate_count + 1'b1 >= cfg_i.adapt_hold_blocks) begin
+          state_d.rate_count = '0;
+          unique case (state_q.rate)
+            RATE_1_2: state_d.rate = RATE_2_3;
+            RATE_2_3: state_d.rate = RATE_4_5;
+            default:  state_d.rate = RATE_UNCODED;
+          endcase
+        end else begin
+          state_d.rate_count = state_q.rate_count + 1'b1;
+        end
+      end else begin
+        state_d.rate_count = '0;
+      end
+    end
+
+    // Half-duplex turn: send the words of this burst, pass the turn, let it go
+    if (take_turn) begin
+      state_d.turn = TURN_SENDING;
+      state_d.blocks = '0;
+      state_d.burst_words = 1'b1;
+    end
+    if (holding && tx_evt_i.blk_done) state_d.blocks = state_q.blocks + 1'b1;
+    if (state_q.burst_words && holding && state_q.prop_left == '0 && !push && push_ready) begin
+      state_d.burst_words = 1'b0;
+      send_burst = 1'b1;
+    end
+
+    // Words of one burst: the caller's hail or proposal, the responder's answer
+    if (send_burst) begin
+      if (caller) begin
+        if (state_q.state == MAC_HAIL) begin
+          push = 1'b1;
+          push_word = word(CW_HAIL, state_q.session, {1'b1, 7'd0, cfg_i.peer_addr});
+        end else if (state_q.state == MAC_PROPOSE) begin
+          state_d.prop_left = 3'd6;
+        end
+      end else begin
+        unique case (state_q.answer)
+          ANS_REPLY: begin
+            push = 1'b1;
+            push_word = word(CW_HAIL_REPLY, state_q.session, reply_body(1'b1));
+            state_d.answer = ANS_NONE;
+          end
+          ANS_WAITING: begin
+            push = 1'b1;
+            push_word = word(CW_HAIL_REPLY, state_q.session, reply_body(1'b0));
+          end
+          ANS_ACCEPT: begin
+            push = 1'b1;
+            push_word = word(CW_ACCEPT, state_q.session, {1'b1, state_q.tag, 3'd0, 18'd0});
+            state_d.answer = ANS_NONE;
+            state_d.switch_after_send = 1'b1;
+            state_d.sent_wait = '0;
+          end
+          ANS_REJECT: begin
+            push = 1'b1;
+            push_word = word(CW_ACCEPT, state_q.session, {1'b0, state_q.tag, REJECT_PARAMS, 18'd0});
+            state_d.answer = ANS_NONE;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+    if (state_q.turn == TURN_SENDING && !state_q.in_use.full_duplex && fifo_empty && !push
+        && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
+        && (state_q.state != MAC_RUN || state_q.blocks >= cfg_i.burst_blocks)) begin
+      push = 1'b1;
+      push_word = word(CW_TURN, state_q.session, 24'h80_0000);
+      state_d.turn = TURN_PASSING;
+      state_d.blocks = '0;
+    end
+    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && state_q.blocks >= 16'd2)
+    begin
+      state_d.turn = TURN_NONE;
+      state_d.silence = '0;
+    end
+    if (state_q.turn == TURN_NONE && !state_q.in_use.full_duplex
+        && state_q.state inside {MAC_HAIL, MAC_PROPOSE, MAC_WAIT, MAC_SWITCH, MAC_RUN, MAC_LISTEN})
+    begin
+      if (rx_cw_valid_i && rx_type == CW_TURN
+          && (rx_session == state_q.session || state_q.state == MAC_LISTEN)) begin
+        state_d.turn = TURN_SENDING;
+        state_d.blocks = '0;
+        state_d.burst_words = state_q.burst_words || state_q.state == MAC_WAIT;
+      end else if (caller && state_q.silence >= turn_timeout) begin
+        state_d.turn = TURN_SENDING;
+        state_d.blocks = '0;
+        state_d.burst_words = 1'b1;
+      end
+    end
+    if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
+
+    // A caller that switches holds the turn first on the new parameters
+    if (restart && caller) begin
+      state_d.turn   = TURN_SENDING;
+      state_d.blocks = '0;
+    end
+    if (restart && !caller && !state_d.in_use.full_duplex) state_d.turn = TURN_NONE;
+
+    // End the session, send a teardown where the cause asks for one
+    if (end_now && in_session || end_now && state_q.state == MAC_HAIL) begin
+      state_d.state = MAC_ENDING;
+      state_d.cause = end_cause;
+      state_d.phase = '0;
+      state_d.prop_left = '0;
+      state_d.switch_after_send = 1'b0;
+      state_d.confirming = 1'b0;
+      if (end_cause != END_PEER && end_cause != END_NEW_SESSION && push_ready && !push) begin
+        push = 1'b1;
+        push_word = word(CW_TEARDOWN, state_q.session, {end_cause, 21'd0});
+      end
+      // a new session follows at once on the responder
+      if (end_cause == END_NEW_SESSION) begin
+        state_d.state = MAC_WAIT;
+        state_d.cause = END_NEW_SESSION;
+      end
+    end
+    if (!cfg_i.enable && state_q.state != MAC_OFF) begin
+      state_d = state_q;
+      state_d.state = MAC_OFF;
+      state_d.turn = TURN_NONE;
+      state_d.want = 1'b0;
+    end
+  end
+
+  function automatic logic [1:0] bump(logic [1:0] step);
+    return (step == 2'(STEP_HAIL)) ? step : step + 1'b1;
+  endfunction
+
+  mg_tmr_reg #(
+      .WIDTH($bits(state_t))
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (state_d),
+      .q_o       (state_q),
+      .mismatch_o(state_mismatch)
+  );
+
+  // Pulses and outputs, registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_restart_o    <= 1'b0;
+      rx_restart_o    <= 1'b0;
+      session_reset_o <= 1'b0;
+      session_end_o   <= 1'b0;
+      session_start_o <= 1'b0;
+      end_cause_o     <= END_NONE;
+    end else begin
+      tx_restart_o    <= restart;
+      rx_restart_o    <= restart;
+      session_reset_o <= reset_pulse;
+      session_end_o   <= end_now && (in_session || state_q.state == MAC_HAIL);
+      session_start_o <= start_pulse;
+      if (end_now && (in_session || state_q.state == MAC_HAIL)) end_cause_o <= end_cause;
+    end
+  end
+
+  assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
+  assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
+  assign tx_enable_o = state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
+                     : state_q.turn != TURN_NONE || state_q.state == MAC_ENDING && !fifo_empty;
+  assign sender_timeout_us_o = airtime;
+  assign state_o = state_q.state;
+
+  always_comb begin
+    session_o = '0;
+    session_o.active = in_session;
+    session_o.committed = state_q.state == MAC_RUN;
+    session_o.hailing = state_q.in_use.hailing;
+    session_o.caller = caller;
+    session_o.session = state_q.session;
+    session_o.full_duplex = state_q.in_use.full_duplex;
+    session_o.tx_turn = state_q.in_use.full_duplex || state_q.turn == TURN_SENDING;
+    session_o.tx_code_rate = state_q.state == MAC_RUN ? state_q.rate : RATE_1_2;
+  end
+
+  `MG_ASSERT_NEVER(push_full, push && !push_ready, clk_i, rst_ni)
+  `MG_ASSERT(cw_stable, mac_cw_valid_o && !mac_cw_ready_i |=> mac_cw_valid_o && $stable(mac_cw_o),
+             clk_i, rst_ni)
+  `MG_ASSERT_NEVER(
+      commit_without_confirm,
+      state_q.state == MAC_SWITCH && state_d.state == MAC_RUN && !(rx_ours && rx_type == CW_CONFIRM) && !state_q.revert_run,
+      clk_i, rst_ni)
+  `MG_ASSERT_NEVER(end_twice, session_end_o && $past(session_end_o), clk_i, rst_ni)
+
+endmodule

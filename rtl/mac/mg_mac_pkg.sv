@@ -1,0 +1,53 @@
+// Session unit types
+
+package mg_mac_pkg;
+
+  import mg_pkg::*;
+
+  typedef enum logic [3:0] {
+    MAC_OFF     = 4'd0,
+    MAC_QUIET   = 4'd1,
+    MAC_HAIL    = 4'd2,
+    MAC_LISTEN  = 4'd3,
+    MAC_PROPOSE = 4'd4,
+    MAC_WAIT    = 4'd5,
+    MAC_SWITCH  = 4'd6,
+    MAC_RUN     = 4'd7,
+    MAC_ENDING  = 4'd8
+  } mac_state_e;
+
+  // parameters of a session: caller to responder, responder to caller
+  typedef struct packed {
+    mg_phy_cfg_t fwd;
+    mg_phy_cfg_t rev;
+    logic        full_duplex;
+    logic        hailing;
+  } params_t;
+
+  // a decoded proposal, already in this build's rate divisors
+  typedef struct packed {
+    mg_session_t session;
+    logic [1:0]  tag;
+    params_t     params;
+    logic        usable;
+  } proposal_t;
+
+  // reject causes
+  localparam logic [2:0] REJECT_SESSION = 3'd1;
+  localparam logic [2:0] REJECT_PARAMS = 3'd2;
+
+  // airtime of a maximum frame at rate 1/2, microseconds per unit of R
+  localparam int unsigned AIRTIME_BPSK = IS_SMALL ? 8856 : 1417;
+  localparam int unsigned AIRTIME_QPSK = IS_SMALL ? 4428 : 709;
+
+  // rate divisors of the two builds that give the same symbol rate
+  localparam int unsigned SHARED_RATES = 8;
+  localparam int unsigned LARGE_STEP = 25;
+  localparam int unsigned SMALL_STEP = 4;
+
+  function automatic logic [CW_W-1:0] word(mg_cw_type_e kind, mg_session_t session,
+                                           logic [23:0] body);
+    return {kind, session, body};
+  endfunction
+
+endpackage
