@@ -136,7 +136,7 @@ from the configuration during the session.
      - ``STATUS``
      - RO
      - 0
-     - [0] session active, [1] committed, [2] hailing, [3] caller, [7:4] session number, [11:8] session state, [14:12] acquisition state, [15] timing and carrier lock, [16] marker lock, [17] buf_ready, [18] full duplex, [19] transmit turn, [21:20] transmit code rate, [31:24] Es/N0 code
+     - [0] session active, [1] committed, [2] hailing, [3] caller, [7:4] session number, [11:8] session state, [14:12] acquisition state, [15] timing and carrier lock, [16] marker lock, [17] buf_ready, [18] full duplex, [19] transmit turn, [21:20] transmit code rate, [22] burst detected, [23] transmit lead-in, [31:24] Es/N0 code
    * - 0x010
      - ``IRQ_STATUS``
      - RW1C
@@ -585,6 +585,12 @@ same clock is lost.
    * - 0x46C
      - ``PARITY``
      - configuration parity errors
+   * - 0x470
+     - ``LOSS_OF_LOCK``
+     - losses of timing or carrier lock
+   * - 0x474
+     - ``CYCLE_SLIP``
+     - cycle slips of the carrier loop
 
 The first eleven are the rows of the reference scenario's counter table.
 

@@ -36,6 +36,8 @@
 #define MG_STATUS_FULL_DUPLEX   (1u << 18)
 #define MG_STATUS_TX_TURN       (1u << 19)
 #define MG_STATUS_CODE_RATE(v)  (((v) >> 20) & 0x3u)
+#define MG_STATUS_DETECT        (1u << 22)
+#define MG_STATUS_LEADIN        (1u << 23)
 #define MG_STATUS_ESN0(v)       (((v) >> 24) & 0xFFu)
 
 #define MG_IRQ_SEQ_DONE         (1u << 0)
@@ -171,6 +173,8 @@ struct mg_desc {
 #define MG_CNT_TIMEOUT          0x464u
 #define MG_CNT_MARKER_LOST      0x468u
 #define MG_CNT_PARITY           0x46Cu
+#define MG_CNT_LOSS_OF_LOCK     0x470u
+#define MG_CNT_CYCLE_SLIP       0x474u
 
 /* Snapshot */
 #define MG_SNAP_AGC             0x800u

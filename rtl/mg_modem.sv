@@ -119,6 +119,7 @@ module mg_modem
   logic                    trk_freq_valid;
   logic signed [NCO_W-1:0] trk_freq_adj;
   mg_trk_snap_t            trk_snap;
+  mg_trk_evt_t             trk_evt;
   logic                    dmp_blk_valid;
   mg_rx_blk_t              dmp_blk;
   logic                    llr_valid;
@@ -314,6 +315,9 @@ module mg_modem
     .dec_o       (dec),
     .evt_o       (ldd_evt)
   );
+
+  assign trk_evt.loss = trk_loss;
+  assign trk_evt.slip = trk_slip;
 
   // Transmit chain
   mg_tx u_tx (
@@ -584,6 +588,8 @@ module mg_modem
     .acq_state_i          (acq_state),
     .trk_lock_i           (trk_lock),
     .marker_lock_i        (marker_lock),
+    .acq_detect_i         (acq_detect),
+    .tx_leadin_i          (tx_leadin),
     .esn0_i               (esn0),
     .vs_i                 (arq_vs),
     .va_i                 (arq_va),
@@ -595,6 +601,7 @@ module mg_modem
     .arq_evt_i            (arq_evt),
     .buf_evt_i            (buf_evt),
     .tx_evt_i             (tx_evt),
+    .trk_evt_i            (trk_evt),
     .dfe_snap_i           (dfe_snap),
     .trk_snap_i           (trk_snap),
     .sym_valid_i          (sym_valid),

@@ -496,6 +496,11 @@ package mg_pkg;
   } mg_ldd_evt_t;
 
   typedef struct packed {
+    logic loss;
+    logic slip;
+  } mg_trk_evt_t;
+
+  typedef struct packed {
     logic hdr_ok;
     logic hdr_bad;
     logic marker_lock;

@@ -111,6 +111,8 @@ interface mg_host_tb_if
   logic             [ 2:0] acq_state;
   logic                    trk_lock;
   logic                    marker_lock;
+  logic                    acq_detect;
+  logic                    tx_leadin;
   logic             [ 7:0] esn0;
   mg_seq_t                 vs;
   mg_seq_t                 va;
@@ -122,6 +124,7 @@ interface mg_host_tb_if
   mg_arq_evt_t             arq_evt;
   mg_buf_evt_t             buf_evt;
   mg_tx_evt_t              tx_evt;
+  mg_trk_evt_t             trk_evt;
   mg_dfe_snap_t            dfe_snap;
   mg_trk_snap_t            trk_snap;
   logic                    sym_valid;

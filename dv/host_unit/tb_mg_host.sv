@@ -145,6 +145,8 @@ module tb_mg_host;
       .acq_state_i         (vif.acq_state),
       .trk_lock_i          (vif.trk_lock),
       .marker_lock_i       (vif.marker_lock),
+      .acq_detect_i        (vif.acq_detect),
+      .tx_leadin_i         (vif.tx_leadin),
       .esn0_i              (vif.esn0),
       .vs_i                (vif.vs),
       .va_i                (vif.va),
@@ -156,6 +158,7 @@ module tb_mg_host;
       .arq_evt_i           (vif.arq_evt),
       .buf_evt_i           (vif.buf_evt),
       .tx_evt_i            (vif.tx_evt),
+      .trk_evt_i           (vif.trk_evt),
       .dfe_snap_i          (vif.dfe_snap),
       .trk_snap_i          (vif.trk_snap),
       .sym_valid_i         (vif.sym_valid),
@@ -1091,7 +1094,7 @@ module tb_mg_host;
   // Counters and snapshot
   // ---------------------------------------------------------------------------
 
-  int unsigned expected_count[28];
+  int unsigned expected_count[30];
 
   task automatic drive_events(int length);
     for (int c = 0; c < length; c++) begin
@@ -1101,18 +1104,21 @@ module tb_mg_host;
       mg_arq_evt_t arq_evt;
       mg_buf_evt_t buf_evt;
       mg_tx_evt_t  tx;
+      mg_trk_evt_t trk;
       ldd = $urandom();
       dmp = $urandom();
       cs = $urandom();
       arq_evt = $urandom();
       buf_evt = $urandom();
       tx = $urandom();
+      trk = $urandom();
       vif.ldd_evt <= ldd;
       vif.dmp_evt <= dmp;
       vif.cs_evt  <= cs;
       vif.arq_evt <= arq_evt;
       vif.buf_evt <= buf_evt;
       vif.tx_evt  <= tx;
+      vif.trk_evt <= trk;
       expected_count[0] += arq_evt.exp_tx;
       expected_count[1] += arq_evt.seq_tx;
       expected_count[2] += arq_evt.seq_retx;
@@ -1140,6 +1146,8 @@ module tb_mg_host;
       expected_count[24] += arq_evt.go_back;
       expected_count[25] += arq_evt.timeout;
       expected_count[26] += dmp.marker_lost;
+      expected_count[28] += trk.loss;
+      expected_count[29] += trk.slip;
       clocks(1);
     end
     vif.ldd_evt <= '0;
@@ -1148,11 +1156,12 @@ module tb_mg_host;
     vif.arq_evt <= '0;
     vif.buf_evt <= '0;
     vif.tx_evt  <= '0;
+    vif.trk_evt <= '0;
     clocks(4);
   endtask
 
   task automatic check_counters(string what);
-    for (int k = 0; k < 28; k++) begin
+    for (int k = 0; k < 30; k++) begin
       expect_reg(CNT + 16'(4 * k), expected_count[k], $sformatf("%s, counter %0d", what, k));
     end
   endtask
@@ -1283,6 +1292,8 @@ module tb_mg_host;
     vif.mac_state <= 4'd5;
     vif.acq_state <= 3'd6;
     vif.marker_lock <= 1;
+    vif.acq_detect <= 1;
+    vif.tx_leadin <= 1;
     vif.esn0 <= 8'hA7;
     vif.vs <= 8'h11;
     vif.va <= 8'h22;
@@ -1293,7 +1304,7 @@ module tb_mg_host;
     clocks(1);
     vif.session_end <= 0;
     clocks(2);
-    expect_reg(STATUS, 32'hA737_659B, "status");
+    expect_reg(STATUS, 32'hA7F7_659B, "status");
     expect_reg(16'h018, 32'd3, "end cause");
     expect_reg(16'h01C, 32'h4433_2211, "sequence state");
     regs.read(IRQ_STATUS, value);
@@ -1430,6 +1441,8 @@ module tb_mg_host;
     vif.acq_state = 0;
     vif.trk_lock = 0;
     vif.marker_lock = 0;
+    vif.acq_detect = 0;
+    vif.tx_leadin = 0;
     vif.esn0 = 0;
     vif.vs = 0;
     vif.va = 0;
@@ -1441,6 +1454,7 @@ module tb_mg_host;
     vif.arq_evt = '0;
     vif.buf_evt = '0;
     vif.tx_evt = '0;
+    vif.trk_evt = '0;
     vif.dfe_snap = '0;
     vif.trk_snap = '0;
     vif.sym_valid = 0;

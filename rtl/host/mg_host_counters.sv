@@ -15,6 +15,7 @@ module mg_host_counters
     input  mg_arq_evt_t                 arq_evt_i,
     input  mg_buf_evt_t                 buf_evt_i,
     input  mg_tx_evt_t                  tx_evt_i,
+    input  mg_trk_evt_t                 trk_evt_i,
     input  logic        [          5:0] parity_errors_i,
     input  logic                        rd_valid_i,
     input  logic        [CNT_IDX_W-1:0] rd_index_i,
@@ -29,6 +30,7 @@ module mg_host_counters
   mg_arq_evt_t arq_q;
   mg_buf_evt_t buf_q;
   mg_tx_evt_t tx_q;
+  mg_trk_evt_t trk_q;
   logic [5:0] parity_q;
 
   // Register the events where they enter
@@ -40,6 +42,7 @@ module mg_host_counters
       arq_q    <= '0;
       buf_q    <= '0;
       tx_q     <= '0;
+      trk_q    <= '0;
       parity_q <= '0;
     end else begin
       ldd_q    <= ldd_evt_i;
@@ -48,6 +51,7 @@ module mg_host_counters
       arq_q    <= arq_evt_i;
       buf_q    <= buf_evt_i;
       tx_q     <= tx_evt_i;
+      trk_q    <= trk_evt_i;
       parity_q <= parity_errors_i;
     end
   end
@@ -87,6 +91,8 @@ module mg_host_counters
     step[cnt_index(REG_CNT_TIMEOUT)] = STEP_W'(arq_q.timeout);
     step[cnt_index(REG_CNT_MARKER_LOST)] = STEP_W'(dmp_q.marker_lost);
     step[cnt_index(REG_CNT_PARITY)] = parity_q;
+    step[cnt_index(REG_CNT_LOSS_OF_LOCK)] = STEP_W'(trk_q.loss);
+    step[cnt_index(REG_CNT_CYCLE_SLIP)] = STEP_W'(trk_q.slip);
   end
 
   // Count, wrapping at 32 bits
@@ -118,7 +124,7 @@ module mg_host_counters
                         cs_q.tx_ctrl_blk, buf_q.alloc_refused, buf_q.xfer_refused, tx_q.blk_start,
                         tx_q.blk_done, tx_q.idle_sent, tx_q.burst_start, tx_q.burst_end};
 
-  `MG_ASSERT_KNOWN(events_known, {ldd_evt_i, dmp_evt_i, cs_evt_i, arq_evt_i, buf_evt_i, tx_evt_i},
+  `MG_ASSERT_KNOWN(events_known, {ldd_evt_i, dmp_evt_i, cs_evt_i, arq_evt_i, buf_evt_i, tx_evt_i, trk_evt_i},
                    clk_i, rst_ni)
 
 endmodule

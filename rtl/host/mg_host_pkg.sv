@@ -53,6 +53,8 @@ package mg_host_pkg;
   localparam int unsigned STATUS_TX_TURN_BIT = 19;
   localparam int unsigned STATUS_CODE_RATE_LSB = 20;
   localparam int unsigned STATUS_CODE_RATE_W = 2;
+  localparam int unsigned STATUS_DETECT_BIT = 22;
+  localparam int unsigned STATUS_LEADIN_BIT = 23;
   localparam int unsigned STATUS_ESN0_LSB = 24;
   localparam int unsigned STATUS_ESN0_W = 8;
 
@@ -275,9 +277,11 @@ package mg_host_pkg;
   localparam mg_reg_addr_t REG_CNT_TIMEOUT = 16'h464;
   localparam mg_reg_addr_t REG_CNT_MARKER_LOST = 16'h468;
   localparam mg_reg_addr_t REG_CNT_PARITY = 16'h46C;
+  localparam mg_reg_addr_t REG_CNT_LOSS_OF_LOCK = 16'h470;
+  localparam mg_reg_addr_t REG_CNT_CYCLE_SLIP = 16'h474;
 
   localparam mg_reg_addr_t REG_CNT_FIRST = REG_CNT_EXP_TX;
-  localparam int unsigned COUNTERS = 28;
+  localparam int unsigned COUNTERS = 30;
   localparam int unsigned CNT_IDX_W = 6;
 
   function automatic int unsigned cnt_index(mg_reg_addr_t addr);

@@ -51,6 +51,8 @@ module mg_host_regs
     input  logic             [               2:0]       acq_state_i,
     input  logic                                        trk_lock_i,
     input  logic                                        marker_lock_i,
+    input  logic                                        acq_detect_i,
+    input  logic                                        tx_leadin_i,
     input  logic                                        buf_ready_i,
     input  logic             [        ESN0_W-1:0]       esn0_i,
     input  mg_seq_t                                     vs_i,
@@ -88,7 +90,7 @@ module mg_host_regs
   assign rd_cfg_shadow = in_range(rd_addr_i, REG_CFG_ADDR, REG_CFG_TX1);
   assign rd_cfg_live = in_range(rd_addr_i, REG_CFG_ADDR + LIVE_OFFSET, REG_CFG_TX1 + LIVE_OFFSET);
   assign rd_ring_area = in_range(rd_addr_i, REG_SEQ_RING, REG_RX_RING + 16'h1F);
-  assign rd_cnt = in_range(rd_addr_i, REG_CNT_FIRST, REG_CNT_PARITY);
+  assign rd_cnt = in_range(rd_addr_i, REG_CNT_FIRST, REG_CNT_CYCLE_SLIP);
   assign rd_snap = in_range(rd_addr_i, REG_SNAP_AGC, REG_SNAP_TAP + 16'(4 * (SNAP_TAPS - 1)));
   assign rd_sym = in_range(rd_addr_i, REG_SNAP_SYM, REG_SNAP_SYM + 16'(4 * SNAP_SYMS - 4));
 
@@ -212,6 +214,8 @@ module mg_host_regs
     status_value[STATUS_ACQ_LSB+:STATUS_ACQ_W] = acq_state_i;
     status_value[STATUS_TRK_LOCK_BIT] = trk_lock_i;
     status_value[STATUS_MARKER_LOCK_BIT] = marker_lock_i;
+    status_value[STATUS_DETECT_BIT] = acq_detect_i;
+    status_value[STATUS_LEADIN_BIT] = tx_leadin_i;
     status_value[STATUS_BUF_READY_BIT] = buf_ready_i;
     status_value[STATUS_FULL_DUPLEX_BIT] = session_i.full_duplex;
     status_value[STATUS_TX_TURN_BIT] = session_i.tx_turn;
