@@ -33,14 +33,15 @@ OPERATORS = [
     ("drop_not", r"!(?=[\w(])", ""),
     ("drop_invert", r"~(?=[\w(])", ""),
     ("fill_to_ones", r"'0", "'1"),
-    ("shift_left_to_right", r"<<", ">>"),
-    ("shift_right_to_left", r">>(?!>)", "<<"),
+    ("shift_left_to_right", r"(?<![<'])<<(?![<=])", ">>"),
+    ("shift_right_to_left", r"(?<!>)>>(?![>=])", "<<"),
     ("xor_to_or", r"\^", "|"),
 ]
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|state\w*|\w*valid\w*|\w*ready\w*|\w*grant\w*|\w*last\w*|\w*done\w*|"
     r"\w*busy\w*|\w*abort\w*|\w*owner\w*|\w*start\w*|\w*enable\w*|\w*lock\w*|\w*_en\w*)\b")
+RESET = re.compile(r"^if \(!\w*rst\w*\)")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|logic|input|output|localparam|parameter|"
                   r"typedef|function|endfunction|end|begin|else\s*begin|default|genvar|assert|"
                   r"\)|\(|\.|\w+\s*:\s*assert)")
@@ -57,6 +58,7 @@ def candidates():
                 continue
             path = os.path.join(folder, name)
             in_assert = False
+            in_reset = False
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
                     stripped = text.strip()
@@ -64,6 +66,13 @@ def candidates():
                         in_assert = True
                     if in_assert:
                         in_assert = not stripped.endswith(")")
+                        continue
+                    # Reset branches only load constants, so a fault there says little
+                    if RESET.search(stripped):
+                        in_reset = True
+                        continue
+                    if in_reset:
+                        in_reset = not stripped.startswith("end")
                         continue
                     if not stripped or SKIP.match(stripped):
                         continue
