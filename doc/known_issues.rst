@@ -14,22 +14,19 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``acq_search_large``
-     - The stepped frequency search below the hailing rate does not work yet. At 0.25 Msym/s with +0.9 MHz the frequency loop reports settled on the weak tail of its discriminator and hands off 1.75 Rs off. At 0.125 Msym/s the 160-symbol dwell per step is too slow to finish within the test.
-   * - ``phy_rx_qpsk_1m``, ``phy_rx_bpsk_1m``
-     - The receive chain at 1 Msym/s decodes every block, but the ``info_overrun`` assertion of ``mg_dmp`` fails once per idle block of the lead-in (first at about 1,580 symbols into the burst for BPSK). At 25 Msym/s it does not fire.
+   * - ``link_arq``
+     - ``mg_arq`` delivers many accepted frames from ``OWN_RX_ASSEMBLY`` and frees them there, without the move to ``OWN_RX_DELIVERY`` that the link chapter states, so the scrub never reads them while they wait.
+   * - ``link_arq_hold``
+     - With its window full after a go-back to a frame that is lost again, ``mg_arq``'s sender timer never expires, although frames are unacknowledged and no go-back is pending. The peer's flagged PLCWs are ignored as held, so the session stalls. Seed 5 of ``tb_mg_arq`` shows it.
+   * - ``top_large_registers``, ``top_small_registers``, ``top_large_session``, ``top_small_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
+     - ``mg_modem`` does not elaborate yet, because ``mg_arq`` and ``mg_mac`` are not in RTL.
 
 Timing
 ------
 
-Nothing has been synthesized against the 480 MHz clock yet, so no unit's
-timing is measured. Paths that are known not to follow the rule that adders
-wider than about 32 bits are split:
-
-* ``mg_acq``: the 37 to 41-bit level, floor, band-edge and discriminator sums finish in one clock.
-* ``mg_dfe``: the AGC's 37-bit block sum and the 34-bit FIR accumulator.
-* ``mg_trk``: a 37-bit add, compare and saturate in the timing loop, and a three-operand 32-bit add with a clamp in the carrier loop.
-* ``mg_dmp``: two 48-bit leading-one searches and a 48-bit barrel shift in the Es/N0 estimator, and a 35-bit round and shift in the LLR stage.
+Units have been synthesized only one at a time (``make synth-unit``), not as
+the whole design, so the timing of the top against the 480 MHz clock is not
+measured yet.
 
 Targets not yet measured
 ------------------------
@@ -38,3 +35,10 @@ Targets not yet measured
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock.
 * Carrier pull-in over the full ±1 MHz and tracking of ±200 ppm through the whole receive chain; the units meet them only in their own tests.
+
+Link layer not yet built
+------------------------
+
+* ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch.
+* The frame tables of ``mg_arq`` (SEQ frames held, frames waiting for delivery, EXP queues, pending buffer transfers) are plain flip-flops. Only the protocol state of ``mg_arq`` and ``mg_mac`` is triplicated.
+* Bursts, turns and lead-ins of ``mg_mac`` have run only against the channel model of its unit test, not against ``mg_tx`` and ``mg_acq``.

@@ -1,0 +1,516 @@
+// Go-back-n testbench
+
+module tb_mg_arq;
+  import mg_pkg::*;
+  import mg_link_model_pkg::*;
+
+  localparam realtime PERIOD = 2.083ns;
+  localparam int unsigned TICK_CLOCKS = 8;
+  localparam longint unsigned WATCHDOG_CLOCKS = 20_000_000;
+  localparam longint unsigned PHASE_CLOCKS = 3_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic us_tick = 1'b0;
+  int unsigned tick_count = 0;
+
+  always #(PERIOD / 2) clk = !clk;
+
+  // Microsecond tick, compressed so that timers expire within the test
+  always @(posedge clk) begin
+    tick_count <= tick_count == TICK_CLOCKS - 1 ? 0 : tick_count + 1;
+    us_tick <= tick_count == TICK_CLOCKS - 1;
+  end
+
+  tb_mg_arq_side #(
+      .NAME("A")
+  ) a (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .us_tick_i(us_tick)
+  );
+
+  tb_mg_arq_side #(
+      .NAME("B")
+  ) b (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .us_tick_i(us_tick)
+  );
+
+  // Carry what each side puts on air to the other
+  always @(posedge clk) begin
+    while (a.to_peer.size() > 0) b.from_peer.push_back(a.to_peer.pop_front());
+    while (b.to_peer.size() > 0) a.from_peer.push_back(b.to_peer.pop_front());
+  end
+
+  longint unsigned cycle = 0;
+  int unsigned     errors = 0;
+  int unsigned     scale = 1;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    $display("ERROR: cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  task automatic clocks(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Session set-up, as the session unit would do it
+  // ---------------------------------------------------------------------------
+
+  int unsigned session_number = 0;
+
+  task automatic start_session(input int unsigned window, input int unsigned timeout_us,
+                               input int unsigned plcw_us, input int unsigned limit);
+    mg_session_info_t info = '0;
+    link_scoreboard   a_to_b = new("A to B");
+    link_scoreboard   b_to_a = new("B to A");
+    session_number = (session_number + 1) % (1 << SESSION_W);
+    info.active = 1'b1;
+    info.committed = 1'b1;
+    info.full_duplex = 1'b1;
+    info.session = 4'(session_number);
+    info.tx_code_rate = RATE_1_2;
+    a.cfg = '{
+        window: 7'(window),
+        sender_timeout_us: 24'(timeout_us),
+        plcw_timer_us: 24'(plcw_us),
+        retx_limit: 8'(limit)
+    };
+    b.cfg = a.cfg;
+    a.sender_timeout_us = 24'(timeout_us);
+    b.sender_timeout_us = 24'(timeout_us);
+    a.sender = new(window, limit);
+    b.sender = new(window, limit);
+    a.sender.session = info.session;
+    b.sender.session = info.session;
+    a.receiver.reset();
+    b.receiver.reset();
+    a.receiver.session = info.session;
+    b.receiver.session = info.session;
+    a.outgoing = a_to_b;
+    b.incoming = a_to_b;
+    b.outgoing = b_to_a;
+    a.incoming = b_to_a;
+    a.session_ended = 1'b0;
+    b.session_ended = 1'b0;
+    @(negedge clk);
+    a.session = info;
+    b.session = info;
+    a.session_reset = 1'b1;
+    b.session_reset = 1'b1;
+    @(negedge clk);
+    a.session_reset = 1'b0;
+    b.session_reset = 1'b0;
+  endtask
+
+  // A retransmission limit ends the session at both ends
+  always @(posedge clk) begin
+    if (rst_n && (a.retx_limit || b.retx_limit)) begin
+      a.session_ended = 1'b1;
+      b.session_ended = 1'b1;
+      a.session_end <= 1'b1;
+      b.session_end <= 1'b1;
+    end else begin
+      a.session_end <= 1'b0;
+      b.session_end <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  function automatic link_frame make_frame(mg_frame_type_e ftype, int unsigned max_len);
+    link_frame frame = new();
+    frame.ftype = ftype;
+    frame.addr  = 16'h0001;
+    frame.fill_random($urandom_range(max_len));
+    return frame;
+  endfunction
+
+  task automatic offer(input int unsigned seq_frames, input int unsigned exp_frames,
+                       input int unsigned gap);
+    int unsigned seq_left = seq_frames;
+    int unsigned exp_left = exp_frames;
+    fork
+      while (seq_left + exp_left > 0) begin
+        bit exp = exp_left > 0 && $urandom_range(seq_left + exp_left - 1) < exp_left;
+        if (exp) exp_left--;
+        else seq_left--;
+        a.host_send(make_frame(exp ? FRAME_EXP : FRAME_SEQ, 300));
+        clocks($urandom_range(gap));
+      end
+      begin
+        int unsigned back_seq = seq_frames;
+        int unsigned back_exp = exp_frames;
+        while (back_seq + back_exp > 0) begin
+          bit exp = back_exp > 0 && $urandom_range(back_seq + back_exp - 1) < back_exp;
+          if (exp) back_exp--;
+          else back_seq--;
+          b.host_send(make_frame(exp ? FRAME_EXP : FRAME_SEQ, 300));
+          clocks($urandom_range(gap));
+        end
+      end
+    join
+  endtask
+
+  // Wait until every SEQ frame of both directions is delivered and acknowledged
+  task automatic settle(input string phase, input longint unsigned bound);
+    longint unsigned start = cycle;
+    while (!(a.outgoing.seq_acked == a.outgoing.seq_sent.size()
+             && b.outgoing.seq_acked == b.outgoing.seq_sent.size())) begin
+      clocks(100);
+      if (a.session_ended) break;
+      if (cycle - start > bound) begin
+        fail($sformatf(
+             "%s: stalled, A to B %0d of %0d acknowledged, B to A %0d of %0d",
+             phase,
+             a.outgoing.seq_acked,
+             a.outgoing.seq_sent.size(),
+             b.outgoing.seq_acked,
+             b.outgoing.seq_sent.size()
+             ));
+        break;
+      end
+    end
+    // A session end completes every frame still held before the next session
+    while (a.session_ended && (a.handed_over.size() != 0 || b.handed_over.size() != 0)) begin
+      clocks(100);
+      if (cycle - start > bound) begin
+        fail($sformatf("%s: frames never completed after the session end", phase));
+        break;
+      end
+    end
+    a.outgoing.check_complete(a.session_ended);
+    b.outgoing.check_complete(b.session_ended);
+    errors += a.outgoing.errors + b.outgoing.errors;
+    a.outgoing.summary();
+    b.outgoing.summary();
+    $display(
+        "tb_mg_arq: %s in %0d clocks: go-backs %0d/%0d, timeouts %0d/%0d, resent %0d/%0d, limits %0d/%0d, no receive buffer %0d/%0d",
+        phase, cycle - start, a.go_backs, b.go_backs, a.timeouts, b.timeouts, a.seq_resent,
+        b.seq_resent, a.limits, b.limits, a.no_buffer_drops, b.no_buffer_drops);
+  endtask
+
+  task automatic clear_counts();
+    a.go_backs = 0;
+    b.go_backs = 0;
+    a.timeouts = 0;
+    b.timeouts = 0;
+    a.seq_resent = 0;
+    b.seq_resent = 0;
+    a.limits = 0;
+    b.limits = 0;
+    a.no_buffer_drops = 0;
+    b.no_buffer_drops = 0;
+  endtask
+
+  // Framing and delivery models of both sides, restarted after a reset
+  process workers;
+  bit     queued_before_commit;
+
+  task automatic start_workers();
+    fork
+      begin
+        workers = process::self();
+        fork
+          a.framing_tx();
+          b.framing_tx();
+          a.framing_rx();
+          b.framing_rx();
+          a.deliver_worker();
+          b.deliver_worker();
+        join
+      end
+    join_none
+    #0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    void'($value$plusargs("scale=%d", scale));
+    #10ps rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    start_workers();
+
+    // Nothing goes out before the session commits
+    start_session(WINDOW_MAX, 4000, 400, 8);
+    a.session.committed = 1'b0;
+    b.session.committed = 1'b0;
+    fork
+      begin
+        offer(10, 2, 0);
+        queued_before_commit = 1'b1;
+      end
+    join_none
+    clocks(20_000);
+    if (a.frames_sent + b.frames_sent != 0) fail("frames sent before the session committed");
+    a.session.committed = 1'b1;
+    b.session.committed = 1'b1;
+    while (!queued_before_commit) clocks(1);
+    settle("commit after frames were queued", PHASE_CLOCKS);
+
+    // Full window, clean, past the sequence wrap in both directions, with hosts fast enough
+    // that no receive buffer runs out
+    clear_counts();
+    a.deliver_delay_max = 8;
+    b.deliver_delay_max = 8;
+    offer(300 * scale, 30, 20);
+    settle("full window across the wrap", PHASE_CLOCKS);
+    if (a.no_buffer_drops + b.no_buffer_drops != 0)
+      fail("receive buffers ran out with a fast host");
+    if (a.go_backs + b.go_backs != 0) fail("go-back on a clean channel");
+
+    // One lost SEQ frame with many in flight: one go-back and no termination
+    clear_counts();
+    a.drop_next_seq = 0;
+    fork
+      offer(120, 0, 5);
+      begin
+        clocks(3000);
+        a.drop_next_seq = 1;
+      end
+    join
+    settle("one loss with many in flight", PHASE_CLOCKS);
+    if (a.go_backs != 1 || a.limits != 0) begin
+      fail($sformatf("one lost frame gave %0d go-backs and %0d limits", a.go_backs, a.limits));
+    end
+    a.deliver_delay_max = 200;
+    b.deliver_delay_max = 200;
+
+    // Every copy of one SEQ frame lost for a while: the peer's timer PLCWs repeat the held V(R),
+    // and only the sender timeout can end the hold
+    clear_counts();
+    start_session(8, 2000, 100, 30);
+    a.drop_seq = 8'd5;
+    a.drop_seq_until = cycle + 40_000;
+    offer(20, 0, 20);
+    settle("one frame lost until the hold must time out", 200_000);
+    $display("tb_mg_arq: %0d copies of seq 5 lost, %0d sender timeouts", a.dropped_copies,
+             a.timeouts);
+    if (a.timeouts == 0) fail("the sender never timed out while its held frame stayed lost");
+
+    // A rewind to the resume point the sender holds: the flag is ignored, so the sender
+    // timeout must end the hold
+    clear_counts();
+    start_session(16, 2000, 400, 30);
+    b.deliver_delay_max = 3000;
+    a.drop_seq = 8'd5;
+    a.drop_seq_copies = 1;
+    fork
+      offer(24, 0, 10);
+      begin
+        automatic longint unsigned start = cycle;
+        while (!(a.go_backs > 0 && b.receiver.vr > 8'd7)) begin
+          clocks(10);
+          if (cycle - start > 200_000) break;
+        end
+        if (!b.corrupt_waiting_seq(8'd5))
+          fail("seq 5 was not waiting for delivery to be corrupted");
+      end
+    join
+    settle("rewind to the held resume point", 300_000);
+    b.deliver_delay_max = 200;
+    if (a.timeouts == 0) fail("no sender timeout ended the hold after the rewind");
+
+    // Window 1, and losses of frames and PLCWs both ways
+    clear_counts();
+    start_session(1, 3000, 300, 16);
+    a.lose_frame_percent = 10;
+    b.lose_frame_percent = 10;
+    a.lose_word_percent  = 10;
+    b.lose_word_percent  = 10;
+    offer(60 * scale, 10, 50);
+    settle("window 1 with losses", PHASE_CLOCKS);
+
+    // Full window with losses, EXP between SEQ frames
+    clear_counts();
+    start_session(WINDOW_MAX, 3000, 300, 16);
+    offer(400 * scale, 80, 10);
+    settle("full window with losses and EXP", PHASE_CLOCKS);
+
+    // Control words lost until the window fills, then the link returns
+    clear_counts();
+    start_session(8, 3000, 300, 16);
+    a.lose_frame_percent = 0;
+    b.lose_frame_percent = 0;
+    b.lose_word_percent  = 100;
+    fork
+      offer(40, 0, 5);
+      begin
+        clocks(30_000);
+        b.lose_word_percent = 0;
+      end
+    join
+    settle("PLCWs lost until the window filled", PHASE_CLOCKS);
+    a.lose_word_percent = 0;
+
+    // Double errors in accepted frames behind the head and in the frame handed to the host
+    clear_counts();
+    start_session(16, 20000, 400, 16);
+    b.deliver_delay_max = 600;
+    fork
+      offer(150, 10, 20);
+      repeat (12) begin
+        clocks(3000 + $urandom_range(3000));
+        if ($urandom_range(1)) void'(b.corrupt_waiting_frame());
+        else void'(b.corrupt_handed_frame());
+      end
+    join
+    settle("double errors in received frames", PHASE_CLOCKS);
+    b.deliver_delay_max = 200;
+    $display("tb_mg_arq: %0d deliveries answered not ok, %0d rewinds in the model",
+             b.delivered_bad, b.receiver.rewinds);
+    if (b.receiver.rewinds == 0) fail("no rewind was reached");
+
+    // Double errors in queued transmit frames: fetch again, EXP dropped, acknowledgments meanwhile
+    clear_counts();
+    start_session(WINDOW_MAX, 4000, 300, 16);
+    a.corrupt_exp_percent = 30;
+    a.fetch_clocks = 4000;
+    fork
+      offer(150, 40, 10);
+      repeat (16) begin
+        clocks(2000 + $urandom_range(2000));
+        void'(a.corrupt_queued_frame($urandom_range(2) == 0 ? FRAME_EXP : FRAME_SEQ));
+      end
+    join
+    settle("double errors in transmit frames", PHASE_CLOCKS);
+    $display("tb_mg_arq: %0d fetched again, %0d EXP dropped", a.fetches_again, a.dropped_exp);
+    if (a.fetches_again == 0) fail("no frame was fetched again");
+    if (a.dropped_exp == 0) fail("no EXP frame was dropped after a double error");
+    a.corrupt_exp_percent = 0;
+    a.fetch_clocks = 0;
+
+    // Acknowledgments racing resends and the sender timeout
+    clear_counts();
+    start_session(WINDOW_MAX, 150, 100, 30);
+    a.lose_frame_percent = 5;
+    b.lose_word_percent = 50;
+    a.send_clocks = 2500;
+    offer(300, 0, 5);
+    settle("timeouts racing PLCWs", PHASE_CLOCKS);
+    if (a.timeouts == 0) fail("no sender timeout was reached");
+    a.send_clocks = 0;
+    a.lose_frame_percent = 0;
+    b.lose_word_percent = 0;
+
+    // An acknowledgment that arrives while its frame is being sent again
+    clear_counts();
+    start_session(8, 400, 100, 30);
+    b.lose_word_percent = 100;
+    offer(8, 0, 0);
+    clocks(1000);
+    a.send_fixed = 6000;
+    begin
+      automatic longint unsigned start = cycle;
+      while (a.timeouts == 0 && cycle - start < 100_000) clocks(10);
+    end
+    b.lose_word_percent = 0;
+    settle("acknowledgment during a resend", PHASE_CLOCKS);
+    a.send_fixed = 0;
+
+    // A full small window: a PLCW follows every N(R) step, long before the PLCW timer
+    clear_counts();
+    start_session(4, 20000, 50000, 8);
+    b.nr_follow_bound = 2000;
+    offer(60, 0, 0);
+    settle("full window of 4", PHASE_CLOCKS);
+    b.nr_follow_bound = 0;
+
+    // A lost SEQ frame held back by EXP traffic is not counted until it goes again
+    clear_counts();
+    start_session(WINDOW_MAX, 100, 300, 2);
+    a.deliver_delay_max = 8;
+    b.deliver_delay_max = 8;
+    fork
+      begin
+        a.drop_next_seq = 1;
+        offer(20, 0, 0);
+      end
+      begin
+        clocks(200);
+        offer(0, 300, 0);
+      end
+    join
+    settle("EXP traffic ahead of a lost SEQ frame", PHASE_CLOCKS);
+    if (a.go_backs == 0) fail("the lost SEQ frame caused no go-back");
+    if (a.limits != 0) fail("EXP traffic ran up the retransmission limit");
+    a.deliver_delay_max = 200;
+    b.deliver_delay_max = 200;
+
+    // The PLCW for the last frame lost, the peer's PLCW timer far longer than the sender timeout
+    clear_counts();
+    start_session(8, 1500, 60000, 4);
+    offer(10, 0, 50);
+    b.lose_word_percent = 100;
+    clocks(6000);
+    b.lose_word_percent = 0;
+    settle("last PLCW lost with a long PLCW timer", PHASE_CLOCKS);
+    if (a.limits != 0) fail("a lost PLCW ended the session");
+
+    // Reset in mid-traffic, then a new session from the first clock after
+    begin
+      process traffic;
+      fork
+        begin
+          traffic = process::self();
+          offer(100, 10, 5);
+        end
+      join_none
+      clocks(15_000);
+      #($urandom_range(1900) * 1ps);
+      rst_n = 1'b0;
+      if (traffic != null) traffic.kill();
+      workers.kill();
+      a.reset_models();
+      b.reset_models();
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      start_workers();
+    end
+    start_session(WINDOW_MAX, 4000, 400, 8);
+    offer(100, 10, 5);
+    settle("after a reset in mid-traffic", PHASE_CLOCKS);
+
+    clocks(5000);
+    a.check_no_leak();
+    b.check_no_leak();
+
+    // Releases that meet a fetch again or a resend
+    $display("tb_mg_arq: releases during a fetch again %0d/%0d, during a resend %0d/%0d",
+             a.acks_during_fetch, b.acks_during_fetch, a.acks_during_send, b.acks_during_send);
+    if (a.acks_during_fetch + b.acks_during_fetch == 0) fail("no acknowledgment met a fetch again");
+    if (a.acks_during_send + b.acks_during_send == 0) fail("no acknowledgment met a resend");
+
+    // Accepted frames must wait for delivery in OWN_RX_DELIVERY, where the scrub reads them
+    $display(
+        "tb_mg_arq: %0d/%0d accepted frames offered from OWN_RX_ASSEMBLY, %0d/%0d freed without the move",
+        a.offered_from_assembly, b.offered_from_assembly, a.skipped_delivery_owner,
+        b.skipped_delivery_owner);
+    if (a.offered_from_assembly + b.offered_from_assembly != 0) begin
+      fail("accepted frames were delivered without the move to OWN_RX_DELIVERY");
+    end
+
+    if (errors + a.errors + b.errors == 0) $display("TEST PASSED");
+    else $display("FATAL: tb_mg_arq: %0d errors", errors + a.errors + b.errors);
+    $finish;
+  end
+
+  initial begin
+    #1ps;
+    wait (cycle > WATCHDOG_CLOCKS * scale);
+    $fatal(1, "watchdog: %0d clocks", WATCHDOG_CLOCKS * scale);
+  end
+
+endmodule

@@ -1,0 +1,75 @@
+# Link layer: frame store, framing and go-back-n
+
+LINK_BUF_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/buf/buf.f dv/link/mg_macro_backdoor.sv \
+                  dv/link/mg_buf_model.sv
+
+TESTS += link_buf
+link_buf_TOP := tb_mg_buf
+link_buf_FILES := $(LINK_BUF_FILES) dv/link/tb_mg_buf.sv
+link_buf_SEEDS := 1 2
+link_buf_RANDOM_INIT := mg_buf
+
+TESTS += link_buf_small
+link_buf_small_TOP := tb_mg_buf
+link_buf_small_FILES := dv/link/small.f $(LINK_BUF_FILES) dv/link/tb_mg_buf.sv
+link_buf_small_SEEDS := 3
+link_buf_small_RANDOM_INIT := mg_buf
+
+LINK_CS_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/buf/buf.f rtl/cs/cs.f dv/link/mg_buf_model.sv \
+                 dv/link/mg_macro_backdoor.sv dv/link/mg_link_model.sv
+
+TESTS += link_cs
+link_cs_TOP := tb_mg_cs
+link_cs_FILES := $(LINK_CS_FILES) dv/link/tb_mg_cs.sv
+link_cs_PRE := python3 dv/link/gen_crc_vectors.py --out $(BUILD)/link_cs --seed 11
+link_cs_ARGS := +vectors=$(BUILD)/link_cs
+link_cs_SEEDS := 1 2
+link_cs_RANDOM_INIT := mg_buf mg_cs mg_cs_tx mg_cs_rx
+
+TESTS += link_model
+link_model_TOP := tb_link_model
+link_model_FILES := rtl/mg_pkg.sv dv/link/mg_link_model.sv dv/link/tb_link_model.sv
+link_model_PRE := python3 dv/link/gen_crc_vectors.py --out $(BUILD)/link_model --seed 5
+link_model_ARGS := +vectors=$(BUILD)/link_model
+
+# Longer random runs, by name outside CI
+LONG_TESTS += link_buf_long
+link_buf_long_TOP := tb_mg_buf
+link_buf_long_FILES := $(link_buf_FILES)
+link_buf_long_ARGS := +scale=10
+link_buf_long_SEEDS := 11 12 13 14
+link_buf_long_RANDOM_INIT := mg_buf
+
+LONG_TESTS += link_cs_long
+link_cs_long_TOP := tb_mg_cs
+link_cs_long_FILES := $(link_cs_FILES)
+link_cs_long_PRE := python3 dv/link/gen_crc_vectors.py --out $(BUILD)/link_cs_long --seed 12
+link_cs_long_ARGS := +vectors=$(BUILD)/link_cs_long +scale=8
+link_cs_long_SEEDS := 11 12 13 14
+link_cs_long_RANDOM_INIT := mg_buf mg_cs mg_cs_tx mg_cs_rx
+
+LINK_ARQ_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/arq/arq.f dv/link/mg_buf_model.sv \
+                  dv/link/mg_link_model.sv dv/link/tb_mg_arq_side.sv
+
+TESTS += link_arq
+link_arq_TOP := tb_mg_arq
+link_arq_FILES := $(LINK_ARQ_FILES) dv/link/tb_mg_arq.sv
+link_arq_SEEDS := 1 2
+link_arq_RANDOM_INIT := mg_arq
+
+# A seed on which the sender stops timing out with a full window
+TESTS += link_arq_hold
+link_arq_hold_TOP := tb_mg_arq
+link_arq_hold_FILES := $(link_arq_FILES)
+link_arq_hold_SEEDS := 5
+link_arq_hold_RANDOM_INIT := mg_arq
+
+LONG_TESTS += link_arq_long
+link_arq_long_TOP := tb_mg_arq
+link_arq_long_FILES := $(link_arq_FILES)
+link_arq_long_ARGS := +scale=4
+link_arq_long_SEEDS := 11 12 13
+link_arq_long_RANDOM_INIT := mg_arq
+
+# Failing until the design changes, see doc/known_issues.rst
+KNOWN_FAILING += link_arq link_arq_hold
