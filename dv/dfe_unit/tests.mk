@@ -43,3 +43,13 @@ acq_search_small_FILES := dv/dfe_unit/tb_acq_small.f
 acq_search_small_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build small --set search --out $(BUILD)/acq_search_small/vec
 acq_search_small_ARGS := +vectors=$(BUILD)/acq_search_small/vec
 acq_search_small_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
+TESTS += acq_pull_large
+acq_pull_large_TOP := tb_mg_acq_pull
+acq_pull_large_FILES := dv/dfe_unit/tb_acq_pull_large.f
+acq_pull_large_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
+TESTS += acq_pull_small
+acq_pull_small_TOP := tb_mg_acq_pull
+acq_pull_small_FILES := dv/dfe_unit/tb_acq_pull_small.f
+acq_pull_small_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll

@@ -1046,6 +1046,36 @@ module tb_mg_buf;
              buf_id);
   endtask
 
+  // Fill lengths given and left out, on each side that allocates
+  task automatic length_case();
+    mg_buf_xfer_rsp_t answer;
+    mg_buf_xfer_req_t req;
+    int unsigned      buf_id;
+
+    // Allocate without a length, with a stale value in the field
+    req = alloc_req(CLASS_SEQ, OWN_HOST_FILL, ERROR_LEN);
+    req.set_len = 1'b0;
+    accepted(XFER_HOST, req, answer);
+    if (answer.len != 0) $fatal(1, "testbench expected length 0 for an allocation without one");
+    buf_id = answer.buf_id;
+
+    // Keep the length through a transfer without one, then set it
+    accepted(XFER_HOST, transfer_req(buf_id, OWN_HOST_FILL, OWN_SEQ_QUEUE), answer);
+    req = transfer_req(buf_id, OWN_SEQ_QUEUE, OWN_HELD);
+    req.set_len = 1'b1;
+    req.len = mg_len_t'(ERROR_LEN);
+    accepted(XFER_ARQ, req, answer);
+    accepted(XFER_ARQ, transfer_req(buf_id, OWN_HELD, OWN_FREE), answer);
+
+    // Same on the receive side
+    req = alloc_req(CLASS_RX, OWN_RX_ASSEMBLY, 1);
+    req.set_len = 1'b0;
+    accepted(XFER_CS, req, answer);
+    buf_id = answer.buf_id;
+    accepted(XFER_CS, transfer_req(buf_id, OWN_RX_ASSEMBLY, OWN_FREE), answer);
+    $display("tb_mg_buf: allocations without a length answered length 0");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Scrub against a write on the same word
   // ---------------------------------------------------------------------------
@@ -1165,6 +1195,7 @@ module tb_mg_buf;
     error_case(OWN_HELD, 1'b1, 1'b1);
     error_case(OWN_RX_DELIVERY, 1'b1, 1'b1);
     pending_release_case();
+    length_case();
     check_no_leak();
     check_counts("error cases");
 

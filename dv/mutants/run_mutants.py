@@ -5,6 +5,8 @@ A mutant counts as killed only when one of its tests fails by a check of its
 own (an error, a failed assertion or the cycle watchdog). A copy that does not
 build, or a run that hits the wall-clock limit, is reported as such and is no
 kill. Mutants of a unit whose own tests do not pass on the design are skipped.
+A mutant listed in the equivalence table is not run against its tests. Its
+proof compares the mutated copy with the design and counts only if it passes.
 """
 import argparse
 import concurrent.futures
@@ -17,6 +19,8 @@ import sys
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+EQUIVALENT = "dv/mutants/equivalent.tsv"
+PROOF_LIMIT = 3600
 COPY = ["rtl", "dv", "include", "tools", "Makefile"]
 BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.MULTILINE)
 
@@ -57,7 +61,21 @@ def outcome(root, tests, build):
     return "killed"
 
 
-def run_one(row, build):
+def prove(root, proof, log):
+    # The proof reads the design from gold/ and the mutated copy from the root
+    shutil.copytree("rtl", os.path.join(root, "gold", "rtl"))
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "eqy", proof], cwd=root,
+                                capture_output=True, text=True, timeout=PROOF_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    with open(log, "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    passed = result.returncode == 0 and os.path.exists(os.path.join(root, "eqy", "PASS"))
+    return "equivalent" if passed else "not proved"
+
+
+def run_one(row, build, proofs):
     root = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
@@ -74,7 +92,10 @@ def run_one(row, build):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
-    result = outcome(root, row["test"], "build")
+    if row["id"] in proofs:
+        result = prove(root, proofs[row["id"]], root + ".eqy.log")
+    else:
+        result = outcome(root, row["test"], "build")
     shutil.rmtree(root, ignore_errors=True)
     return row, result
 
@@ -94,6 +115,12 @@ def main():
             for row in csv.reader(handle, delimiter="\t"):
                 if row and not row[0].startswith("#"):
                     waived[row[0]] = row[1]
+    proofs = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT) as handle:
+            for row in csv.reader(handle, delimiter="\t"):
+                if row and not row[0].startswith("#"):
+                    proofs[row[0]] = row[1]
     if len(waived) > 2:
         print(f"run_mutants: {len(waived)} waivers, at most 2 are allowed")
         return 1
@@ -111,17 +138,18 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result in pool.map(lambda r: run_one(r, args.build), active):
+        for row, result in pool.map(lambda r: run_one(r, args.build, proofs), active):
             results[row["id"]] = result
             note = f", waived: {waived[row['id']]}" if result == "survived" and row["id"] in waived else ""
-            print(f"{result:9s} {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"[{row['test']}]{note}", flush=True)
+            settled = proofs.get(row["id"], row["test"])
+            print(f"{result:10s} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"[{settled}]{note}", flush=True)
 
     counts = {}
     for result in results.values():
         counts[result] = counts.get(result, 0) + 1
     bad = [key for key, value in results.items()
-           if value in ("survived", "time-out") and key not in waived]
+           if value in ("survived", "time-out", "not proved") and key not in waived]
     print("mutants: " + ", ".join(f"{value} {key}" for key, value in sorted(counts.items()))
           + f", {len(skipped)} skipped")
     if bad:

@@ -54,6 +54,7 @@ module tb_mg_trk;
   int num_symbols;
   string dir;
   int gap;
+  int burst;
   int bpsk;
   int rate_div;
   int use_nco;
@@ -72,9 +73,64 @@ module tb_mg_trk;
   int errors;
   int report_every = 2000;
 
+  // Lock detector model, one step per output symbol
+  int lock_model;
+  int window_len;
+  int window_count;
+  int window_good;
+  bit model_lock;
+  bit model_bad_window;
+  int model_losses;
+  int loss_count;
+
   task automatic fail(string msg);
     $error("ERROR: %s", msg);
     errors++;
+  endtask
+
+  // Count a symbol as good when its phase error is within half a decision sector
+  function automatic bit symbol_good(int re, int im);
+    int error;
+    if (bpsk != 0) return ((im < 0) ? -im : im) <= ((re < 0) ? -re : re);
+    error = ((re >= 0) ? im : -im) - ((im >= 0) ? re : -re);
+    if (error < 0) error = -error;
+    return error <= (((re < 0) ? -re : re) + ((im < 0) ? -im : im)) * 53 / 128;
+  endfunction
+
+  function automatic void clear_lock_model();
+    window_count = 0;
+    window_good = 0;
+    model_lock = 1'b0;
+    model_bad_window = 1'b0;
+  endfunction
+
+  // Check the lock level held since the last symbol, then add this symbol
+  task automatic step_lock_model(int re, int im);
+    if (lock !== model_lock) begin
+      fail($sformatf(
+           "symbol %0d: lock %0b, expected %0b after %0d good of %0d in this window",
+           out_count,
+           lock,
+           model_lock,
+           window_good,
+           window_count
+           ));
+    end
+    window_good += symbol_good(re, im);
+    window_count++;
+    if (window_count < window_len) return;
+    if (window_good >= cfg.lock_threshold) begin
+      model_lock = 1'b1;
+      model_bad_window = 1'b0;
+    end else if (model_lock && model_bad_window) begin
+      model_lock = 1'b0;
+      model_bad_window = 1'b0;
+      model_losses++;
+    end else if (model_lock) begin
+      model_bad_window = 1'b1;
+    end
+    window_count = 0;
+    window_good  = 0;
   endtask
 
   task automatic load();
@@ -104,6 +160,7 @@ module tb_mg_trk;
   // Collect outputs and events
   always @(posedge clk) begin
     if (rst_n && sym_valid) begin
+      if (lock_model != 0) step_lock_model(sym.re, sym.im);
       if (out_count < MAX_SYMBOLS) begin
         out_re[out_count] = sym.re;
         out_im[out_count] = sym.im;
@@ -119,6 +176,7 @@ module tb_mg_trk;
       $display("[%0t] lock after %0d symbols", $time, out_count);
     end
     if (rst_n && loss) begin
+      loss_count++;
       if (loss_symbol < 0) loss_symbol = out_count;
       $display("[%0t] loss of lock at symbol %0d", $time, out_count);
     end
@@ -210,6 +268,7 @@ module tb_mg_trk;
     int expect_slip;
     int slip_after;
     int expect_loss;
+    int expect_lock;
     int restart_at;
     int reset_at;
     real freq_expect;
@@ -220,6 +279,8 @@ module tb_mg_trk;
 
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors");
     if (!$value$plusargs("gap=%d", gap)) gap = 8;
+    if (!$value$plusargs("burst=%d", burst)) burst = 1;
+    if (!$value$plusargs("lock_model=%d", lock_model)) lock_model = 0;
     void'($value$plusargs("report=%d", report_every));
     if (!$value$plusargs("bpsk=%d", bpsk)) bpsk = 0;
     if (!$value$plusargs("rate_div=%d", rate_div)) rate_div = 1;
@@ -231,13 +292,14 @@ module tb_mg_trk;
     if (!$value$plusargs("expect_slip=%d", expect_slip)) expect_slip = 0;
     if (!$value$plusargs("slip_after=%d", slip_after)) slip_after = 0;
     if (!$value$plusargs("expect_loss=%d", expect_loss)) expect_loss = 0;
+    if (!$value$plusargs("expect_lock=%d", expect_lock)) expect_lock = 1;
     if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("freq_expect=%f", freq_expect)) freq_expect = 0.0;
     if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = -1.0;
     load();
-    $display("tb_mg_trk: %0d samples, %0d symbols from %s, gap %0d", num_samples, num_symbols, dir,
-             gap);
+    $display("tb_mg_trk: %0d samples, %0d symbols from %s, gap %0d, bursts of %0d", num_samples,
+             num_symbols, dir, gap, burst);
 
     rx_phy = '0;
     rx_phy.rate_div = RATE_DIV_W'(rate_div);
@@ -258,6 +320,10 @@ module tb_mg_trk;
     if ($value$plusargs("lms_step=%d", value)) cfg.lms_step = 4'(value);
     if ($value$plusargs("lock_threshold=%d", value)) cfg.lock_threshold = 16'(value);
     if ($value$plusargs("lock_symbols=%d", value)) cfg.lock_symbols = 16'(value);
+    window_len = (cfg.lock_symbols == 0) ? 1 : int'(cfg.lock_symbols);
+    clear_lock_model();
+    model_losses = 0;
+    loss_count = 0;
 
     out_count = 0;
     lock_symbol = -1;
@@ -284,10 +350,12 @@ module tb_mg_trk;
     @(posedge clk);
     start <= 1'b0;
 
-    // Feed samples, emulating the NCO for offloaded frequency
+    // Feed samples, emulating the NCO for offloaded frequency. A burst of
+    // samples comes 4 clocks apart, and the gap after it keeps the mean spacing.
     cycles = 0;
     limit  = longint'(num_samples) * gap * 2 + 100000;
     for (int i = 0; i < num_samples; i++) begin
+      int  spacing;
       real rot;
       real re;
       real im;
@@ -306,8 +374,9 @@ module tb_mg_trk;
       mf_sample.im <= 16'($rtoi(im));
       @(posedge clk);
       mf_valid <= 1'b0;
-      repeat (gap - 1) @(posedge clk);
-      cycles += gap;
+      spacing = (i % burst == burst - 1) ? gap * burst - 4 * (burst - 1) : 4;
+      repeat (spacing - 1) @(posedge clk);
+      cycles += spacing;
       if (out_count == restart_at) begin
         $display("[%0t] start again at symbol %0d", $time, out_count);
         start <= 1'b1;
@@ -315,6 +384,7 @@ module tb_mg_trk;
         start <= 1'b0;
         restart_at  = -1;
         lock_symbol = -2;
+        clear_lock_model();
       end
       if (out_count == reset_at) begin
         $display("[%0t] reset at symbol %0d", $time, out_count);
@@ -329,6 +399,7 @@ module tb_mg_trk;
         start <= 1'b0;
         reset_at = -1;
         lock_symbol = -2;
+        clear_lock_model();
       end
       if (lock_symbol == -2 && !lock) lock_symbol = -1;
       if (cycles > limit) $fatal(1, "watchdog: sample feed stalled");
@@ -339,9 +410,13 @@ module tb_mg_trk;
     $display("%0d symbols out, lock at %0d, %0d slips, %0d offloads, NCO sum %0d", out_count,
              lock_symbol, slip_count, offloads, nco_sum);
     if (expect_loss == 0) begin
-      if (lock_symbol < 0 || lock_symbol > lock_by)
-        fail($sformatf("no lock by symbol %0d", lock_by));
-      if (!lock) fail("lock lost at the end");
+      if (expect_lock == 0) begin
+        if (lock_symbol >= 0) fail($sformatf("lock at symbol %0d, expected none", lock_symbol));
+      end else begin
+        if (lock_symbol < 0 || lock_symbol > lock_by)
+          fail($sformatf("no lock by symbol %0d", lock_by));
+        if (!lock) fail("lock lost at the end");
+      end
       check_tail(tail, ser_ppm, evm_db);
     end else begin
       if (loss_symbol < 0) fail("no loss of lock reported");
@@ -352,6 +427,14 @@ module tb_mg_trk;
         fail($sformatf("slip expected after %0d, first at %0d", slip_after, first_slip));
     end else if (expect_loss == 0 && slip_count != 0) begin
       fail($sformatf("%0d unexpected slips", slip_count));
+    end
+    if (lock_model != 0) begin
+      $display("lock detector model: %0d losses expected, %0d seen", model_losses, loss_count);
+      if (lock !== model_lock)
+        fail($sformatf("lock %0b at the end, expected %0b", lock, model_lock));
+      if (loss_count != model_losses) begin
+        fail($sformatf("%0d losses of lock, expected %0d", loss_count, model_losses));
+      end
     end
     if (freq_tol >= 0.0) begin
       if (real'(nco_sum) - freq_expect > freq_tol || freq_expect - real'(nco_sum) > freq_tol) begin

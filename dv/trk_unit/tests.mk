@@ -74,6 +74,28 @@ trk_reset_PRE := $(TRK_GEN) --out $(BUILD)/trk_reset/vec --symbols 8000 --esn0 1
 trk_reset_ARGS := +vectors=$(BUILD)/trk_reset/vec +reset_at=2500 +lock_by=3700 +evm_db=-11 +ser_ppm=1000
 trk_reset_RANDOM_INIT := $(TRK_INIT)
 
+TESTS += trk_burst
+trk_burst_TOP := tb_mg_trk
+trk_burst_FILES := dv/trk_unit/tb_trk_large.f
+trk_burst_PRE := $(TRK_GEN) --out $(BUILD)/trk_burst/vec --symbols 8000 --esn0 10 --ppm 200 --freq 0.002 --seed 4
+trk_burst_ARGS := +vectors=$(BUILD)/trk_burst/vec +burst=4 +lock_by=1100 +ser_ppm=5000 +evm_db=-9
+trk_burst_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_lock_window
+trk_lock_window_TOP := tb_mg_trk
+trk_lock_window_FILES := dv/trk_unit/tb_trk_large.f
+trk_lock_window_PRE := $(TRK_GEN) --out $(BUILD)/trk_lock_window/vec --symbols 6000 --esn0 12 --ppm 100 --freq 0.001 --seed 5
+trk_lock_window_ARGS := +vectors=$(BUILD)/trk_lock_window/vec +lock_model=1 +lock_symbols=1 +lock_threshold=1 +lock_by=100 +ser_ppm=1000 +evm_db=-10
+trk_lock_window_RANDOM_INIT := $(TRK_INIT)
+
+# A threshold above the window length, so lock must never come
+TESTS += trk_lock_never
+trk_lock_never_TOP := tb_mg_trk
+trk_lock_never_FILES := dv/trk_unit/tb_trk_large.f
+trk_lock_never_PRE := $(TRK_GEN) --out $(BUILD)/trk_lock_never/vec --symbols 6000 --esn0 12 --ppm 100 --freq 0.001 --seed 6
+trk_lock_never_ARGS := +vectors=$(BUILD)/trk_lock_never/vec +lock_model=1 +lock_symbols=1 +lock_threshold=2 +expect_lock=0 +ser_ppm=1000 +evm_db=-10
+trk_lock_never_RANDOM_INIT := $(TRK_INIT)
+
 TESTS += trk_small_qpsk
 trk_small_qpsk_TOP := tb_mg_trk
 trk_small_qpsk_FILES := dv/trk_unit/tb_trk_small.f
