@@ -15,9 +15,9 @@ Failing tests
    * - Test
      - Reason
    * - ``link_arq``
-     - ``mg_arq`` delivers many accepted frames from ``OWN_RX_ASSEMBLY`` and frees them there, without the move to ``OWN_RX_DELIVERY`` that the link chapter states, so the scrub never reads them while they wait.
-   * - ``link_arq_hold``
-     - With its window full after a go-back to a frame that is lost again, ``mg_arq``'s sender timer never expires, although frames are unacknowledged and no go-back is pending. The peer's flagged PLCWs are ignored as held, so the session stalls. Seed 5 of ``tb_mg_arq`` shows it.
+     - Seed 2 fails in the phase where one frame is lost until the hold must time out. The testbench's sender model applies a flagged go-back when it sees the ``go_back`` event, one clock after ``mg_arq`` applied it, so a hand-over of the resume frame in the clock between comes after the go-back in the unit and before it in the model. The link chapter now states when a PLCW is applied and that ``evt_o`` is registered, and the model has to follow it.
+   * - ``phy_rx_acquisition_short``
+     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
    * - ``top_large_registers``, ``top_small_registers``, ``top_large_session``, ``top_small_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - ``mg_modem`` does not elaborate yet, because ``mg_arq`` and ``mg_mac`` are not in RTL.
 
@@ -31,8 +31,8 @@ measured yet.
 Targets not yet measured
 ------------------------
 
-* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2.
-* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm.
+* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: not yet measured on the RTL. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first (``python3 dv/phy/phy_fer.py --long``). ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``) measures the receive chain at 3.85 dB. The short form passes with no block lost of 40.
+* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``). The model of the specified loops locks in 14 of 200.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock.
 * Carrier pull-in over the full ±1 MHz and tracking of ±200 ppm through the whole receive chain; the units meet them only in their own tests.
 

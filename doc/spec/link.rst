@@ -161,9 +161,11 @@ when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
 An EXP frame is completed with status sent (1) at its ``frame_done``, or
 dropped (3) when ``frame_done`` reports it aborted, and its buffer is then
 freed. A double error reported in a queued EXP frame drops it the same way,
-without sending it. An aborted SEQ frame is requested again at once. This
-go-back is not a retransmission and is not counted, because the frame never
-left complete.
+without sending it. An aborted SEQ frame is requested again at once, because
+the frame never left complete. This is not a go-back. N(S) is set back to
+the aborted frame if it lies beyond it, ``go_back`` does not pulse, and the
+request pulses ``seq_retx`` like any resend. A go-back that is pending then
+ends at the request for the aborted frame.
 
 Acknowledgments and go-back
 ---------------------------
@@ -180,15 +182,21 @@ is behind N(R), the PLCW is ignored. Otherwise, in this order:
    holding V(R), the sender goes back to V(R) (N(S) = V(R)) and holds V(R).
 
 A hold means that further flags with the same V(R) are ignored. It ends when
-the sender timer expires, or when an acknowledgment passes the held frame.
-The sender therefore acts once per resume point, and one lost frame causes
-one go-back however many frames are in flight.
+the sender timer expires, or when an acknowledgment passes the held frame,
+that is, when N(R) - V(A) exceeds held V(R) - V(A), with the V(A) before the
+PLCW. An N(R) equal to the held V(R) leaves the hold in place. The sender
+therefore acts once per resume point, and one lost frame causes one go-back
+however many frames are in flight.
 
-The sender timer counts microseconds while a frame is unacknowledged and no
-go-back is pending. It restarts from zero when a SEQ request is taken and
-when V(A) moves. When it reaches the sender timeout in force (see Link
-timers), the sender goes back to V(A), the hold ends, and the ``timeout``
-event pulses.
+The sender timer counts ``us_tick_i`` pulses while a frame is unacknowledged
+and no go-back is pending, whether or not a resume point is held. It
+restarts from zero when a SEQ request is taken and when V(A) moves, and a
+tick in the clock of the restart is not counted. On the T-th tick after the
+restart, where T is the sender timeout in force (see Link timers), the sender
+goes back to V(A), the hold ends, and the ``timeout`` and ``go_back`` events
+pulse. With the window full and the held frame lost again, this is the only
+way out of the hold, so a peer that repeats flags for the held V(R) is
+answered one sender timeout after the last request or move of V(A).
 
 A go-back leaves the go-back pending until ``mg_cs`` takes the request for
 the frame it restarts from. Only then does the retransmission count step by
@@ -202,14 +210,17 @@ Completed frames leave in order: from V(C) up to V(A), ``mg_arq`` offers
 ``tx_done`` {buffer, status acknowledged (0)} and, after the handshake,
 frees the buffer. EXP completions go ahead of SEQ ones.
 
-In one clock the sender applies, in this order: the hand-over of the offered
-request to ``mg_cs``, ``frame_done``, the PLCW, and the sender timer. A timer
-expiry in the clock of a PLCW that moves V(A) or goes back is dropped. The
-next request is chosen from the pointers at the start of the clock, so a
-go-back shows in the request after the one being chosen. A request once
-offered is never withdrawn, even when a go-back or the end of the session
-makes it unnecessary. No frame is taken from ``txq`` in the clock of
-``session_end_i`` or ``session_reset_i``.
+``mg_arq`` registers every control word it receives, so a PLCW taken on
+``rx_cw`` in one clock is applied in the next. In one clock the sender
+applies, in this order: the hand-over of the offered request to ``mg_cs``,
+``frame_done``, the PLCW, and the sender timer. A timer expiry in the clock
+of a PLCW that moves V(A) or goes back is dropped. A flag ignored under a
+hold does not drop it. The events on ``evt_o`` are registered and show one
+clock after the clock in which they happen. The next request is chosen from
+the pointers at the start of the clock, so a go-back shows in the request
+after the one being chosen. A request once offered is never withdrawn, even
+when a go-back or the end of the session makes it unnecessary. No frame is
+taken from ``txq`` in the clock of ``session_end_i`` or ``session_reset_i``.
 
 Receiving frames
 ----------------
@@ -238,9 +249,13 @@ queued for delivery. A SEQ record is sorted by d = seq - V(R) modulo 256.
      - ``seq_rx_rep``
 
 The window is at most 64, so every frame a sender can send falls into the
-right row. A dropped record's buffer is freed, an accepted record's buffer is
-moved to ``OWN_RX_DELIVERY``. A gap episode is open from its first gap until
-V(R) next moves or rewinds.
+right row. A dropped record's buffer is freed. An accepted record's buffer,
+SEQ or EXP, is moved to ``OWN_RX_DELIVERY`` with its fill length set to the
+record's length, so the scrub reads the frame while it waits. A frame is
+offered on ``rxq`` only after the frame store has answered its move. A frame
+that a rewind or the end of the session drops before its move is freed from
+``OWN_RX_ASSEMBLY``. A gap episode is open from its first gap until V(R) next
+moves or rewinds.
 
 Delivery and acknowledgment
 ---------------------------
@@ -351,7 +366,7 @@ directions are added to the sender timeout.
 
 The sender timeout in force follows the parameters in use. ``mg_mac`` gives
 the airtime terms on ``sender_timeout_us_o`` three clocks after any change
-of parameters, and ``mg_arq`` adds the allowance one clock later:
+of parameters, and ``mg_arq`` adds the allowance two clocks later:
 
     T = allowance + C(tx) R(tx) + C(rx) R(rx), saturated at 2^24 - 1 us
 
@@ -496,13 +511,21 @@ session both sides transmit continuously and always hold the turn.
 Code rate
 ---------
 
-The transmit code rate starts at 1/2 at every commit. Each Es/N0 report in a
-PLCW from the peer is compared with ``CFG_ADAPT``: a report below the
-down threshold steps the rate down at once (uncoded, 4/5, 2/3, 1/2 in that
-order), and a report at or above the up threshold that follows hold - 1
-others at or above it steps the rate up. ``CFG_MODE`` bit 5 pins the rate to
-bits 7:6. Hailing and control of the session always use rate 1/2 until
-commit.
+The transmit code rate starts at 1/2 at every commit. While the session is
+committed, each Es/N0 report in a PLCW from the peer is compared with the
+thresholds of ``CFG_ADAPT``:
+
+* A report below the down threshold steps the rate down at once (uncoded,
+  4/5, 2/3, 1/2 in that order) and clears the count.
+* A report at or above the up threshold adds one to the count. The report
+  that brings the count to the hold steps the rate up (1/2, 2/3, 4/5,
+  uncoded) and clears the count. A hold of 0 acts as 1.
+* Any other report clears the count.
+
+The reports that step the rate up are therefore consecutive. A step beyond
+1/2 or uncoded leaves the rate where it is. ``CFG_MODE`` bit 5 pins the rate
+to bits 7:6, from the commit and at every report. Hailing and control of the
+session always use rate 1/2 until commit.
 
 Teardown
 --------
@@ -610,17 +633,20 @@ leaves out EXP deliveries and the buffer transfers, which it takes as
 immediate.
 
 Each check was tried against faults put into the models. These were caught:
-a receiver that keeps its state on a marked hail, a count taken at the
-go-back, a commit on hearing the lead-in alone, a hailing caller that takes
-an unmarked hail reply, a caller that never proposes a more robust step, a
+a receiver that keeps its state on a marked hail, a count taken at the go-
+back, a commit on hearing the lead-in alone, a hailing caller that takes an
+unmarked hail reply, a caller that never proposes a more robust step, a
 responder that never sends the unmarked hail reply, acceptance in a rewind
 clock, a capture that wins over a new flag, a rewind of the frame handed
-over, an answer of not ok that is ignored, and a rewind to N(R). The step
-rule and the waiting reply each have two sites in the model, and removing
-only one of them is not caught. Dropping the silent time before a hail is
-not caught either, because counterexample 1 needs a PLCW sent between two
-hails and the PLCW timer of the model waits for empty channels. The rule
-stays, because the real timer does not wait.
+over, an answer of not ok that is ignored, a rewind to N(R), and a sender
+timeout that waits while a resume point is held. The last fails "run
+settles" after a rewind to the held frame whose resend is lost in a
+renegotiation, because the hold then never ends. The step rule and the
+waiting reply each have two sites in the model, and removing only one of
+them is not caught. Dropping the silent time before a hail is not caught
+either, because counterexample 1 needs a PLCW sent between two hails and the
+PLCW timer of the model waits for empty channels. The rule stays, because
+the real timer does not wait.
 
 Counterexamples found
 ---------------------
@@ -686,8 +712,8 @@ Test cases
 ----------
 
 The verifiers turn each row into a test. The first column names the
-counterexample above, the finding of the design review, or the pipeline
-model.
+counterexample above, the finding of the design review, or the fault of the
+session or pipeline model that the row guards against.
 
 .. list-table::
    :header-rows: 1
@@ -752,6 +778,12 @@ model.
    * - DR-17
      - window full, the last frame accepted while its delivery is in progress
      - a PLCW with the new N(R) follows the delivery
+   * - session model
+     - window full, the sender goes back to a frame and holds it, the resent
+       frame is lost again, and the peer repeats flagged PLCWs for the held
+       V(R)
+     - one sender timeout after the last request or move of V(A), a go-back
+       to V(A), no go-back on the repeated flags
    * - pipeline
      - a double error report and a frame record in the same clock
      - the record is dropped, V(R) is the bad frame's number

@@ -146,6 +146,7 @@ module tb_arq_end
   int        session_of  [NUM_BUFS];
   bit        bad         [NUM_BUFS];
   int        seq_order_of[NUM_BUFS];
+  mg_len_t   len_of      [NUM_BUFS];
 
   function automatic void fail(string message);
     $display("ERROR: %s cycle %0d: %s", NAME, cycle, message);
@@ -200,6 +201,17 @@ module tb_arq_end
                b,
                xfer_req.from_owner.name(),
                owner[b].name()
+               ));
+        end
+        // A move to delivery sets the fill length the scrub reads
+        if (xfer_req.to_owner == OWN_RX_DELIVERY
+            && (!xfer_req.set_len || xfer_req.len != len_of[b])) begin
+          fail($sformatf(
+               "buffer %0d moved to delivery with length %0d (set %0d), the record has %0d",
+               b,
+               xfer_req.len,
+               xfer_req.set_len,
+               len_of[b]
                ));
         end
         owner[b] = xfer_req.to_owner;
@@ -358,6 +370,7 @@ module tb_arq_end
             dropped_rx++;
           end else begin
             owner[b] = OWN_RX_ASSEMBLY;
+            len_of[b] = mg_len_t'(8 + item.tag % 2000);
             tag_of[b] = item.tag;
             session_of[b] = item.session;
             rx_frame_valid <= 1'b1;
@@ -395,7 +408,7 @@ module tb_arq_end
       ded_valid <= 1'b0;
       if (rxq_valid && rxq_ready) begin
         automatic int b = int'(rxq.buf_id);
-        if (owner[b] != OWN_RX_ASSEMBLY && owner[b] != OWN_RX_DELIVERY) begin
+        if (owner[b] != OWN_RX_DELIVERY) begin
           fail($sformatf("delivery of buffer %0d owned by %s", b, owner[b].name()));
         end
         taken = rxq;

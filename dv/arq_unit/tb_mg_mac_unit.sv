@@ -47,6 +47,8 @@ module tb_mg_mac_unit;
   logic                        session_start  [2];
   logic             [    23:0] airtime        [2];
   logic             [     3:0] state          [2];
+  logic                        esn0_valid     [2];
+  logic             [     7:0] esn0           [2];
 
   always #1 clk = !clk;
 
@@ -73,8 +75,8 @@ module tb_mg_mac_unit;
         .mac_cw_valid_o     (cw_valid[side]),
         .mac_cw_ready_i     (cw_ready[side]),
         .mac_cw_o           (cw[side]),
-        .peer_esn0_valid_i  (1'b0),
-        .peer_esn0_i        ('0),
+        .peer_esn0_valid_i  (esn0_valid[side]),
+        .peer_esn0_i        (esn0[side]),
         .retx_limit_i       (1'b0),
         .refetch_error_i    (1'b0),
         .tx_evt_i           (tx_evt[side]),
@@ -196,6 +198,79 @@ module tb_mg_mac_unit;
              cycle, tx_phy[0].rate_div, tx_phy[1].rate_div);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Code rate model: a report below the down threshold steps down at once, a
+  // run of hold reports at or above the up threshold steps up (a hold of 0
+  // acts as 1), and any other report, and every step, starts the run again
+  // ---------------------------------------------------------------------------
+
+  mg_rate_e    model_rate;
+  int unsigned model_run;
+  int unsigned rate_checks;
+
+  function automatic mg_rate_e rate_down(mg_rate_e rate);
+    unique case (rate)
+      RATE_UNCODED: return RATE_4_5;
+      RATE_4_5: return RATE_2_3;
+      default: return RATE_1_2;
+    endcase
+  endfunction
+
+  function automatic mg_rate_e rate_up(mg_rate_e rate);
+    unique case (rate)
+      RATE_1_2: return RATE_2_3;
+      RATE_2_3: return RATE_4_5;
+      default:  return RATE_UNCODED;
+    endcase
+  endfunction
+
+  function automatic void model_report(int unsigned report, mg_mac_cfg_t c);
+    int unsigned hold = c.adapt_hold_blocks == 0 ? 1 : c.adapt_hold_blocks;
+    if (c.pin_code_rate) begin
+      model_rate = c.pinned_code_rate;
+    end else if (report < c.adapt_down_esn0) begin
+      model_rate = rate_down(model_rate);
+      model_run  = 0;
+    end else if (report >= c.adapt_up_esn0) begin
+      model_run++;
+      if (model_run >= hold) begin
+        model_rate = rate_up(model_rate);
+        model_run  = 0;
+      end
+    end else begin
+      model_run = 0;
+    end
+  endfunction
+
+  // Send one Es/N0 report to the caller and check its transmit code rate
+  task automatic report_esn0(int unsigned report, string name);
+    @(negedge clk);
+    esn0_valid[0] = 1'b1;
+    esn0[0] = 8'(report);
+    @(negedge clk);
+    esn0_valid[0] = 1'b0;
+    model_report(report, cfg[0]);
+    clocks(3);
+    rate_checks++;
+    if (!session[0].committed) begin
+      fail($sformatf("%s: the session is no longer committed", name));
+    end else if (session[0].tx_code_rate != model_rate) begin
+      fail($sformatf(
+           "%s: report %0d gives rate %s, the model %s (run %0d, hold %0d)",
+           name,
+           report,
+           session[0].tx_code_rate.name(),
+           model_rate.name(),
+           model_run,
+           cfg[0].adapt_hold_blocks
+           ));
+    end
+  endtask
+
+  task automatic reports(int unsigned report, int unsigned count, string name);
+    repeat (count) report_esn0(report, name);
+  endtask
+
   function automatic mg_mac_cfg_t base_cfg(bit is_caller);
     mg_mac_cfg_t c;
     c = '0;
@@ -244,6 +319,10 @@ module tb_mg_mac_unit;
     connect[1] = 1'b0;
     teardown[0] = 1'b0;
     teardown[1] = 1'b0;
+    esn0_valid[0] = 1'b0;
+    esn0_valid[1] = 1'b0;
+    esn0[0] = '0;
+    esn0[1] = '0;
     rst_n[0] = 1'b0;
     rst_n[1] = 1'b0;
     clocks(5);
@@ -314,7 +393,64 @@ module tb_mg_mac_unit;
     end
     if (session[0].session != 4'd1) fail("case 5: caller did not restart at session 1");
 
-    $display("case 6: no responder, the watchdog ends the hailing");
+    $display("case 6: code rate adaptation with hysteresis and hold");
+    model_rate = RATE_1_2;
+    model_run  = 0;
+    if (session[0].tx_code_rate != RATE_1_2) fail("case 6: the code rate is not 1/2 after commit");
+    // a run one short of the hold, then the report that completes it
+    reports(64, 3, "case 6 first run");
+    reports(64, 1, "case 6 first step");
+    if (session[0].tx_code_rate != RATE_2_3)
+      fail("case 6: four reports at the threshold gave no step");
+    // a report between the thresholds breaks the run
+    reports(70, 2, "case 6 broken run");
+    reports(50, 1, "case 6 between");
+    reports(100, 3, "case 6 run after a break");
+    reports(127, 1, "case 6 second step");
+    // down at once below the threshold, nothing at it
+    reports(47, 1, "case 6 down");
+    reports(48, 1, "case 6 at the down threshold");
+    reports(63, 1, "case 6 below the up threshold");
+    // up to uncoded and beyond, then down to 1/2 and beyond
+    reports(64, 14, "case 6 climb");
+    reports(0, 4, "case 6 fall");
+    // a step down starts the run again
+    reports(64, 3, "case 6 run before a fall");
+    reports(40, 1, "case 6 fall within a run");
+    reports(64, 4, "case 6 run after a fall");
+    // holds of 1 and 0 step at every report, longer holds count on
+    cfg[0].adapt_hold_blocks = 4'd1;
+    reports(80, 2, "case 6 hold 1");
+    cfg[0].adapt_hold_blocks = 4'd0;
+    reports(0, 2, "case 6 hold 0 fall");
+    reports(80, 2, "case 6 hold 0");
+    cfg[0].adapt_hold_blocks = 4'd15;
+    reports(0, 3, "case 6 hold 15 fall");
+    reports(90, 14, "case 6 hold 15 run");
+    reports(90, 1, "case 6 hold 15 step");
+    // a pinned rate follows the register at each report
+    cfg[0].pin_code_rate = 1'b1;
+    cfg[0].pinned_code_rate = RATE_4_5;
+    reports(0, 2, "case 6 pinned");
+    cfg[0].pin_code_rate = 1'b0;
+    // random reports and holds
+    for (int i = 0; i < 300; i++) begin
+      if (i % 50 == 0) cfg[0].adapt_hold_blocks = 4'($urandom_range(6));
+      report_esn0($urandom_range(40, 72), "case 6 random");
+    end
+    cfg[0].adapt_hold_blocks = 4'd4;
+    // every commit starts again at 1/2
+    reports(64, 4, "case 6 before the new session");
+    teardown[0] <= 1'b1;
+    clocks(1);
+    teardown[0] <= 1'b0;
+    clocks(200);
+    wait_committed("case 6 new session", 400_000);
+    if (session[0].tx_code_rate != RATE_1_2)
+      fail("case 6: a new session did not start at rate 1/2");
+    $display("case 6: %0d code rates checked against the model", rate_checks);
+
+    $display("case 7: no responder, the watchdog ends the hailing");
     enabled[1] = 1'b0;
     cfg[1].enable = 1'b0;
     teardown[0] <= 1'b1;
@@ -323,8 +459,8 @@ module tb_mg_mac_unit;
     begin
       automatic longint start = cycle;
       while (end_cause[0] != END_WATCHDOG && cycle - start < 600_000) clocks(100);
-      if (end_cause[0] != END_WATCHDOG) fail("case 6: no watchdog end");
-      else $display("case 6: watchdog ended the session at cycle %0d", cycle);
+      if (end_cause[0] != END_WATCHDOG) fail("case 7: no watchdog end");
+      else $display("case 7: watchdog ended the session at cycle %0d", cycle);
     end
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],

@@ -122,7 +122,17 @@ module tb_mg_arq_side #(
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
 
-  always @(posedge clk_i) cycle <= cycle + 1;
+  longint unsigned us_count = 0;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (us_tick_i) us_count <= us_count + 1;
+  end
+
+  // The sender timeout in force: the allowance plus the airtime terms
+  function automatic longint unsigned timeout_in_force();
+    return longint'(cfg.sender_timeout_us) + longint'(sender_timeout_us);
+  endfunction
 
   function automatic void fail(string message);
     if (errors < PRINTED_ERRORS) $display("ERROR: %s cycle %0d: %s", NAME, cycle, message);
@@ -283,6 +293,7 @@ module tb_mg_arq_side #(
     mg_buf_xfer_req_t request = '0;
     mg_buf_xfer_rsp_t answer;
     longint unsigned  start = cycle;
+    longint unsigned  start_us = us_count;
     request.op = BUF_OP_ALLOC;
     request.bclass = frame.ftype == FRAME_EXP ? CLASS_EXP : CLASS_SEQ;
     request.to_owner = OWN_HOST_FILL;
@@ -293,9 +304,13 @@ module tb_mg_arq_side #(
       answer = store.apply(request);
       if (answer.ok) break;
       repeat (16) @(posedge clk_i);
+      // A full window may wait one sender timeout in force before the stall bound starts
+      if (us_count - start_us <= timeout_in_force()) start = cycle;
       if (cycle - start > STALL_CLOCKS) begin
-        $fatal(1, "%s: no transmit buffer for %0d clocks, V(S) %0d V(A) %0d, %0d timeouts so far",
-               NAME, STALL_CLOCKS, vs, va, timeouts);
+        $fatal(
+            1,
+            "%s: no transmit buffer %0d clocks past a sender timeout, V(S) %0d V(A) %0d, %0d timeouts",
+            NAME, STALL_CLOCKS, vs, va, timeouts);
       end
     end
     contents[answer.buf_id] = frame;

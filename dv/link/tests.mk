@@ -57,7 +57,7 @@ link_arq_FILES := $(LINK_ARQ_FILES) dv/link/tb_mg_arq.sv
 link_arq_SEEDS := 1 2
 link_arq_RANDOM_INIT := mg_arq
 
-# A seed on which the sender stops timing out with a full window
+# A seed on which the window fills while a resume point lost again is held
 TESTS += link_arq_hold
 link_arq_hold_TOP := tb_mg_arq
 link_arq_hold_FILES := $(link_arq_FILES)
@@ -71,5 +71,5 @@ link_arq_long_ARGS := +scale=4
 link_arq_long_SEEDS := 11 12 13
 link_arq_long_RANDOM_INIT := mg_arq
 
-# Failing until the design changes, see doc/known_issues.rst
-KNOWN_FAILING += link_arq link_arq_hold
+# Failing until the sender model follows the stated PLCW latency, see doc/known_issues.rst
+KNOWN_FAILING += link_arq

@@ -67,6 +67,8 @@ module mg_arq
   logic                      active;
   logic                      send_allowed;
   logic       [        24:0] timeout_sum;
+  logic       [        23:0] allowance_q;
+  logic       [        23:0] airtime_q;
   logic       [        23:0] timeout_q;
   logic                      ready_q;
   logic                      plcw_valid_q;
@@ -86,6 +88,8 @@ module mg_arq
   mg_buf_id_t                rx_buf;
   xfer_op_e                  rx_op;
   logic       [NUM_BUFS-1:0] rx_release;
+  logic                      moved_valid;
+  mg_buf_id_t                moved_buf;
   logic                      xfer_busy;
   logic                      retx_limit;
   logic                      tx_idle;
@@ -105,14 +109,19 @@ module mg_arq
   assign send_allowed = session_i.active && session_i.committed
                      && (session_i.full_duplex || session_i.tx_turn);
 
-  // Add the programmed allowance to the airtimes from mg_mac, saturated
-  assign timeout_sum = {1'b0, cfg_i.sender_timeout_us} + {1'b0, sender_timeout_us_i};
+  // Add the programmed allowance to the airtimes from mg_mac, saturated. Both
+  // terms are registered first, so the adder starts at flip-flops.
+  assign timeout_sum = {1'b0, allowance_q} + {1'b0, airtime_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timeout_q <= '1;
+      allowance_q <= '1;
+      airtime_q   <= '1;
+      timeout_q   <= '1;
     end else begin
-      timeout_q <= timeout_sum[24] ? '1 : timeout_sum[23:0];
+      allowance_q <= cfg_i.sender_timeout_us;
+      airtime_q   <= sender_timeout_us_i;
+      timeout_q   <= timeout_sum[24] ? '1 : timeout_sum[23:0];
     end
   end
 
@@ -216,6 +225,8 @@ module mg_arq
       .xfer_buf_o          (rx_buf),
       .xfer_op_o           (rx_op),
       .release_o           (rx_release),
+      .moved_valid_i       (moved_valid),
+      .moved_buf_i         (moved_buf),
       .vr_o                (vr_o),
       .nr_o                (nr_o),
       .evt_seq_rx_ok_o     (evt_seq_rx_ok),
@@ -236,10 +247,13 @@ module mg_arq
       .rx_set_i        (rx_set),
       .rx_buf_i        (rx_buf),
       .rx_op_i         (rx_op),
+      .rx_len_i        (rx_frame_i.len),
       .exp_set_i       (tx_exp_free),
       .exp_buf_i       (tx_free_buf),
       .release_i       (rx_release),
       .busy_o          (xfer_busy),
+      .moved_valid_o   (moved_valid),
+      .moved_buf_o     (moved_buf),
       .xfer_req_valid_o(xfer_req_valid_o),
       .xfer_req_ready_i(xfer_req_ready_i),
       .xfer_req_o      (xfer_req_o),

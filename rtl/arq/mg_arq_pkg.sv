@@ -20,11 +20,18 @@ package mg_arq_pkg;
     mg_len_t    len;
   } seq_entry_t;
 
-  // one EXP frame waiting to be sent or delivered
+  // one SEQ frame accepted by the receiver
   typedef struct packed {
     mg_buf_id_t buf_id;
     mg_len_t    len;
-    mg_seq_t    seq;
+    logic       moved;
+  } rx_entry_t;
+
+  // one EXP frame waiting to be sent or delivered (moved: receive only)
+  typedef struct packed {
+    mg_buf_id_t buf_id;
+    mg_len_t    len;
+    logic       moved;
     logic       bad;
   } exp_entry_t;
 

@@ -38,6 +38,8 @@ module mg_arq_rx
     output mg_buf_id_t                      xfer_buf_o,
     output xfer_op_e                        xfer_op_o,
     output logic             [NUM_BUFS-1:0] release_o,
+    input  logic                            moved_valid_i,
+    input  mg_buf_id_t                      moved_buf_i,
     // status
     output mg_seq_t                         vr_o,
     output mg_seq_t                         nr_o,
@@ -51,7 +53,6 @@ module mg_arq_rx
   localparam int unsigned EXP_PTR_W = $clog2(RX_EXP_SLOTS);
   localparam int unsigned EXP_CNT_W = $clog2(RX_EXP_SLOTS + 1);
   localparam int unsigned SLOT_W = $clog2(NUM_BUFS);
-  localparam logic [6:0] ESN0_REPORT_MAX = 7'd127;
 
   typedef enum logic [1:0] {
     DLV_IDLE    = 2'd0,
@@ -85,7 +86,7 @@ module mg_arq_rx
   logic state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  seq_entry_t rx_table_q[RX_SLOTS];
+  rx_entry_t rx_table_q[RX_SLOTS];
   // Sized to a power of two so that every index is in range
   exp_entry_t exp_table_q[1<<EXP_PTR_W];
 
@@ -100,13 +101,8 @@ module mg_arq_rx
   logic [RX_EXP_SLOTS-1:0] rel_exp;
   logic rel_dlv;
   logic [RX_SLOT_W-1:0] rewind_offset;
-  logic [RX_SLOTS-1:0] rel_rx_q;
-  logic [RX_SLOTS-1:0][BUF_ID_W-1:0] rel_rx_buf_q;
-  logic [RX_EXP_SLOTS-1:0] rel_exp_q;
-  logic [RX_EXP_SLOTS-1:0][BUF_ID_W-1:0] rel_exp_buf_q;
-  logic rel_dlv_q;
-  mg_buf_id_t rel_dlv_buf_q;
   logic [RX_SLOTS-1:0] match;
+  mg_seq_t bad_seq;
   logic [RX_SLOTS-1:0] drop_slot;
   logic head_busy;
   logic accept;
@@ -118,6 +114,8 @@ module mg_arq_rx
   logic [TIMER_W-1:0] plcw_period;
   logic [RX_EXP_SLOTS-1:0] exp_held;
   logic ending;
+  logic exp_head_moved;
+  logic seq_head_moved;
 
   // The table uses the low bits of the sequence number
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,13 +148,15 @@ module mg_arq_rx
   // The frame offered or handed over is left to its answer
   assign head_busy = state_q.dlv != DLV_IDLE && !state_q.dlv_exp && state_q.dlv_current;
 
-  // Find the queued SEQ frame that met a double error. Each table slot is
-  // compared at once: a buffer sits in one slot at most, so no search runs.
+  // Match a double error in every held slot but the head being delivered
   always_comb begin
+    bad_seq = '0;
     for (int k = 0; k < RX_SLOTS; k++) begin
       offset[k] = RX_SLOT_W'(k) - state_q.nr[RX_SLOT_W-1:0];
-      held[k]   = mg_seq_t'(offset[k]) < count;
-      match[k]  = held[k] && ded_valid_i && rx_table_q[k].buf_id == ded_buf_i;
+      held[k] = mg_seq_t'(offset[k]) < count;
+      match[k] = held[k] && ded_valid_i && rx_table_q[k].buf_id == ded_buf_i
+              && !(offset[k] == '0 && head_busy);
+      if (match[k]) bad_seq = bad_seq | slot_seq(RX_SLOT_W'(k));
     end
   end
 
@@ -170,6 +170,8 @@ module mg_arq_rx
   assign record_take = rx_frame_valid_i && rx_frame_ready_o;
   assign ahead = seq_diff(rx_frame_i.seq, state_q.vr);
   assign capture = state_q.request && !state_q.offer && active_i && !ending;
+  assign exp_head_moved = exp_table_q[state_q.exp_head].bad || exp_table_q[state_q.exp_head].moved;
+  assign seq_head_moved = rx_table_q[rx_slot(state_q.nr)].moved;
 
   always_comb begin
     state_d = state_q;
@@ -201,27 +203,24 @@ module mg_arq_rx
           set_request = 1'b1;
         end else begin
           rewind = 1'b1;
-          rewind_offset = '0;
+          rewind_to = state_q.nr;
         end
       end
     end
 
-    // Rewind to a queued frame with a double error, unless it is the head
-    // that is being delivered
-    for (int k = 0; k < RX_SLOTS; k++) begin
-      if (match[k] && !(offset[k] == '0 && head_busy) && !rewind) begin
-        rewind = 1'b1;
-        rewind_offset = offset[k];
-      end
+    // Rewind to a queued frame with a double error
+    if (match != '0 && !rewind) begin
+      rewind = 1'b1;
+      rewind_to = bad_seq;
     end
 
     // Drop the bad frame and every later accepted one, and free them
     if (rewind) begin
+      rewind_offset = rewind_to[RX_SLOT_W-1:0] - state_q.nr[RX_SLOT_W-1:0];
       for (int k = 0; k < RX_SLOTS; k++) begin
         if (held[k] && offset[k] >= rewind_offset) drop_slot[k] = 1'b1;
       end
       rel_rx = drop_slot;
-      rewind_to = state_q.nr + mg_seq_t'(rewind_offset);
       state_d.vr = rewind_to;
       state_d.gap_open = 1'b0;
       set_flag = 1'b1;
@@ -263,9 +262,9 @@ module mg_arq_rx
       end
     end
 
-    // Offer the next delivery: an EXP frame first, then the SEQ head
+    // Offer the next delivery once it has moved, an EXP frame first
     if (state_q.dlv == DLV_IDLE && !ending) begin
-      if (state_q.exp_count != '0) begin
+      if (state_q.exp_count != '0 && exp_head_moved) begin
         if (exp_table_q[state_q.exp_head].bad) begin
           rel_exp[state_q.exp_head] = 1'b1;
         end else begin
@@ -281,7 +280,8 @@ module mg_arq_rx
         end
         state_d.exp_head  = exp_next(state_q.exp_head);
         state_d.exp_count = state_d.exp_count - 1'b1;
-      end else if (count != '0 && !rewind && !answer) begin
+      end else if (state_q.exp_count == '0 && count != '0 && !rewind && !answer
+                   && seq_head_moved) begin
         state_d.dlv = DLV_OFFERED;
         state_d.dlv_exp = 1'b0;
         state_d.dlv_current = 1'b1;
@@ -345,6 +345,14 @@ module mg_arq_rx
     end
   end
 
+  // Sequence number of the frame a slot holds, taken from N(R) without an adder
+  function automatic mg_seq_t slot_seq(logic [RX_SLOT_W-1:0] slot);
+    if (slot < state_q.nr[RX_SLOT_W-1:0]) return {state_q.nr[7:RX_SLOT_W] + 1'b1, slot};
+    return {state_q.nr[7:RX_SLOT_W], slot};
+  endfunction
+
+  localparam logic [6:0] ESN0_REPORT_MAX = 7'd127;
+
   function automatic logic [6:0] esn0_report(logic [ESN0_W-1:0] code);
     return (code > ESN0_W'(ESN0_REPORT_MAX)) ? ESN0_REPORT_MAX : code[6:0];
   endfunction
@@ -362,6 +370,13 @@ module mg_arq_rx
 
   // Register the buffers to free with their numbers, and decode them into the
   // release mask one clock later, so the rewind search ends at a register
+  logic [RX_SLOTS-1:0] rel_rx_q;
+  logic [RX_SLOTS-1:0][BUF_ID_W-1:0] rel_rx_buf_q;
+  logic [RX_EXP_SLOTS-1:0] rel_exp_q;
+  logic [RX_EXP_SLOTS-1:0][BUF_ID_W-1:0] rel_exp_buf_q;
+  logic rel_dlv_q;
+  mg_buf_id_t rel_dlv_buf_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_rx_q      <= '0;
@@ -391,10 +406,17 @@ module mg_arq_rx
     if (rel_dlv_q) release_o[buf_slot(rel_dlv_buf_q)] = 1'b1;
   end
 
-  // Tables of frames waiting for delivery
+  // Tables of frames waiting for delivery. A frame is marked moved when the
+  // frame store answers its move to OWN_RX_DELIVERY.
   always_ff @(posedge clk_i) begin
-    if (accept)
-      rx_table_q[rx_slot(state_q.vr)] <= '{buf_id: rx_frame_i.buf_id, len: rx_frame_i.len};
+    for (int k = 0; k < RX_SLOTS; k++) begin
+      if (moved_valid_i && held[k] && rx_table_q[k].buf_id == moved_buf_i)
+        rx_table_q[k].moved <= 1'b1;
+    end
+    if (accept) begin
+      rx_table_q[rx_slot(state_q.vr)] <=
+          '{buf_id: rx_frame_i.buf_id, len: rx_frame_i.len, moved: 1'b0};
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,12 +427,15 @@ module mg_arq_rx
         if (ded_valid_i && exp_held[e] && exp_table_q[e].buf_id == ded_buf_i) begin
           exp_table_q[e].bad <= 1'b1;
         end
+        if (moved_valid_i && exp_held[e] && exp_table_q[e].buf_id == moved_buf_i) begin
+          exp_table_q[e].moved <= 1'b1;
+        end
       end
       if (record_take && xfer_op_o == XOP_ACCEPT && rx_frame_i.ftype == FRAME_EXP) begin
         exp_table_q[exp_tail] <= '{
             buf_id: rx_frame_i.buf_id,
             len: rx_frame_i.len,
-            seq: '0,
+            moved: 1'b0,
             bad: 1'b0
         };
       end
@@ -439,6 +464,12 @@ module mg_arq_rx
       exp_full,
       record_take && rx_frame_i.ftype == FRAME_EXP && 32'(state_q.exp_count) >= RX_EXP_SLOTS && !ending,
       clk_i, rst_ni)
+  // A buffer sits in one slot at most, so the matches merge into bad_seq by OR
+  `MG_ASSERT(one_bad_slot, $onehot0(match), clk_i, rst_ni)
   `MG_ASSERT(ack_after_delivery, !head_busy || state_q.dlv_item.seq == state_q.nr, clk_i, rst_ni)
+  `MG_ASSERT(
+      offer_moved,
+      state_q.dlv == DLV_OFFERED && state_q.dlv_current |-> state_q.dlv_exp || seq_head_moved,
+      clk_i, rst_ni)
 
 endmodule

@@ -172,7 +172,12 @@ module mg_arq_tx
         if (ded_valid_i && exp_table_q[e].buf_id == ded_buf_i) exp_table_q[e].bad <= 1'b1;
       end
       if (txq_take && txq_i.ftype == FRAME_EXP) begin
-        exp_table_q[exp_tail] <= '{buf_id: txq_i.buf_id, len: txq_i.len, seq: '0, bad: 1'b0};
+        exp_table_q[exp_tail] <= '{
+            buf_id: txq_i.buf_id,
+            len: txq_i.len,
+            moved: 1'b0,
+            bad: 1'b0
+        };
       end
     end
   end
@@ -194,6 +199,37 @@ module mg_arq_tx
 
   assign req_take = frame_req_valid_o && frame_req_ready_i;
   assign seq_take = req_take && state_q.req_frame.ftype == FRAME_SEQ;
+
+  // Work out N(S) and the retransmission count after the hand-over from the
+  // registers, for both outcomes of the handshake, so that frame_req_ready_i
+  // only selects at the end. A hand-over and a frame done never meet in one
+  // clock.
+  logic          resend_due;
+  logic          take_ns;
+  logic          abort_back;
+  mg_seq_t       d_ns;
+  mg_seq_t       d_req;
+  logic          ns_behind;
+  logic          at_limit;
+  logic    [8:0] rc_next;
+
+  assign d_ns = seq_diff(state_q.ns, state_q.va);
+  assign d_req = seq_diff(state_q.req_frame.seq, state_q.va);
+  assign resend_due = state_q.req_frame.ftype == FRAME_SEQ && state_q.req_frame.seq == state_q.ns;
+  assign take_ns = req_take && resend_due;
+  assign abort_back = frame_done_valid_i && state_q.req == REQ_SENDING
+                   && state_q.req_frame.ftype == FRAME_SEQ && frame_done_i.aborted && d_req < d_ns;
+  assign rc_next = {1'b0, state_q.rc} + 9'd1;
+
+  always_comb begin
+    if (take_ns) ns_behind = d_ns + 1'b1 < d_nr;
+    else if (abort_back) ns_behind = d_req < d_nr;
+    else ns_behind = d_ns < d_nr;
+
+    if (acked_move) at_limit = retx_limit_i == '0;
+    else if (take_ns && state_q.pending) at_limit = rc_next >= {1'b0, retx_limit_i};
+    else at_limit = state_q.rc >= retx_limit_i;
+  end
 
   assign vc_acked = seq_diff(
       state_q.va, state_q.vc
@@ -242,11 +278,11 @@ module mg_arq_tx
         end else begin
           evt_seq_retx_o = 1'b1;
         end
-        if (state_q.req_frame.seq == state_q.ns) begin
+        if (resend_due) begin
           state_d.ns = state_q.ns + 1'b1;
           if (state_q.pending) begin
             state_d.pending = 1'b0;
-            state_d.rc = state_q.rc + 1'b1;
+            state_d.rc = rc_next[7:0];
           end
         end
       end
@@ -261,11 +297,7 @@ module mg_arq_tx
             buf_id: state_q.req_frame.buf_id,
             status: frame_done_i.aborted ? TXD_DROPPED : TXD_SENT
         };
-      end else if (frame_done_i.aborted && seq_diff(
-              state_q.req_frame.seq, state_d.va
-          ) < seq_diff(
-              state_d.ns, state_d.va
-          )) begin
+      end else if (abort_back) begin
         // the frame never left complete, so send it again uncounted
         state_d.ns = state_q.req_frame.seq;
       end
@@ -277,7 +309,7 @@ module mg_arq_tx
       state_d.rc = '0;
       state_d.timer = '0;
       if (hold_passed) state_d.hold = 1'b0;
-      if (seq_diff(state_d.ns, state_q.va) < d_nr) begin
+      if (ns_behind) begin
         state_d.ns = plcw_nr_i;
         state_d.pending = 1'b0;
       end
@@ -303,7 +335,7 @@ module mg_arq_tx
     end
 
     if (go_back) begin
-      if (state_d.rc >= retx_limit_i) begin
+      if (at_limit) begin
         limit_hit = 1'b1;
       end else begin
         state_d.ns = resume;

@@ -15,10 +15,14 @@ module mg_arq_xfer
     input  logic                            rx_set_i,
     input  mg_buf_id_t                      rx_buf_i,
     input  xfer_op_e                        rx_op_i,
+    input  mg_len_t                         rx_len_i,
     input  logic                            exp_set_i,
     input  mg_buf_id_t                      exp_buf_i,
     input  logic             [NUM_BUFS-1:0] release_i,
     output logic                            busy_o,
+    // accept moves answered by the frame store
+    output logic                            moved_valid_o,
+    output mg_buf_id_t                      moved_buf_o,
     // mg_buf ownership port
     output logic                            xfer_req_valid_o,
     input  logic                            xfer_req_ready_i,
@@ -35,13 +39,13 @@ module mg_arq_xfer
   // Sized to a power of two so that every index is in range. Entries past
   // the last buffer are never written and synthesis removes them.
 
-  xfer_op_e                op_q        [SLOTS];
-  xfer_op_e                op_d        [SLOTS];
-  logic       [SLOT_W-1:0] scan_q;
-  logic                    issue_q;
-  logic                    wait_q;
-  mg_buf_id_t              issue_buf_q;
-  xfer_op_e                issue_op_q;
+  xfer_op_e   op_q        [SLOTS];
+  xfer_op_e   op_d        [SLOTS];
+  logic       issue_q;
+  logic       wait_q;
+  mg_buf_id_t issue_buf_q;
+  xfer_op_e   issue_op_q;
+  mg_len_t    issue_len_q;
 
   // The identifier is wider than the small build needs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -50,16 +54,19 @@ module mg_arq_xfer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic mg_buf_xfer_req_t request(mg_buf_id_t buf_id, xfer_op_e op);
+  function automatic mg_buf_xfer_req_t request(mg_buf_id_t buf_id, xfer_op_e op, mg_len_t len);
     mg_buf_xfer_req_t req;
     req = '0;
     req.op = BUF_OP_TRANSFER;
     req.buf_id = buf_id;
     req.bclass = CLASS_RX;
     unique case (op)
+      // The fill length bounds the scrub of the frame while it waits
       XOP_ACCEPT: begin
         req.from_owner = OWN_RX_ASSEMBLY;
         req.to_owner   = OWN_RX_DELIVERY;
+        req.set_len    = 1'b1;
+        req.len        = len;
       end
       XOP_DROP: begin
         req.from_owner = OWN_RX_ASSEMBLY;
@@ -95,6 +102,7 @@ module mg_arq_xfer
   logic                      rx_set_q;
   mg_buf_id_t                rx_buf_q;
   xfer_op_e                  rx_op_q;
+  mg_len_t                   rx_len_q;
   logic                      exp_set_q;
   mg_buf_id_t                exp_buf_q;
   logic       [NUM_BUFS-1:0] release_q;
@@ -107,6 +115,7 @@ module mg_arq_xfer
       rx_set_q  <= 1'b0;
       rx_buf_q  <= '0;
       rx_op_q   <= XOP_NONE;
+      rx_len_q  <= '0;
       exp_set_q <= 1'b0;
       exp_buf_q <= '0;
       release_q <= '0;
@@ -117,6 +126,7 @@ module mg_arq_xfer
       rx_set_q  <= rx_set_i;
       rx_buf_q  <= rx_buf_i;
       rx_op_q   <= rx_op_i;
+      rx_len_q  <= rx_len_i;
       exp_set_q <= exp_set_i;
       exp_buf_q <= exp_buf_i;
       release_q <= release_i;
@@ -160,14 +170,47 @@ module mg_arq_xfer
     end
   end
 
-  // Scan one buffer per clock, and issue what it holds when the port is free
+  // Keep the length of each accepted frame for its move
+  mg_len_t len_q[NUM_BUFS];
+
+  always_ff @(posedge clk_i) begin
+    if (rx_set_q && rx_op_q == XOP_ACCEPT && 32'(slot(rx_buf_q)) < NUM_BUFS) begin
+      len_q[slot(rx_buf_q)] <= rx_len_q;
+    end
+  end
+
+  // Scan eight buffers per clock and issue the first operation among them
+  // when the port is free. The scan stays on a group until it holds nothing
+  // more to issue, so a group is never passed over while the port is busy.
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned OFFSET_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = NUM_BUFS / GROUP;
+  localparam int unsigned GROUP_W = SLOT_W - OFFSET_W;
+
+  logic [ GROUP_W-1:0] group_q;
+  logic [   GROUP-1:0] group_pending;
+  logic [OFFSET_W-1:0] offset;
+  logic [  SLOT_W-1:0] pick;
+
+  always_comb begin
+    offset = '0;
+    for (int i = 0; i < GROUP; i++) begin
+      group_pending[i] = op_q[{group_q, OFFSET_W'(i)}] != XOP_NONE;
+    end
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (group_pending[i]) offset = OFFSET_W'(i);
+    end
+  end
+  assign pick = {group_q, offset};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_q      <= '0;
+      group_q     <= '0;
       issue_q     <= 1'b0;
       wait_q      <= 1'b0;
       issue_buf_q <= '0;
       issue_op_q  <= XOP_NONE;
+      issue_len_q <= '0;
     end else begin
       if (issue_q && xfer_req_ready_i) begin
         issue_q <= 1'b0;
@@ -175,18 +218,23 @@ module mg_arq_xfer
       end
       if (xfer_rsp_valid_i) wait_q <= 1'b0;
 
-      if (!issue_q && !wait_q && op_q[scan_q] != XOP_NONE) begin
+      if (group_pending == '0) begin
+        group_q <= (group_q == GROUP_W'(GROUPS - 1)) ? '0 : group_q + 1'b1;
+      end else if (!issue_q && !wait_q) begin
         issue_q     <= 1'b1;
-        issue_buf_q <= BUF_ID_W'(scan_q);
-        issue_op_q  <= op_q[scan_q];
-      end else begin
-        scan_q <= (scan_q == SLOT_W'(NUM_BUFS - 1)) ? '0 : scan_q + 1'b1;
+        issue_buf_q <= BUF_ID_W'(pick);
+        issue_op_q  <= op_q[pick];
+        issue_len_q <= len_q[pick];
       end
     end
   end
 
   assign xfer_req_valid_o = issue_q;
-  assign xfer_req_o = request(issue_buf_q, issue_op_q);
+  assign xfer_req_o = request(issue_buf_q, issue_op_q, issue_len_q);
+
+  // The issued operation stays in place until its answer
+  assign moved_valid_o = xfer_rsp_valid_i && wait_q && issue_op_q == XOP_ACCEPT;
+  assign moved_buf_o = issue_buf_q;
 
   // Report whether any operation is still to go
   always_comb begin
@@ -196,6 +244,7 @@ module mg_arq_xfer
     end
   end
 
+  `MG_ASSERT_INIT(whole_groups, NUM_BUFS % GROUP == 0 && GROUPS > 1)
   `MG_ASSERT(req_stable, xfer_req_valid_o && !xfer_req_ready_i |=> xfer_req_valid_o && $stable
                          (xfer_req_o), clk_i, rst_ni)
   `MG_ASSERT(rsp_ok, xfer_rsp_valid_i |-> xfer_rsp_i.ok, clk_i, rst_ni)

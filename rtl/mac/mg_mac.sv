@@ -92,6 +92,10 @@ module mg_mac
     mg_end_cause_e      cause;
   } state_t;
 
+  // Registered configuration. The code rate logic reads the port, so its fields go unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mg_mac_cfg_t                              cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   state_t                                   state_q;
   state_t                                   state_d;
 
@@ -108,7 +112,6 @@ module mg_mac
   logic                                     proposal_valid;
   proposal_t                                proposal;
   logic          [                    23:0] airtime;
-  logic                                     tick;
   logic                                     in_session;
   logic                                     holding;
   logic                                     restart;
@@ -126,33 +129,30 @@ module mg_mac
   logic                                     rx_ours;
   params_t                                  hail_params;
   params_t                                  proposal_params;
-  logic          [                    23:0] turn_timeout;
 
-  assign caller = cfg_i.caller;
-  assign tick = us_tick_i;
+  assign caller = cfg_q.caller;
   assign rx_type = rx_cw_i[31:28];
   assign rx_session = rx_cw_i[27:24];
   assign in_session = state_q.state inside {MAC_WAIT, MAC_PROPOSE, MAC_SWITCH, MAC_RUN};
   assign rx_ours = rx_cw_valid_i && in_session && rx_session == state_q.session;
   assign fifo_empty = fifo_count == '0;
   assign holding = state_q.turn != TURN_NONE;
-  assign turn_timeout = cfg_i.turn_timeout_us;
 
   // Parameters of the hailing channel, and of the proposal step
   always_comb begin
-    hail_params = '{fwd: cfg_i.hail_phy, rev: cfg_i.hail_phy, full_duplex: 1'b0, hailing: 1'b1};
+    hail_params = '{fwd: cfg_q.hail_phy, rev: cfg_q.hail_phy, full_duplex: 1'b0, hailing: 1'b1};
     proposal_params = '{
-        fwd: cfg_i.proposal_fwd,
-        rev: cfg_i.proposal_rev,
-        full_duplex: cfg_i.full_duplex,
+        fwd: cfg_q.proposal_fwd,
+        rev: cfg_q.proposal_rev,
+        full_duplex: cfg_q.full_duplex,
         hailing: 1'b0
     };
-    if (!cfg_i.pin_params && state_q.step == 2'd1) begin
+    if (!cfg_q.pin_params && state_q.step == 2'd1) begin
       proposal_params.fwd.modulation = MOD_BPSK;
       proposal_params.rev.modulation = MOD_BPSK;
-      proposal_params.fwd.rate_div   = double_rate(cfg_i.proposal_fwd.rate_div);
-      proposal_params.rev.rate_div   = double_rate(cfg_i.proposal_rev.rate_div);
-    end else if (!cfg_i.pin_params && state_q.step >= 2'(STEP_HAIL)) begin
+      proposal_params.fwd.rate_div   = double_rate(cfg_q.proposal_fwd.rate_div);
+      proposal_params.rev.rate_div   = double_rate(cfg_q.proposal_rev.rate_div);
+    end else if (!cfg_q.pin_params && state_q.step >= 2'(STEP_HAIL)) begin
       proposal_params = hail_params;
       proposal_params.hailing = 1'b0;
     end
@@ -177,7 +177,7 @@ module mg_mac
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [23:0] reply_body(logic mark);
-    return {mark, IS_SMALL, 1'b1, 5'd0, cfg_i.local_addr};
+    return {mark, IS_SMALL, 1'b1, 5'd0, cfg_q.local_addr};
   endfunction
 
   mg_mac_words u_words (
@@ -225,11 +225,11 @@ module mg_mac
     // Count contact, the phase timer and the watchdog
     if (hdr_valid_i) begin
       state_d.silence = '0;
-    end else if (tick && state_q.silence != '1 && !(holding && !state_q.in_use.full_duplex)) begin
+    end else if (us_tick_i && state_q.silence != '1 && !(holding && !state_q.in_use.full_duplex)) begin
       state_d.silence = state_q.silence + 1'b1;
     end
-    if (tick && state_q.phase != '1) state_d.phase = state_q.phase + 1'b1;
-    if (tick && (in_session || state_q.state == MAC_HAIL) && state_q.state != MAC_RUN
+    if (us_tick_i && state_q.phase != '1) state_d.phase = state_q.phase + 1'b1;
+    if (us_tick_i && (in_session || state_q.state == MAC_HAIL) && state_q.state != MAC_RUN
         && state_q.watchdog != '1) begin
       state_d.watchdog = state_q.watchdog + 1'b1;
     end
@@ -255,7 +255,7 @@ module mg_mac
 
     unique case (state_q.state)
       MAC_OFF: begin
-        if (cfg_i.enable && state_q.want) begin
+        if (cfg_q.enable && state_q.want) begin
           state_d.want = 1'b0;
           state_d.phase = '0;
           state_d.in_use = hail_params;
@@ -266,7 +266,7 @@ module mg_mac
 
       // Keep silent for a recovery time before hailing
       MAC_QUIET: begin
-        if (state_q.phase >= cfg_i.recovery_us) begin
+        if (state_q.phase >= cfg_q.recovery_us) begin
           state_d.state = MAC_HAIL;
           // next_session holds the number less one, so the first is 1
           state_d.session = state_q.next_session + 1'b1;
@@ -279,7 +279,7 @@ module mg_mac
 
       MAC_HAIL: begin
         if (rx_cw_valid_i && rx_type == CW_HAIL_REPLY && rx_cw_i[23]
-            && rx_session == state_q.session && rx_cw_i[15:0] == cfg_i.peer_addr) begin
+            && rx_session == state_q.session && rx_cw_i[15:0] == cfg_q.peer_addr) begin
           reset_pulse = 1'b1;
           state_d.state = MAC_PROPOSE;
           state_d.revert_run = 1'b0;
@@ -322,7 +322,7 @@ module mg_mac
           state_d.rate_count = '0;
           start_pulse = 1'b1;
           if (!state_q.heard) state_d.heard = 1'b1;
-        end else if (state_q.phase >= cfg_i.switch_deadline_us) begin
+        end else if (state_q.phase >= cfg_q.switch_deadline_us) begin
           // revert to what was in use before the switch
           restart = 1'b1;
           if (caller && !state_q.in_use.hailing) state_d.step = bump(state_q.step);
@@ -342,7 +342,7 @@ module mg_mac
       end
 
       MAC_RUN: begin
-        if (state_q.confirming && state_q.phase >= cfg_i.switch_deadline_us) begin
+        if (state_q.confirming && state_q.phase >= cfg_q.switch_deadline_us) begin
           state_d.confirming = 1'b0;
         end
         if (peer_esn0_valid_i) begin
@@ -360,7 +360,7 @@ module mg_mac
       MAC_ENDING: begin
         if (fifo_empty && !mac_cw_valid_o && state_q.phase >= 24'd2) begin
           state_d.state = MAC_OFF;
-          state_d.want  = cfg_i.auto_rehail || !caller;
+          state_d.want  = cfg_q.auto_rehail || !caller;
           state_d.turn  = TURN_NONE;
         end
       end
@@ -372,7 +372,7 @@ module mg_mac
 
     // Responder: a marked hail for this modem starts a new session
     if (!caller && rx_cw_valid_i && rx_type == CW_HAIL && rx_cw_i[23]
-        && rx_cw_i[15:0] == cfg_i.local_addr && state_q.state inside {MAC_LISTEN, MAC_WAIT,
+        && rx_cw_i[15:0] == cfg_q.local_addr && state_q.state inside {MAC_LISTEN, MAC_WAIT,
         MAC_SWITCH, MAC_RUN}) begin
       if (in_session) begin
         end_now   = 1'b1;
@@ -427,7 +427,7 @@ module mg_mac
     end
 
     // Silence: move to the hailing parameters within the session
-    if (in_session && state_q.silence >= cfg_i.recovery_us
+    if (in_session && state_q.silence >= cfg_q.recovery_us
         && !(state_q.in_use.hailing && (state_q.state == MAC_WAIT || caller))) begin
       state_d.silence = '0;
       if (caller) begin
@@ -464,7 +464,7 @@ module mg_mac
       end else if (refetch_error_i) begin
         end_now   = 1'b1;
         end_cause = END_REFETCH_ERR;
-      end else if (state_q.watchdog >= cfg_i.watchdog_us
+      end else if (state_q.watchdog >= cfg_q.watchdog_us
                    && (in_session || state_q.state == MAC_HAIL)) begin
         end_now   = 1'b1;
         end_cause = END_WATCHDOG;
@@ -531,7 +531,7 @@ module mg_mac
       if (caller) begin
         if (state_q.state == MAC_HAIL) begin
           push = 1'b1;
-          push_word = word(CW_HAIL, state_q.session, {1'b1, 7'd0, cfg_i.peer_addr});
+          push_word = word(CW_HAIL, state_q.session, {1'b1, 7'd0, cfg_q.peer_addr});
         end else if (state_q.state == MAC_PROPOSE) begin
           state_d.prop_left = 3'd6;
         end
@@ -565,7 +565,7 @@ module mg_mac
     end
     if (state_q.turn == TURN_SENDING && !state_q.in_use.full_duplex && fifo_empty && !push
         && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
-        && (state_q.state != MAC_RUN || state_q.blocks >= cfg_i.burst_blocks)) begin
+        && (state_q.state != MAC_RUN || state_q.blocks >= cfg_q.burst_blocks)) begin
       push = 1'b1;
       push_word = word(CW_TURN, state_q.session, 24'h80_0000);
       state_d.turn = TURN_PASSING;
@@ -584,7 +584,7 @@ module mg_mac
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
         state_d.burst_words = state_q.burst_words || state_q.state == MAC_WAIT;
-      end else if (caller && state_q.silence >= turn_timeout) begin
+      end else if (caller && state_q.silence >= cfg_q.turn_timeout_us) begin
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
         state_d.burst_words = 1'b1;
@@ -617,7 +617,7 @@ module mg_mac
         state_d.cause = END_NEW_SESSION;
       end
     end
-    if (!cfg_i.enable && state_q.state != MAC_OFF) begin
+    if (!cfg_q.enable && state_q.state != MAC_OFF) begin
       state_d = state_q;
       state_d.state = MAC_OFF;
       state_d.turn = TURN_NONE;
@@ -639,6 +639,14 @@ module mg_mac
       .q_o       (state_q),
       .mismatch_o(state_mismatch)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
 
   // Pulses and outputs, registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
