@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that
-covers it. A covering entry marked *planned* names a test that is not yet in
-the suite, and the known-issues list carries it until it runs.
+covers it. A test named here that fails, or a run not built yet, is carried
+in the known-issues list.
 
 First review
 ------------
@@ -23,37 +23,37 @@ First review
      - One lost SEQ frame with about 30 frames in flight makes every later frame a gap. Each gap sends a flagged PLCW, the sender goes back about 30 times and the retransmission limit ends the session.
      - serious
      - Retransmit flag set once per gap episode and repeated only on the PLCW timer. The sender acts once per resume point, and one go-back is one retransmission.
-     - rumur session model; mg_arq testbench case with one loss and many frames in flight (planned)
+     - ``make model`` (session model); ``arq_unit`` and ``link_arq``, one lost frame with many in flight
    * - DR-2
      - Without a lead-in the first block of every burst is lost while the receiver acquires, so a one-block hail reply or turn pass is never heard.
      - serious
      - Every burst and every transmission after a parameter switch starts with a lead-in of uncoded K' = 512 idle blocks lasting at least the acquisition time.
-     - mg_tx unit test of the lead-in; top-level hailing test with a one-block reply (planned)
+     - ``tx_symbols`` (lead-in length at every burst start and restart); two-modem hailing test ``top_large_hail_reply``
    * - DR-3
      - After a renegotiation only one direction works. One side falls back, the other commits, and neither hears the other again.
      - serious
      - Commit only after hearing valid blocks and receiving the peer's confirmation, revert at the deadline otherwise, and move to the hailing parameters after silence.
-     - rumur session model with one-way loss; top-level test (planned)
+     - ``make model`` (session model with one-way loss); ``mac_unit`` case 4 (a switch that fails one way only)
    * - DR-4
      - The scrub reads a word with one flipped bit, the DMA writes new data to it, and the scrub writes the corrected old word back.
      - serious
      - Scrub read, correction and write-back hold the macro pair with no write between them, and the scrub visits only written words of queued, held or delivery buffers.
-     - mg_buf testbench collision case and assertion (planned)
+     - ``link_buf`` (writes that meet a scrub write-back on one word); ``no_write_during_scrub`` assertion
    * - DR-5
      - Random SRAM contents decode as double errors, so the scrub flags held frames again and again.
      - serious
      - The frame store and the codeword buffers are written with valid zero codewords after reset before any request is accepted.
-     - memory models start random in every test; mg_buf initialization test (planned)
+     - every macro model starts random; ``link_buf`` initialization case expects no double-error report
    * - DR-6
      - Frames 20 to 24 accepted and awaiting DMA, double error in 23, V(R) rewound to N(R) = 20: frames 20 to 22 are delivered twice.
      - serious
      - V(R) is set to the bad frame's sequence number, dropping only it and later accepted frames. A bad frame under DMA is not completed and N(R) does not pass it.
-     - rumur receive-pipeline model; top-level double-error tests (planned)
+     - ``make model`` (receive pipeline model); ``link_arq`` double errors behind others and under DMA; ``arq_unit``
    * - DR-7
      - An acknowledgment arrives while a held frame is being fetched again, the release is refused and the buffer leaks. A DMA error during the fetch stalls the sender without bound.
      - serious
      - Release deferred to the end of the fetch. A DMA error during the fetch ends the session with its own cause.
-     - mg_buf testbench and ownership proof (planned)
+     - ``link_buf`` (release deferred during a fetch again); ``host_refetch`` (acknowledgment during a fetch, read error ends the session)
    * - DR-8
      - A posterior memory in single-port macros needs a load pass and too many accesses, so 30 iterations miss the two-buffer deadline.
      - serious
@@ -63,47 +63,47 @@ First review
      - A FER of 1e-2 through two full modems needs hours per point.
      - serious
      - Measured on the receive chain alone; passes when the RTL FER at the model's 1e-2 point plus 0.5 dB is at most 1e-2.
-     - implementation-loss target of the receive-chain harness (planned)
+     - ``phy_rx_implementation_loss_short``; the full run is ``make phy-long``
    * - DR-10
      - 200 acquisition bursts at 1 Msym/s cost about 160 M clocks at top level.
      - serious
      - Receive-chain harness, each burst ending at marker lock.
-     - acquisition target of the receive-chain harness (planned)
+     - ``phy_rx_acquisition_short``; the full run is ``make phy-long``
    * - DR-11
      - The reference scenario could exceed the half-hour set, and differentially coherent detection at 12 dB would lose most uncoded frames.
      - serious
      - SNR is Es/N0 at the receiver input. Detection is coherent with differential decoding, and the scenario runs at 25 Msym/s as parallel jobs.
-     - reference scenario run (planned)
+     - reference scenario run (not built yet, see the known-issues list)
    * - DR-12
      - After renegotiation from 25 to 1 Msym/s one frame lasts longer than the sender timeout, so every frame is resent until the limit.
      - serious
      - The sender timeout in force is derived at each switch from the programmed allowance plus the airtime of a maximum-length frame in each direction.
-     - renegotiation test with 64 frames outstanding (planned)
+     - ``mac_unit`` case 1 (airtime terms of the sender timeout); renegotiation with 64 frames outstanding at top level not built yet
    * - DR-13
      - A go-back resends a frame whose acknowledgment then arrives, and the buffer is freed and refilled while ``mg_cs`` still reads it.
      - minor
      - Sending flag in ``mg_buf``. The release takes effect when the read ends.
-     - mg_buf testbench and ownership proof (planned)
+     - ``link_buf`` (release deferred while sending); ``link_arq``
    * - DR-14
      - A live parity upset reloads a pending shadow value mid-session and changes a parameter in use.
      - minor
      - Parameters in use live in voted ``mg_mac`` state. The reload from the shadow happens only when no write is pending.
-     - parity injection tests (planned)
+     - ``host_cfg`` (live parity errors with and without a pending write)
    * - DR-15
      - An EXP frame with a double error is fetched again from memory the host may have reused.
      - minor
      - EXP frames with a double error are dropped and counted.
-     - double-error injection in a queued EXP frame (planned)
+     - ``host_refetch`` (EXP frames are not fetched again); ``link_arq``
    * - DR-16
      - Reset with AXI bursts outstanding leaves stale responses in the interconnect.
      - minor
      - ``rst_ni`` resets both AXI interfaces and the testbench resets its AXI models with it.
-     - reset in mid-traffic with an access in the first clock after (planned)
+     - ``host_reset`` (reset in mid-traffic, access in the first clock after); ``top_large_reset``
    * - DR-17
      - The last frame before a full window is accepted while its DMA is in flight, the PLCW carries the old N(R) and the window stays shut until the PLCW timer.
      - minor
      - A PLCW is also requested whenever N(R) advances.
-     - window-full test with a small window (planned)
+     - ``link_arq`` (PLCW when N(R) advances with a full window)
    * - DR-18
      - The symbol rates form the grids 25/R and 4/R, so the builds share only 1/k Msym/s.
      - minor
@@ -113,7 +113,7 @@ First review
      - Below about 0.73 Msym/s the band-edge loop cannot pull in 1 MHz and the CIC aliases signals far off the NCO.
      - minor
      - Stepped NCO search around the carried-over frequency below the hailing rate, and on a detection a scan of the neighbouring steps by band-edge power before the FLL starts.
-     - ``acq_search_large`` and ``acq_search_small`` (0.25 and 0.125 Msym/s, 0.9 and 0.8 MHz off); loss-of-lock test at 0.125 Msym/s with drift (planned)
+     - ``acq_search_large``, ``acq_search_small`` (0.25 and 0.125 Msym/s with offsets up to 0.9 MHz)
    * - DR-20
      - Traffic and window figures were off.
      - minor
@@ -136,24 +136,24 @@ Second review
      - Only one modem resets. Its new session uses the old session number, the peer drops the new frames as repeats and acknowledges frames its host never received.
      - serious
      - New-session hails carry a mark. On one, the responder ends any old session and clears its go-back-n state before it accepts. A proposal from an unknown session is refused.
-     - rumur session model; top-level one-sided reset test (planned)
+     - ``make model`` (session model, caller reset); ``mac_unit`` case 5
    * - R2-2
      - Synthesis merges the three copies of a triplicated register, and every functional check still passes.
      - serious
      - Each copy sits in a module of its own with keep attributes, and the elaboration flow counts three flip-flops per voted bit in the synthesized netlist.
-     - ``make elab`` triplication check
+     - ``make elab`` (triplication check of ``mg_arq`` and ``mg_mac`` in their synthesized netlists)
    * - R2-3
      - Hailing works but the proposed parameters do not. Both sides revert, contact returns, the watchdog never expires and the same proposal repeats forever.
      - serious
      - After a failed switch the caller proposes a more robust set. Only a committed switch restarts the session watchdog during negotiation.
-     - rumur session model (planned top-level test)
+     - ``make model`` (step rule); ``mac_unit`` cases 3 and 4
    * - R2-4
      - EXP traffic keeps a lost SEQ frame from being resent, yet every sender timeout counts as a retransmission, so the limit ends a healthy session.
      - serious
      - A retransmission counts only when the restarted frame is sent, and its timeout starts then.
-     - rumur session model; mg_arq testbench case (planned)
+     - ``make model``; ``link_arq`` (EXP traffic holding back a lost SEQ frame)
    * - R2-5
      - With unequal symbol rates the peer's PLCW timer is far longer than the sender timeout, so one lost PLCW ends a healthy session.
      - serious
      - Link timers count microseconds, a repeated SEQ frame also requests a PLCW, and the sender timeout in force covers the airtime of a maximum-length frame in each direction.
-     - mg_arq testbench case (planned)
+     - ``link_arq`` (unequal rates with a lost PLCW); ``mac_unit`` case 1 (airtime terms)
