@@ -18,8 +18,12 @@ Failing tests
      - Seed 2 fails in the phase where one frame is lost until the hold must time out. The testbench's sender model applies a flagged go-back when it sees the ``go_back`` event, one clock after ``mg_arq`` applied it, so a hand-over of the resume frame in the clock between comes after the go-back in the unit and before it in the model. The link chapter now states when a PLCW is applied and that ``evt_o`` is registered, and the model has to follow it.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
-   * - ``top_large_registers``, ``top_small_registers``, ``top_large_session``, ``top_small_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
-     - ``mg_modem`` does not elaborate yet, because ``mg_arq`` and ``mg_mac`` are not in RTL.
+   * - ``top_large_registers``, ``top_small_registers``
+     - The register port takes a request offered in the first clock after the two-clock release one clock late. The host unit holds its readies low for one clock after its own reset, on top of the two synchronizer clocks, so the interface document and the host chapter disagree.
+   * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
+     - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
+   * - ``top_small_session``
+     - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
 
 Timing
 ------
@@ -31,7 +35,7 @@ measured yet.
 Targets not yet measured
 ------------------------
 
-* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: not yet measured on the RTL. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first (``python3 dv/phy/phy_fer.py --long``). ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``) measures the receive chain at 3.85 dB. The short form passes with no block lost of 40.
+* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first, and the receive chain loses no block of 2,000 at 3.85 dB, measured with ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``). The figure holds for steady state only, because the receiver rarely acquires a burst with 1 MHz of offset at that Es/N0 (see the acquisition target).
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``). The model of the specified loops locks in 14 of 200.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock.
 * Carrier pull-in over the full ±1 MHz and tracking of ±200 ppm through the whole receive chain; the units meet them only in their own tests.

@@ -1,0 +1,140 @@
+# Top-level tests: two modems back to back
+
+TOP_TB := dv/top/top.f
+TOP_MODEL := dv/top/model.f
+
+# Register package against the C header
+TESTS += top_regs_header
+top_regs_header_TOP := tb_mg_top_regs
+top_regs_header_FILES := dv/top/mg_top_regs_pkg.sv dv/top/tb_mg_top_regs.sv
+top_regs_header_PRE := python3 dv/top/gen_regs_list.py --out $(BUILD)/top_regs_header
+top_regs_header_ARGS := +regs=$(BUILD)/top_regs_header/regs_list.txt
+
+# Testbench self-tests on the host-side model of the modem
+TESTS += top_selftest_loop
+top_selftest_loop_TOP := tb_mg_top
+top_selftest_loop_FILES := $(TOP_MODEL)
+top_selftest_loop_ARGS := +test=model_loop +frames=60 +exp_frames=20
+top_selftest_loop_SEEDS := 1 2
+
+TESTS += top_selftest_faults
+top_selftest_faults_TOP := tb_mg_top
+top_selftest_faults_FILES := $(TOP_MODEL)
+top_selftest_faults_ARGS := +test=model_faults
+
+TESTS += top_selftest_reset
+top_selftest_reset_TOP := tb_mg_top
+top_selftest_reset_FILES := $(TOP_MODEL)
+top_selftest_reset_ARGS := +test=model_reset
+top_selftest_reset_SEEDS := 1 2
+
+TESTS += top_selftest_axi_error
+top_selftest_axi_error_TOP := tb_mg_top
+top_selftest_axi_error_FILES := $(TOP_MODEL)
+top_selftest_axi_error_ARGS := +test=model_axi_error
+
+# Registers of both builds
+TESTS += top_large_registers
+top_large_registers_TOP := tb_mg_top
+top_large_registers_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_registers_ARGS := +test=registers
+
+TESTS += top_small_registers
+top_small_registers_TOP := tb_mg_top
+top_small_registers_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_registers_ARGS := +test=registers
+
+# Session and traffic settings shared by the end-to-end tests. Hailing runs at
+# the session rate to fit the CI budget; the long forms hail at the default
+# 1 Msym/s. A bring-up that works needs about 0.8 M clocks.
+TOP_CHANNEL := +esn0_tenths=120 +cfo_hz=100000 +ppm_tenths=500 +heartbeat=1000000
+TOP_LARGE_HAIL := +hail_div=1 +leadin=1500 +session_limit=1500000
+TOP_SMALL_HAIL := +hail_div=1 +leadin=600 +session_limit=4000000
+
+# Hailing to a full-duplex session at 25 Msym/s QPSK, then SEQ and EXP both
+# ways, uncoded and at rate 1/2, with dropouts forcing go-back-n
+TESTS += top_large_session
+top_large_session_TOP := tb_mg_top
+top_large_session_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_session_ARGS := +test=session $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +div=1 +window=64 \
+                          +frames=6 +exp_frames=2 +max_len=400 +drops=1 +drop_spacing=60000
+
+# The same at 4 Msym/s with a window of 8, with two receive descriptors so
+# received frames also wait for the host
+TESTS += top_small_session
+top_small_session_TOP := tb_mg_top
+top_small_session_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_session_ARGS := +test=session $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +div=1 +window=8 \
+                          +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000 \
+                          +rx_supply=2
+
+# A hailing reply is heard because its burst starts with a lead-in
+TESTS += top_large_hail_reply
+top_large_hail_reply_TOP := tb_mg_top
+top_large_hail_reply_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_hail_reply_ARGS := +test=hail_reply $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+
+# Reset of one modem in mid-traffic and an access in the first clock after
+TESTS += top_large_reset
+top_large_reset_TOP := tb_mg_top
+top_large_reset_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_reset_ARGS := +test=reset $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300
+top_large_reset_SEEDS := 1 2
+
+# AXI read and write errors stop the rings, and enabling them again loses no frame
+TESTS += top_large_dma_error
+top_large_dma_error_TOP := tb_mg_top
+top_large_dma_error_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_dma_error_ARGS := +test=dma_error $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 +max_len=300
+
+# From random initial state of every register and memory of both modems
+TESTS += top_large_random_init
+top_large_random_init_TOP := tb_mg_top
+top_large_random_init_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_random_init_ARGS := +test=session +rates=1 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 \
+                              +exp_frames=1 +max_len=300 +drops=0
+top_large_random_init_RANDOM_INIT := mg_modem
+
+# Longer forms, run by name outside CI
+LONG_TESTS += top_large_session_long
+top_large_session_long_TOP := tb_mg_top
+top_large_session_long_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_session_long_ARGS := +test=session $(TOP_CHANNEL) +window=64 +frames=100 +exp_frames=20 \
+                               +drops=6 +drop_spacing=2000000 +turn_10us=2000 +watchdog_us=200000
+top_large_session_long_SEEDS := 1 2 3
+
+LONG_TESTS += top_small_session_long
+top_small_session_long_TOP := tb_mg_top
+top_small_session_long_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_session_long_ARGS := +test=session $(TOP_CHANNEL) +window=8 +frames=40 +exp_frames=8 \
+                               +drops=4 +drop_spacing=4000000 +turn_10us=2000 +watchdog_us=200000
+
+LONG_TESTS += top_large_double_error
+top_large_double_error_TOP := tb_mg_top
+top_large_double_error_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_double_error_ARGS := +test=double_error $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8
+
+LONG_TESTS += top_large_hail_reply_1m
+top_large_hail_reply_1m_TOP := tb_mg_top
+top_large_hail_reply_1m_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_hail_reply_1m_ARGS := +test=hail_reply $(TOP_CHANNEL) +turn_10us=2000 +watchdog_us=200000 \
+                                +session_limit=40000000
+
+# Simulation speed, two modems or one with the other held in reset
+LONG_TESTS += top_large_speed top_large_speed_one top_small_speed top_small_speed_one
+top_large_speed_TOP := tb_mg_top
+top_large_speed_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_speed_ARGS := +test=speed +modems=2 +clocks=1000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+top_large_speed_one_TOP := tb_mg_top
+top_large_speed_one_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_speed_one_ARGS := +test=speed +modems=1 +clocks=1000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+top_small_speed_TOP := tb_mg_top
+top_small_speed_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_speed_ARGS := +test=speed +modems=2 +clocks=1000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
+top_small_speed_one_TOP := tb_mg_top
+top_small_speed_one_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_speed_one_ARGS := +test=speed +modems=1 +clocks=1000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
+
+# The top level does not elaborate until every unit is in RTL
+KNOWN_FAILING += top_large_registers top_small_registers top_large_session top_small_session \
+                 top_large_hail_reply top_large_reset top_large_dma_error top_large_random_init

@@ -1,0 +1,8 @@
++incdir+dv/top
+dv/phy/mg_channel.sv
+dv/link/mg_macro_backdoor.sv
+dv/top/mg_top_regs_pkg.sv
+dv/top/mg_top_pkg.sv
+dv/top/mg_top_link.sv
+dv/top/mg_top_if.sv
+dv/top/tb_mg_top.sv
