@@ -13,7 +13,7 @@ def burst(job):
     seed, args = job
     scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, args.rate,
                         data_blocks=1, seed=seed, esn0_db=args.esn0, cfo_hz=args.cfo,
-                        ppm=args.ppm)
+                        ppm=args.ppm, pre_symbols=args.pre)
     return scenario.evaluate(scenario.receive(scenario.transmit()))["lock_symbols"]
 
 
@@ -29,6 +29,7 @@ def main():
     parser.add_argument("--cfo", type=float, default=1.0e6)
     parser.add_argument("--ppm", type=float, default=200.0)
     parser.add_argument("--limit", type=float, default=1500.0)
+    parser.add_argument("--pre", type=int, default=256, help="symbols of noise before each burst")
     args = parser.parse_args()
     print(f"acquisition of the model: {args.bursts} bursts, R {args.ratio}, {args.modulation}, "
           f"Es/N0 {args.esn0} dB, {args.cfo / 1e3:.0f} kHz, {args.ppm:.0f} ppm")

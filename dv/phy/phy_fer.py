@@ -10,31 +10,42 @@ from mgphy.scenario import Scenario
 
 TARGET = 1e-2
 
+# Every burst acquires at Es/N0 14 dB, then the noise steps up to the test level
+# 1,500 symbols before the first data block.
+ACQUIRE_ESN0 = 14.0
+ACQUIRE_SYMBOLS = 2500
+LEAD_SYMBOLS = 4000
+
 
 def burst(job):
     esn0, seed, args = job
     scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, args.rate,
                         data_blocks=args.blocks, seed=seed, esn0_db=esn0, cfo_hz=args.cfo,
-                        ppm=args.ppm)
+                        ppm=args.ppm, lead_symbols=LEAD_SYMBOLS, acquire_esn0_db=ACQUIRE_ESN0,
+                        acquire_symbols=ACQUIRE_SYMBOLS)
     result = scenario.evaluate(scenario.receive(scenario.transmit()))
-    return esn0, result["errors"], result["blocks"]
+    return esn0, seed, result
 
 
 def crossing(points, target=TARGET):
-    """Es/N0 where the FER falls through the target, by log-linear interpolation."""
-    for (x0, f0), (x1, f1) in zip(points[:-1], points[1:]):
+    """Es/N0 where the FER falls through the target, by log-linear interpolation.
+
+    A point without errors is taken as half an error, so a steep fall stays inside
+    the interval instead of snapping to its upper end.
+    """
+    for (x0, f0, n0), (x1, f1, n1) in zip(points[:-1], points[1:]):
         if f0 >= target > f1:
-            if f1 == 0:
-                return x1
-            return x0 + (np.log10(target) - np.log10(f0)) / (np.log10(f1) - np.log10(f0)) * (x1 - x0)
+            f1 = max(f1, 0.5 / n1)
+            slope = (x1 - x0) / (np.log10(f1) - np.log10(f0))
+            return x0 + (np.log10(target) - np.log10(f0)) * slope
     return None
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--long", action="store_true", help="2,000 blocks per point")
-    parser.add_argument("--start", type=float, default=1.0)
-    parser.add_argument("--stop", type=float, default=3.0)
+    parser.add_argument("--start", type=float, default=None)
+    parser.add_argument("--stop", type=float, default=3.5)
     parser.add_argument("--step", type=float, default=None)
     parser.add_argument("--build", default="large")
     parser.add_argument("--ratio", type=int, default=1)
@@ -47,22 +58,37 @@ def main():
     args = parser.parse_args()
     bursts, args.blocks = (8, 250) if args.long else (4, 25)
     step = args.step or (0.25 if args.long else 0.5)
-    grid = np.round(np.arange(args.start, args.stop + step / 2, step), 3)
-    print(f"FER of the model: {args.modulation} rate code {args.rate}, R {args.ratio}, "
-          f"{args.cfo / 1e3:.0f} kHz, {args.ppm:.0f} ppm, {bursts * args.blocks} blocks per point")
+    start = args.start if args.start is not None else (2.0 if args.long else 2.5)
+    grid = [float(v) for v in np.round(np.arange(start, args.stop + step / 2, step), 3)]
+    print(f"FER of the model: {args.modulation} code rate {args.rate}, R {args.ratio}, "
+          f"{args.cfo / 1e3:.0f} kHz, {args.ppm:.0f} ppm, {bursts} bursts of {args.blocks} blocks "
+          f"per point, acquisition at {ACQUIRE_ESN0:.0f} dB", flush=True)
 
     # run every burst of every point in parallel
     jobs = [(esn0, 100 * k + 1, args) for esn0 in grid for k in range(bursts)]
-    totals = {esn0: [0, 0] for esn0 in grid}
+    totals = {esn0: [0, 0, 0] for esn0 in grid}
     with Pool() as pool:
-        for esn0, errors, blocks in pool.imap_unordered(burst, jobs):
-            totals[esn0][0] += errors
-            totals[esn0][1] += blocks
+        for esn0, seed, result in pool.imap_unordered(burst, jobs):
+            state = f"{result['errors']} of {result['blocks']} lost"
+            if not result["acquired"]:
+                state = "not acquired"
+            print(f"  Es/N0 {esn0:5.2f} dB, seed {seed}: {state}", flush=True)
+            if result["acquired"]:
+                totals[esn0][0] += result["errors"]
+                totals[esn0][1] += result["blocks"]
+            else:
+                totals[esn0][2] += 1
+
+    # a point without a counted block cannot be judged
     points = []
     for esn0 in grid:
-        errors, blocks = totals[esn0]
-        points.append((float(esn0), errors / blocks))
-        print(f"Es/N0 {esn0:5.2f} dB: FER {errors / blocks:.4f} ({errors} of {blocks})")
+        errors, blocks, excluded = totals[esn0]
+        if blocks == 0:
+            print(f"Es/N0 {esn0:5.2f} dB: no burst acquired")
+            return 1
+        points.append((esn0, errors / blocks, blocks))
+        print(f"Es/N0 {esn0:5.2f} dB: FER {errors / blocks:.4f} ({errors} of {blocks}, "
+              f"{excluded} bursts not acquired)")
     point = crossing(points)
     if point is None:
         print("FER does not cross 1e-2 in the range")

@@ -11,11 +11,16 @@ RATES = [onair.UNCODED, onair.RATE_1_2, onair.RATE_2_3, onair.RATE_4_5]
 RATIO_ENDS = {"large": (1, 200), "small": (1, 32)}
 HAILING = {"large": 25, "small": 4}
 
+# An all-zero converter stream before the burst winds the AGC up to full gain and
+# saturates the matched filter when the burst starts, so the loopbacks keep a noise floor
+# as every receiver input has.
+ESN0 = 30.0
+
 
 def run(case):
-    """One noise-free burst; every data block must decode to the sent bits."""
+    """One burst, in which every data block must decode to the sent bits."""
     name, options = case
-    scenario = Scenario(**options)
+    scenario = Scenario(esn0_db=ESN0, data_blocks=len(RATES), rate=RATES, **options)
     result = scenario.evaluate(scenario.receive(scenario.transmit()))
     good = result["errors"] == 0 and result["lock_symbols"] is not None
     return name, good, result
@@ -26,23 +31,25 @@ def cases():
     for build, modulation in itertools.product(("large", "small"), onair.MODULATIONS):
         for ratio in RATIO_ENDS[build]:
             yield (f"loopback {build} R={ratio} {modulation}",
-                   dict(build=build, ratio=ratio, modulation=modulation, rate=RATES,
-                        data_blocks=len(RATES), seed=ratio))
+                   dict(build=build, ratio=ratio, modulation=modulation, seed=ratio))
 
     # carrier offset of 1 MHz either way at the hailing rate
     for build, modulation, offset in itertools.product(("large", "small"), ("bpsk", "qpsk"),
                                                        (1.0e6, -1.0e6)):
         yield (f"offset {build} {offset / 1e6:+.0f} MHz {modulation}",
-               dict(build=build, ratio=HAILING[build], modulation=modulation, rate=RATES,
-                    data_blocks=len(RATES), cfo_hz=offset, seed=3))
+               dict(build=build, ratio=HAILING[build], modulation=modulation, cfo_hz=offset,
+                    seed=3))
 
 
 def main():
     passed = failed = 0
+    print(f"model self-test: loopbacks at Es/N0 {ESN0:.0f} dB", flush=True)
     with Pool() as pool:
         for name, good, result in pool.imap(run, list(cases())):
+            lock = result["lock_symbols"]
+            lock_text = "no marker lock" if lock is None else f"marker lock at {lock:.0f} symbols"
             print(f"{'pass' if good else 'FAIL'}: {name}: {result['blocks'] - result['errors']} of "
-                  f"{result['blocks']} blocks, lock at {result['lock_symbols']}", flush=True)
+                  f"{result['blocks']} blocks, {lock_text}", flush=True)
             passed += good
             failed += not good
     print(f"{passed} passed, {failed} failed")

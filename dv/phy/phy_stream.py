@@ -5,7 +5,6 @@ import os
 
 import numpy as np
 
-from mgphy import onair
 from mgphy.channel import Channel, write_samples
 from mgphy.scenario import Scenario
 
@@ -30,6 +29,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--bursts", type=int, default=1)
     parser.add_argument("--lead", type=int, default=1500)
+    parser.add_argument("--acquire-esn0", type=float, default=None,
+                        help="Es/N0 up to --acquire-symbols after burst start, then --esn0")
+    parser.add_argument("--acquire-symbols", type=int, default=0)
     parser.add_argument("--transmit-only", action="store_true",
                         help="write the noise-free transmitter samples for the channel class")
     parser.add_argument("--channel-reference", action="store_true",
@@ -56,7 +58,8 @@ def main():
         seed = args.seed + burst
         scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, rates,
                             data_blocks=args.blocks, lead_symbols=args.lead, seed=seed,
-                            esn0_db=esn0, cfo_hz=args.cfo, ppm=args.ppm)
+                            esn0_db=esn0, cfo_hz=args.cfo, ppm=args.ppm,
+                            acquire_esn0_db=args.acquire_esn0, acquire_symbols=args.acquire_symbols)
         samples = scenario.transmit()
         stem = os.path.join(args.out, f"burst{burst}")
         write_samples(stem + "_samples.txt", samples)
@@ -65,9 +68,9 @@ def main():
                 words = np.packbits(block.info, bitorder="little").view("<u8")
                 out.write(f"{block.word:02x} " + " ".join(f"{w:016x}" for w in words) + "\n")
         with open(stem + "_info.txt", "w") as out:
-            # burst start (converter samples), samples per symbol times 1000, data blocks
+            # burst start, samples per symbol times 1000, data blocks, samples, noise step
             out.write(f"{scenario.pre} {int(round(scenario.sps * 1000))} {len(scenario.data)} "
-                      f"{len(samples)}\n")
+                      f"{len(samples)} {scenario.step_sample or 0}\n")
         print(f"burst {burst}: {len(samples)} samples, {len(scenario.data)} data blocks, "
               f"seed {seed}")
     with open(os.path.join(args.out, "config.txt"), "w") as out:

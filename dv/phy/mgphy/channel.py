@@ -6,7 +6,7 @@ from .modulator import quantize
 
 class Channel:
     def __init__(self, fs, rs, esn0_db=None, cfo_hz=0.0, drift_hz_s=0.0, ppm=0.0,
-                 phase_jumps=(), dropouts=(), rms_lsb=512.0, seed=1, adc=True):
+                 phase_jumps=(), dropouts=(), rms_lsb=512.0, seed=1, adc=True, noise_steps=()):
         self.fs = fs
         self.rs = rs
         self.esn0_db = esn0_db
@@ -18,15 +18,25 @@ class Channel:
         self.rms_lsb = rms_lsb
         self.seed = seed
         self.adc = adc
+        self.noise_steps = list(noise_steps)
 
     @property
     def ratio(self):
         return 1.0 + self.ppm * 1e-6
 
-    def noise_power(self, signal_power):
-        if self.esn0_db is None:
+    def noise_power(self, signal_power, esn0_db=None):
+        esn0_db = self.esn0_db if esn0_db is None else esn0_db
+        if esn0_db is None:
             return 0.0
-        return signal_power * (self.fs / self.rs) / 10 ** (self.esn0_db / 10)
+        return signal_power * (self.fs / self.rs) / 10 ** (esn0_db / 10)
+
+    def noise_profile(self, count, signal_power):
+        """Noise power per output sample, each step setting Es/N0 up to the next."""
+        power = np.full(count, self.noise_power(signal_power))
+        for k, (sample, esn0_db) in enumerate(self.noise_steps):
+            end = self.noise_steps[k + 1][0] if k + 1 < len(self.noise_steps) else count
+            power[sample:end] = self.noise_power(signal_power, esn0_db)
+        return power
 
     def gain(self, signal_power):
         if self.rms_lsb is None:
@@ -60,8 +70,8 @@ class Channel:
         y *= np.exp(1j * self.phase(len(y)))
         for start, length in self.dropouts:
             y[start:start + length] = 0.0
-        sigma2 = self.noise_power(signal_power)
-        if noise and sigma2 > 0:
+        sigma2 = self.noise_profile(len(y), signal_power)
+        if noise and np.any(sigma2 > 0):
             rng = np.random.default_rng(self.seed)
             y += np.sqrt(sigma2 / 2) * (rng.standard_normal(len(y))
                                         + 1j * rng.standard_normal(len(y)))

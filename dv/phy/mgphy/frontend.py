@@ -7,6 +7,10 @@ from .modulator import converter_rate, rrc, symbol_rate
 CIC_STAGES = 4
 
 
+def saturate(x, limit=32767.0):
+    return np.clip(x.real, -limit - 1, limit) + 1j * np.clip(x.imag, -limit - 1, limit)
+
+
 def cic_taps(ratio):
     taps = np.ones(1)
     for _ in range(CIC_STAGES):
@@ -51,47 +55,59 @@ def matched_taps(rolloff, sps, span=8):
 
 
 class FrontEnd:
-    def __init__(self, build, ratio, rolloff, dc_shift=20, agc_block=32, agc_shift=4,
+    # gain code range 0..4095 in 1/256 octave, unity at 1024
+    GAIN_LOW = -4.0
+    GAIN_HIGH = 4095 / 256 - 4.0
+
+    def __init__(self, build, ratio, rolloff, dc_shift=15, agc_block=32, agc_step=4,
                  agc_target=2896.0, span=8):
         self.fs = converter_rate(build)
         self.rs = symbol_rate(build, ratio)
         self.ratio = ratio
         self.cic_sps = self.fs / ratio / self.rs
         self.mf_sps = self.cic_sps / 2
+        self.dc_shift = dc_shift
         mu = 2.0 ** -dc_shift
         self.dc_b, self.dc_a = np.array([1.0, -1.0]), np.array([1.0, -(1.0 - mu)])
         self.cic = cic_taps(ratio) * cic_gain(ratio)
         self.halfband = halfband_taps(ratio)
         self.matched = matched_taps(rolloff, self.mf_sps, span)
         self.agc_block = agc_block
-        self.agc_gain_step = 2.0 ** -agc_shift
-        self.agc_target = agc_target ** 2
-        self.reset()
-
-    def reset(self):
+        self.agc_fraction = 2.0 ** -agc_step
+        self.agc_power = agc_block * agc_target ** 2
         self.dc_state = np.zeros(1, dtype=np.complex128)
+        self.agc_gains = [0.0, 0.0]
+        self.flush()
+
+    def flush(self):
+        """Restart the filters, keeping the DC estimate and the AGC gain."""
         self.phase = 0
         self.word = 0
         self.cic_state = np.zeros(len(self.cic) - 1, dtype=np.complex128)
         self.cic_count = 0
         self.hb_state = np.zeros(len(self.halfband) - 1, dtype=np.complex128)
         self.hb_count = 0
-        self.agc_log = None
-        self.agc_pending = np.zeros(0, dtype=np.complex128)
+        self.agc_gains = [self.agc_gains[0]] * 2
+        self.agc_fill = 0
+        self.agc_sum = 0.0
         self.mf_state = np.zeros(len(self.matched) - 1, dtype=np.complex128)
 
+    def set_word(self, word):
+        self.word = int(round(word)) % 2 ** 32
+
     def set_frequency(self, hz):
-        self.word = int(round(hz / self.fs * 2 ** 32))
+        self.set_word(hz / self.fs * 2 ** 32)
 
     @property
     def frequency(self):
-        return self.word * self.fs / 2 ** 32
+        word = self.word - 2 ** 32 if self.word >= 2 ** 31 else self.word
+        return word * self.fs / 2 ** 32
 
     def mix(self, x):
         # mix by exp(-j 2 pi phase / 2^32) with a 32-bit phase accumulator
         n = np.arange(len(x), dtype=np.uint64)
-        phase = (np.uint64(self.phase) + n * np.uint64(self.word % 2 ** 32)) & np.uint64(0xFFFFFFFF)
-        self.phase = int((self.phase + len(x) * (self.word % 2 ** 32)) % 2 ** 32)
+        phase = (np.uint64(self.phase) + n * np.uint64(self.word)) & np.uint64(0xFFFFFFFF)
+        self.phase = int((self.phase + len(x) * self.word) % 2 ** 32)
         return x * np.exp(-2j * np.pi * phase.astype(np.float64) / 2 ** 32)
 
     def decimate(self, x, taps, state, count, factor):
@@ -102,29 +118,34 @@ class FrontEnd:
         return y[first::factor], state, (count + len(x)) % factor
 
     def agc(self, x):
-        """Block AGC: the gain is updated in the log domain once per block."""
-        data = np.concatenate([self.agc_pending, x])
-        blocks = len(data) // self.agc_block
-        out = np.empty(blocks * self.agc_block, dtype=np.complex128)
-        for b in range(blocks):
-            block = data[b * self.agc_block:(b + 1) * self.agc_block]
-            power = max(np.mean(np.abs(block) ** 2), 1e-30)
-            if self.agc_log is None:
-                self.agc_log = 0.0
-            out[b * self.agc_block:(b + 1) * self.agc_block] = block * 2.0 ** self.agc_log
-            error = np.log2(self.agc_target / power) - 2 * self.agc_log
-            # the gain code spans 1/16 to 4096, as in the specification
-            self.agc_log = min(max(self.agc_log + 0.5 * self.agc_gain_step * error, -4.0), 12.0)
-        self.agc_pending = data[blocks * self.agc_block:]
+        """Block AGC on its own output, the step of block b applying from block b + 2."""
+        out = np.empty_like(x)
+        k = 0
+        while k < len(x):
+            take = min(self.agc_block - self.agc_fill, len(x) - k)
+            segment = saturate(x[k:k + take] * 2.0 ** self.agc_gains[0])
+            out[k:k + take] = segment
+            self.agc_sum += float(np.sum(segment.real ** 2 + segment.imag ** 2))
+            self.agc_fill += take
+            k += take
+            if self.agc_fill == self.agc_block:
+                error = np.log2(self.agc_power) - np.log2(max(self.agc_sum, 1.0))
+                step = 0.5 * error * self.agc_fraction
+                upcoming = min(max(self.agc_gains[1] + step, self.GAIN_LOW), self.GAIN_HIGH)
+                self.agc_gains = [self.agc_gains[1], upcoming]
+                self.agc_fill = 0
+                self.agc_sum = 0.0
         return out
 
     @property
     def agc_gain(self):
-        return 2.0 ** (self.agc_log or 0.0)
+        return 2.0 ** self.agc_gains[0]
 
     def process(self, x, capture=None):
         """Converter samples to (CIC output, matched-filter output)."""
-        y, self.dc_state = signal.lfilter(self.dc_b, self.dc_a, x, zi=self.dc_state)
+        y = x
+        if self.dc_shift:
+            y, self.dc_state = signal.lfilter(self.dc_b, self.dc_a, x, zi=self.dc_state)
         y = self.mix(y)
         if self.ratio > 1:
             cic, self.cic_state, self.cic_count = self.decimate(
@@ -137,6 +158,7 @@ class FrontEnd:
         if len(levelled) == 0:
             return cic, levelled
         mf, self.mf_state = signal.lfilter(self.matched, 1.0, levelled, zi=self.mf_state)
+        mf = saturate(mf)
         if capture is not None:
             for name, value in (("mixer", y), ("cic", cic), ("halfband", hb),
                                 ("agc", levelled), ("matched", mf)):

@@ -12,7 +12,7 @@ class Scenario:
                  rate=onair.RATE_1_2, size_class=2, data_blocks=8, lead_symbols=1500,
                  pre_symbols=256, post_symbols=64, seed=1, esn0_db=None, cfo_hz=0.0,
                  drift_hz_s=0.0, ppm=0.0, phase_jumps=(), dropouts=(), rms_lsb=512.0,
-                 level=512.0, receiver=None):
+                 level=512.0, acquire_esn0_db=None, acquire_symbols=0, receiver=None):
         self.modulation = modulation
         self.rng = np.random.default_rng(seed)
         self.modulator = Modulator(build, ratio, rolloff, level=level)
@@ -24,8 +24,15 @@ class Scenario:
         self.burst = onair.Burst(self.lead + self.data, modulation)
         self.pre = int(round(pre_symbols * self.sps))
         self.post = int(round(post_symbols * self.sps))
+        # noise step from the acquisition level to the test level, in receiver samples
+        self.step_sample = None
+        steps = ()
+        if acquire_esn0_db is not None:
+            step = self.pre + acquire_symbols * self.sps
+            self.step_sample = int(round(step / (1 + ppm * 1e-6)))
+            steps = [(0, acquire_esn0_db), (self.step_sample, esn0_db)]
         self.channel = Channel(self.fs, self.rs, esn0_db, cfo_hz, drift_hz_s, ppm, phase_jumps,
-                               dropouts, rms_lsb, seed=seed + 1000)
+                               dropouts, rms_lsb, seed=seed + 1000, noise_steps=steps)
         self.receiver_options = dict(receiver or {})
         self.receiver_options.setdefault("rolloff", rolloff)
 
@@ -34,41 +41,53 @@ class Scenario:
         wave = np.concatenate([wave, np.zeros(self.post)])
         return self.channel.apply(wave, self.signal_power)
 
-    def marker_times(self):
-        """Converter sample (receiver clock) where each block's marker ends."""
-        qm = onair.bits_per_symbol(self.modulation)
-        last = self.burst.block_start + 64 // qm - 1
-        tx = self.pre + (last + self.modulator.span / 2) * self.sps
-        return tx / self.channel.ratio
-
     def receive(self, samples, iterations=30):
         receiver = Receiver(self.modulator.build, self.modulator.ratio, self.modulation,
                             **self.receiver_options)
         blocks = receiver.run(samples)
         self.events = receiver.events
+        self.demapper_events = receiver.demapper.events
+        self.receiver = receiver
         return decode_blocks(blocks, self.modulation, iterations)
 
-    def evaluate(self, blocks, window_symbols=48):
-        """Matches received blocks to sent ones; lock time counts from burst start."""
-        expected = self.marker_times()
-        window = window_symbols * self.sps
-        matched = {}
-        lock = None
+    def symbols_from_start(self, sample):
+        """Receiver converter sample to symbols after the start of the burst."""
+        return (sample * self.channel.ratio - self.pre) / self.sps
+
+    def lock_time(self):
+        """First marker lock whose header is readable, in symbols from burst start."""
+        pending = None
+        for event in self.demapper_events:
+            if event[0] == "marker lock":
+                pending = event[1]
+            elif event[0] == "header" and pending is not None:
+                return self.symbols_from_start(pending)
+            elif event[0] in ("marker lost", "header bad"):
+                pending = None
+        return None
+
+    def marker_locked(self, sample):
+        """Whether the framer follows the blocks at a receiver sample."""
+        locked = False
+        for event in self.demapper_events:
+            if event[1] > sample:
+                break
+            locked = event[0] in ("marker lock", "header")
+        return locked
+
+    def evaluate(self, blocks):
+        """Matches decoded blocks to the sent data blocks in order, as the testbench does."""
+        good = set()
+        following = 0
         for block in blocks:
-            index = int(np.argmin(np.abs(expected - block["time"])))
-            if abs(expected[index] - block["time"]) > window:
+            if block["uncorrectable"]:
                 continue
-            sent = self.burst.blocks[index]
-            good = block["word"] == sent.word and not block["uncorrectable"] and \
-                np.array_equal(block["bits"], sent.info)
-            if lock is None and block["word"] == sent.word and \
-                    np.mean(block["bits"] != sent.info) < 0.2:
-                lock = (block["time"] - self.pre / self.channel.ratio) / self.sps * \
-                    self.channel.ratio
-            matched[index] = matched.get(index, False) or good
-        first = len(self.lead)
-        data = range(first, len(self.burst.blocks))
-        errors = sum(1 for i in data if not matched.get(i, False))
-        lead_found = sum(1 for i in range(first) if i in matched)
-        return {"blocks": len(data), "errors": errors, "lock_symbols": lock,
-                "lead_found": lead_found, "received": len(blocks)}
+            for j in range(following, len(self.data)):
+                sent = self.data[j]
+                if block["word"] == sent.word and np.array_equal(block["bits"], sent.info):
+                    good.add(j)
+                    following = j + 1
+                    break
+        acquired = self.step_sample is None or self.marker_locked(self.step_sample)
+        return {"blocks": len(self.data), "errors": len(self.data) - len(good),
+                "lock_symbols": self.lock_time(), "received": len(blocks), "acquired": acquired}

@@ -2,160 +2,202 @@
 import cmath
 import math
 
-import numpy as np
+SYMBOL_RADIUS = 2896.0
+CYCLE = 2.0 ** 32
+PHASE_TO_RADIANS = 2 * math.pi / CYCLE
+
+# nominal interpolator step, offload quantum and the amount it removes per unit of R
+BUILD_CONSTANTS = {
+    "large": dict(step=0x1333333 / 2 ** 24, quantum=2560, removed=12288, threshold=24576),
+    "small": dict(step=2.0, quantum=2048, removed=16384, threshold=32768),
+}
+DEFAULTS = {
+    "large": dict(timing_kp=6, timing_ki=8),
+    "small": dict(timing_kp=5, timing_ki=7),
+}
+# The saturation limits of the datapath are kept, because they bound the loops while
+# the AGC settles after a burst starts out of silence.
+SAMPLE_LIMIT = 32767.0
+WIDE_LIMIT = 131071.0
+TAP_LIMIT = 8.0
+TIMING_INTEGRAL_LIMIT = 2.0 ** 22
+TIMING_ADJUST_LIMIT = 2.0 ** 20
+CARRIER_FREQUENCY_LIMIT = 2.0 ** 28
+OFFLOAD_SPACING = 16
 
 
-def loop_gains(bandwidth, damping=0.707, detector_gain=1.0):
-    """Proportional and integral gains of a second-order loop, bandwidth as Bn*T."""
-    theta = bandwidth / (damping + 1 / (4 * damping))
-    scale = 1 + 2 * damping * theta + theta * theta
-    return (4 * damping * theta / scale / detector_gain,
-            4 * theta * theta / scale / detector_gain)
+def clamp(x, limit):
+    return -limit if x < -limit else (limit if x > limit else x)
+
+
+def saturate(z, limit):
+    if -limit <= z.real <= limit and -limit <= z.imag <= limit:
+        return z
+    return complex(clamp(z.real, limit), clamp(z.imag, limit))
+
+
+def wrap(phase):
+    """Phase in 2^-32 cycles to the signed range."""
+    return (phase + CYCLE / 2) % CYCLE - CYCLE / 2
 
 
 class Tracker:
-    def __init__(self, mf_sps, qm, timing_bn=(0.005, 0.002), carrier_bn=(0.02, 0.008),
-                 timing_kd=1.0, cma_mu=2e-3, lms_mu=5e-4, frequency_window=None, frequency_settle=64, lock_on=None,
-                 lock_off=None, lock_average=1 / 512):
-        self.half_step = mf_sps / 2
-        self.qm = qm
-        self.timing = [loop_gains(b, detector_gain=timing_kd) for b in timing_bn]
-        self.carrier = [loop_gains(b) for b in carrier_bn]
-        self.cma_mu = cma_mu
-        self.lms_mu = lms_mu
-        self.frequency_window = frequency_window if frequency_window is not None else (
-            512 if qm == 2 else 256)
-        self.frequency_settle = frequency_settle
-        self.lock_on = lock_on if lock_on is not None else (0.25 if qm == 1 else 0.1)
-        self.lock_off = lock_off if lock_off is not None else (0.1 if qm == 1 else 0.03)
-        self.lock_average = lock_average
-        self.trace = None
-        self.reset(0.0)
-
-    def reset(self, position):
-        self.position = position
-        self.on_time = False
-        self.line = [0j] * 5
-        self.timing_integral = 0.0
-        self.taps = [0j, 0j, 1 + 0j, 0j, 0j]
-        self.phase = 0.0
-        self.carrier_integral = 0.0
-        self.powers = []
-        self.acquired = self.frequency_window == 0
-        self.lock_power = 0.0
-        self.lock_moment = 0.0
+    def __init__(self, build="large", modulation="qpsk", ratio=1, timing_kp=None, timing_ki=None,
+                 carrier_kp=3, carrier_ki=10, cma_step=8, lms_step=10, lock_threshold=568,
+                 lock_symbols=1024):
+        constants = BUILD_CONSTANTS[build]
+        self.nominal = constants["step"]
+        self.quantum = constants["quantum"]
+        self.removed = constants["removed"] * max(ratio, 1)
+        self.threshold = max(constants["threshold"] * max(ratio, 1), 2.0 ** 22)
+        self.qpsk = modulation in ("qpsk", "dqpsk")
+        timing_kp = DEFAULTS[build]["timing_kp"] if timing_kp is None else timing_kp
+        timing_ki = DEFAULTS[build]["timing_ki"] if timing_ki is None else timing_ki
+        self.timing_kp = 2.0 ** -timing_kp
+        self.timing_ki = 2.0 ** -timing_ki
+        self.carrier_kp = 2.0 ** (16 - carrier_kp)
+        self.carrier_ki = 2.0 ** (16 - carrier_ki)
+        self.cma_gain = 2.0 ** -(23 + cma_step)
+        self.lms_gain = 2.0 ** -(23 + lms_step)
+        self.lock_threshold = lock_threshold
+        self.lock_symbols = max(lock_symbols, 1)
+        self.slip_limit = 2.0 ** 29 if self.qpsk else 2.0 ** 30
+        self.started = False
         self.locked = False
-        self.lost = False
         self.symbols = 0
+        self.slips = 0
 
-    def acquire_frequency(self, order):
-        """Residual carrier frequency from the peak of the M-th power periodogram."""
-        size = 4 * len(self.powers)
-        spectrum = np.abs(np.fft.fft(np.array(self.powers), size))
-        peak = int(np.argmax(spectrum))
-        if peak >= size // 2:
-            peak -= size
-        self.carrier_integral = 2 * math.pi * peak / size / order
-        self.acquired = True
-        self.powers = []
+    def start(self):
+        """Reset every loop, without reporting a loss when locked."""
+        self.started = True
+        self.position = 4.0
+        self.history = [0j, 0j, 0j, 0j]
+        self.strobe = True
+        self.window = [0j] * 5
+        self.timing_integral = 0.0
+        self.adjustment = 0.0
+        self.taps = [0j, 0j, 1 + 0j, 0j, 0j]
+        self.theta = 0.0
+        self.frequency = 0.0
+        self.reference = 0.0
+        self.good = 0
+        self.window_count = 0
+        self.below = 0
+        self.locked = False
+        self.since_offload = 0
 
-    def lock_metric(self):
-        if self.lock_power <= 0:
-            return 0.0
-        return self.lock_moment / self.lock_power
-
-    def run(self, buffer, offset):
-        """Consume matched-filter samples buffer[k] = sample offset + k; returns symbols and times."""
-        out, times = [], []
+    def run(self, samples, first_index):
+        """Matched-filter samples from index first_index to symbols, times and events."""
+        symbols, times, events = [], [], []
+        if not self.started:
+            return symbols, times, events
+        xm1, x0, x1, x2 = self.history
         position = self.position
-        line = self.line
-        taps = self.taps
-        timing_kp, timing_ki = self.timing[1 if self.locked else 0]
-        carrier_kp, carrier_ki = self.carrier[1 if self.locked else 0]
-        adjust = self.timing_integral
-        qpsk = self.qm == 2
-        order = 4 if qpsk else 2
-        scale = 1 / math.sqrt(2)
-        end = len(buffer) + offset - 3
-        while position < end:
-            base = int(position)
-            mu = position - base
-            k = base - offset
-            xm1, x0, x1, x2 = buffer[k - 1], buffer[k], buffer[k + 1], buffer[k + 2]
+        for n, sample in enumerate(samples):
+            xm1, x0, x1, x2 = x0, x1, x2, sample
+            position -= 1.0
+            if position >= 1.0:
+                continue
 
-            # cubic Farrow interpolation
+            # cubic Lagrange interpolation between x(0) and x(1)
+            mu = position
             c1 = -xm1 / 3 - x0 / 2 + x1 - x2 / 6
             c2 = xm1 / 2 - x0 + x1 / 2
             c3 = -xm1 / 6 + x0 / 2 - x1 / 2 + x2 / 6
-            y = ((c3 * mu + c2) * mu + c1) * mu + x0
-            line = [y] + line[:4]
-
-            if self.on_time:
-                # Gardner detector on the last three T/2 samples
-                error = ((line[2] - y) * line[1].conjugate()).real
-                self.timing_integral += timing_ki * error
-                adjust = timing_kp * error + self.timing_integral
-
-                # equalizer, centre tap on the previous on-time sample
-                u = sum(w * x for w, x in zip(taps, line))
-                rotor = cmath.exp(-1j * self.phase)
-                z = u * rotor
-                if qpsk:
-                    d = complex(scale if z.real >= 0 else -scale, scale if z.imag >= 0 else -scale)
-                else:
-                    d = 1.0 if z.real >= 0 else -1.0
-
-                # open-loop frequency estimate first, then the decision-directed loop
-                if not self.acquired:
-                    if self.symbols >= self.frequency_settle:
-                        self.powers.append(z * z if not qpsk else (z * z) * (z * z))
-                        if len(self.powers) == self.frequency_window:
-                            self.acquire_frequency(order)
-                    phase_error = 0.0
-                else:
-                    phase_error = (z * d.conjugate()).imag
-                    self.carrier_integral += carrier_ki * phase_error
-                self.phase += carrier_kp * phase_error + self.carrier_integral
-                if self.phase > math.pi:
-                    self.phase -= 2 * math.pi
-                elif self.phase < -math.pi:
-                    self.phase += 2 * math.pi
-
-                # CMA until lock, decision-directed LMS after
-                if self.locked:
-                    error_eq = d / rotor - u
-                    step = self.lms_mu * error_eq
-                else:
-                    step = self.cma_mu * u * (1.0 - (u * u.conjugate()).real)
-                taps = [w + step * x.conjugate() for w, x in zip(taps, line)]
-
-                # lock detector: moments of equal order, so the average needs no warm-up
-                power = (z * z.conjugate()).real
-                if qpsk:
-                    moment = -((z * z) * (z * z)).real
-                    power = power * power
-                else:
-                    moment = (z * z).real
-                self.lock_power += self.lock_average * (power - self.lock_power)
-                self.lock_moment += self.lock_average * (moment - self.lock_moment)
-                self.symbols += 1
-                metric = self.lock_metric()
-                if not self.locked and self.acquired and metric > self.lock_on and \
-                        self.symbols > 1 / self.lock_average:
-                    self.locked = True
-                    timing_kp, timing_ki = self.timing[1]
-                    carrier_kp, carrier_ki = self.carrier[1]
-                elif self.locked and metric < self.lock_off:
-                    self.locked = False
-                    self.lost = True
-                out.append(z)
-                if self.trace is not None:
-                    self.trace.append((position, self.timing_integral, self.carrier_integral,
-                                       metric, self.locked, abs(u)))
-                times.append(position - 2 * self.half_step)
-            self.on_time = not self.on_time
-            position += self.half_step * (1.0 + adjust)
+            y = saturate(((c3 * mu + c2) * mu + c1) * mu + x0, SAMPLE_LIMIT)
+            window = self.window
+            window.insert(0, y)
+            window.pop()
+            if self.strobe:
+                z = self.symbol(events)
+                symbols.append(z)
+                times.append(first_index + n)
+            self.strobe = not self.strobe
+            position += self.nominal + self.adjustment / 2 ** 24
+        self.history = [xm1, x0, x1, x2]
         self.position = position
-        self.line = line
-        self.taps = taps
-        return out, times
+        return symbols, times, events
+
+    def symbol(self, events):
+        x = self.window
+        taps = self.taps
+
+        # timing loop on the samples before the equalizer
+        gardner = ((x[4] - x[2]) * x[3].conjugate()).real
+        self.timing_integral = clamp(self.timing_integral + gardner * self.timing_ki,
+                                     TIMING_INTEGRAL_LIMIT)
+        self.adjustment = clamp(clamp(gardner * self.timing_kp, TIMING_ADJUST_LIMIT)
+                                + clamp(self.timing_integral / 256, TIMING_ADJUST_LIMIT),
+                                TIMING_ADJUST_LIMIT)
+
+        # equalize, derotate and decide
+        y = saturate(taps[0] * x[0] + taps[1] * x[1] + taps[2] * x[2] + taps[3] * x[3]
+                     + taps[4] * x[4], WIDE_LIMIT)
+        rotor = cmath.exp(1j * self.theta * PHASE_TO_RADIANS)
+        z = saturate(y / rotor, SAMPLE_LIMIT)
+        if self.qpsk:
+            sign_re = 1.0 if z.real >= 0 else -1.0
+            sign_im = 1.0 if z.imag >= 0 else -1.0
+            decision = complex(2048.0 * sign_re, 2048.0 * sign_im)
+            error = sign_re * z.imag - sign_im * z.real
+            good = abs(error) <= (abs(z.real) + abs(z.imag)) * 53 / 128
+        else:
+            sign_re = 1.0 if z.real >= 0 else -1.0
+            decision = complex(2896.0 * sign_re, 0.0)
+            error = sign_re * z.imag * 181 / 128
+            good = abs(z.imag) <= abs(z.real)
+
+        # CMA until lock, decision-directed LMS after
+        if self.locked:
+            update = saturate((decision - z) * rotor, WIDE_LIMIT) * self.lms_gain
+        else:
+            modulus = clamp((y * y.conjugate()).real - SYMBOL_RADIUS ** 2, WIDE_LIMIT * 256)
+            update = saturate(-y * modulus / 2 ** 23, WIDE_LIMIT) * self.cma_gain
+        self.taps = [saturate(w + update * v.conjugate(), TAP_LIMIT) for w, v in zip(taps, x)]
+
+        # carrier loop
+        old_frequency = self.frequency
+        self.theta = (self.theta + self.frequency + error * self.carrier_kp) % CYCLE
+        self.frequency = clamp(self.frequency + error * self.carrier_ki, CARRIER_FREQUENCY_LIMIT)
+
+        # cycle-slip detector
+        if self.locked:
+            deviation = wrap(self.theta - (self.reference + old_frequency))
+            if abs(deviation) <= self.slip_limit:
+                self.reference += old_frequency + deviation / 64
+            else:
+                self.reference += old_frequency + 2 * self.slip_limit * math.copysign(1, deviation)
+                self.slips += 1
+                events.append(("slip", self.symbols))
+            self.reference %= CYCLE
+        else:
+            self.reference = self.theta
+
+        # lock detector over windows of lock_symbols
+        self.good += good
+        self.window_count += 1
+        if self.window_count >= self.lock_symbols:
+            if self.good >= self.lock_threshold:
+                if not self.locked:
+                    events.append(("lock", self.symbols))
+                self.locked = True
+                self.below = 0
+            else:
+                self.below += 1
+                if self.locked and self.below >= 2:
+                    self.locked = False
+                    events.append(("loss", self.symbols))
+            self.good = 0
+            self.window_count = 0
+
+        # move the integrator to the NCO in quanta
+        self.since_offload += 1
+        if self.locked and self.since_offload >= OFFLOAD_SPACING and \
+                abs(self.frequency) >= self.threshold:
+            sign = 1.0 if self.frequency > 0 else -1.0
+            self.frequency -= sign * self.removed
+            events.append(("adjust", sign * self.quantum))
+            self.since_offload = 0
+
+        self.symbols += 1
+        return z
