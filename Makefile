@@ -26,9 +26,22 @@ SLOW_LIBS := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
-# Voted register that synthesis must keep in three copies
+# Memory macro timing views, and the cells the platform bars
+MACRO_LIBS := $(MACROS:%=$(LIB_DIR)/%.lib)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Constraints for the top and for each unit alone
+SDC := syn/mg_modem.sdc
+
+# Units, and the sources of one unit alone
+UNITS := ldd tx dfe acq trk dmp cs arq mac buf host
+unit_sources = rtl/mg_pkg.sv $(filter-out +%,$(shell cat rtl/common/common.f $(wildcard rtl/$(1)/$(1).f)))
+
+# Voted register that synthesis must keep in three copies, and the units
+# whose state registers are voted
 TMR_WIDTH := 8
 TMR_SOURCES := rtl/common/mg_tmr_copy.sv rtl/common/mg_tmr_reg.sv dv/common/mg_tmr_survival.sv
+TMR_UNITS := arq mac
 
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,
 # _TOP and _FILES, and where needed _PRE (run first), _ARGS (plusargs),
@@ -44,7 +57,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model mutants format clean tmr-check
+.PHONY: all lint test elab model mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
 
 all: lint test elab
 
@@ -89,6 +102,37 @@ test-run-%: export TEST_RANDOM_INIT = $($*_RANDOM_INIT)
 test-run-%:
 	@$(SIM_TEST)
 
+# Line and branch coverage of the RTL from the unit tests. Each test runs as
+# declared, with the coverage runner in place of the simulator, so give it a
+# build folder of its own: make coverage BUILD=build/cov. Models are built
+# first, then the tests run, and the report and the annotated sources go to
+# $(BUILD)/coverage/. A test that does not build or pass counts nothing and
+# fails the target, unless it is known to fail.
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_TESTS ?= $(or $(T),$(filter-out top_%,$(TESTS)))
+COVERAGE_GOAL := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+
+coverage:
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@started=$$SECONDS; \
+	$(MAKE) --no-print-directory -j$(JOBS) $(BUILDS:%=coverage-design-%) $(COVERAGE_TESTS:%=test-run-%) \
+	  SIM_TEST='$(call coverage_test,build,$(COVERAGE_DIR))'; \
+	echo "coverage: models built in $$((SECONDS - started)) s"; \
+	$(MAKE) --no-print-directory -j$(JOBS) $(COVERAGE_TESTS:%=test-run-%) \
+	  SIM_TEST='$(call coverage_test,run,$(COVERAGE_DIR))'; \
+	status=0; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "Run time: $$((SECONDS - started)) s on $(JOBS) jobs" | tee -a $(COVERAGE_DIR)/coverage.txt; \
+	exit $$status
+
+# Report again from the last run, after a change of the exclusions
+coverage-report:
+	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING))
+
+coverage-design-%:
+	@$(call coverage_design,$(COVERAGE_DIR),$*,$(FLIST_$*),$(TOP))
+
 # Read each build as synthesis does, then check the voted registers
 elab: $(BUILDS:%=elab-%) tmr-check
 
@@ -96,8 +140,93 @@ elab-%:
 	@echo "elab $*"
 	$(call elab_design,$(FLIST_$*),$(TOP))
 
-tmr-check:
-	$(call tmr_check,$(BUILD)/tmr_check,$(TMR_WIDTH),$(SLOW_LIBS),$(TMR_SOURCES))
+tmr-check: tmr-check-survival $(TMR_UNITS:%=tmr-check-%)
+
+tmr-check-survival:
+	$(call tmr_check,$(BUILD)/tmr_check/survival,mg_tmr_survival,$(TMR_WIDTH),$(SLOW_LIBS),$(TMR_SOURCES))
+
+# Each unit alone, large build; a unit without its file list fails
+tmr-check-%:
+	@[ -f rtl/$*/$*.f ] || { echo "tmr check: rtl/$*/$*.f is missing, so mg_$* is not checked"; exit 1; }
+	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*))
+
+# Synthesize one unit of the large build alone: make synth-unit U=dmp
+synth-unit:
+	@[ -f rtl/$(U)/$(U).f ] || { echo "name a unit with a file list, such as U=dmp"; exit 1; }
+	@$(MAKE) --no-print-directory synth-run-large.mg_$(U)
+	@cat $(BUILD)/synth/large/mg_$(U)/report.txt
+
+# Synthesize each build at the slow corner with the memory macros, into
+# build/synth/<build>/<top>/. Until every unit has its file list, each unit
+# that has one is synthesized alone in place of the top. A top whose layout
+# estimate misses the clock fails the target.
+SYNTH_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
+SYNTH_TOPS := $(if $(filter-out $(SYNTH_UNITS),$(UNITS)),$(SYNTH_UNITS:%=mg_%),$(TOP))
+SYNTH_JOBS ?= 4
+SYNTH_THREADS ?= $(if $(filter $(TOP),$(SYNTH_TOPS)),4,2)
+
+synth:
+	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) \
+	  $(foreach build,$(BUILDS),$(SYNTH_TOPS:%=synth-run-$(build).%)) || true
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  summary=$(BUILD)/synth/$$build/summary.txt; \
+	  printf '%-10s %9s %9s %8s %9s %6s\n' top estimate netlist cells registers macros > $$summary; \
+	  for top in $(SYNTH_TOPS); do \
+	    row=$(BUILD)/synth/$$build/$$top/row.txt; slack=; \
+	    [ -f $$row ] && read -r name slack rest < $$row; \
+	    if ! [[ "$$slack" =~ ^-?[0-9]+$$ ]]; then \
+	      echo "FAIL synth $$build $$top: no report"; failed=$$((failed + 1)); continue; \
+	    fi; \
+	    cat $$row >> $$summary; \
+	    if [ $$slack -lt 0 ]; then \
+	      echo "FAIL synth $$build $$top: the estimate misses the clock by $$((-slack)) ps"; \
+	      failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	  echo "synth $$build, slack in ps ($$summary):"; \
+	  cat $$summary; \
+	done; \
+	[ $$failed -eq 0 ]
+
+synth-run-%: SYNTH_BUILD = $(basename $*)
+synth-run-%: SYNTH_TOP = $(patsubst .%,%,$(suffix $*))
+synth-run-%: SYNTH_DIR = $(BUILD)/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
+synth-run-%:
+	@echo "synth $(SYNTH_BUILD) $(SYNTH_TOP)"
+	@$(call synth_top,$(SYNTH_TOP),$(SYNTH_DIR),$(SDC),$(SLOW_LIBS),$(MACRO_LIBS),$(DONT_USE),\
+	  $(patsubst +define+%,%,$(filter +define+%,$(file <$(FLIST_$(SYNTH_BUILD))))),\
+	  $(if $(filter $(TOP),$(SYNTH_TOP)),$(FLIST_$(SYNTH_BUILD)),\
+	    rtl/mg_pkg.sv rtl/common/common.f rtl/$(SYNTH_TOP:mg_%=%)/$(SYNTH_TOP:mg_%=%).f),\
+	  $(SYNTH_THREADS)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
+
+# Lay out the units of one build, outside CI, each synthesized alone and laid
+# out from one configuration: make pnr PNR_TOPS=mg_cs. A unit passes when its
+# routing has no DRC violation and setup and hold are met at both corners.
+PNR_BUILD ?= large
+PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
+
+pnr:
+	@$(MAKE) --no-print-directory -k $(PNR_TOPS:%=pnr-run-%)
+
+pnr-run-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$*
+pnr-run-%: PNR_RESULTS = $(PNR_DIR)/logs/asap7/$*/base
+pnr-run-%:
+	@$(MAKE) --no-print-directory synth-run-$(PNR_BUILD).$*
+	@echo "pnr $(PNR_BUILD) $*"
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@$(call pnr_flow,$(PNR_DIR),$*,$(BUILD)/synth/$(PNR_BUILD)/$*/$*.v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/flow.log"; exit 1; }
+	@python3 -c 'import json, sys; \
+	  route = json.load(open(sys.argv[1])); final = json.load(open(sys.argv[2])); \
+	  print(route["detailedroute__route__drc_errors"], final["finish__timing__setup__ws"], \
+	        final["finish__timing__hold__ws"], final["finish__design__instance__count__stdcell"])' \
+	  $(PNR_RESULTS)/5_2_route.json $(PNR_RESULTS)/6_report.json > $(PNR_DIR)/result.txt \
+	  || { echo "FAIL pnr $(PNR_BUILD) $*: the flow's reports lack a result"; exit 1; }
+	@read -r drc setup hold cells < $(PNR_DIR)/result.txt; \
+	echo "pnr $(PNR_BUILD) $*: $$cells cells, setup slack $$setup ps, hold slack $$hold ps, $$drc DRC violations"; \
+	awk -v drc=$$drc -v setup=$$setup -v hold=$$hold 'BEGIN { exit !(drc == 0 && setup >= 0 && hold >= 0) }' \
+	  || { echo "FAIL pnr $(PNR_BUILD) $*"; exit 1; }
 
 # Model-check the protocols, outside CI
 model:
