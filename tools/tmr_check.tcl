@@ -1,50 +1,87 @@
 # Voted register survival check
 
-lassign $argv out_dir width libs sources
+lassign $argv out_dir top expected_bits libs sources
 file mkdir $out_dir
 
 # Synthesize at the slow corner
-puts "tmr check: synthesizing mg_tmr_survival"
+puts "tmr check: synthesizing $top"
 read_liberty {*}$libs
-read_rtl -top mg_tmr_survival -include rtl/common {*}$sources
-link_design mg_tmr_survival
+read_rtl -top $top -include rtl/common {*}$sources
+link_design $top
 synthesize
 write_netlist -flat $out_dir/netlist.v
+write_register_record -flat $out_dir/registers.tsv
 
-# Read back the sequential cells
+# Collect the sequential cells of the netlist
 set handle [open $out_dir/netlist.v r]
 set netlist [read $handle]
 close $handle
-
-set failures 0
-set flops 0
+set flops [dict create]
 foreach {match cell name} [regexp -all -inline {\n\s*([A-Za-z]\w*)\s+\\?(\S+)\s*\(} $netlist] {
-  if {![regexp {^(DFF|SDF|DHL|DLL)} $cell]} {
+  if {[regexp {^(DFF|SDF|DHL|DLL|ASYNC)} $cell]} {
+    dict set flops $name $cell
+  }
+}
+
+# Group the register bits of every copy by instance and bit
+set handle [open $out_dir/registers.tsv r]
+set record [split [read $handle] "\n"]
+close $handle
+set failures 0
+set holders [dict create]
+foreach line $record {
+  if {$line eq "" || [string match #* $line]} {
     continue
   }
-  incr flops
-  if {[regexp {g_copy\[(\d+)\]\.u_copy\.value_q\[(\d+)\]} $name -> copy bit]} {
-    lappend holders($bit) $copy
-  } else {
-    puts "tmr check: unexpected sequential cell $cell $name"
+  lassign [split $line "\t"] source fate instance
+  if {![regexp {^(.*)\.g_copy\[(\d+)\]\.u_copy[./]value_q(?:\[(\d+)\])?$} $source -> owner copy bit]} {
+    continue
+  }
+  if {$bit eq ""} {
+    set bit 0
+  }
+  set key "$owner bit $bit"
+  if {$fate ne "kept"} {
+    puts "tmr check: $key, copy $copy has no flip-flop of its own ($fate: [lindex [split $line "\t"] end])"
+    incr failures
+  } elseif {![dict exists $flops $instance]} {
+    puts "tmr check: $key, copy $copy names $instance, which is no flip-flop of the netlist"
+    incr failures
+  }
+  dict lappend holders $key [list $copy $instance]
+}
+
+# Expect three copies of every bit, each in a flip-flop of its own
+set voted_flops 0
+dict for {key entries} $holders {
+  set copies [lsort -unique [lmap entry $entries {lindex $entry 0}]]
+  set cells [lsort -unique [lmap entry $entries {lindex $entry 1}]]
+  if {[llength $entries] != 3 || $copies ne {0 1 2} || [llength $cells] != 3} {
+    puts "tmr check: $key is held by [llength $cells] flip-flops (copies $copies)"
+    incr failures
+  }
+  incr voted_flops [llength $cells]
+}
+
+# A design without voted bits, or with fewer than expected, has lost them
+set bits [dict size $holders]
+if {$bits == 0} {
+  puts "tmr check: $top has no voted register bits"
+  incr failures
+}
+if {$expected_bits > 0} {
+  if {$bits != $expected_bits} {
+    puts "tmr check: $top has $bits voted bits, expected $expected_bits"
+    incr failures
+  }
+  if {[dict size $flops] != $voted_flops} {
+    puts "tmr check: $top has [dict size $flops] flip-flops, [expr {[dict size $flops] - $voted_flops}] of them outside the copies"
     incr failures
   }
 }
 
-# Expect three copies of every bit
-for {set bit 0} {$bit < $width} {incr bit} {
-  if {![info exists holders($bit)]} {
-    set holders($bit) {}
-  }
-  set copies [lsort -unique $holders($bit)]
-  if {[llength $holders($bit)] != 3 || [llength $copies] != 3} {
-    puts "tmr check: bit $bit is held by [llength $holders($bit)] flip-flops (copies $copies)"
-    incr failures
-  }
-}
-
-if {$failures != 0 || $flops != 3 * $width} {
-  puts "tmr check: FAILED, $flops flip-flops for $width voted bits"
+if {$failures != 0} {
+  puts "tmr check: $top FAILED, $failures faults in $bits voted bits"
   exit 1
 }
-puts "tmr check: passed, $flops flip-flops, three for each of $width voted bits"
+puts "tmr check: $top passed, $voted_flops flip-flops, three for each of $bits voted bits"

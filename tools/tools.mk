@@ -8,5 +8,25 @@ SIM_TEST := tools/run_test.sh
 ELAB_FLAGS := --rules chip --no-latches $(addprefix --blackbox ,$(MACROS))
 elab_design = gatesyn lint --top $(2) $(ELAB_FLAGS) -f $(1)
 
-# Synthesize a voted register and count its flip-flops
-tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) "$(strip $(3))" "$(strip $(4))"
+# Synthesize a design and check that each voted bit keeps three flip-flops
+tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) $(3) "$(strip $(4))" "$(strip $(5))"
+
+# Synthesize a top at the slow corner with the memory macros, and report its
+# timing and area
+synth_top = tools/synth.sh $(2) -top $(1) -sdc $(3) -libs "$(strip $(4))" \
+  -macros "$(strip $(5))" -dont_use "$(strip $(6))" -defines "$(strip $(7))" \
+  -sources "$(strip $(8))" -threads $(9)
+
+# Place and route one synthesized top under the stock flow, with the router
+# standing in for OpenROAD. Arguments: work folder, top, netlist, cores.
+PNR_EXE := $(shell command -v laypnr)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(1)) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)) NUM_CORES=$(4) \
+  OPENROAD_EXE=$(PNR_EXE) finish
+
+# Line and branch coverage under Verilator: one test in its build or run
+# phase, a shipped build listed with no stimulus, and the report with the
+# annotated sources
+coverage_test = tools/coverage.sh $(1) $(2)
+coverage_design = tools/coverage.sh design $(1) $(2) "$(3)" $(4)
+coverage_report = tools/coverage.sh report $(1) $(2) $(3) $(4) "$(5)" "$(6)"
