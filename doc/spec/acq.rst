@@ -339,5 +339,6 @@ formed in a low half of 19 bits and a high half that follows one clock later
 with the registered carry. The band-edge accumulators are split at bit 14,
 the rounding point of the outputs, and the sums Su and Sl and the sum and
 difference in the FLL at bit 20. The FLL also gives its leading-one search
-and its normalizing shift a clock each. These steps add some clocks to the
-detector and the FLL, which act once per block of 32 samples or outputs.
+and its normalizing shift a clock each, and registers the operands of its
+multiplier. These steps add some clocks to the detector and the FLL, which
+act once per block of 32 samples or outputs.

@@ -268,12 +268,16 @@ Implementation
 The engine shares two complex multipliers (four 18 by 18 real multipliers
 each, split into two 18 by 9 partial products per stage) over the symbol:
 the filter, the timing detector, the derotation and abs(y)^2 on one, and the
-error rotation, the CMA error and the tap updates on the other. The
-interpolator has three 18-to-24 by 17 multipliers and a constant multiplier
-per part. Each multiply takes three clock stages after its operands are
-registered. The complex multipliers add the partial products of the low and
-the high halves apart and join them in the last stage, so no adder spans a
-full 37-bit product.
+error rotation, the CMA error and the tap updates on the other. Each complex
+multiply takes three clock stages after its operands are registered. The
+partial products of the low and the high halves are added apart and joined in
+the last stage, so no adder spans a full 37-bit product.
+
+The interpolator has three multipliers of 20 to 24 by 17 bits and a constant
+multiplier per part. Each splits both operands in two, forms the four partial
+products (at most 13 by 9 bits) in its first clock, joins the halves of the
+first operand in the second and adds the two sums in the third. An output
+leaves the interpolator 18 clocks after the input sample that produced it.
 
 The timing loop shifts and clamps the detector output in one clock (the
 increment to +-2^24, which saturates the integrator the same way), updates
@@ -281,8 +285,9 @@ the integrator in the next and forms the step in the third. The carrier loop
 takes four clocks per symbol: it shifts the phase error and clamps the
 increment to +-2^29, adds the proportional term to f and theta and updates
 f, moves theta, and then checks for a slip. Every update is done before the
-next symbol reaches the derotation. A tap update clamps the scaled product to
-+-2^25 before the add, which saturates the tap the same way.
+next symbol reaches the derotation. A tap update shifts the product and clamps
+it to +-2^25 in one clock, which saturates the tap the same way, and adds it in
+the next.
 
 Measured performance
 --------------------

@@ -109,3 +109,9 @@ trk_small_bpsk_FILES := dv/trk_unit/tb_trk_small.f
 trk_small_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_small_bpsk/vec --build small --mod bpsk --symbols 6000 --esn0 8 --ppm -200 --freq 0.001
 trk_small_bpsk_ARGS := +vectors=$(BUILD)/trk_small_bpsk/vec +gap=30 +bpsk=1 +rate_div=4 +lock_by=1100 +ser_ppm=2000 +evm_db=-7
 trk_small_bpsk_RANDOM_INIT := $(TRK_INIT)
+
+# Two- and three-stage multipliers at the interpolator widths against the exact product
+TESTS += trk_mult
+trk_mult_TOP := tb_trk_mult
+trk_mult_FILES := rtl/common/common.f dv/trk_unit/tb_trk_mult_lane.sv dv/trk_unit/tb_trk_mult.sv
+trk_mult_SEEDS := 1 2

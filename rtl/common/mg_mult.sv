@@ -1,12 +1,13 @@
-// Two-stage signed multiplier
+// Pipelined signed multiplier
 
 `include "mg_assert.svh"
 
 module mg_mult #(
-    parameter  int unsigned A_W  = 18,
-    parameter  int unsigned B_W  = 18,
-    localparam int unsigned P_W  = A_W + B_W,
-    localparam int unsigned LO_W = B_W / 2
+    parameter  int unsigned A_W    = 18,
+    parameter  int unsigned B_W    = 18,
+    parameter  int unsigned STAGES = 2,
+    localparam int unsigned P_W    = A_W + B_W,
+    localparam int unsigned LO_W   = B_W / 2
 ) (
     input  logic                  clk_i,
     input  logic signed [A_W-1:0] a_i,
@@ -15,6 +16,7 @@ module mg_mult #(
 );
 
   `MG_ASSERT_INIT(widths_legal, A_W >= 2 && B_W >= 4)
+  `MG_ASSERT_INIT(stages_legal, STAGES == 2 || STAGES == 3)
 
   logic        [    LO_W-1:0] b_low;
   logic signed [B_W-LO_W-1:0] b_high;
@@ -24,10 +26,42 @@ module mg_mult #(
   assign b_low  = b_i[LO_W-1:0];
   assign b_high = b_i[B_W-1:LO_W];
 
-  // Form the partial products of the two halves of b, the low half unsigned
-  always_ff @(posedge clk_i) begin
-    low_q  <= a_i * $signed({1'b0, b_low});
-    high_q <= a_i * b_high;
+  if (STAGES == 2) begin : g_two
+    // Form the partial products of the two halves of b, the low half unsigned
+    always_ff @(posedge clk_i) begin
+      low_q  <= a_i * $signed({1'b0, b_low});
+      high_q <= a_i * b_high;
+    end
+  end else begin : g_three
+    // Splitting a as well keeps each first-stage product near 9 by 9 bits, for
+    // operands too wide to form a half product in one clock.
+    localparam int unsigned AL_W = A_W / 2;
+    localparam int unsigned AH_W = A_W - AL_W;
+    localparam int unsigned HI_W = B_W - LO_W;
+
+    logic        [     AL_W-1:0] a_low;
+    logic signed [     AH_W-1:0] a_high;
+    logic        [AL_W+LO_W-1:0] low_low_q;
+    logic signed [  AH_W+LO_W:0] high_low_q;
+    logic signed [  AL_W+HI_W:0] low_high_q;
+    logic signed [AH_W+HI_W-1:0] high_high_q;
+
+    assign a_low  = a_i[AL_W-1:0];
+    assign a_high = a_i[A_W-1:AL_W];
+
+    // Form the four partial products, the low halves unsigned
+    always_ff @(posedge clk_i) begin
+      low_low_q   <= a_low * b_low;
+      high_low_q  <= a_high * $signed({1'b0, b_low});
+      low_high_q  <= $signed({1'b0, a_low}) * b_high;
+      high_high_q <= a_high * b_high;
+    end
+
+    // Join the halves of a
+    always_ff @(posedge clk_i) begin
+      low_q  <= ((A_W + LO_W + 1)'(high_low_q) <<< AL_W) + (A_W + LO_W + 1)'(low_low_q);
+      high_q <= ((P_W - LO_W)'(high_high_q) <<< AL_W) + (P_W - LO_W)'(low_high_q);
+    end
   end
 
   // Add the partial products

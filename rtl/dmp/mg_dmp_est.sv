@@ -195,7 +195,8 @@ module mg_dmp_est
   /* verilator lint_off UNUSEDSIGNAL */
   logic [34:0] scale_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [33:0] scale_q;
+  logic [15:0] llr_scale_q;
+  logic [16:0] recip_q;
   logic [5:0] lead_s_q;
   logic signed [8:0] shift_total;
   logic [80:0] power_wide;
@@ -220,13 +221,21 @@ module mg_dmp_est
       .p_o  (code_product)
   );
 
+  // Register both table reads so that the scale multiplier starts from flops.
+  // Its inputs hold still from step 14 on, so the product is read in place
+  // from step 16.
+  always_ff @(posedge clk_i) begin
+    llr_scale_q <= LLR_SCALE_TABLE[code_dim_q];
+    recip_q <= RECIP_TABLE[norm_q[14:8]];
+  end
+
   mg_mult #(
       .A_W(17),
       .B_W(18)
   ) u_scale (
       .clk_i(clk_i),
-      .a_i  ($signed({1'b0, LLR_SCALE_TABLE[code_dim_q]})),
-      .b_i  ($signed({1'b0, RECIP_TABLE[norm_q[14:8]]})),
+      .a_i  ($signed({1'b0, llr_scale_q})),
+      .b_i  ($signed({1'b0, recip_q})),
       .p_o  (scale_full)
   );
 
@@ -270,7 +279,7 @@ module mg_dmp_est
             shift_o <= 6'd1;
           end else begin
             esn0_o  <= bpsk_i ? ((code_dim_q > 8'd12) ? code_dim_q - 8'd12 : '0) : code_dim_q;
-            scale_o <= 16'({scale_q, 15'd0} >> lead_s_q);
+            scale_o <= 16'({scale_full[33:0], 15'd0} >> lead_s_q);
             if (shift_total < 9'sd1) begin
               shift_o <= 6'd1;
             end else if (shift_total > 9'sd34) begin
@@ -328,8 +337,7 @@ module mg_dmp_est
             code_dim_q <= ESN0_CORR_TABLE[code_raw[7:0]];
           end
         end
-        5'd15: scale_q <= 34'(scale_full);
-        5'd16: lead_s_q <= lead(scale_q);
+        5'd16: lead_s_q <= lead(scale_full[33:0]);
         default: ;
       endcase
     end

@@ -40,6 +40,7 @@ module mg_dmp_front
   endfunction
 
   logic valid_q;
+  logic metric_valid_q;
   mg_cplx_t cur_q;
   mg_cplx_t prev_q;
   logic signed [W-1:0] m0_q;
@@ -50,22 +51,27 @@ module mg_dmp_front
   logic signed [W-1:0] q;
   logic signed [W-1:0] p_prev;
   logic signed [W-1:0] q_prev;
+  logic signed [15:0] comp_re_q;
+  logic signed [15:0] comp_im_q;
 
   // Keep the current and the previous symbol
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+      metric_valid_q <= 1'b0;
       valid_o <= 1'b0;
-      cur_q   <= '0;
-      prev_q  <= '0;
+      cur_q <= '0;
+      prev_q <= '0;
     end else if (clear_i) begin
       valid_q <= 1'b0;
+      metric_valid_q <= 1'b0;
       valid_o <= 1'b0;
-      cur_q   <= '0;
-      prev_q  <= '0;
+      cur_q <= '0;
+      prev_q <= '0;
     end else begin
       valid_q <= sym_valid_i;
-      valid_o <= valid_q;
+      metric_valid_q <= valid_q;
+      valid_o <= metric_valid_q;
       if (sym_valid_i) begin
         cur_q  <= sym_i;
         prev_q <= cur_q;
@@ -94,8 +100,8 @@ module mg_dmp_front
       m1_q <= max_w(abs_w(p_prev + q), abs_w(q_prev - p));
       m2_q <= max_w(abs_w(p_prev - p), abs_w(q_prev - q));
       m3_q <= max_w(abs_w(p_prev - q), abs_w(q_prev + p));
-      comp_re_o <= cur_q.re;
-      comp_im_o <= qpsk_i ? cur_q.im : '0;
+      comp_re_q <= cur_q.re;
+      comp_im_q <= qpsk_i ? cur_q.im : '0;
     end
   end
 
@@ -111,15 +117,24 @@ module mg_dmp_front
       diff0 = (m0_q - m2_q) >>> 1;
       diff1 = '0;
     end
-    diff0_o = sat16(diff0);
-    diff1_o = sat16(diff1);
-    if (differential_i) begin
-      hard_o = {diff1_o[15], diff0_o[15]};
-    end else begin
-      hard_o = {comp_im_o[15], comp_re_o[15]};
+  end
+
+  // Register the outputs, so that the header and the LLR paths start from flops
+  always_ff @(posedge clk_i) begin
+    if (metric_valid_q) begin
+      diff0_o   <= sat16(diff0);
+      diff1_o   <= sat16(diff1);
+      comp_re_o <= comp_re_q;
+      comp_im_o <= comp_im_q;
+      if (differential_i) begin
+        hard_o <= {diff1[W-1], diff0[W-1]};
+      end else begin
+        hard_o <= {comp_im_q[15], comp_re_q[15]};
+      end
     end
   end
 
-  `MG_ASSERT_NEVER(symbols_too_close, sym_valid_i && (valid_q || valid_o), clk_i, rst_ni)
+  `MG_ASSERT_NEVER(symbols_too_close, sym_valid_i && (valid_q || metric_valid_q || valid_o), clk_i,
+                   rst_ni)
 
 endmodule

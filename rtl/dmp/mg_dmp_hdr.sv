@@ -31,6 +31,9 @@ module mg_dmp_hdr
   logic [4:0] step_q;
   logic signed [OUT_W-1:0] value_q[HDR_BITS];
   logic [OUT_W-1:0] energy_q;
+  logic energy_add_q;
+  logic [IN_W-1:0] mag0_q;
+  logic [IN_W-1:0] mag1_q;
   logic [OUT_W-1:0] best_mag_q;
   logic [4:0] best_index_q;
   logic best_negative_q;
@@ -39,8 +42,8 @@ module mg_dmp_hdr
   logic signed [OUT_W-1:0] scan_value;
   logic [OUT_W-1:0] scan_mag;
 
-  function automatic logic [OUT_W-1:0] magnitude(logic signed [IN_W-1:0] value);
-    return value[IN_W-1] ? OUT_W'(-OUT_W'(value)) : OUT_W'(value);
+  function automatic logic [IN_W-1:0] magnitude(logic signed [IN_W-1:0] value);
+    return value[IN_W-1] ? IN_W'(-value) : IN_W'(value);
   endfunction
 
   // Remove the header mask
@@ -56,6 +59,7 @@ module mg_dmp_hdr
       count_q <= '0;
       step_q <= '0;
       energy_q <= '0;
+      energy_add_q <= 1'b0;
       best_mag_q <= '0;
       best_index_q <= '0;
       best_negative_q <= 1'b0;
@@ -63,18 +67,25 @@ module mg_dmp_hdr
       readable_o <= 1'b0;
       hdr_o <= '0;
     end else if (clear_i) begin
-      phase_q  <= COLLECT;
-      count_q  <= '0;
+      phase_q <= COLLECT;
+      count_q <= '0;
       energy_q <= '0;
-      done_o   <= 1'b0;
+      energy_add_q <= 1'b0;
+      done_o <= 1'b0;
     end else begin
       done_o <= 1'b0;
+
+      // Add the magnitudes a clock after they arrive, ahead of the scan
+      energy_add_q <= phase_q == COLLECT && valid_i;
+      if (energy_add_q) begin
+        energy_q <= energy_q + OUT_W'(mag0_q) + OUT_W'(mag1_q);
+      end
+
       unique case (phase_q)
         // Collect the 32 soft values in air order
         COLLECT: begin
           if (valid_i) begin
-            energy_q <= energy_q + magnitude(value0) + (pair_i ? magnitude(value1) : '0);
-            count_q  <= count_q + (pair_i ? 6'd2 : 6'd1);
+            count_q <= count_q + (pair_i ? 6'd2 : 6'd1);
             if (count_q + (pair_i ? 6'd2 : 6'd1) == 6'(HDR_BITS)) begin
               phase_q <= TRANSFORM;
               step_q  <= '0;
@@ -116,6 +127,14 @@ module mg_dmp_hdr
         end
         default: phase_q <= COLLECT;
       endcase
+    end
+  end
+
+  // Register the magnitudes for the energy
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      mag0_q <= magnitude(value0);
+      mag1_q <= pair_i ? magnitude(value1) : '0;
     end
   end
 

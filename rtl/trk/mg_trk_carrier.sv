@@ -64,8 +64,7 @@ module mg_trk_carrier
   logic [RATE_DIV_W-1:0] rate_div;
 
   // The update takes four clocks: shift the error, add the frequency and the
-  // proportional term, move the phase, then check for a slip. Each step has
-  // two-operand adds of at most 32 bits.
+  // proportional term, move the phase, then check for a slip or an offload.
   assign err_shifted = ERR_SHIFTED_W'(phase_error_i) <<< 16;
   assign inc = err_shifted >>> ki_i;
   assign freq_sum = (INC_W + 1)'(freq_q) + (INC_W + 1)'(inc_q);
@@ -97,14 +96,15 @@ module mg_trk_carrier
   logic offload_up;
   logic [4:0] holdoff_q;
   logic signed [PHASE_W-1:0] freq_abs;
+  logic offload_due_q;
 
   assign freq_abs = freq_q[PHASE_W-1] ? -freq_q : freq_q;
-  assign offload = pipe_q[2] && lock_o && holdoff_q == '0 && freq_abs >= threshold_q;
+  assign offload = pipe_q[2] && lock_o && holdoff_q == '0 && offload_due_q;
   assign offload_up = !freq_q[PHASE_W-1];
 
-  // Shift the phase error, the increment clamped, then add the proportional
-  // term to f and theta. These registers hold data only, under the pipe flags.
+  // Data registers of the update. The offload test reads f a clock early.
   always_ff @(posedge clk_i) begin
+    offload_due_q <= freq_abs >= threshold_q;
     if (pd_valid_i) begin
       prop_q <= PHASE_W'(err_shifted >>> kp_i);
       if (inc > ERR_SHIFTED_W'(INC_LIMIT)) begin
@@ -198,7 +198,7 @@ module mg_trk_carrier
   logic pass;
 
   assign window_len = (lock_symbols_i == '0) ? 16'd1 : lock_symbols_i;
-  assign window_end = pd_valid_i && count_q >= window_len - 16'd1;
+  assign window_end = pipe_q[0] && count_q >= window_len - 16'd1;
   assign good_total = 17'(good_q) + 17'(good_i);
   assign pass = good_total >= 17'(lock_threshold_i);
 
@@ -230,7 +230,7 @@ module mg_trk_carrier
         end else if (lock_o) begin
           bad_window_q <= 1'b1;
         end
-      end else if (pd_valid_i) begin
+      end else if (pipe_q[0]) begin
         count_q <= count_q + 16'd1;
         good_q  <= 16'(good_total);
       end

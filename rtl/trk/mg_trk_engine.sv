@@ -35,7 +35,7 @@ module mg_trk_engine
     output logic signed [ TAPS-1:0][TAP_W-1:0] taps_im_o
 );
 
-  localparam int unsigned STAGES = 30;
+  localparam int unsigned STAGES = 31;
   localparam int unsigned TAP_FRAC = 20;
   localparam int unsigned FILT_SHIFT = TAP_FRAC - (TAP_W - OP_W);
   localparam int unsigned Y_W = 24;
@@ -65,21 +65,22 @@ module mg_trk_engine
     return 16'(value);
   endfunction
 
-  // Add a scaled product to a tap and saturate. The product is clamped to
-  // +-2^(TAP_W+1) first, which saturates the sum the same way, so the adder
-  // is only TAP_W + 3 bits wide.
-  function automatic logic signed [TAP_W-1:0] add_tap(logic signed [TAP_W-1:0] tap,
-                                                      logic signed [PROD_W-1:0] value);
-    logic signed [TAP_W+2:0] clamped;
-    logic signed [TAP_W+2:0] sum;
+  // Clamp a scaled product to +-2^(TAP_W+1). This saturates the tap the same
+  // way as the full product would, so the tap adder is only TAP_W + 3 bits wide.
+  function automatic logic signed [TAP_W+2:0] clamp_step(logic signed [PROD_W-1:0] value);
     if (value > PROD_W'(2 ** (TAP_W + 1))) begin
-      clamped = (TAP_W + 3)'(2 ** (TAP_W + 1));
+      return (TAP_W + 3)'(2 ** (TAP_W + 1));
     end else if (value < -PROD_W'(2 ** (TAP_W + 1))) begin
-      clamped = -(TAP_W + 3)'(2 ** (TAP_W + 1));
-    end else begin
-      clamped = (TAP_W + 3)'(value);
+      return -(TAP_W + 3)'(2 ** (TAP_W + 1));
     end
-    sum = (TAP_W + 3)'(tap) + clamped;
+    return (TAP_W + 3)'(value);
+  endfunction
+
+  // Add a clamped step to a tap and saturate
+  function automatic logic signed [TAP_W-1:0] add_tap(logic signed [TAP_W-1:0] tap,
+                                                      logic signed [TAP_W+2:0] step);
+    logic signed [TAP_W+2:0] sum;
+    sum = (TAP_W + 3)'(tap) + step;
     if (sum > (TAP_W + 3)'(TAP_MAX)) begin
       return TAP_MAX;
     end else if (sum < (TAP_W + 3)'(TAP_MIN)) begin
@@ -114,6 +115,8 @@ module mg_trk_engine
   logic signed [OP_W-1:0] eq_err_im_q;
   logic cma_q;
   logic [3:0] step_shift_q;
+  logic signed [TAP_W+2:0] tap_step_re_q;
+  logic signed [TAP_W+2:0] tap_step_im_q;
 
   // Take a strobe sample only when the schedule has room for a frame
   assign sample_ready_o = !(sample_strobe_i && (|stage_q[14:0]));
@@ -252,9 +255,11 @@ module mg_trk_engine
   logic signed [OP_W+7:0] bpsk_err;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [OP_W-1:0] phase_err;
-  logic [OP_W-1:0] phase_err_mag;
+  logic [OP_W-1:0] qpsk_err_mag;
   logic [OP_W+6:0] sector;
-  logic good;
+  logic [OP_W-1:0] err_mag_q;
+  logic [OP_W-1:0] sector_q;
+  logic bpsk_good_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_q[13]) begin
@@ -278,13 +283,8 @@ module mg_trk_engine
              - (z_im_q[15] ? -OP_W'(z_re_q) : OP_W'(z_re_q));
     bpsk_err = ((z_re_q[15] ? -(OP_W + 8)'(z_im_q) : (OP_W + 8)'(z_im_q)) * 181) >>> 7;
     phase_err = bpsk_i ? bpsk_err[OP_W-1:0] : qpsk_err;
-    phase_err_mag = phase_err[OP_W-1] ? OP_W'(-phase_err) : OP_W'(phase_err);
+    qpsk_err_mag = qpsk_err[OP_W-1] ? OP_W'(-qpsk_err) : OP_W'(qpsk_err);
     sector = ((OP_W + 7)'(z_re_fold) + (OP_W + 7)'(z_im_fold)) * (OP_W + 7)'(53);
-    if (bpsk_i) begin
-      good = z_im_fold <= z_re_fold;
-    end else begin
-      good = (OP_W + 7)'(phase_err_mag) <= (sector >> 7);
-    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -292,8 +292,16 @@ module mg_trk_engine
       err_re_q <= OP_W'(dec_re) - OP_W'(z_re_q);
       err_im_q <= OP_W'(dec_im) - OP_W'(z_im_q);
       phase_err_q <= phase_err;
-      good_q <= good;
+      err_mag_q <= qpsk_err_mag;
+      sector_q <= OP_W'(sector >> 7);
+      bpsk_good_q <= z_im_fold <= z_re_fold;
     end
+
+    // Judge the symbol a clock later, for the lock detector
+    if (stage_q[15]) begin
+      good_q <= bpsk_i ? bpsk_good_q : (err_mag_q <= sector_q);
+    end
+
     // The low 8 bits of the squared radius are zero, so the subtraction can
     // follow the shift and needs no wide adder
     if (stage_q[14]) begin
@@ -379,6 +387,12 @@ module mg_trk_engine
     end
   end
 
+  // Scale and clamp each tap step a clock ahead of its add
+  always_ff @(posedge clk_i) begin
+    tap_step_re_q <= clamp_step(pb_re >>> (3 + step_shift_q));
+    tap_step_im_q <= clamp_step(pb_im >>> (3 + step_shift_q));
+  end
+
   // Update the taps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,9 +407,9 @@ module mg_trk_engine
       end
     end else begin
       for (int i = 0; i < TAPS; i++) begin
-        if (stage_q[25+i]) begin
-          tap_re_q[i] <= add_tap(tap_re_q[i], pb_re >>> (3 + step_shift_q));
-          tap_im_q[i] <= add_tap(tap_im_q[i], pb_im >>> (3 + step_shift_q));
+        if (stage_q[26+i]) begin
+          tap_re_q[i] <= add_tap(tap_re_q[i], tap_step_re_q);
+          tap_im_q[i] <= add_tap(tap_im_q[i], tap_step_im_q);
         end
       end
     end

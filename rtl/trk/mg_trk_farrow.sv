@@ -26,7 +26,7 @@ module mg_trk_farrow
   localparam int unsigned S1_W = 22;
   localparam int unsigned S2_W = 24;
   localparam int unsigned V_W = 25;
-  localparam int unsigned DEPTH = 14;
+  localparam int unsigned DEPTH = 18;
   localparam logic [STEP_W-1:0] ONE = STEP_W'(1) << STEP_FRAC;
   localparam logic [STEP_W-1:0] ACC_START = STEP_W'(4) << STEP_FRAC;
   localparam logic signed [15:0] SIXTH = 16'sd10923;
@@ -87,11 +87,11 @@ module mg_trk_farrow
     logic signed [15:0] x1;
     logic signed [15:0] x2;
     logic signed [15:0] x3;
-    logic signed [COEF_W-1:0] c1_q[7];
+    logic signed [COEF_W-1:0] c1_q[8];
     logic signed [COEF_W-1:0] c2_q[4];
     logic signed [COEF_W-1:0] c3_q;
-    logic signed [15:0] base_q[12];
-    logic signed [MU_W-1:0] mu_pipe_q[8];
+    logic signed [15:0] base_q[16];
+    logic signed [MU_W-1:0] mu_pipe_q[9];
     logic signed [COEF_W+MU_W-1:0] m1;
     logic signed [S1_W-1:0] s1_q;
     logic signed [S1_W+MU_W-1:0] m2;
@@ -115,24 +115,25 @@ module mg_trk_farrow
       c3_q <= -COEF_W'(x0) + 3 * COEF_W'(x1) - 3 * COEF_W'(x2) + COEF_W'(x3);
       base_q[0] <= x1;
       mu_pipe_q[0] <= $signed({1'b0, mu_q});
-      for (int i = 1; i < 7; i++) begin
+      for (int i = 1; i < 8; i++) begin
         c1_q[i] <= c1_q[i-1];
       end
       for (int i = 1; i < 4; i++) begin
         c2_q[i] <= c2_q[i-1];
       end
-      for (int i = 1; i < 12; i++) begin
+      for (int i = 1; i < 16; i++) begin
         base_q[i] <= base_q[i-1];
       end
-      for (int i = 1; i < 8; i++) begin
+      for (int i = 1; i < 9; i++) begin
         mu_pipe_q[i] <= mu_pipe_q[i-1];
       end
     end
 
     // Evaluate the cubic by Horner's rule
     mg_mult #(
-        .A_W(COEF_W),
-        .B_W(MU_W)
+        .A_W   (COEF_W),
+        .B_W   (MU_W),
+        .STAGES(3)
     ) u_m1 (
         .clk_i(clk_i),
         .a_i  (c3_q),
@@ -141,30 +142,32 @@ module mg_trk_farrow
     );
 
     always_ff @(posedge clk_i) begin
-      s1_q <= S1_W'(m1 >>> 16) + S1_W'(c2_q[2]);
+      s1_q <= S1_W'(m1 >>> 16) + S1_W'(c2_q[3]);
     end
 
     mg_mult #(
-        .A_W(S1_W),
-        .B_W(MU_W)
+        .A_W   (S1_W),
+        .B_W   (MU_W),
+        .STAGES(3)
     ) u_m2 (
         .clk_i(clk_i),
         .a_i  (s1_q),
-        .b_i  (mu_pipe_q[3]),
+        .b_i  (mu_pipe_q[4]),
         .p_o  (m2)
     );
 
     always_ff @(posedge clk_i) begin
-      s2_q <= S2_W'(m2 >>> 16) + S2_W'(c1_q[5]);
+      s2_q <= S2_W'(m2 >>> 16) + S2_W'(c1_q[7]);
     end
 
     mg_mult #(
-        .A_W(S2_W),
-        .B_W(MU_W)
+        .A_W   (S2_W),
+        .B_W   (MU_W),
+        .STAGES(3)
     ) u_m3 (
         .clk_i(clk_i),
         .a_i  (s2_q),
-        .b_i  (mu_pipe_q[6]),
+        .b_i  (mu_pipe_q[8]),
         .p_o  (m3)
     );
 
@@ -174,8 +177,9 @@ module mg_trk_farrow
 
     // Divide by six and add the base sample
     mg_mult #(
-        .A_W(V_W),
-        .B_W(16)
+        .A_W   (V_W),
+        .B_W   (16),
+        .STAGES(3)
     ) u_sixth (
         .clk_i(clk_i),
         .a_i  (v_q),
@@ -184,7 +188,7 @@ module mg_trk_farrow
     );
 
     assign delta = V_W'((sixth + (V_W + 16)'(32768)) >>> 16);
-    assign sum   = (V_W + 1)'(delta) + (V_W + 1)'(base_q[11]);
+    assign sum   = (V_W + 1)'(delta) + (V_W + 1)'(base_q[15]);
 
     always_ff @(posedge clk_i) begin
       if (sum > 32767) begin
