@@ -24,7 +24,7 @@ module mg_acq_fll
   localparam int unsigned SUM_W = 41;
   localparam int unsigned IN_LO_W = 20;
   localparam int unsigned IN_HI_W = 40 - IN_LO_W;
-  localparam int unsigned STEPS = 13;
+  localparam int unsigned STEPS = 16;
 
   logic        [  STEPS-1:0] step_q;
   logic        [IN_LO_W-1:0] total_lo_q;
@@ -36,8 +36,8 @@ module mg_acq_fll
   logic        [        5:0] lead_q;
   logic signed [       17:0] norm_q;
   logic        [        5:0] index_q;
-  logic signed [       17:0] mul_a;
-  logic signed [       17:0] mul_b;
+  logic signed [       17:0] mul_a_q;
+  logic signed [       17:0] mul_b_q;
   logic signed [       35:0] product;
   logic signed [       35:0] scaled;
   logic signed [       16:0] ratio_q;
@@ -97,16 +97,18 @@ module mg_acq_fll
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // Discriminator, loop gain and rate scaling on one multiplier
-  always_comb begin
-    mul_a = norm_q;
-    mul_b = $signed({1'b0, mg_acq_tables_pkg::RECIP[index_q]});
-    if (step_q[6]) begin
-      mul_a = 18'(ratio_q);
-      mul_b = $signed({2'b00, gain_i});
-    end else if (step_q[9]) begin
-      mul_a = velocity_q;
-      mul_b = $signed({1'b0, mant_i});
+  // Discriminator, loop gain and rate scaling on one multiplier. The operands
+  // are picked a clock ahead, so that the multiplier starts from flops.
+  always_ff @(posedge clk_i) begin
+    if (step_q[7]) begin
+      mul_a_q <= 18'(ratio_q);
+      mul_b_q <= $signed({2'b00, gain_i});
+    end else if (step_q[11]) begin
+      mul_a_q <= velocity_q;
+      mul_b_q <= $signed({1'b0, mant_i});
+    end else begin
+      mul_a_q <= norm_q;
+      mul_b_q <= $signed({1'b0, mg_acq_tables_pkg::RECIP[index_q]});
     end
   end
 
@@ -115,25 +117,25 @@ module mg_acq_fll
       .B_W(18)
   ) u_mult (
       .clk_i(clk_i),
-      .a_i  (mul_a),
-      .b_i  (mul_b),
+      .a_i  (mul_a_q),
+      .b_i  (mul_b_q),
       .p_o  (product)
   );
 
   assign scaled = product >>> 16;
 
   always_ff @(posedge clk_i) begin
-    if (step_q[5]) begin
+    if (step_q[6]) begin
       if (total_q == '0) ratio_q <= '0;
       else if (scaled > 36'sd32767) ratio_q <= 17'sd32767;
       else if (scaled < -36'sd32767) ratio_q <= -17'sd32767;
       else ratio_q <= 17'(scaled);
     end
-    if (step_q[8]) velocity_q <= 18'(product >>> (5'd16 + 5'(gear_i)));
-    if (step_q[11]) delta_o <= NCO_W'(product >>> shift_i);
+    if (step_q[10]) velocity_q <= 18'(product >>> (5'd16 + 5'(gear_i)));
+    if (step_q[14]) delta_o <= NCO_W'(product >>> shift_i);
   end
 
-  assign done_o  = step_q[12];
+  assign done_o  = step_q[15];
   assign ratio_o = ratio_q;
   assign level_o = {lead_q, index_q};
 

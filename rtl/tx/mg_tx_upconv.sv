@@ -226,17 +226,20 @@ module mg_tx_upconv
 
   // Rail gain
   localparam int unsigned MB_B_W = 14;
-  logic signed [SUM_W-1:0] mb_a;
+  logic signed [SUM_W-1:0] mb_a_q;
   logic signed [SUM_W+MB_B_W-1:0] mb_p;
 
-  assign mb_a = tok_q[9] ? y_i_q : y_q_q;
+  // Pick the rail a clock ahead, so that the multiplier starts from flops
+  always_ff @(posedge clk_i) begin
+    mb_a_q <= tok_q[8] ? y_i_q : y_q_q;
+  end
 
   mg_mult #(
       .A_W(SUM_W),
       .B_W(MB_B_W)
   ) u_mul_gain (
       .clk_i(clk_i),
-      .a_i  (mb_a),
+      .a_i  (mb_a_q),
       .b_i  ($signed({1'b0, g_q})),
       .p_o  (mb_p)
   );
@@ -254,23 +257,30 @@ module mg_tx_upconv
   end
 
   // Complex mixing, one product per clock
-  logic signed [Z_W-1:0] mc_a;
-  logic signed [TRIG_W-1:0] mc_b;
+  logic signed [Z_W-1:0] mc_a_q;
+  logic signed [TRIG_W-1:0] mc_b_q;
   logic signed [Z_W+TRIG_W-1:0] mc_p;
   logic signed [MIX_W-1:0] mix_first_q;
   logic signed [MIX_W-1:0] mix_re_q;
   logic signed [MIX_W-1:0] mix_im_q;
 
-  always_comb begin
-    mc_a = z_i_q;
-    mc_b = cos3_q;
+  // Load the operands of zI cos, zQ sin, zI sin and zQ cos (tokens 12 to 15) a
+  // clock ahead. The first two take the values that z_i_q, z_q_q and cos3_q
+  // are loaded with in that clock, so the latency stays the same.
+  always_ff @(posedge clk_i) begin
     if (tok_q[13]) begin
-      mc_a = z_q_q;
-      mc_b = sin3_q;
+      mc_a_q <= z_i_q;
     end else if (tok_q[14]) begin
-      mc_b = sin3_q;
-    end else if (tok_q[15]) begin
-      mc_a = z_q_q;
+      mc_a_q <= z_q_q;
+    end else begin
+      mc_a_q <= Z_W'(mb_p >>> 12);
+    end
+    if (tok_q[11]) begin
+      mc_b_q <= cos2_q;
+    end else if (tok_q[12] || tok_q[13]) begin
+      mc_b_q <= sin3_q;
+    end else begin
+      mc_b_q <= cos3_q;
     end
   end
 
@@ -279,8 +289,8 @@ module mg_tx_upconv
       .B_W(TRIG_W)
   ) u_mul_mix (
       .clk_i(clk_i),
-      .a_i  (mc_a),
-      .b_i  (mc_b),
+      .a_i  (mc_a_q),
+      .b_i  (mc_b_q),
       .p_o  (mc_p)
   );
 
