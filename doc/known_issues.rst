@@ -28,17 +28,24 @@ Failing tests
 Timing
 ------
 
-Units have been synthesized only one at a time (``make synth-unit``), not as
-the whole design, so the timing of the top against the 480 MHz clock is not
-measured yet.
+``make synth`` misses the 2,083 ps clock on the full design by 132 ps in the
+large build and 41 ps in the small build (slow corner, layout estimate). The
+worst path in both runs the frame length of ``mg_cs``'s transmit half through
+the CRC byte selection into the CRC register; registering the frame's layout
+when the frame is taken should remove it. The named worst path moves between
+units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
+register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
+the clock (``make synth-unit U=<unit>``). Only ``mg_cs`` and ``mg_buf`` have
+been placed and routed. The equivalence check of routed netlists and the
+simulation of a synthesized netlist have not been run.
 
-Targets not yet measured
-------------------------
+Targets
+-------
 
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first, and the receive chain loses no block of 2,000 at 3.85 dB, measured with ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``). The figure holds for steady state only, because the receiver rarely acquires a burst with 1 MHz of offset at that Es/N0 (see the acquisition target).
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``). The model of the specified loops locks in 14 of 200.
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock.
-* Carrier pull-in over the full ±1 MHz and tracking of ±200 ppm through the whole receive chain; the units meet them only in their own tests.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: not measured, because no two-modem session comes up yet.
+* Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met, see the decoder chapter (``make test T=ldd_unit_cycles``).
 
 Link layer not yet built
 ------------------------
@@ -46,3 +53,11 @@ Link layer not yet built
 * ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch.
 * The frame tables of ``mg_arq`` (SEQ frames held, frames waiting for delivery, EXP queues, pending buffer transfers) are plain flip-flops. Only the protocol state of ``mg_arq`` and ``mg_mac`` is triplicated.
 * Bursts, turns and lead-ins of ``mg_mac`` have run only against the channel model of its unit test, not against ``mg_tx`` and ``mg_acq``.
+
+Verification not yet built
+--------------------------
+
+* The reference scenario (a 77.8 KB image by EXP and by SEQ, DQPSK uncoded and at rate 4/5) is not written.
+* Coverage (``make coverage``), the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass.
+* One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
+* The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.

@@ -1,0 +1,94 @@
+# Mangaia-ISL
+
+Mangaia-ISL is a full-duplex crosslink modem in SystemVerilog. It takes
+complex converter samples in and out, and connects to a flight computer over
+AXI4-Lite registers and an AXI4 DMA manager. One RTL gives two builds, large
+(120 MS/s converters, up to 25 Msym/s, 104 decoder lanes, a 64-frame window)
+and small (32 MS/s, up to 4 Msym/s, 16 lanes, an 8-frame window), both on one
+480 MHz clock.
+
+```
+ ADC --> mg_dfe --> mg_trk --> mg_dmp --> mg_ldd --> mg_cs(rx) --> mg_arq(rx) --+
+           ^  \        ^                                 |                     |
+           |   +--> mg_acq                               v                     v
+           +--------(NCO)                            mg_buf <---------> mg_host <--> AXI4-Lite, AXI4, irq
+                                                         |                     ^
+ DAC <-- mg_tx <-- mg_cs(tx) <-- mg_arq(tx) <------------+                     |
+                        ^             ^                                        |
+                        +---- mg_mac -+----------------------------------------+
+```
+
+## Features
+
+Every unit below is in RTL and passes its own tests in both builds. The two
+modems of the top-level testbench do not yet bring up a session between them,
+so the block has not yet carried a frame from host to host (see "Status").
+
+- BPSK, QPSK, DBPSK and DQPSK at 25/R Msym/s (large) or 4/R Msym/s (small).
+- Receive chain: 32-bit NCO, DC removal, CIC with run-time ratio, droop-compensating
+  decimator, AGC, root-raised-cosine matched filter (roll-off 0.25, 0.35, 0.5),
+  band-edge frequency acquisition with a stepped search below the hailing rate,
+  Farrow and Gardner timing recovery, a 5-tap T/2 equalizer (CMA then LMS), a
+  decision-directed carrier loop with lock and slip detectors, marker search over
+  every rotation, Reed-Muller header decoding, Es/N0 estimation and 6-bit LLRs.
+- 5G NR LDPC with 1,024-bit information blocks at rates 1/2, 2/3 and 4/5 or
+  uncoded: a Z-parallel encoder with NR rate matching, and a layered normalized
+  min-sum decoder with up to 30 iterations and early termination.
+- Transmitter with scrambler, marker and header insertion, polyphase RRC
+  interpolation at any ratio, output NCO and a raised-cosine burst ramp.
+- Go-back-n link layer with SEQ and EXP services, PLCWs, sender timeouts, a
+  retransmission limit, hailing, negotiation with commit and revert, recovery
+  to the hailing parameters and teardown. The protocol state is triplicated
+  and voted, and the elaboration check counts three flip-flops per voted bit
+  after synthesis.
+- Frame store in SECDED-protected SRAM macros with ownership tracking, quotas and
+  a background scrub.
+- Host interface with shadowed configuration registers carrying parity, three
+  descriptor rings, an interrupt, link counters and a snapshot window.
+
+The chapters in `doc/` specify each unit, and `doc/interface.rst` specifies the
+ports and registers. `include/mg_regs.h` is the register header for software.
+
+## Using the repository
+
+```
+make lint test elab     # the checks that run on every change
+make model              # protocol models (rumur)
+make synth              # synthesis at the slow corner
+make mutants            # the drawn RTL faults against their tests
+```
+
+`.ci/run` installs the packages these need and runs `make lint test elab`.
+`tools/README.rst` names the tools behind each step and their versions.
+
+## Measured results
+
+Every figure names the make target that measured it. Synthesis and layout use
+the ASAP7 slow corner at 2,083 ps (480 MHz).
+
+| Item | Target | Result | Measured by |
+|---|---|---|---|
+| Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
+| Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
+| Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
+| Implementation loss, QPSK rate 1/2, 1 MHz, 200 ppm | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.35 dB, RTL 0 of 2,000 blocks lost at 3.85 dB | `make phy-long` (`phy_rx_implementation_loss`) |
+| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm | marker lock within 1,500 symbols in 95% of 200 bursts | 11 of 200 (5.5%), not met | `make phy-long` (`phy_rx_acquisition`) |
+| Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
+| Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
+| Full design, worst setup slack | 0 ps or more | large -132 ps, small -41 ps, not met | `make synth` |
+| `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +140 and +192 ps, hold +22 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
+
+The decoder cycle table for every rate and size class is in
+`doc/spec/ldd.rst`. The implementation-loss run lets each burst acquire at
+14 dB and steps the noise to the test level 1,500 symbols before the data,
+for the model and the RTL alike, because the receiver rarely acquires a 1 MHz
+burst at 3 dB (see the acquisition row).
+
+## Status
+
+The two-modem tests hail and answer, but the caller does not hear the
+responder's accept, so no session forms and no end-to-end traffic has run.
+Acquisition at 3 dB and the timing of the full design miss their targets.
+`doc/known_issues.rst` lists every failing test, unmet target and missing
+feature. `doc/design_review.rst` keeps the findings of the design review and
+the tests that cover them.
