@@ -122,7 +122,7 @@ coverage:
 	$(MAKE) --no-print-directory -j$(JOBS) $(COVERAGE_TESTS:%=test-run-%) \
 	  SIM_TEST='$(call coverage_test,run,$(COVERAGE_DIR))'; \
 	status=0; \
-	$(MAKE) --no-print-directory coverage-report || status=1; \
+	$(MAKE) --no-print-directory coverage-report COVERAGE_TESTS='$(COVERAGE_TESTS)' || status=1; \
 	echo "Run time: $$((SECONDS - started)) s on $(JOBS) jobs" | tee -a $(COVERAGE_DIR)/coverage.txt; \
 	exit $$status
 
