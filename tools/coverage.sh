@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
 # Coverage runs under Verilator
-#   tools/coverage.sh build|run COVERAGE_DIR      one test, as test-run-% declares it
-#   tools/coverage.sh design COVERAGE_DIR NAME FILES TOP
-#   tools/coverage.sh report COVERAGE_DIR BUILD EXCLUSIONS GOAL "TESTS" "KNOWN_FAILING"
 set -uo pipefail
 
 mode=$1
@@ -110,6 +107,8 @@ build_design() {
   fi
 }
 
+# Take one test from the environment that test-run-% exports, a shipped build
+# (NAME FILES TOP), or the report (BUILD EXCLUSIONS GOAL TESTS KNOWN_FAILING)
 case $mode in
   build | run)
     dir=$TEST_DIR
@@ -125,6 +124,7 @@ case $mode in
     build_design "$@"
     ;;
   report)
+    rm -f "$coverage_dir/rtl.dat"
     python3 tools/coverage_report.py --dir "$coverage_dir" --build "$1" --exclusions "$2" \
       --goal "$3" --tests "$4" --known-failing "$5"
     status=$?

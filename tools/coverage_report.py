@@ -177,6 +177,22 @@ def main():
         for number in numbers:
             file_lines[file].pop(number, None)
 
+    # Count the misses that hold a return, because Verilator 5.052 never
+    # counts a return inside a branch of a function, even when it runs
+    sources = {}
+
+    def has_return(file, numbers):
+        if file not in sources:
+            sources[file] = Path(file).read_text(encoding="latin-1").splitlines()
+        return any(0 < number <= len(sources[file])
+                   and re.search(r"\breturn\b", sources[file][number - 1]) for number in numbers)
+
+    return_lines = sum(has_return(file, [number]) for file, lines in file_lines.items()
+                       for number, hit in lines.items() if not hit)
+    return_branches = sum(has_return(file, point["lines"] or [line])
+                          for (file, line, _, kind, _), point in points.items()
+                          if kind == "branch" and not point["excluded"] and not point["count"])
+
     # Sum per unit and for the whole RTL
     units = defaultdict(lambda: [0, 0, 0, 0])
     for file in set(file_lines) | set(branches):
@@ -201,7 +217,10 @@ def main():
     line_hit, line_total, branch_hit, branch_total = units["RTL"]
     met = line_total and branch_total and \
         100.0 * line_hit >= args.goal * line_total and 100.0 * branch_hit >= args.goal * branch_total
-    report += ["", f"Goal of {args.goal:g}% of lines and branches: {'met' if met else 'missed'}"]
+    report += ["", f"Of the missed, {return_lines} lines and {return_branches} branches hold a return "
+               "inside a function, which Verilator 5.052 counts as never run even when it runs. "
+               "They stay missed here, so check them in the annotated sources.",
+               "", f"Goal of {args.goal:g}% of lines and branches: {'met' if met else 'missed'}"]
     if not met:
         failures.append("the goal is missed")
 
