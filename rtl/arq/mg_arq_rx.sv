@@ -332,7 +332,7 @@ module mg_arq_rx
       if (record_take && xfer_op_o == XOP_ACCEPT) xfer_op_o = XOP_DROP;
       state_d.dlv_current = 1'b0;
       state_d.exp_count = '0;
-      state_d.vr = state_q.nr;
+      state_d.vr = state_d.nr;
       state_d.gap_open = 1'b0;
       state_d.request = 1'b0;
       state_d.flag = 1'b0;
