@@ -57,7 +57,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
+.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
 
 all: lint test elab
 
@@ -246,6 +246,37 @@ model:
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# Run every formal proof, one SymbiYosys task each, into build/formal/. A
+# proof that ends in anything but a pass, including an undecided induction
+# or a time-out, fails the target.
+FORMAL_PROOFS := mg_buf.core mg_buf.ownership mg_arq.sender mg_arq.receiver mg_arq.progress \
+                 mg_arq.buffers mg_arq.bmc
+
+formal:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  read -r status code seconds < $(BUILD)/formal/$$proof/status 2>/dev/null || status=; \
+	  if [ "$$status" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL formal $$proof: $${status:-no result}, see $(BUILD)/formal/$$proof/logfile.txt"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-run-%:
+	@echo "formal $*"
+	@mkdir -p $(BUILD)/formal
+	@sby -f formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) -d $(BUILD)/formal/$* \
+	  > $(BUILD)/formal/$*.log 2>&1 || true
+	@read -r status code rest < $(BUILD)/formal/$*/status 2>/dev/null || status="no result"; \
+	seconds=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' $(BUILD)/formal/$*/logfile.txt 2>/dev/null \
+	  | grep -o '([0-9]*)' | tr -d '()'); \
+	echo "formal $*: $$status in $${seconds:-?} s"
 
 # Run each drawn mutant of a unit whose tests pass against those tests
 mutants:

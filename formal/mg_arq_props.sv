@@ -1,0 +1,315 @@
+// Go-back-n properties
+
+`include "mg_assert.svh"
+
+module mg_arq_props
+  import mg_pkg::*;
+  import mg_arq_pkg::*;
+#(
+    localparam int unsigned SLOT_W = $clog2(NUM_BUFS)
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            session_reset_i,
+    // sender
+    input logic             [WINDOW_W-1:0] window,
+    input logic                            tx_flushing,
+    input logic                            tx_reset_pending,
+    input logic                            tx_pending,
+    input logic                            tx_go_back,
+    input logic                            tx_limit_hit,
+    input mg_seq_t                         tx_resume,
+    input logic                            txq_valid_i,
+    input logic                            txq_ready_o,
+    input mg_txq_t                         txq_i,
+    input logic                            tx_done_valid_o,
+    input mg_tx_done_t                     tx_done_o,
+    input logic                            frame_req_valid_o,
+    input logic                            frame_req_ready_i,
+    input mg_frame_req_t                   frame_req_o,
+    input mg_seq_t                         vs_o,
+    input mg_seq_t                         va_o,
+    // receiver
+    input logic                            rx_accept,
+    input logic                            rx_rewind,
+    input logic                            rx_ending,
+    input logic                            rx_dlv_current,
+    input logic                            rx_xfer_set,
+    input logic                            rx_xfer_accept,
+    input mg_buf_id_t                      rx_xfer_buf,
+    input logic                            rx_frame_valid_i,
+    input logic                            rx_frame_ready_o,
+    input mg_rx_frame_t                    rx_frame_i,
+    input logic                            rxq_valid_o,
+    input logic                            rxq_ready_i,
+    input mg_rx_deliver_t                  rxq_o,
+    input mg_seq_t                         vr_o,
+    input mg_seq_t                         nr_o,
+    // frame store
+    input logic                            xfer_req_valid_o,
+    input logic                            xfer_req_ready_i,
+    input mg_buf_xfer_req_t                xfer_req_o
+);
+
+  localparam mg_seq_t HALF = mg_seq_t'(1 << (SEQ_W - 1));
+
+  // Handshakes
+  logic txq_take;
+  logic seq_take;
+  logic record_take;
+  logic delivery_take;
+  logic free_take;
+
+  assign txq_take = txq_valid_i && txq_ready_o;
+  assign seq_take = frame_req_valid_o && frame_req_ready_i && frame_req_o.ftype == FRAME_SEQ;
+  assign record_take = rx_frame_valid_i && rx_frame_ready_o;
+  assign delivery_take = rxq_valid_o && rxq_ready_i;
+  assign free_take = xfer_req_valid_o && xfer_req_ready_i && xfer_req_o.to_owner == OWN_FREE;
+
+  // Buffers given to the unit, buffers sent, and accepted frames not yet
+  // offered to the host
+  logic [NUM_BUFS-1:0] held_q;
+  logic [NUM_BUFS-1:0] rx_held_q;
+  logic [NUM_BUFS-1:0] sent_q;
+  logic [NUM_BUFS-1:0] accepted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= '0;
+      rx_held_q  <= '0;
+      sent_q     <= '0;
+      accepted_q <= '0;
+    end else begin
+      if (free_take) begin
+        held_q[xfer_req_o.buf_id[SLOT_W-1:0]]     <= 1'b0;
+        rx_held_q[xfer_req_o.buf_id[SLOT_W-1:0]]  <= 1'b0;
+        accepted_q[xfer_req_o.buf_id[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (delivery_take) begin
+        accepted_q[rxq_o.buf_id[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (txq_take) begin
+        held_q[txq_i.buf_id[SLOT_W-1:0]] <= 1'b1;
+        sent_q[txq_i.buf_id[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (record_take) begin
+        held_q[rx_frame_i.buf_id[SLOT_W-1:0]]    <= 1'b1;
+        rx_held_q[rx_frame_i.buf_id[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (seq_take) begin
+        sent_q[frame_req_o.buf_id[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (rx_xfer_set && rx_xfer_accept) begin
+        accepted_q[rx_xfer_buf[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Follow the SEQ requests taken, and the point of the go-back that the
+  // sender has pending. The request on offer when a go-back happens was
+  // chosen before it, so it is let through. A last request that V(A) has
+  // passed is moved up to V(A) - 1, which changes no check and keeps the
+  // distances small.
+  logic    frame_take;
+  logic    last_valid_q;
+  mg_seq_t last_seq_q;
+  logic    back_exempt_q;
+  mg_seq_t back_point_q;
+  logic    stopped;
+
+  // Distances past V(A) of a request, of the frame after the last request
+  // and of the go-back point, taken as zero for a frame already acknowledged
+  mg_seq_t request_ahead;
+  mg_seq_t next_ahead;
+  mg_seq_t back_ahead;
+  mg_seq_t limit_ahead;
+  logic    back_passed;
+  logic    take_counts;
+
+  function automatic mg_seq_t ahead_of_va(mg_seq_t s);
+    return (seq_diff(s, va_o) >= HALF) ? '0 : seq_diff(s, va_o);
+  endfunction
+
+  assign frame_take = frame_req_valid_o && frame_req_ready_i;
+  assign request_ahead = seq_diff(frame_req_o.seq, va_o);
+  assign next_ahead = ahead_of_va(last_seq_q + 1'b1);
+  assign back_passed = seq_diff(back_point_q, va_o) >= HALF;
+  assign back_ahead = tx_pending ? ahead_of_va(back_point_q) : '0;
+  assign limit_ahead = (back_ahead > next_ahead) ? back_ahead : next_ahead;
+  assign stopped = tx_flushing || tx_reset_pending;
+
+  // An exempt request counts as the last one only when it follows on from it
+  assign take_counts = !last_valid_q || !back_exempt_q || request_ahead <= limit_ahead && seq_diff(
+      frame_req_o.seq, last_seq_q
+  ) - 1'b1 < HALF;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q  <= 1'b0;
+      last_seq_q    <= '0;
+      back_exempt_q <= 1'b0;
+      back_point_q  <= '0;
+    end else begin
+      if (seq_take && take_counts) begin
+        last_valid_q <= 1'b1;
+        last_seq_q   <= frame_req_o.seq;
+      end else if (seq_diff(last_seq_q + 1'b1, va_o) >= HALF) begin
+        last_seq_q <= va_o - 1'b1;
+      end
+      if (!frame_req_valid_o || frame_take) begin
+        back_exempt_q <= 1'b0;
+      end
+      if (tx_go_back && !tx_limit_hit) begin
+        back_exempt_q <= 1'b1;
+        back_point_q  <= tx_resume;
+      end
+      if (stopped) begin
+        last_valid_q <= 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+  // Keep the previous clock for the clocked checks
+  logic    last_accept_q;
+  logic    last_rewind_q;
+  logic    last_ending_q;
+  logic    last_reset_q;
+  logic    last_new_take_q;
+  logic    last_stopped_q;
+  mg_seq_t last_vs_q;
+  mg_seq_t last_vr_q;
+  mg_seq_t last_nr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_accept_q   <= 1'b0;
+      last_rewind_q   <= 1'b0;
+      last_ending_q   <= 1'b0;
+      last_reset_q    <= 1'b0;
+      last_new_take_q <= 1'b0;
+      last_stopped_q  <= 1'b0;
+      last_vs_q       <= '0;
+      last_vr_q       <= '0;
+      last_nr_q       <= '0;
+    end else begin
+      last_accept_q   <= rx_accept;
+      last_rewind_q   <= rx_rewind;
+      last_ending_q   <= rx_ending;
+      last_reset_q    <= session_reset_i;
+      last_new_take_q <= seq_take && frame_req_o.seq == vs_o;
+      last_stopped_q  <= stopped;
+      last_vs_q       <= vs_o;
+      last_vr_q       <= vr_o;
+      last_nr_q       <= nr_o;
+    end
+  end
+
+  // The sender holds no more than the window unacknowledged
+  window_kept :
+  assert property (@(posedge clk_i) !rst_ni || seq_diff(vs_o, va_o) <= mg_seq_t'(window));
+  new_frame_in_window :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(frame_req_valid_o && frame_req_o.ftype == FRAME_SEQ && frame_req_o.seq == vs_o)
+      || seq_diff(
+      vs_o, va_o
+  ) < mg_seq_t'(window));
+
+  // V(S) passes a frame only when the framing unit takes it, and an
+  // acknowledgment completes only frames that were sent
+  vs_steps_on_send :
+  assert property (@(posedge clk_i)
+      !rst_ni || vs_o == last_vs_q || last_new_take_q && vs_o == last_vs_q + 1'b1 || last_stopped_q);
+  ack_only_sent :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(tx_done_valid_o && tx_done_o.status == TXD_ACKED)
+      || sent_q[tx_done_o.buf_id[SLOT_W-1:0]]);
+  free_only_held :
+  assert property (@(posedge clk_i)
+      !rst_ni || !free_take || xfer_req_o.buf_id < BUF_ID_W'(NUM_BUFS)
+      && held_q[xfer_req_o.buf_id[SLOT_W-1:0]]);
+
+  // SEQ requests skip no unacknowledged frame, and follow every go-back
+  request_no_skip :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(seq_take && last_valid_q && !back_exempt_q && !stopped) || request_ahead <= limit_ahead
+      || request_ahead >= HALF);
+  request_after_back :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(seq_take && tx_pending && !back_exempt_q && !stopped) || request_ahead <= back_ahead
+      || request_ahead >= HALF);
+
+  // The receiver accepts only V(R) and steps it by one
+  accept_in_order :
+  assert property (@(posedge clk_i)
+      !rst_ni || !rx_accept || rx_frame_i.ftype == FRAME_SEQ && rx_frame_i.seq == vr_o);
+  vr_steps :
+  assert property (@(posedge clk_i)
+      !rst_ni || vr_o == last_vr_q
+      || last_accept_q && vr_o == last_vr_q + 1'b1
+      || (last_rewind_q || last_ending_q) && seq_diff(
+      last_vr_q, vr_o
+  ) <= seq_diff(
+      last_vr_q, last_nr_q
+  ) || last_reset_q && vr_o == '0);
+  vr_after_accept :
+  assert property (@(posedge clk_i) !rst_ni || !last_accept_q || vr_o == last_vr_q + 1'b1);
+  nr_behind_vr :
+  assert property (@(posedge clk_i) !rst_ni || seq_diff(vr_o, nr_o) <= mg_seq_t'(BUFS_RX));
+  nr_steps :
+  assert property (@(posedge clk_i)
+      !rst_ni || nr_o == last_nr_q || nr_o == last_nr_q + 1'b1 || last_reset_q && nr_o == '0);
+
+  // A frame is offered to the host once per acceptance, SEQ frames at N(R)
+  deliver_once :
+  assert property (@(posedge clk_i)
+      !rst_ni || !delivery_take || accepted_q[rxq_o.buf_id[SLOT_W-1:0]]);
+  deliver_in_order :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(delivery_take && rxq_o.ftype == FRAME_SEQ && rx_dlv_current)
+      || rxq_o.seq == nr_o);
+
+`else
+
+  `MG_ASSERT(window_kept, seq_diff(vs_o, va_o) <= mg_seq_t'(window), clk_i, rst_ni)
+  `MG_ASSERT(
+      new_frame_in_window,
+      frame_req_valid_o && frame_req_o.ftype == FRAME_SEQ && frame_req_o.seq == vs_o |-> seq_diff(
+      vs_o, va_o) < mg_seq_t'(window), clk_i, rst_ni)
+  `MG_ASSERT(vs_steps_on_send, vs_o != $past(vs_o) |-> $past(seq_take && frame_req_o.seq == vs_o)
+                               && vs_o == $past(vs_o) + 1'b1 || $past(stopped), clk_i, rst_ni)
+  `MG_ASSERT(
+      ack_only_sent,
+      tx_done_valid_o && tx_done_o.status == TXD_ACKED |-> sent_q[tx_done_o.buf_id[SLOT_W-1:0]],
+      clk_i, rst_ni)
+  `MG_ASSERT(
+      free_only_held,
+      free_take |-> xfer_req_o.buf_id < BUF_ID_W'(NUM_BUFS) && held_q[xfer_req_o.buf_id[SLOT_W-1:0]],
+      clk_i, rst_ni)
+  `MG_ASSERT(
+      request_no_skip,
+      seq_take && last_valid_q && !back_exempt_q && !stopped |-> request_ahead <= limit_ahead || request_ahead >= HALF,
+      clk_i, rst_ni)
+  `MG_ASSERT(
+      request_after_back,
+      seq_take && tx_pending && !back_exempt_q && !stopped |-> request_ahead <= back_ahead || request_ahead >= HALF,
+      clk_i, rst_ni)
+  `MG_ASSERT(accept_in_order,
+             rx_accept |-> rx_frame_i.ftype == FRAME_SEQ && rx_frame_i.seq == vr_o, clk_i, rst_ni)
+  `MG_ASSERT(vr_steps, vr_o != $past(vr_o) |-> $past(rx_accept) && vr_o == $past(vr_o)
+                       + 1'b1 || $past(rx_rewind || rx_ending) && seq_diff($past(vr_o), vr_o
+                       ) <= $past(seq_diff(vr_o, nr_o)) || $past(session_reset_i) && vr_o == '0,
+             clk_i, rst_ni)
+  `MG_ASSERT(vr_after_accept, $past(rx_accept) |-> vr_o == $past(vr_o) + 1'b1, clk_i, rst_ni)
+  `MG_ASSERT(nr_behind_vr, seq_diff(vr_o, nr_o) <= mg_seq_t'(BUFS_RX), clk_i, rst_ni)
+  `MG_ASSERT(nr_steps, nr_o != $past(nr_o) |-> nr_o == $past(nr_o) + 1'b1 || $past(session_reset_i)
+                       && nr_o == '0, clk_i, rst_ni)
+  `MG_ASSERT(deliver_once, delivery_take |-> accepted_q[rxq_o.buf_id[SLOT_W-1:0]], clk_i, rst_ni)
+  `MG_ASSERT(deliver_in_order,
+             delivery_take && rxq_o.ftype == FRAME_SEQ && rx_dlv_current |-> rxq_o.seq == nr_o,
+             clk_i, rst_ni)
+
+`endif
+
+endmodule
