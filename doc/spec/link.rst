@@ -711,7 +711,7 @@ Decisions
 Test cases
 ----------
 
-The verifiers turn each row into a test. The first column names the
+Each row below becomes a test. The first column names the
 counterexample above, the finding of the design review, or the fault of the
 session or pipeline model that the row guards against.
 
