@@ -251,7 +251,7 @@ model:
 # proof that ends in anything but a pass, including an undecided induction
 # or a time-out, fails the target.
 FORMAL_PROOFS := mg_buf.core mg_buf.ownership mg_arq.sender mg_arq.receiver mg_arq.progress \
-                 mg_arq.buffers mg_arq.bmc
+                 mg_arq.bounded
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true

@@ -4,8 +4,7 @@
 sender
 receiver
 progress
-buffers
-bmc
+bounded
 
 [options]
 sender: mode prove
@@ -14,10 +13,8 @@ receiver: mode prove
 receiver: depth 2
 progress: mode prove
 progress: depth 20
-buffers: mode bmc
-buffers: depth 12
-bmc: mode bmc
-bmc: depth 12
+bounded: mode bmc
+bounded: depth 12
 timeout 600
 
 [engines]
@@ -25,21 +22,21 @@ smtbmc bitwuzla
 
 [script]
 sender: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
-receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_SEPARATE_END_ANSWER -DMG_ARQ_RECEIVER_ENV --no-implicit-memories -I. --top mg_arq_formal \
+receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_RECEIVER_ENV --no-implicit-memories -I. --top mg_arq_formal \
 progress: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_PROGRESS --no-implicit-memories -I. --top mg_arq_formal \
-buffers: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_SEPARATE_END_ANSWER --no-implicit-memories -I. --top mg_arq_formal \
-bmc: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
+bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
   mg_pkg.sv mg_arq_pkg.sv mg_arq_xfer.sv mg_arq_tx.sv mg_arq_rx.sv mg_arq.sv \
   mg_tmr_reg.sv mg_arq_props.sv mg_arq_bind.sv mg_arq_formal.sv
 prep -top mg_arq_formal
-# Each task keeps its own checks, the bmc task keeps them all
+# Each unbounded task keeps its own checks. The bounded task keeps the
+# receiver and buffer checks and runs them without the receiver assumptions.
 select -set sender t:$check n:*window_kept* n:*new_frame_in_window* %u n:*vs_steps_on_send* %u n:*request_* %u n:*lemma_tx_* %u %i
 select -set receiver t:$check n:*accept_in_order* n:*vr_* %u n:*nr_* %u n:*deliver_in_order* %u n:*lemma_rx_* %u %i
 select -set buffers t:$check n:*ack_only_sent* n:*free_only_held* %u n:*deliver_once* %u %i
 sender: chformal -assert -remove @receiver @buffers %u
 receiver: chformal -assert -remove @sender @buffers %u
 progress: chformal -assert -remove @receiver @buffers %u
-buffers: chformal -assert -remove @sender @receiver %u
+bounded: chformal -assert -remove @sender
 
 [files]
 rtl/mg_pkg.sv

@@ -120,17 +120,6 @@ module mg_arq_formal
     end
   end
 
-`ifdef MG_ARQ_SEPARATE_END_ANSWER
-  // Keep the host's answer out of the clock of a session end or reset. An
-  // answer there lets N(R) pass V(R), see the known issues, so the proofs of
-  // the other properties run without that case until the design is fixed.
-  always_comb begin
-    if (session_end_i || session_reset_i) begin
-      assume (!rx_delivered_valid_i);
-    end
-  end
-`endif
-
   // Answer every ownership request in the next clock, as the frame store does
   assign xfer_rsp_valid = xfer_taken_q;
 
