@@ -101,6 +101,9 @@ endtask
 `include "tb_mg_top_selftest.svh"
 `else
 `include "tb_mg_top_modem.svh"
+`include "tb_mg_top_session.svh"
+`include "tb_mg_top_e2e.svh"
+`include "tb_mg_top_periphery.svh"
 `endif
 
 task automatic run_test(string name);
@@ -119,6 +122,14 @@ task automatic run_test(string name);
     "dma_error": dma_error_test();
     "speed": speed_test();
 `endif
-    default: $fatal(1, "no test %s", name);
+    default: begin
+      bit found = 1'b0;
+`ifndef MG_TOP_SELFTEST
+      session_group(name, found);
+      if (!found) e2e_group(name, found);
+      if (!found) periphery_group(name, found);
+`endif
+      if (!found) $fatal(1, "no test %s", name);
+    end
   endcase
 endtask

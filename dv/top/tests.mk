@@ -95,6 +95,9 @@ top_large_random_init_ARGS := +test=session +rates=1 $(TOP_CHANNEL) $(TOP_LARGE_
                               +exp_frames=1 +max_len=300 +drops=0
 top_large_random_init_RANDOM_INIT := mg_modem
 
+# Test groups of their own
+include dv/top/session.mk dv/top/e2e.mk dv/top/periphery.mk
+
 # Longer forms, run by name outside CI
 LONG_TESTS += top_large_session_long
 top_large_session_long_TOP := tb_mg_top

@@ -1,0 +1,1 @@
+# Host periphery and error containment tests

@@ -1,0 +1,1 @@
+# Session bring-up tests

@@ -1,0 +1,8 @@
+// End-to-end traffic tests
+
+task automatic e2e_group(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

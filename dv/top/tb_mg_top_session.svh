@@ -1,0 +1,8 @@
+// Session bring-up tests
+
+task automatic session_group(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
