@@ -14,8 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``link_arq``
-     - Seed 2 fails in the phase where one frame is lost until the hold must time out. The testbench's sender model applies a flagged go-back when it sees the ``go_back`` event, one clock after ``mg_arq`` applied it, so a hand-over of the resume frame in the clock between comes after the go-back in the unit and before it in the model. The link chapter now states when a PLCW is applied and that ``evt_o`` is registered, and the model has to follow it.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
    * - ``top_large_registers``, ``top_small_registers``

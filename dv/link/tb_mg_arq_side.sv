@@ -185,7 +185,6 @@ module tb_mg_arq_side #(
   int unsigned       send_fixed;
   int unsigned       acks_during_fetch;
   int unsigned       acks_during_send;
-  bit                timer_could_run;
   bit                request_open;
   bit                plcw_offered;
   mg_seq_t           history_nr              [       3];
@@ -347,7 +346,7 @@ module tb_mg_arq_side #(
       txq_valid <= 1'b0;
       tx_done_ready <= 1'b0;
     end else begin
-      if (txq_valid && txq_ready) sender.queue(contents[txq_buffers.pop_front()]);
+      if (txq_valid && txq_ready) void'(txq_buffers.pop_front());
       txq_valid <= txq_buffers.size() > 0;
       if (txq_buffers.size() > 0) begin
         txq <= '{
@@ -529,7 +528,6 @@ module tb_mg_arq_side #(
       link_frame        frame;
       link_frame        on_air;
       bit               aborted;
-      send_kind_e       kind;
       @(posedge clk_i);
       frame_req_ready <= 1'b0;
       request_open = 1'b0;
@@ -540,8 +538,6 @@ module tb_mg_arq_side #(
       frame_req_ready <= 1'b0;
       request = frame_req;
       request_open = 1'b1;
-      last_take_seq = frame_req.seq;
-      last_take_at = cycle;
       frame = contents[request.buf_id];
 
       // The request must name the stored frame and the sender's next choice
@@ -552,10 +548,6 @@ module tb_mg_arq_side #(
       on_air = frame.copy();
       on_air.seq = request.seq;
       on_air.session = request.session;
-      kind = sender.sent(on_air);
-      if (kind == SEND_WRONG)
-        fail($sformatf("request for %s taken out of turn", on_air.describe()));
-      if (kind == SEND_AGAIN) seq_resent++;
 
       // Send begin, the read, and the frame on air unless it is aborted
       begin_request.op = BUF_OP_SEND_BEGIN;
@@ -587,11 +579,7 @@ module tb_mg_arq_side #(
           to_peer.push_back('{due: cycle + air_delay, frame: on_air, word: '0});
         end
       end
-      if (aborted) begin
-        aborts++;
-        last_abort_at = cycle;
-        sender.aborted(on_air);
-      end
+      if (aborted) aborts++;
       @(negedge clk_i);
       frame_done_valid <= 1'b1;
       frame_done <= '{buf_id: request.buf_id, aborted: aborted};
@@ -604,20 +592,24 @@ module tb_mg_arq_side #(
     if (sender != null && sender.exp_queued.size() == 0) exp_waiting_since = cycle;
   end
 
-  // A request is the sender's choice in the clock it is first offered
-  bit              offer_open;
+  // ---------------------------------------------------------------------------
+  // Sender model, stepped in the clock order of the link chapter
+  // ---------------------------------------------------------------------------
 
-  mg_seq_t         flag_vr;
-  bit              flag_noted;
-  longint unsigned flag_noted_at;
-  longint unsigned last_abort_at;
-  longint unsigned last_timeout_at;
-  mg_seq_t         held_flag_vr;
-  mg_seq_t         last_take_seq;
-  longint unsigned last_take_at;
-  longint unsigned held_flag_at;
-
-  link_frame       choices         [3];
+  // The unit registers a received control word and applies it one clock
+  // later. In one clock it applies the hand-over of the offered request,
+  // frame_done, the PLCW and then the sender timer, and evt_o shows the timer
+  // one clock after that. The model therefore takes the timeout of the
+  // previous clock first, then the hand-over, frame_done and the PLCW of this
+  // clock. A request first offered in this clock was chosen in the previous
+  // one, from the pointers after every event before it.
+  bit                   offer_open;
+  link_frame            last_choice;
+  bit                   last_timer_runs;
+  bit                   plcw_due;
+  logic      [CW_W-1:0] plcw_word;
+  link_frame            model_sending;
+  bit                   flag_back_due;
 
   function automatic bit offer_agrees(link_frame want);
     return want != null && frame_req.ftype == want.ftype && frame_req.len == want.len
@@ -627,66 +619,87 @@ module tb_mg_arq_side #(
   always @(posedge clk_i) begin
     if (!rst_ni || sender == null) begin
       offer_open = 1'b0;
-      choices = '{null, null, null};
+      last_choice = null;
+      last_timer_runs = 1'b0;
+      plcw_due = 1'b0;
+      model_sending = null;
+      flag_back_due = 1'b0;
     end else begin
-      // An offer was decided on the state of one of the last clocks
+      // Timer expiry of the previous clock
+      if (evt.timeout) begin
+        timeouts++;
+        if (!last_timer_runs)
+          fail("sender timeout while no frame was unacknowledged or a go-back was pending");
+        sender.timeout();
+      end
+
+      // Every go-back event follows a flagged go-back or an expiry of the previous clock
+      if (evt.go_back && !evt.timeout && !flag_back_due)
+        fail("go-back with no timeout or flagged PLCW behind it");
+      if (flag_back_due && !evt.go_back) fail("flagged PLCW not acted on");
+      flag_back_due = 1'b0;
+      if (retx_limit && !sender.limit_reached)
+        fail("retransmission limit while the model is below it");
+      if (retx_limit) limits++;
+
+      // A request first offered now names the choice of the previous clock
       if (frame_req_valid && !offer_open) begin
         automatic bit dropped_exp_offer = 1'b0;
         foreach (sender.exp_dropped[index])
         if (offer_agrees(sender.exp_dropped[index])) dropped_exp_offer = 1'b1;
-        if (!offer_agrees(
-                sender.choice()
-            ) && !offer_agrees(
-                choices[0]
-            ) && !offer_agrees(
-                choices[1]
-            ) && !offer_agrees(
-                choices[2]
-            ) && !dropped_exp_offer) begin
+        if (!offer_agrees(last_choice) && !dropped_exp_offer) begin
           fail($sformatf(
                "sender offers %s seq %0d len %0d, the model chooses %s",
                frame_req.ftype == FRAME_EXP ? "EXP" : "SEQ",
                frame_req.seq,
                frame_req.len,
-               choices[0] == null ? "nothing" : choices[0].describe()
+               last_choice == null ? "nothing" : last_choice.describe()
                ));
         end
-        offer_open = 1'b1;
       end
-      if (frame_req_valid && frame_req_ready) offer_open = 1'b0;
+      offer_open = frame_req_valid && !frame_req_ready;
 
-      // Events of this clock: PLCWs first, then the unit's own go-backs
-      if (rx_cw_valid) peer_plcw(rx_cw);
-      if (evt.timeout) begin
-        last_timeout_at = cycle;
-        timeouts++;
-        if (!timer_could_run)
-          fail("sender timeout while no frame was unacknowledged or a go-back was pending");
-        sender.timeout();
-      end else if (evt.go_back) begin
-        // A timeout and a flag held until then may meet in either order
-        if (flag_noted) sender.flag_go_back(flag_vr);
-        else if (cycle - last_timeout_at <= 4 && cycle - held_flag_at <= 4) begin
-          // It merges with the go-back of the timeout when that frame was just requested
-          if (last_take_seq == held_flag_vr && cycle - last_take_at <= 6) begin
-            sender.hold = 1'b1;
-            sender.hold_vr = held_flag_vr;
-          end else if (!(sender.go_back_pending && sender.ns == held_flag_vr)) begin
-            sender.flag_go_back(held_flag_vr);
-          end
-        end else if (cycle - last_abort_at > 8)
-          fail("go-back with no timeout, flagged PLCW or abort behind it");
-        flag_noted = 1'b0;
+      // The choice and the timer condition of this clock
+      last_choice = sender.choice();
+      last_timer_runs = sender.timer_runs();
+
+      // Hand-over of the offered request
+      if (frame_req_valid && frame_req_ready) begin
+        automatic link_frame  frame = contents[frame_req.buf_id];
+        automatic send_kind_e kind;
+        model_sending = null;
+        if (frame != null) begin
+          model_sending = frame.copy();
+          model_sending.seq = frame_req.seq;
+          model_sending.session = frame_req.session;
+          kind = sender.sent(model_sending);
+          if (kind == SEND_WRONG)
+            fail($sformatf("request for %s taken out of turn", model_sending.describe()));
+          if (kind == SEND_AGAIN) seq_resent++;
+        end
       end
-      if (flag_noted && cycle - flag_noted_at > 8) begin
-        fail($sformatf("flagged PLCW with V(R) %0d not acted on", flag_vr));
-        flag_noted = 1'b0;
+
+      // frame_done of the frame being sent
+      if (frame_done_valid && frame_done.aborted && model_sending != null) begin
+        sender.aborted(model_sending);
       end
-      timer_could_run = sender.timer_runs();
+
+      // PLCW received in the previous clock
+      if (plcw_due) begin
+        automatic mg_plcw_t received = plcw_word;
+        automatic int unsigned backs = sender.go_backs;
+        automatic bit flag_due;
+        if (received.session == session.session) begin
+          void'(sender.plcw(received.nr, received.vr, received.retransmit, 1'b1, flag_due));
+          flag_back_due = sender.go_backs != backs;
+        end
+      end
+      plcw_due  = rx_cw_valid;
+      plcw_word = rx_cw;
+
+      // Frames taken from the host in this clock count from the next
+      if (txq_valid && txq_ready) sender.queue(contents[txq.buf_id]);
       if (ded_valid && ded.owner == OWN_EXP_QUEUE) sender.drop_exp(contents[ded.buf_id]);
-      choices[2] = choices[1];
-      choices[1] = choices[0];
-      choices[0] = sender.choice();
     end
   end
 
@@ -752,25 +765,6 @@ module tb_mg_arq_side #(
       end
     end
   endtask
-
-  // The sender model follows every PLCW the unit receives
-  // Acknowledgments apply at once; a flagged go-back waits for the unit's go-back event,
-  // because the chapter leaves the clocks a received PLCW takes open
-  function automatic void peer_plcw(logic [CW_W-1:0] word);
-    mg_plcw_t received = word;
-    bit       flag_due;
-    if (received.session != session.session) return;
-    if (received.retransmit && sender.hold && sender.hold_vr == received.vr) begin
-      held_flag_vr = received.vr;
-      held_flag_at = cycle;
-    end
-    void'(sender.plcw(received.nr, received.vr, received.retransmit, 1'b0, flag_due));
-    if (flag_due) begin
-      flag_vr = received.vr;
-      flag_noted = 1'b1;
-      flag_noted_at = cycle;
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Double errors injected by the test
@@ -887,10 +881,6 @@ module tb_mg_arq_side #(
       if (request_open && frame_req_valid && !frame_req_ready && !frame_done_valid) begin
         fail("a frame request is offered before the previous frame is done");
         request_open = 1'b0;
-      end
-      if (retx_limit) begin
-        limits++;
-        if (!sender.limit_reached) fail("retransmission limit while the model is below it");
       end
 
       // A captured PLCW carries the receiver state of its capture clock

@@ -70,6 +70,3 @@ link_arq_long_FILES := $(link_arq_FILES)
 link_arq_long_ARGS := +scale=4
 link_arq_long_SEEDS := 11 12 13
 link_arq_long_RANDOM_INIT := mg_arq
-
-# Failing until the sender model follows the stated PLCW latency, see doc/known_issues.rst
-KNOWN_FAILING += link_arq
