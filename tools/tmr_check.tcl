@@ -1,6 +1,6 @@
 # Voted register survival check
 
-lassign $argv out_dir top expected_bits libs sources
+lassign $argv out_dir top expected_bits libs sources owners complete
 file mkdir $out_dir
 
 # Synthesize at the slow corner
@@ -61,6 +61,38 @@ dict for {key entries} $holders {
     incr failures
   }
   incr voted_flops [llength $cells]
+}
+
+# Count the voted bits of each register, and require every named one
+set owner_bits [dict create]
+dict for {key entries} $holders {
+  dict incr owner_bits [lindex [split $key " "] 0]
+}
+foreach owner $owners {
+  if {![dict exists $owner_bits $owner]} {
+    puts "tmr check: $top has no voted bits in $owner"
+    incr failures
+  }
+}
+dict for {owner count} $owner_bits {
+  puts "tmr check: $top $owner, $count voted bits"
+}
+
+# A complete unit keeps every flip-flop in a voted copy
+set voted_cells [dict create]
+dict for {key entries} $holders {
+  foreach entry $entries {
+    dict set voted_cells [lindex $entry 1] 1
+  }
+}
+set plain [lsort [lmap cell [dict keys $flops] {
+  if {[dict exists $voted_cells $cell]} continue
+  set cell
+}]]
+puts "tmr check: $top has [llength $plain] flip-flops outside the voted copies"
+if {$complete eq "1" && [llength $plain] != 0} {
+  puts "tmr check: $top must vote every flip-flop, first of the others: [lrange $plain 0 4]"
+  incr failures
 }
 
 # A design without voted bits, or with fewer than expected, has lost them
