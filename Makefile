@@ -38,10 +38,17 @@ UNITS := ldd tx dfe acq trk dmp cs arq mac buf host
 unit_sources = rtl/mg_pkg.sv $(filter-out +%,$(shell cat rtl/common/common.f $(wildcard rtl/$(1)/$(1).f)))
 
 # Voted register that synthesis must keep in three copies, and the units
-# whose state registers are voted
+# whose state registers are voted. Each voted register of a unit is named by
+# its instance, and the check fails if one of them has no voted bits. In a
+# complete unit no flip-flop may sit outside the voted copies.
 TMR_WIDTH := 8
 TMR_SOURCES := rtl/common/mg_tmr_copy.sv rtl/common/mg_tmr_reg.sv dv/common/mg_tmr_survival.sv
 TMR_UNITS := arq mac
+TMR_REGISTERS_arq := u_edge u_tx.u_state u_tx.u_seq_table u_tx.u_exp_table u_rx.u_state \
+                     u_rx.u_rx_table u_rx.u_exp_table u_rx.u_release u_xfer.u_ops u_xfer.u_lengths \
+                     u_xfer.u_issue u_xfer.u_request
+TMR_REGISTERS_mac := u_state
+TMR_COMPLETE := arq
 
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,
 # _TOP and _FILES, and where needed _PRE (run first), _ARGS (plusargs),
@@ -148,7 +155,7 @@ tmr-check-survival:
 # Each unit alone, large build; a unit without its file list fails
 tmr-check-%:
 	@[ -f rtl/$*/$*.f ] || { echo "tmr check: rtl/$*/$*.f is missing, so mg_$* is not checked"; exit 1; }
-	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*))
+	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*),$(TMR_REGISTERS_$*),$(filter $*,$(TMR_COMPLETE)))
 
 # Synthesize one unit of the large build alone: make synth-unit U=dmp
 synth-unit:

@@ -14,6 +14,8 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``link_arq_long`` (seed 13, outside ``make test``)
+     - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
    * - ``top_large_registers``, ``top_small_registers``
@@ -49,7 +51,7 @@ Link layer not yet built
 ------------------------
 
 * ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch.
-* The frame tables of ``mg_arq`` (SEQ frames held, frames waiting for delivery, EXP queues, pending buffer transfers) are plain flip-flops. Only the protocol state of ``mg_arq`` and ``mg_mac`` is triplicated.
+* Only the protocol state of ``mg_mac`` is triplicated. Its configuration copy, the word unit's registers and its output pulses (943 flip-flops in the large build, counted by ``make elab``) are plain flip-flops, so an upset there can change a parameter in use or end a session. Every flip-flop of ``mg_arq`` is voted.
 * Bursts, turns and lead-ins of ``mg_mac`` have run only against the channel model of its unit test, not against ``mg_tx`` and ``mg_acq``.
 
 Verification not yet built

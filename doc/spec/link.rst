@@ -393,6 +393,77 @@ by one more frame, which is what the second term covers. The allowance must
 cover propagation both ways, delivery into host memory and the PLCW timer of
 the peer if that is shorter, because a repeat also asks for a PLCW.
 
+Structure of mg_arq
+-------------------
+
+``mg_arq`` holds three blocks: the sender (``u_tx``), the receiver (``u_rx``)
+and the buffer transfers to ``mg_buf`` (``u_xfer``). Every flip-flop of the
+unit sits in a triplicated register (``mg_tmr_reg``). Each register has three
+copies in modules of their own, each copy writes back the vote of all three
+in every clock, and the unit reads only the vote, so a single upset in one
+copy never shows at the ports and is gone one clock later. The frame tables
+are kept as whole voted registers, with the next value of the table worked
+out from the vote.
+
+.. list-table:: Voted registers of ``mg_arq``, large build
+   :header-rows: 1
+
+   * - Instance
+     - Holds
+     - Bits
+   * - ``u_edge``
+     - the timeout terms, the received PLCW and double-error report, the
+       retransmission-limit pulse and ``evt_o``
+     - 126
+   * - ``u_tx.u_state``
+     - V(C), V(A), N(S), V(S), the next number to give, the retransmission
+       count, the hold, the sender timer, the request to ``mg_cs`` and the
+       completion to ``mg_host``
+     - 143
+   * - ``u_tx.u_seq_table``
+     - buffer and length of every held SEQ frame, 128 slots indexed by the
+       low bits of the sequence number
+     - 2,304
+   * - ``u_tx.u_exp_table``
+     - the EXP frames waiting to be sent, with their double-error marks
+     - 80
+   * - ``u_rx.u_state``
+     - V(R), N(R), the gap episode, the PLCW request, flag, word and timer,
+       the delivery to ``mg_host`` and the EXP queue pointers
+     - 115
+   * - ``u_rx.u_rx_table``
+     - buffer, length and move answer of every SEQ frame waiting for delivery
+     - 304
+   * - ``u_rx.u_exp_table``
+     - the EXP frames waiting for delivery, with their marks
+     - 200
+   * - ``u_rx.u_release``
+     - the buffers to free, one clock before they reach ``u_xfer``
+     - 216
+   * - ``u_xfer.u_request``
+     - the transfer requests of the sender and the receiver, one clock before
+       they reach the table
+     - 121
+   * - ``u_xfer.u_ops``
+     - the pending transfer of every buffer
+     - 240
+   * - ``u_xfer.u_lengths``
+     - the fill length of every accepted frame until its move
+     - 880
+   * - ``u_xfer.u_issue``
+     - the transfer on the ``mg_buf`` port and the scan position
+     - 27
+
+``make elab`` synthesizes the unit alone and checks that each of the 4,756
+voted bits is held by three flip-flops of its own (14,268 in all), that each
+register above is present, and that no other flip-flop is left. The test
+``link_arq_upset`` runs the traffic of ``link_arq`` while it flips one bit of
+one copy of a random register about every 300 clocks, choosing entries that
+hold frames where there are any. It checks that the vote hides every upset,
+that the copy is written back one clock later, and that both directions
+still deliver every SEQ frame exactly once and in order against the
+transaction model.
+
 Sessions
 --------
 

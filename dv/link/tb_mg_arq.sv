@@ -232,6 +232,23 @@ module tb_mg_arq;
     #0;
   endtask
 
+  // Single upsets in one copy of a voted register of either unit, one every
+  // few hundred clocks when +upsets gives the period
+  int unsigned upset_period = 0;
+
+  initial begin
+    if ($value$plusargs("upsets=%d", upset_period) && upset_period != 0) begin
+      $display("tb_mg_arq: one upset about every %0d clocks", upset_period);
+      forever begin
+        clocks($urandom_range(upset_period / 2, upset_period));
+        if (rst_n) begin
+          if ($urandom_range(1)) a.upset_one();
+          else b.upset_one();
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -500,6 +517,17 @@ module tb_mg_arq;
         b.skipped_delivery_owner);
     if (a.offered_from_assembly + b.offered_from_assembly != 0) begin
       fail("accepted frames were delivered without the move to OWN_RX_DELIVERY");
+    end
+
+    // Every voted register took upsets while it held frames or work
+    if (upset_period != 0) begin
+      a.upset_summary();
+      b.upset_summary();
+      foreach (a.upsets_in_use_by_register[index]) begin
+        if (a.upsets_in_use_by_register[index] + b.upsets_in_use_by_register[index] == 0) begin
+          fail($sformatf("no upset reached the %s while it was in use", a.VOTED_NAMES[index]));
+        end
+      end
     end
 
     if (errors + a.errors + b.errors == 0) $display("TEST PASSED");

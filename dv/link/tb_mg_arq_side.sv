@@ -944,4 +944,236 @@ module tb_mg_arq_side #(
     outgoing = new({"from ", NAME});
   end
 
+  // ---------------------------------------------------------------------------
+  // Single upsets in the voted registers
+  // ---------------------------------------------------------------------------
+
+  `define TB_ARQ_UPSET(path) \
+  case (copy) \
+    0: path.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
+    1: path.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
+    default: path.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
+  endcase
+
+  `define TB_ARQ_VOTE(path) \
+  begin \
+    upset_bit = path.copy_value[copy][bit_index]; \
+    kept_bits = {path.copy_value[(copy+1)%3][bit_index], path.copy_value[(copy+2)%3][bit_index]}; \
+    voted_bit = path.q_o[bit_index]; \
+    mismatch = path.mismatch_o; \
+  end
+
+  localparam int unsigned VOTED_REGISTERS = 12;
+  localparam string VOTED_NAMES[VOTED_REGISTERS] = '{
+      "SEQ table",
+      "transmit EXP queue",
+      "delivery table",
+      "receive EXP queue",
+      "transfer table",
+      "transfer lengths",
+      "transfer issue state",
+      "sender state",
+      "receiver state",
+      "edge registers",
+      "release registers",
+      "transfer requests"
+  };
+
+  int unsigned upsets;
+  int unsigned upsets_in_use;
+  int unsigned upsets_by_register[VOTED_REGISTERS];
+  int unsigned upsets_in_use_by_register[VOTED_REGISTERS];
+
+  function automatic void set_upset(int unsigned target, int unsigned copy, int unsigned bit_index,
+                                    bit flip);
+    case (target)
+      0: `TB_ARQ_UPSET(u_arq.u_tx.u_seq_table)
+      1: `TB_ARQ_UPSET(u_arq.u_tx.u_exp_table)
+      2: `TB_ARQ_UPSET(u_arq.u_rx.u_rx_table)
+      3: `TB_ARQ_UPSET(u_arq.u_rx.u_exp_table)
+      4: `TB_ARQ_UPSET(u_arq.u_xfer.u_ops)
+      5: `TB_ARQ_UPSET(u_arq.u_xfer.u_lengths)
+      6: `TB_ARQ_UPSET(u_arq.u_xfer.u_issue)
+      7: `TB_ARQ_UPSET(u_arq.u_tx.u_state)
+      8: `TB_ARQ_UPSET(u_arq.u_rx.u_state)
+      9: `TB_ARQ_UPSET(u_arq.u_edge)
+      10: `TB_ARQ_UPSET(u_arq.u_rx.u_release)
+      default: `TB_ARQ_UPSET(u_arq.u_xfer.u_request)
+    endcase
+  endfunction
+
+  // The upset copy's bit, the two others, the vote and the mismatch flag
+  function automatic void read_vote(int unsigned target, int unsigned copy, int unsigned bit_index,
+                                    output logic upset_bit, output logic [1:0] kept_bits,
+                                    output logic voted_bit, output logic mismatch);
+    case (target)
+      0: `TB_ARQ_VOTE(u_arq.u_tx.u_seq_table)
+      1: `TB_ARQ_VOTE(u_arq.u_tx.u_exp_table)
+      2: `TB_ARQ_VOTE(u_arq.u_rx.u_rx_table)
+      3: `TB_ARQ_VOTE(u_arq.u_rx.u_exp_table)
+      4: `TB_ARQ_VOTE(u_arq.u_xfer.u_ops)
+      5: `TB_ARQ_VOTE(u_arq.u_xfer.u_lengths)
+      6: `TB_ARQ_VOTE(u_arq.u_xfer.u_issue)
+      7: `TB_ARQ_VOTE(u_arq.u_tx.u_state)
+      8: `TB_ARQ_VOTE(u_arq.u_rx.u_state)
+      9: `TB_ARQ_VOTE(u_arq.u_edge)
+      10: `TB_ARQ_VOTE(u_arq.u_rx.u_release)
+      default: `TB_ARQ_VOTE(u_arq.u_xfer.u_request)
+    endcase
+  endfunction
+
+  // Pick a register, an entry that holds a frame where there is one, a bit
+  // of it and a copy. Returns whether the entry was in use.
+  function automatic bit pick_upset(output int unsigned target, output int unsigned copy,
+                                    output int unsigned bit_index);
+    int unsigned entry_bits;
+    int unsigned entries;
+    int unsigned entry;
+    int unsigned used;
+    bit          in_use = 1'b0;
+    target = $urandom_range(VOTED_REGISTERS - 1);
+    copy   = $urandom_range(2);
+    case (target)
+      0: begin
+        entry_bits = $bits(mg_arq_pkg::seq_entry_t);
+        entries = $bits(u_arq.u_tx.seq_table_q) / entry_bits;
+        used = seq_ahead(u_arq.u_tx.state_q.vt, u_arq.u_tx.state_q.vc);
+        entry = (u_arq.u_tx.state_q.vc + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      1: begin
+        entry_bits = $bits(mg_arq_pkg::exp_entry_t);
+        entries = $bits(u_arq.u_tx.exp_table_q) / entry_bits;
+        used = u_arq.u_tx.state_q.exp_count;
+        entry = (u_arq.u_tx.state_q.exp_head + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      2: begin
+        entry_bits = $bits(mg_arq_pkg::rx_entry_t);
+        entries = $bits(u_arq.u_rx.rx_table_q) / entry_bits;
+        used = seq_ahead(u_arq.u_rx.state_q.vr, u_arq.u_rx.state_q.nr);
+        entry = (u_arq.u_rx.state_q.nr + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      3: begin
+        entry_bits = $bits(mg_arq_pkg::exp_entry_t);
+        entries = $bits(u_arq.u_rx.exp_table_q) / entry_bits;
+        used = u_arq.u_rx.state_q.exp_count;
+        entry = (u_arq.u_rx.state_q.exp_head + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      4, 5: begin
+        entry_bits = target == 4 ? $bits(mg_arq_pkg::xfer_op_e) : $bits(mg_len_t);
+        entries = NUM_BUFS;
+        entry = $urandom_range(NUM_BUFS - 1);
+        for (int index = 0; index < NUM_BUFS; index++) begin
+          if (u_arq.u_xfer.op_q[index] != mg_arq_pkg::XOP_NONE && $urandom_range(1)) begin
+            entry  = index;
+            in_use = 1'b1;
+          end
+        end
+      end
+      6: begin
+        entry_bits = $bits(u_arq.u_xfer.issue_q);
+        entry = 0;
+        in_use = u_arq.u_xfer.issue_q.issue || u_arq.u_xfer.issue_q.waiting;
+      end
+      7: begin
+        entry_bits = $bits(u_arq.u_tx.state_q);
+        entry = 0;
+        in_use = u_arq.u_tx.state_q.va != u_arq.u_tx.state_q.vt;
+      end
+      8: begin
+        entry_bits = $bits(u_arq.u_rx.state_q);
+        entry = 0;
+        in_use = u_arq.u_rx.state_q.vr != u_arq.u_rx.state_q.nr;
+      end
+      9: begin
+        entry_bits = $bits(u_arq.edge_q);
+        entry = 0;
+        in_use = 1'b1;
+      end
+      10: begin
+        entry_bits = $bits(u_arq.u_rx.release_q);
+        entry = 0;
+        in_use = u_arq.u_rx.release_q.rx != '0 || u_arq.u_rx.release_q.exp != '0
+              || u_arq.u_rx.release_q.dlv;
+      end
+      default: begin
+        entry_bits = $bits(u_arq.u_xfer.request_q);
+        entry = 0;
+        in_use = u_arq.u_xfer.request_q.tx_set || u_arq.u_xfer.request_q.rx_set
+              || u_arq.u_xfer.request_q.exp_set || u_arq.u_xfer.request_q.release_mask != '0;
+      end
+    endcase
+    bit_index = entry * entry_bits + $urandom_range(entry_bits - 1);
+    return in_use;
+  endfunction
+
+  // Flip one bit of one copy for one clock edge, check that the vote hides
+  // it, and that the copy is written back on the next edge
+  task automatic upset_one();
+    int unsigned       target;
+    int unsigned       copy;
+    int unsigned       bit_index;
+    bit                in_use;
+    logic              upset_bit;
+    logic        [1:0] kept_bits;
+    logic              voted_bit;
+    logic              mismatch;
+    @(negedge clk_i);
+    if (!rst_ni) return;
+    in_use = pick_upset(target, copy, bit_index);
+    set_upset(target, copy, bit_index, 1'b1);
+    @(negedge clk_i);
+    set_upset(target, copy, bit_index, 1'b0);
+    if (!rst_ni) return;
+    read_vote(target, copy, bit_index, upset_bit, kept_bits, voted_bit, mismatch);
+    if (upset_bit === kept_bits[0] || kept_bits[0] !== kept_bits[1] || voted_bit !== kept_bits[0]
+        || !mismatch) begin
+      fail($sformatf(
+           "upset of %s bit %0d copy %0d: copy %b, others %b, vote %b, mismatch %b",
+           VOTED_NAMES[target],
+           bit_index,
+           copy,
+           upset_bit,
+           kept_bits,
+           voted_bit,
+           mismatch
+           ));
+    end
+    @(negedge clk_i);
+    if (!rst_ni) return;
+    read_vote(target, copy, bit_index, upset_bit, kept_bits, voted_bit, mismatch);
+    if (mismatch)
+      fail($sformatf("%s copy %0d not written back after its upset", VOTED_NAMES[target], copy));
+    upsets++;
+    upsets_by_register[target]++;
+    if (in_use) begin
+      upsets_in_use++;
+      upsets_in_use_by_register[target]++;
+    end
+  endtask
+
+  function automatic void upset_summary();
+    string line = "";
+    foreach (upsets_by_register[index]) begin
+      line = {
+        line,
+        $sformatf(
+            " %s %0d (%0d in use)",
+            VOTED_NAMES[index],
+            upsets_by_register[index],
+            upsets_in_use_by_register[index]
+        )
+      };
+    end
+    $display("tb_mg_arq: %s: %0d upsets, %0d in entries in use:%s", NAME, upsets, upsets_in_use,
+             line);
+  endfunction
+
+  `undef TB_ARQ_UPSET
+  `undef TB_ARQ_VOTE
+
+
 endmodule

@@ -64,6 +64,15 @@ link_arq_hold_FILES := $(link_arq_FILES)
 link_arq_hold_SEEDS := 5
 link_arq_hold_RANDOM_INIT := mg_arq
 
+# Single upsets in one copy of the voted tables and state of both units, under
+# the traffic of link_arq
+TESTS += link_arq_upset
+link_arq_upset_TOP := tb_mg_arq
+link_arq_upset_FILES := $(link_arq_FILES)
+link_arq_upset_ARGS := +upsets=300
+link_arq_upset_SEEDS := 3
+link_arq_upset_RANDOM_INIT := mg_arq
+
 LONG_TESTS += link_arq_long
 link_arq_long_TOP := tb_mg_arq
 link_arq_long_FILES := $(link_arq_FILES)

@@ -64,9 +64,38 @@ module mg_arq
     output mg_arq_evt_t                   evt_o
 );
 
-  logic                      active;
-  logic                      send_allowed;
-  logic       [        24:0] timeout_sum;
+  logic        active;
+  logic        send_allowed;
+  logic [24:0] timeout_sum;
+
+  // registers at the edges of the unit, voted like its state
+  typedef struct packed {
+    logic [23:0] allowance;
+    logic [23:0] airtime;
+    logic [23:0] timeout;
+    logic        ready;
+    logic        plcw_valid;
+    mg_plcw_t    plcw;
+    logic        ded_valid;
+    mg_buf_id_t  ded_buf;
+    logic        retx_limit;
+    mg_arq_evt_t evt;
+  } edge_t;
+
+  // The three timeout terms lead the struct and reset to all ones
+  localparam int unsigned TERMS_W = 72;
+  localparam logic [$bits(
+edge_t
+)-1:0] EDGE_RESET = {
+    {TERMS_W{1'b1}}, {($bits(edge_t) - TERMS_W) {1'b0}}
+  };
+
+  edge_t                     edge_q;
+  edge_t                     edge_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      edge_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic       [        23:0] allowance_q;
   logic       [        23:0] airtime_q;
   logic       [        23:0] timeout_q;
@@ -110,45 +139,60 @@ module mg_arq
                      && (session_i.full_duplex || session_i.tx_turn);
 
   // Add the programmed allowance to the airtimes from mg_mac, saturated. Both
-  // terms are registered first, so the adder starts at flip-flops.
+  // terms are registered first, so the adder starts at the voted registers.
   assign timeout_sum = {1'b0, allowance_q} + {1'b0, airtime_q};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      allowance_q <= '1;
-      airtime_q   <= '1;
-      timeout_q   <= '1;
-    end else begin
-      allowance_q <= cfg_i.sender_timeout_us;
-      airtime_q   <= sender_timeout_us_i;
-      timeout_q   <= timeout_sum[24] ? '1 : timeout_sum[23:0];
-    end
+  // Take the timeout terms, open the ports one clock after reset, and
+  // register PLCWs of this session and double-error reports
+  always_comb begin
+    edge_d = edge_q;
+    edge_d.allowance = cfg_i.sender_timeout_us;
+    edge_d.airtime = sender_timeout_us_i;
+    edge_d.timeout = timeout_sum[24] ? '1 : timeout_sum[23:0];
+    edge_d.ready = 1'b1;
+    edge_d.plcw_valid = rx_cw_valid_i && rx_cw_i[31:28] == CW_PLCW && active
+                     && rx_cw_i[27:24] == session_i.session;
+    if (rx_cw_valid_i) edge_d.plcw = rx_cw_i;
+    edge_d.ded_valid = ded_valid_i;
+    edge_d.ded_buf = ded_i.buf_id;
+
+    // Register the limit pulse for mg_mac and the events for the counters
+    edge_d.retx_limit = retx_limit;
+    edge_d.evt.exp_tx = evt_exp_tx;
+    edge_d.evt.seq_tx = evt_seq_tx;
+    edge_d.evt.seq_retx = evt_seq_retx;
+    edge_d.evt.exp_rx_ok = evt_exp_rx_ok;
+    edge_d.evt.seq_rx_ok = evt_seq_rx_ok;
+    edge_d.evt.seq_rx_gap = evt_seq_rx_gap;
+    edge_d.evt.seq_rx_rep = evt_seq_rx_rep;
+    edge_d.evt.plcw_tx = evt_plcw_tx;
+    edge_d.evt.plcw_rx = edge_q.plcw_valid;
+    edge_d.evt.go_back = evt_go_back;
+    edge_d.evt.timeout = evt_timeout;
   end
 
-  // Open the ports one clock after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
+  mg_tmr_reg #(
+      .WIDTH      ($bits(edge_t)),
+      .RESET_VALUE(EDGE_RESET)
+  ) u_edge (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (edge_d),
+      .q_o       (edge_q),
+      .mismatch_o(edge_mismatch)
+  );
 
-  // Register PLCWs of this session and double-error reports
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plcw_valid_q <= 1'b0;
-      plcw_q       <= '0;
-      ded_valid_q  <= 1'b0;
-      ded_buf_q    <= '0;
-    end else begin
-      plcw_valid_q <= rx_cw_valid_i && rx_cw_i[31:28] == CW_PLCW && active
-                   && rx_cw_i[27:24] == session_i.session;
-      if (rx_cw_valid_i) plcw_q <= rx_cw_i;
-      ded_valid_q <= ded_valid_i;
-      ded_buf_q   <= ded_i.buf_id;
-    end
-  end
+  assign allowance_q = edge_q.allowance;
+  assign airtime_q = edge_q.airtime;
+  assign timeout_q = edge_q.timeout;
+  assign ready_q = edge_q.ready;
+  assign plcw_valid_q = edge_q.plcw_valid;
+  assign plcw_q = edge_q.plcw;
+  assign ded_valid_q = edge_q.ded_valid;
+  assign ded_buf_q = edge_q.ded_buf;
+  assign retx_limit_o = edge_q.retx_limit;
+  assign evt_o = edge_q.evt;
 
   assign peer_esn0_valid_o = plcw_valid_q;
   assign peer_esn0_o = ESN0_W'(plcw_q.esn0);
@@ -260,34 +304,6 @@ module mg_arq
       .xfer_rsp_valid_i(xfer_rsp_valid_i),
       .xfer_rsp_i      (xfer_rsp_i)
   );
-
-  // Register the limit pulse for mg_mac
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retx_limit_o <= 1'b0;
-    end else begin
-      retx_limit_o <= retx_limit;
-    end
-  end
-
-  // Collect the events for the link counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_o <= '0;
-    end else begin
-      evt_o.exp_tx     <= evt_exp_tx;
-      evt_o.seq_tx     <= evt_seq_tx;
-      evt_o.seq_retx   <= evt_seq_retx;
-      evt_o.exp_rx_ok  <= evt_exp_rx_ok;
-      evt_o.seq_rx_ok  <= evt_seq_rx_ok;
-      evt_o.seq_rx_gap <= evt_seq_rx_gap;
-      evt_o.seq_rx_rep <= evt_seq_rx_rep;
-      evt_o.plcw_tx    <= evt_plcw_tx;
-      evt_o.plcw_rx    <= plcw_valid_q;
-      evt_o.go_back    <= evt_go_back;
-      evt_o.timeout    <= evt_timeout;
-    end
-  end
 
   // The idle flags serve the testbench's end checks through hierarchy
   /* verilator lint_off UNUSEDSIGNAL */

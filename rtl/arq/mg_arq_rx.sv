@@ -86,15 +86,23 @@ module mg_arq_rx
   logic state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rx_entry_t rx_table_q[RX_SLOTS];
-  // Sized to a power of two so that every index is in range
-  exp_entry_t exp_table_q[1<<EXP_PTR_W];
+  // frame tables, voted like the protocol state
+  rx_entry_t [RX_SLOTS-1:0] rx_table_q;
+  rx_entry_t [RX_SLOTS-1:0] rx_table_d;
+  exp_entry_t [RX_EXP_SLOTS-1:0] exp_table_q;
+  exp_entry_t [RX_EXP_SLOTS-1:0] exp_table_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rx_table_mismatch;
+  logic exp_table_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic record_take;
   logic answer;
   logic rewind;
   mg_seq_t rewind_to;
   mg_seq_t count;
+  logic [RX_SLOT_W:0] queued;
+  logic [RX_SLOT_W-1:0] bad_offset;
   logic [RX_SLOTS-1:0] held;
   logic [RX_SLOTS-1:0][RX_SLOT_W-1:0] offset;
   logic [RX_SLOTS-1:0] rel_rx;
@@ -142,6 +150,10 @@ module mg_arq_rx
 
   assign ending = session_end_i || session_reset_i;
   assign count = seq_diff(state_q.vr, state_q.nr);
+
+  // The queue never holds more than its slots, so the low bits of V(R) and
+  // N(R) give its length with a short subtraction
+  assign queued = state_q.vr[RX_SLOT_W:0] - state_q.nr[RX_SLOT_W:0];
   assign exp_tail = wrap(32'(state_q.exp_head) + 32'(state_q.exp_count));
   assign plcw_period = (plcw_timer_us_i == '0) ? TIMER_W'(1) : plcw_timer_us_i;
 
@@ -151,12 +163,16 @@ module mg_arq_rx
   // Match a double error in every held slot but the head being delivered
   always_comb begin
     bad_seq = '0;
+    bad_offset = '0;
     for (int k = 0; k < RX_SLOTS; k++) begin
       offset[k] = RX_SLOT_W'(k) - state_q.nr[RX_SLOT_W-1:0];
-      held[k] = mg_seq_t'(offset[k]) < count;
+      held[k] = {1'b0, offset[k]} < queued;
       match[k] = held[k] && ded_valid_i && rx_table_q[k].buf_id == ded_buf_i
               && !(offset[k] == '0 && head_busy);
-      if (match[k]) bad_seq = bad_seq | slot_seq(RX_SLOT_W'(k));
+      if (match[k]) begin
+        bad_seq = bad_seq | slot_seq(RX_SLOT_W'(k));
+        bad_offset = bad_offset | offset[k];
+      end
     end
   end
 
@@ -204,6 +220,7 @@ module mg_arq_rx
         end else begin
           rewind = 1'b1;
           rewind_to = state_q.nr;
+          rewind_offset = '0;
         end
       end
     end
@@ -212,11 +229,11 @@ module mg_arq_rx
     if (match != '0 && !rewind) begin
       rewind = 1'b1;
       rewind_to = bad_seq;
+      rewind_offset = bad_offset;
     end
 
     // Drop the bad frame and every later accepted one, and free them
     if (rewind) begin
-      rewind_offset = rewind_to[RX_SLOT_W-1:0] - state_q.nr[RX_SLOT_W-1:0];
       for (int k = 0; k < RX_SLOTS; k++) begin
         if (held[k] && offset[k] >= rewind_offset) drop_slot[k] = 1'b1;
       end
@@ -370,6 +387,21 @@ module mg_arq_rx
 
   // Register the buffers to free with their numbers, and decode them into the
   // release mask one clock later, so the rewind search ends at a register
+  typedef struct packed {
+    logic [RX_SLOTS-1:0]                   rx;
+    logic [RX_SLOTS-1:0][BUF_ID_W-1:0]     rx_buf;
+    logic [RX_EXP_SLOTS-1:0]               exp;
+    logic [RX_EXP_SLOTS-1:0][BUF_ID_W-1:0] exp_buf;
+    logic                                  dlv;
+    mg_buf_id_t                            dlv_buf;
+  } release_t;
+
+  release_t release_q;
+  release_t release_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic release_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [RX_SLOTS-1:0] rel_rx_q;
   logic [RX_SLOTS-1:0][BUF_ID_W-1:0] rel_rx_buf_q;
   logic [RX_EXP_SLOTS-1:0] rel_exp_q;
@@ -377,23 +409,32 @@ module mg_arq_rx
   logic rel_dlv_q;
   mg_buf_id_t rel_dlv_buf_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_rx_q      <= '0;
-      rel_rx_buf_q  <= '0;
-      rel_exp_q     <= '0;
-      rel_exp_buf_q <= '0;
-      rel_dlv_q     <= 1'b0;
-      rel_dlv_buf_q <= '0;
-    end else begin
-      rel_rx_q      <= rel_rx;
-      rel_exp_q     <= rel_exp;
-      rel_dlv_q     <= rel_dlv;
-      rel_dlv_buf_q <= state_q.dlv_item.buf_id;
-      for (int k = 0; k < RX_SLOTS; k++) rel_rx_buf_q[k] <= rx_table_q[k].buf_id;
-      for (int e = 0; e < RX_EXP_SLOTS; e++) rel_exp_buf_q[e] <= exp_table_q[e].buf_id;
-    end
+  always_comb begin
+    release_d.rx = rel_rx;
+    release_d.exp = rel_exp;
+    release_d.dlv = rel_dlv;
+    release_d.dlv_buf = state_q.dlv_item.buf_id;
+    for (int k = 0; k < RX_SLOTS; k++) release_d.rx_buf[k] = rx_table_q[k].buf_id;
+    for (int e = 0; e < RX_EXP_SLOTS; e++) release_d.exp_buf[e] = exp_table_q[e].buf_id;
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(release_t))
+  ) u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (release_d),
+      .q_o       (release_q),
+      .mismatch_o(release_mismatch)
+  );
+
+  assign rel_rx_q = release_q.rx;
+  assign rel_rx_buf_q = release_q.rx_buf;
+  assign rel_exp_q = release_q.exp;
+  assign rel_exp_buf_q = release_q.exp_buf;
+  assign rel_dlv_q = release_q.dlv;
+  assign rel_dlv_buf_q = release_q.dlv_buf;
 
   always_comb begin
     release_o = '0;
@@ -407,40 +448,63 @@ module mg_arq_rx
   end
 
   // Tables of frames waiting for delivery. A frame is marked moved when the
-  // frame store answers its move to OWN_RX_DELIVERY.
-  always_ff @(posedge clk_i) begin
+  // frame store answers its move to OWN_RX_DELIVERY. The mark is set in any
+  // slot that names the buffer, held or not, to keep N(R) off this path. A
+  // slot that is not held is written afresh when it takes a frame.
+  always_comb begin
+    rx_table_d = rx_table_q;
     for (int k = 0; k < RX_SLOTS; k++) begin
-      if (moved_valid_i && held[k] && rx_table_q[k].buf_id == moved_buf_i)
-        rx_table_q[k].moved <= 1'b1;
+      if (moved_valid_i && rx_table_q[k].buf_id == moved_buf_i) begin
+        rx_table_d[k].moved = 1'b1;
+      end
     end
     if (accept) begin
-      rx_table_q[rx_slot(state_q.vr)] <=
-          '{buf_id: rx_frame_i.buf_id, len: rx_frame_i.len, moved: 1'b0};
+      rx_table_d[rx_slot(state_q.vr)] = '{buf_id: rx_frame_i.buf_id, len: rx_frame_i.len,
+                                          moved: 1'b0};
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < (1 << EXP_PTR_W); e++) exp_table_q[e] <= '0;
-    end else begin
-      for (int e = 0; e < RX_EXP_SLOTS; e++) begin
-        if (ded_valid_i && exp_held[e] && exp_table_q[e].buf_id == ded_buf_i) begin
-          exp_table_q[e].bad <= 1'b1;
-        end
-        if (moved_valid_i && exp_held[e] && exp_table_q[e].buf_id == moved_buf_i) begin
-          exp_table_q[e].moved <= 1'b1;
-        end
+  mg_tmr_reg #(
+      .WIDTH($bits(rx_table_q))
+  ) u_rx_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (rx_table_d),
+      .q_o       (rx_table_q),
+      .mismatch_o(rx_table_mismatch)
+  );
+
+  always_comb begin
+    exp_table_d = exp_table_q;
+    for (int e = 0; e < RX_EXP_SLOTS; e++) begin
+      if (ded_valid_i && exp_held[e] && exp_table_q[e].buf_id == ded_buf_i) begin
+        exp_table_d[e].bad = 1'b1;
       end
-      if (record_take && xfer_op_o == XOP_ACCEPT && rx_frame_i.ftype == FRAME_EXP) begin
-        exp_table_q[exp_tail] <= '{
-            buf_id: rx_frame_i.buf_id,
-            len: rx_frame_i.len,
-            moved: 1'b0,
-            bad: 1'b0
-        };
+      if (moved_valid_i && exp_held[e] && exp_table_q[e].buf_id == moved_buf_i) begin
+        exp_table_d[e].moved = 1'b1;
       end
     end
+    if (record_take && xfer_op_o == XOP_ACCEPT && rx_frame_i.ftype == FRAME_EXP) begin
+      exp_table_d[exp_tail] = '{
+          buf_id: rx_frame_i.buf_id,
+          len: rx_frame_i.len,
+          moved: 1'b0,
+          bad: 1'b0
+      };
+    end
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(exp_table_q))
+  ) u_exp_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (exp_table_d),
+      .q_o       (exp_table_q),
+      .mismatch_o(exp_table_mismatch)
+  );
 
   assign rx_frame_ready_o = 1'b1;
   assign rxq_valid_o = state_q.dlv == DLV_OFFERED;
@@ -459,6 +523,7 @@ module mg_arq_rx
   `MG_ASSERT_NEVER(answer_other_buffer, answer && rx_delivered_i.buf_id != state_q.dlv_item.buf_id,
                    clk_i, rst_ni)
   `MG_ASSERT(queue_bound, 32'(count) <= BUFS_RX, clk_i, rst_ni)
+  `MG_ASSERT(queue_length, 32'(queued) == 32'(count), clk_i, rst_ni)
   `MG_ASSERT_NEVER(accept_full, accept && 32'(count) >= RX_SLOTS, clk_i, rst_ni)
   `MG_ASSERT_NEVER(
       exp_full,

@@ -101,8 +101,15 @@ module mg_arq_tx
   logic state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  seq_entry_t seq_table_q[SEQ_SLOTS];
-  exp_entry_t exp_table_q[1<<EXP_PTR_W];
+  // frame tables, voted like the protocol state
+  seq_entry_t [SEQ_SLOTS-1:0] seq_table_q;
+  seq_entry_t [SEQ_SLOTS-1:0] seq_table_d;
+  exp_entry_t [EXP_SLOTS-1:0] exp_table_q;
+  exp_entry_t [EXP_SLOTS-1:0] exp_table_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seq_table_mismatch;
+  logic exp_table_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic txq_take;
   logic req_take;
@@ -157,30 +164,46 @@ module mg_arq_tx
   end
   assign txq_take = txq_valid_i && txq_ready_o;
 
-  always_ff @(posedge clk_i) begin
+  // Note a SEQ frame at its number
+  always_comb begin
+    seq_table_d = seq_table_q;
     if (txq_take && txq_i.ftype == FRAME_SEQ) begin
-      seq_table_q[seq_slot(state_q.vt)] <= '{buf_id: txq_i.buf_id, len: txq_i.len};
+      seq_table_d[seq_slot(state_q.vt)] = '{buf_id: txq_i.buf_id, len: txq_i.len};
     end
   end
 
+  mg_tmr_reg #(
+      .WIDTH($bits(seq_table_q))
+  ) u_seq_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (seq_table_d),
+      .q_o       (seq_table_q),
+      .mismatch_o(seq_table_mismatch)
+  );
+
   // Keep the EXP queue and mark frames that meet a double error
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < (1 << EXP_PTR_W); e++) exp_table_q[e] <= '0;
-    end else begin
-      for (int e = 0; e < EXP_SLOTS; e++) begin
-        if (ded_valid_i && exp_table_q[e].buf_id == ded_buf_i) exp_table_q[e].bad <= 1'b1;
-      end
-      if (txq_take && txq_i.ftype == FRAME_EXP) begin
-        exp_table_q[exp_tail] <= '{
-            buf_id: txq_i.buf_id,
-            len: txq_i.len,
-            moved: 1'b0,
-            bad: 1'b0
-        };
-      end
+  always_comb begin
+    exp_table_d = exp_table_q;
+    for (int e = 0; e < EXP_SLOTS; e++) begin
+      if (ded_valid_i && exp_table_q[e].buf_id == ded_buf_i) exp_table_d[e].bad = 1'b1;
+    end
+    if (txq_take && txq_i.ftype == FRAME_EXP) begin
+      exp_table_d[exp_tail] = '{buf_id: txq_i.buf_id, len: txq_i.len, moved: 1'b0, bad: 1'b0};
     end
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(exp_table_q))
+  ) u_exp_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (exp_table_d),
+      .q_o       (exp_table_q),
+      .mismatch_o(exp_table_mismatch)
+  );
 
   // Check a PLCW against the frames sent
   assign d_nr = seq_diff(plcw_nr_i, state_q.va);
@@ -241,6 +264,17 @@ module mg_arq_tx
 
   assign flush_done = state_q.flushing && state_q.req == REQ_IDLE && state_q.done == DONE_IDLE
                    && !state_q.exp_sent && state_q.vc == state_q.vt && state_q.exp_count == '0;
+
+  // Candidates for the next offer
+  logic offer_exp;
+  logic offer_resend;
+  logic offer_new;
+
+  assign offer_exp = state_q.exp_count != '0 && !exp_table_q[state_q.exp_head].bad;
+  assign offer_resend = state_q.exp_count == '0 && state_q.ns != state_q.vs;
+  assign offer_new = state_q.exp_count == '0 && state_q.vs != state_q.vt && seq_diff(
+      state_q.vs, state_q.va
+  ) < mg_seq_t'(window);
 
   always_comb begin
     state_d = state_q;
@@ -345,11 +379,11 @@ module mg_arq_tx
 
     // Offer the next frame: EXP first, then a resend, then a new SEQ frame.
     // The choice reads the registered pointers, so a go-back of this clock
-    // shows in the offer after this one.
-    if (state_q.req == REQ_IDLE && !state_q.flushing && !state_q.reset_pending
-        && send_allowed_i && !limit_hit && !session_end_i && !session_reset_i) begin
-      if (state_q.exp_count != '0 && !exp_table_q[state_q.exp_head].bad) begin
-        state_d.req = REQ_OFFERED;
+    // shows in the offer after this one. The frame is loaded in every clock
+    // without a request and only the offer waits for the late conditions,
+    // which keeps the table read off the go-back path.
+    if (state_q.req == REQ_IDLE) begin
+      if (offer_exp) begin
         state_d.req_frame = '{
             buf_id: exp_table_q[state_q.exp_head].buf_id,
             ftype: FRAME_EXP,
@@ -357,8 +391,7 @@ module mg_arq_tx
             session: session_i,
             len: exp_table_q[state_q.exp_head].len
         };
-      end else if (state_q.exp_count == '0 && state_q.ns != state_q.vs) begin
-        state_d.req = REQ_OFFERED;
+      end else if (offer_resend) begin
         state_d.req_frame = '{
             buf_id: seq_table_q[seq_slot(state_q.ns)].buf_id,
             ftype: FRAME_SEQ,
@@ -366,10 +399,7 @@ module mg_arq_tx
             session: session_i,
             len: seq_table_q[seq_slot(state_q.ns)].len
         };
-      end else if (state_q.exp_count == '0 && state_q.vs != state_q.vt && seq_diff(
-              state_q.vs, state_q.va
-          ) < mg_seq_t'(window)) begin
-        state_d.req = REQ_OFFERED;
+      end else if (offer_new) begin
         state_d.req_frame = '{
             buf_id: seq_table_q[seq_slot(state_q.vs)].buf_id,
             ftype: FRAME_SEQ,
@@ -377,6 +407,10 @@ module mg_arq_tx
             session: session_i,
             len: seq_table_q[seq_slot(state_q.vs)].len
         };
+      end
+      if ((offer_exp || offer_resend || offer_new) && !state_q.flushing && !state_q.reset_pending
+          && send_allowed_i && !limit_hit && !session_end_i && !session_reset_i) begin
+        state_d.req = REQ_OFFERED;
       end
     end
 

@@ -35,17 +35,37 @@ module mg_arq_xfer
 );
 
   localparam int unsigned SLOT_W = $clog2(NUM_BUFS);
-  localparam int unsigned SLOTS = 1 << SLOT_W;
-  // Sized to a power of two so that every index is in range. Entries past
-  // the last buffer are never written and synthesis removes them.
 
-  xfer_op_e   op_q        [SLOTS];
-  xfer_op_e   op_d        [SLOTS];
-  logic       issue_q;
-  logic       wait_q;
-  mg_buf_id_t issue_buf_q;
-  xfer_op_e   issue_op_q;
-  mg_len_t    issue_len_q;
+  // The scan takes eight buffers per clock
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned OFFSET_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = NUM_BUFS / GROUP;
+  localparam int unsigned GROUP_W = SLOT_W - OFFSET_W;
+
+  // Pending operation and accepted length per buffer, voted
+  xfer_op_e [NUM_BUFS-1:0] op_q;
+  xfer_op_e [NUM_BUFS-1:0] op_d;
+  mg_len_t  [NUM_BUFS-1:0] len_q;
+  mg_len_t  [NUM_BUFS-1:0] len_d;
+
+  // issue state, voted
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic               issue;
+    logic               waiting;
+    mg_buf_id_t         buf_id;
+    xfer_op_e           op;
+    mg_len_t            len;
+  } issue_t;
+
+  issue_t issue_q;
+  issue_t issue_d;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   ops_mismatch;
+  logic   lengths_mismatch;
+  logic   issue_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The identifier is wider than the small build needs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -53,6 +73,10 @@ module mg_arq_xfer
     return buf_id[SLOT_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic in_range(mg_buf_id_t buf_id);
+    return 32'(buf_id) < NUM_BUFS;
+  endfunction
 
   function automatic mg_buf_xfer_req_t request(mg_buf_id_t buf_id, xfer_op_e op, mg_len_t len);
     mg_buf_xfer_req_t req;
@@ -96,6 +120,25 @@ module mg_arq_xfer
 
   // Register every request, so the table sees them one clock late. This
   // cuts the rewind search in the receiver off the table update.
+  typedef struct packed {
+    logic                tx_set;
+    mg_buf_id_t          tx_buf;
+    xfer_op_e            tx_op;
+    logic                rx_set;
+    mg_buf_id_t          rx_buf;
+    xfer_op_e            rx_op;
+    mg_len_t             rx_len;
+    logic                exp_set;
+    mg_buf_id_t          exp_buf;
+    logic [NUM_BUFS-1:0] release_mask;
+  } request_t;
+
+  request_t                  request_q;
+  request_t                  request_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      request_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic                      tx_set_q;
   mg_buf_id_t                tx_buf_q;
   xfer_op_e                  tx_op_q;
@@ -107,43 +150,50 @@ module mg_arq_xfer
   mg_buf_id_t                exp_buf_q;
   logic       [NUM_BUFS-1:0] release_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_set_q  <= 1'b0;
-      tx_buf_q  <= '0;
-      tx_op_q   <= XOP_NONE;
-      rx_set_q  <= 1'b0;
-      rx_buf_q  <= '0;
-      rx_op_q   <= XOP_NONE;
-      rx_len_q  <= '0;
-      exp_set_q <= 1'b0;
-      exp_buf_q <= '0;
-      release_q <= '0;
-    end else begin
-      tx_set_q  <= tx_set_i;
-      tx_buf_q  <= tx_buf_i;
-      tx_op_q   <= tx_op_i;
-      rx_set_q  <= rx_set_i;
-      rx_buf_q  <= rx_buf_i;
-      rx_op_q   <= rx_op_i;
-      rx_len_q  <= rx_len_i;
-      exp_set_q <= exp_set_i;
-      exp_buf_q <= exp_buf_i;
-      release_q <= release_i;
-    end
-  end
+  assign request_d = '{
+          tx_set: tx_set_i,
+          tx_buf: tx_buf_i,
+          tx_op: tx_op_i,
+          rx_set: rx_set_i,
+          rx_buf: rx_buf_i,
+          rx_op: rx_op_i,
+          rx_len: rx_len_i,
+          exp_set: exp_set_i,
+          exp_buf: exp_buf_i,
+          release_mask: release_i
+      };
+
+  mg_tmr_reg #(
+      .WIDTH($bits(request_t))
+  ) u_request (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (request_d),
+      .q_o       (request_q),
+      .mismatch_o(request_mismatch)
+  );
+
+  assign tx_set_q  = request_q.tx_set;
+  assign tx_buf_q  = request_q.tx_buf;
+  assign tx_op_q   = request_q.tx_op;
+  assign rx_set_q  = request_q.rx_set;
+  assign rx_buf_q  = request_q.rx_buf;
+  assign rx_op_q   = request_q.rx_op;
+  assign rx_len_q  = request_q.rx_len;
+  assign exp_set_q = request_q.exp_set;
+  assign exp_buf_q = request_q.exp_buf;
+  assign release_q = request_q.release_mask;
 
   // Merge new requests into the table of pending operations. A release
   // comes after the request of the same clock, so a release that meets the
   // accept of its buffer turns it into a drop.
   always_comb begin
-    for (int b = 0; b < SLOTS; b++) begin
-      op_d[b] = op_q[b];
-    end
+    op_d = op_q;
 
-    if (rx_set_q) op_d[slot(rx_buf_q)] = rx_op_q;
-    if (tx_set_q) op_d[slot(tx_buf_q)] = tx_op_q;
-    if (exp_set_q) op_d[slot(exp_buf_q)] = XOP_EXP_FREE;
+    if (rx_set_q && in_range(rx_buf_q)) op_d[slot(rx_buf_q)] = rx_op_q;
+    if (tx_set_q && in_range(tx_buf_q)) op_d[slot(tx_buf_q)] = tx_op_q;
+    if (exp_set_q && in_range(exp_buf_q)) op_d[slot(exp_buf_q)] = XOP_EXP_FREE;
 
     for (int b = 0; b < NUM_BUFS; b++) begin
       if (release_q[b]) begin
@@ -153,41 +203,48 @@ module mg_arq_xfer
 
     // Clear the operation that was just issued. An accept that turned into a
     // drop while it waited has moved the buffer, so the drop becomes a free.
-    if (issue_q && xfer_req_ready_i) begin
-      if (op_d[slot(issue_buf_q)] == issue_op_q) begin
-        op_d[slot(issue_buf_q)] = XOP_NONE;
-      end else if (issue_op_q == XOP_ACCEPT && op_d[slot(issue_buf_q)] == XOP_DROP) begin
-        op_d[slot(issue_buf_q)] = XOP_RX_FREE;
+    if (issue_q.issue && xfer_req_ready_i && in_range(issue_q.buf_id)) begin
+      if (op_d[slot(issue_q.buf_id)] == issue_q.op) begin
+        op_d[slot(issue_q.buf_id)] = XOP_NONE;
+      end else if (issue_q.op == XOP_ACCEPT && op_d[slot(issue_q.buf_id)] == XOP_DROP) begin
+        op_d[slot(issue_q.buf_id)] = XOP_RX_FREE;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < SLOTS; b++) op_q[b] <= XOP_NONE;
-    end else begin
-      for (int b = 0; b < SLOTS; b++) op_q[b] <= op_d[b];
-    end
-  end
+  mg_tmr_reg #(
+      .WIDTH($bits(op_q))
+  ) u_ops (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (op_d),
+      .q_o       (op_q),
+      .mismatch_o(ops_mismatch)
+  );
 
   // Keep the length of each accepted frame for its move
-  mg_len_t len_q[NUM_BUFS];
-
-  always_ff @(posedge clk_i) begin
-    if (rx_set_q && rx_op_q == XOP_ACCEPT && 32'(slot(rx_buf_q)) < NUM_BUFS) begin
-      len_q[slot(rx_buf_q)] <= rx_len_q;
+  always_comb begin
+    len_d = len_q;
+    if (rx_set_q && rx_op_q == XOP_ACCEPT && in_range(rx_buf_q)) begin
+      len_d[slot(rx_buf_q)] = rx_len_q;
     end
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(len_q))
+  ) u_lengths (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (len_d),
+      .q_o       (len_q),
+      .mismatch_o(lengths_mismatch)
+  );
 
   // Scan eight buffers per clock and issue the first operation among them
   // when the port is free. The scan stays on a group until it holds nothing
   // more to issue, so a group is never passed over while the port is busy.
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned OFFSET_W = $clog2(GROUP);
-  localparam int unsigned GROUPS = NUM_BUFS / GROUP;
-  localparam int unsigned GROUP_W = SLOT_W - OFFSET_W;
-
-  logic [ GROUP_W-1:0] group_q;
   logic [   GROUP-1:0] group_pending;
   logic [OFFSET_W-1:0] offset;
   logic [  SLOT_W-1:0] pick;
@@ -195,50 +252,53 @@ module mg_arq_xfer
   always_comb begin
     offset = '0;
     for (int i = 0; i < GROUP; i++) begin
-      group_pending[i] = op_q[{group_q, OFFSET_W'(i)}] != XOP_NONE;
+      group_pending[i] = op_q[{issue_q.group, OFFSET_W'(i)}] != XOP_NONE;
     end
     for (int i = GROUP - 1; i >= 0; i--) begin
       if (group_pending[i]) offset = OFFSET_W'(i);
     end
   end
-  assign pick = {group_q, offset};
+  assign pick = {issue_q.group, offset};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_q     <= '0;
-      issue_q     <= 1'b0;
-      wait_q      <= 1'b0;
-      issue_buf_q <= '0;
-      issue_op_q  <= XOP_NONE;
-      issue_len_q <= '0;
-    end else begin
-      if (issue_q && xfer_req_ready_i) begin
-        issue_q <= 1'b0;
-        wait_q  <= 1'b1;
-      end
-      if (xfer_rsp_valid_i) wait_q <= 1'b0;
+  always_comb begin
+    issue_d = issue_q;
+    if (issue_q.issue && xfer_req_ready_i) begin
+      issue_d.issue   = 1'b0;
+      issue_d.waiting = 1'b1;
+    end
+    if (xfer_rsp_valid_i) issue_d.waiting = 1'b0;
 
-      if (group_pending == '0) begin
-        group_q <= (group_q == GROUP_W'(GROUPS - 1)) ? '0 : group_q + 1'b1;
-      end else if (!issue_q && !wait_q) begin
-        issue_q     <= 1'b1;
-        issue_buf_q <= BUF_ID_W'(pick);
-        issue_op_q  <= op_q[pick];
-        issue_len_q <= len_q[pick];
-      end
+    if (group_pending == '0) begin
+      issue_d.group = (issue_q.group == GROUP_W'(GROUPS - 1)) ? '0 : issue_q.group + 1'b1;
+    end else if (!issue_q.issue && !issue_q.waiting) begin
+      issue_d.issue  = 1'b1;
+      issue_d.buf_id = BUF_ID_W'(pick);
+      issue_d.op     = op_q[pick];
+      issue_d.len    = len_q[pick];
     end
   end
 
-  assign xfer_req_valid_o = issue_q;
-  assign xfer_req_o = request(issue_buf_q, issue_op_q, issue_len_q);
+  mg_tmr_reg #(
+      .WIDTH($bits(issue_t))
+  ) u_issue (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (issue_d),
+      .q_o       (issue_q),
+      .mismatch_o(issue_mismatch)
+  );
+
+  assign xfer_req_valid_o = issue_q.issue;
+  assign xfer_req_o = request(issue_q.buf_id, issue_q.op, issue_q.len);
 
   // The issued operation stays in place until its answer
-  assign moved_valid_o = xfer_rsp_valid_i && wait_q && issue_op_q == XOP_ACCEPT;
-  assign moved_buf_o = issue_buf_q;
+  assign moved_valid_o = xfer_rsp_valid_i && issue_q.waiting && issue_q.op == XOP_ACCEPT;
+  assign moved_buf_o = issue_q.buf_id;
 
   // Report whether any operation is still to go
   always_comb begin
-    busy_o = issue_q || wait_q || tx_set_q || rx_set_q || exp_set_q || |release_q;
+    busy_o = issue_q.issue || issue_q.waiting || tx_set_q || rx_set_q || exp_set_q || |release_q;
     for (int b = 0; b < NUM_BUFS; b++) begin
       if (op_q[b] != XOP_NONE) busy_o = 1'b1;
     end
@@ -248,6 +308,6 @@ module mg_arq_xfer
   `MG_ASSERT(req_stable, xfer_req_valid_o && !xfer_req_ready_i |=> xfer_req_valid_o && $stable
                          (xfer_req_o), clk_i, rst_ni)
   `MG_ASSERT(rsp_ok, xfer_rsp_valid_i |-> xfer_rsp_i.ok, clk_i, rst_ni)
-  `MG_ASSERT_NEVER(rsp_unasked, xfer_rsp_valid_i && !wait_q, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(rsp_unasked, xfer_rsp_valid_i && !issue_q.waiting, clk_i, rst_ni)
 
 endmodule

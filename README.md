@@ -38,9 +38,9 @@ so the block has not yet carried a frame from host to host (see "Status").
   interpolation at any ratio, output NCO and a raised-cosine burst ramp.
 - Go-back-n link layer with SEQ and EXP services, PLCWs, sender timeouts, a
   retransmission limit, hailing, negotiation with commit and revert, recovery
-  to the hailing parameters and teardown. The protocol state is triplicated
-  and voted, and the elaboration check counts three flip-flops per voted bit
-  after synthesis.
+  to the hailing parameters and teardown. Every register of `mg_arq` and the
+  protocol state of `mg_mac` are triplicated and voted, and the elaboration
+  check counts three flip-flops per voted bit after synthesis.
 - Frame store in SECDED-protected SRAM macros with ownership tracking, quotas and
   a background scrub.
 - Host interface with shadowed configuration registers carrying parity, three
