@@ -58,7 +58,7 @@ Verification not yet built
 --------------------------
 
 * The reference scenario (a 77.8 KB image by EXP and by SEQ, DQPSK uncoded and at rate 4/5) is not written.
-* The ``mg_arq`` proofs use 8-bit sequence numbers with the window held at 4, not 3-bit sequence numbers, because the unit has no parameter for the sequence width or the window maximum. The unbounded proofs cover sequence wrap at 8 bits, but the bounded buffer checks (12 clocks) do not reach it.
+* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once`` and the receiver properties without the receiver assumptions) reach 12 clocks from reset, and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). Clock 13 does not fit the 600 s limit of a task. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``, but that test has no receive traffic.
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The triplication check counts three flip-flops per voted bit in the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``make elab``), but the single-upset test has not been repeated on a netlist.

@@ -5,6 +5,7 @@ sender
 receiver
 progress
 bounded
+wrap
 
 [options]
 sender: mode prove
@@ -15,16 +16,20 @@ progress: mode prove
 progress: depth 20
 bounded: mode bmc
 bounded: depth 12
+wrap: mode cover
+wrap: depth 26
 timeout 600
 
 [engines]
-smtbmc bitwuzla
+~wrap: smtbmc bitwuzla
+wrap: smtbmc yices
 
 [script]
 sender: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
 receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_RECEIVER_ENV --no-implicit-memories -I. --top mg_arq_formal \
 progress: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_PROGRESS --no-implicit-memories -I. --top mg_arq_formal \
 bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
+wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
   mg_pkg.sv mg_arq_pkg.sv mg_arq_xfer.sv mg_arq_tx.sv mg_arq_rx.sv mg_arq.sv \
   mg_tmr_reg.sv mg_arq_props.sv mg_arq_bind.sv mg_arq_formal.sv
 prep -top mg_arq_formal
@@ -37,6 +42,7 @@ sender: chformal -assert -remove @receiver @buffers %u
 receiver: chformal -assert -remove @sender @buffers %u
 progress: chformal -assert -remove @receiver @buffers %u
 bounded: chformal -assert -remove @sender
+wrap: chformal -assert -remove t:$check
 
 [files]
 rtl/mg_pkg.sv

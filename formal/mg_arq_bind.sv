@@ -1,6 +1,8 @@
 // Go-back-n property binding
 
-bind mg_arq mg_arq_props u_props (
+bind mg_arq mg_arq_props #(
+    .SEQ_BITS(SEQ_BITS)
+) u_props (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .session_reset_i  (session_reset_i),
@@ -19,8 +21,8 @@ bind mg_arq mg_arq_props u_props (
     .frame_req_valid_o(frame_req_valid_o),
     .frame_req_ready_i(frame_req_ready_i),
     .frame_req_o      (frame_req_o),
-    .vs_o             (vs_o),
-    .va_o             (va_o),
+    .vs_o             (vs),
+    .va_o             (va),
     .rx_accept        (u_rx.accept),
     .rx_rewind        (u_rx.rewind),
     .rx_ending        (u_rx.ending),
@@ -34,8 +36,8 @@ bind mg_arq mg_arq_props u_props (
     .rxq_valid_o      (rxq_valid_o),
     .rxq_ready_i      (rxq_ready_i),
     .rxq_o            (rxq_o),
-    .vr_o             (vr_o),
-    .nr_o             (nr_o),
+    .vr_o             (vr),
+    .nr_o             (nr),
     .xfer_req_valid_o (xfer_req_valid_o),
     .xfer_req_ready_i (xfer_req_ready_i),
     .xfer_req_o       (xfer_req_o)

@@ -36,7 +36,19 @@ module mg_arq_formal
 );
 
   localparam int unsigned COUNT_W = $clog2(NUM_BUFS + 1);
+
+  // Prove the unit with 3-bit sequence numbers and a largest window of 4
+  localparam int unsigned PROOF_SEQ_BITS = 3;
   localparam logic [WINDOW_W-1:0] PROOF_WINDOW = WINDOW_W'(4);
+  localparam int unsigned PROOF_SLOTS = 1 << PROOF_SEQ_BITS;
+  localparam int unsigned PROOF_HELD = (BUFS_SEQ < PROOF_SLOTS) ? BUFS_SEQ : PROOF_SLOTS - 1;
+
+  typedef logic [PROOF_SEQ_BITS-1:0] seq_t;
+
+  // sequence distance b - a modulo the sequence space
+  function automatic seq_t seq_diff(seq_t b, seq_t a);
+    return b - a;
+  endfunction
 
   logic                          txq_ready;
   logic                          tx_done_valid;
@@ -156,18 +168,20 @@ module mg_arq_formal
   end
 
   // Invariants of the sender that the induction needs
-  localparam mg_seq_t HALF = mg_seq_t'(1 << (SEQ_W - 1));
+  localparam seq_t HALF = seq_t'(1 << (PROOF_SEQ_BITS - 1));
 
-  mg_seq_t tx_vc;
-  mg_seq_t tx_va;
-  mg_seq_t tx_ns;
-  mg_seq_t tx_vs;
-  mg_seq_t tx_vt;
+  seq_t tx_vc;
+  seq_t tx_va;
+  seq_t tx_ns;
+  seq_t tx_vs;
+  seq_t tx_vt;
   logic    tx_flushing;
   logic    tx_stopped;
   logic    tx_offered;
   logic    tx_busy;
   mg_frame_req_t tx_frame;
+  seq_t    tx_frame_seq;
+  seq_t    frame_req_seq;
 
   assign tx_vc = u_dut.u_tx.state_q.vc;
   assign tx_va = u_dut.u_tx.state_q.va;
@@ -179,6 +193,8 @@ module mg_arq_formal
   assign tx_offered = u_dut.u_tx.state_q.req == 2'd1;
   assign tx_busy = u_dut.u_tx.state_q.req != 2'd0;
   assign tx_frame = u_dut.u_tx.state_q.req_frame;
+  assign tx_frame_seq = seq_t'(tx_frame.seq);
+  assign frame_req_seq = seq_t'(frame_req.seq);
 
   lemma_tx_states :
   assert property (@(posedge clk_i)
@@ -198,20 +214,20 @@ module mg_arq_formal
       tx_vt, tx_va
   ));
   lemma_tx_held :
-  assert property (@(posedge clk_i) !rst_ni || seq_diff(tx_vt, tx_vc) <= mg_seq_t'(BUFS_SEQ));
+  assert property (@(posedge clk_i) !rst_ni || seq_diff(tx_vt, tx_vc) <= seq_t'(PROOF_HELD));
   lemma_tx_request :
   assert property (@(posedge clk_i)
       !rst_ni || !(tx_busy && tx_frame.ftype == FRAME_SEQ && !tx_flushing)
       || seq_diff(
-      tx_frame.seq, tx_va
+      tx_frame_seq, tx_va
   ) <= seq_diff(
       tx_vs, tx_va
   ) || seq_diff(
-      tx_frame.seq, tx_va
+      tx_frame_seq, tx_va
   ) >= HALF);
   lemma_tx_new_queued :
   assert property (@(posedge clk_i)
-      !rst_ni || tx_flushing || !(tx_offered && tx_frame.ftype == FRAME_SEQ && tx_frame.seq == tx_vs)
+      !rst_ni || tx_flushing || !(tx_offered && tx_frame.ftype == FRAME_SEQ && tx_frame_seq == tx_vs)
       || tx_vs != tx_vt);
   lemma_tx_near :
   assert property (@(posedge clk_i)
@@ -219,17 +235,17 @@ module mg_arq_formal
       || (!u_dut.u_props.last_valid_q
           || seq_diff(
       tx_vs, u_dut.u_props.last_seq_q
-  ) - 1'b1 < mg_seq_t'(PROOF_WINDOW + 2)) && (!u_dut.u_tx.state_q.pending || seq_diff(
+  ) - 1'b1 < seq_t'(PROOF_WINDOW + 2)) && (!u_dut.u_tx.state_q.pending || 32'(seq_t'(seq_diff(
       tx_vs, u_dut.u_props.back_point_q
-  ) - 1'b1 < mg_seq_t'(2 * PROOF_WINDOW)) && (!(tx_busy && tx_frame.ftype == FRAME_SEQ) || seq_diff(
-      tx_vs, tx_frame.seq
-  ) <= mg_seq_t'(PROOF_WINDOW)));
+  ) - 1'b1)) < 32'(2 * PROOF_WINDOW)) && (!(tx_busy && tx_frame.ftype == FRAME_SEQ) || seq_diff(
+      tx_vs, tx_frame_seq
+  ) <= seq_t'(PROOF_WINDOW)));
   lemma_tx_offer_ns :
   assert property (@(posedge clk_i)
       !rst_ni || tx_stopped || !(tx_offered && tx_frame.ftype == FRAME_SEQ)
-      || tx_frame.seq == tx_ns || u_dut.u_props.back_exempt_q
-      || tx_ns == tx_va && (tx_frame.seq == tx_va || seq_diff(
-      tx_frame.seq, tx_va
+      || tx_frame_seq == tx_ns || u_dut.u_props.back_exempt_q
+      || tx_ns == tx_va && (tx_frame_seq == tx_va || seq_diff(
+      tx_frame_seq, tx_va
   ) >= HALF));
   lemma_tx_pending :
   assert property (@(posedge clk_i)
@@ -249,7 +265,7 @@ module mg_arq_formal
       !rst_ni || tx_stopped || !u_dut.u_props.last_valid_q || u_dut.u_props.back_exempt_q
       || !(tx_offered && tx_frame.ftype == FRAME_SEQ)
       || u_dut.u_props.request_ahead <= u_dut.u_props.limit_ahead
-      || u_dut.u_props.request_ahead >= HALF);
+      || u_dut.u_props.request_behind);
   lemma_tx_back :
   assert property (@(posedge clk_i)
       !rst_ni || tx_stopped || !u_dut.u_tx.state_q.pending || u_dut.u_props.back_passed
@@ -261,7 +277,26 @@ module mg_arq_formal
       !rst_ni || tx_stopped || !u_dut.u_tx.state_q.pending || u_dut.u_props.back_exempt_q
       || !(tx_offered && tx_frame.ftype == FRAME_SEQ)
       || u_dut.u_props.request_ahead <= u_dut.u_props.back_ahead
-      || u_dut.u_props.request_ahead >= HALF);
+      || u_dut.u_props.request_behind);
+
+`ifdef MG_ARQ_WRAP
+  // Find the first clock at which V(S) passes the top of the sequence space
+  logic vs_wrapped_q;
+  seq_t last_vs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs_wrapped_q <= 1'b0;
+      last_vs_q    <= '0;
+    end else begin
+      last_vs_q <= seq_t'(vs);
+      if (last_vs_q == '1 && seq_t'(vs) == '0) vs_wrapped_q <= 1'b1;
+    end
+  end
+
+  wrap_vs :
+  cover property (@(posedge clk_i) rst_ni && vs_wrapped_q);
+`endif
 
 `ifdef MG_ARQ_RECEIVER_ENV
   // Give the receiver a record only in a buffer it does not hold, and only
@@ -339,12 +374,12 @@ module mg_arq_formal
     session_number <= session_number;
   end
 
-  mg_seq_t    peer_vr_q;
+  seq_t    peer_vr_q;
   logic [3:0] req_age_q;
   logic [3:0] done_age_q;
   logic [3:0] ack_age_q;
   logic [7:0] queued_age_q;
-  mg_seq_t    last_vs_q;
+  seq_t    last_vs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,7 +390,7 @@ module mg_arq_formal
       queued_age_q <= '0;
       last_vs_q    <= '0;
     end else begin
-      if (frame_done_valid_i && frame_req.seq == peer_vr_q) begin
+      if (frame_done_valid_i && frame_req_seq == peer_vr_q) begin
         peer_vr_q <= peer_vr_q + 1'b1;
       end
       req_age_q    <= (frame_req_valid && !frame_req_ready_i) ? req_age_q + 1'b1 : '0;
@@ -379,7 +414,9 @@ module mg_arq_formal
       assume (!frame_done_i.aborted);
     end
     if (rx_cw_valid_i) begin
-      assume (rx_cw_i == {CW_PLCW, session_number, peer_vr_q, peer_vr_q, 1'b0, 7'd0});
+      assume (rx_cw_i == {
+        CW_PLCW, session_number, mg_seq_t'(peer_vr_q), mg_seq_t'(peer_vr_q), 1'b0, 7'd0
+      });
     end
     if (frame_req_valid && req_age_q >= 4'(REQ_WAIT)) begin
       assume (frame_req_ready_i);
@@ -404,10 +441,10 @@ module mg_arq_formal
       !rst_ni || tx_ns == tx_vs && !u_dut.u_tx.state_q.pending && !u_dut.u_tx.state_q.flushing
       && !u_dut.u_tx.state_q.reset_pending && u_dut.u_tx.state_q.exp_count == '0
       && peer_vr_q == (sending_q ? tx_vs - 1'b1 : tx_vs)
-      && (!tx_busy || frame_req.ftype == FRAME_SEQ && frame_req.seq == tx_vs - (sending_q ? 1'b1 : 1'b0))
+      && (!tx_busy || frame_req.ftype == FRAME_SEQ && frame_req_seq == tx_vs - (sending_q ? 1'b1 : 1'b0))
       && (!u_dut.plcw_valid_q || u_dut.plcw_q.nr == u_dut.plcw_q.vr && !u_dut.plcw_q.retransmit
           && seq_diff(
-      u_dut.plcw_q.nr, tx_va
+      seq_t'(u_dut.plcw_q.nr), tx_va
   ) <= seq_diff(
       peer_vr_q, tx_va
   )));
@@ -417,7 +454,10 @@ module mg_arq_formal
   assert property (@(posedge clk_i) !rst_ni || queued_age_q <= 8'(SEND_BOUND));
 `endif
 
-  mg_arq u_dut (
+  mg_arq #(
+      .SEQ_BITS  (PROOF_SEQ_BITS),
+      .MAX_WINDOW(32'(PROOF_WINDOW))
+  ) u_dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .us_tick_i           (us_tick_i),

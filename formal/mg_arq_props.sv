@@ -6,7 +6,8 @@ module mg_arq_props
   import mg_pkg::*;
   import mg_arq_pkg::*;
 #(
-    localparam int unsigned SLOT_W = $clog2(NUM_BUFS)
+    parameter  int unsigned SEQ_BITS = SEQ_W,
+    localparam int unsigned SLOT_W   = $clog2(NUM_BUFS)
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -18,7 +19,7 @@ module mg_arq_props
     input logic                            tx_pending,
     input logic                            tx_go_back,
     input logic                            tx_limit_hit,
-    input mg_seq_t                         tx_resume,
+    input logic             [SEQ_BITS-1:0] tx_resume,
     input logic                            txq_valid_i,
     input logic                            txq_ready_o,
     input mg_txq_t                         txq_i,
@@ -27,8 +28,8 @@ module mg_arq_props
     input logic                            frame_req_valid_o,
     input logic                            frame_req_ready_i,
     input mg_frame_req_t                   frame_req_o,
-    input mg_seq_t                         vs_o,
-    input mg_seq_t                         va_o,
+    input logic             [SEQ_BITS-1:0] vs_o,
+    input logic             [SEQ_BITS-1:0] va_o,
     // receiver
     input logic                            rx_accept,
     input logic                            rx_rewind,
@@ -43,15 +44,29 @@ module mg_arq_props
     input logic                            rxq_valid_o,
     input logic                            rxq_ready_i,
     input mg_rx_deliver_t                  rxq_o,
-    input mg_seq_t                         vr_o,
-    input mg_seq_t                         nr_o,
+    input logic             [SEQ_BITS-1:0] vr_o,
+    input logic             [SEQ_BITS-1:0] nr_o,
     // frame store
     input logic                            xfer_req_valid_o,
     input logic                            xfer_req_ready_i,
     input mg_buf_xfer_req_t                xfer_req_o
 );
 
-  localparam mg_seq_t HALF = mg_seq_t'(1 << (SEQ_W - 1));
+  typedef logic [SEQ_BITS-1:0] seq_t;
+
+  // sequence distance b - a modulo the sequence space
+  function automatic seq_t seq_diff(seq_t b, seq_t a);
+    return b - a;
+  endfunction
+
+  // Sequence numbers of requests, records and deliveries, in the unit's width
+  seq_t frame_req_seq;
+  seq_t rx_frame_seq;
+  seq_t rxq_seq;
+
+  assign frame_req_seq = seq_t'(frame_req_o.seq);
+  assign rx_frame_seq = seq_t'(rx_frame_i.seq);
+  assign rxq_seq = seq_t'(rxq_o.seq);
 
   // Handshakes
   logic txq_take;
@@ -110,38 +125,44 @@ module mg_arq_props
   // chosen before it, so it is let through. A last request that V(A) has
   // passed is moved up to V(A) - 1, which changes no check and keeps the
   // distances small.
-  logic    frame_take;
-  logic    last_valid_q;
-  mg_seq_t last_seq_q;
-  logic    back_exempt_q;
-  mg_seq_t back_point_q;
-  logic    stopped;
+  logic frame_take;
+  logic last_valid_q;
+  seq_t last_seq_q;
+  logic back_exempt_q;
+  seq_t back_point_q;
+  logic stopped;
 
   // Distances past V(A) of a request, of the frame after the last request
-  // and of the go-back point, taken as zero for a frame already acknowledged
-  mg_seq_t request_ahead;
-  mg_seq_t next_ahead;
-  mg_seq_t back_ahead;
-  mg_seq_t limit_ahead;
-  logic    back_passed;
-  logic    take_counts;
-
-  function automatic mg_seq_t ahead_of_va(mg_seq_t s);
-    return (seq_diff(s, va_o) >= HALF) ? '0 : seq_diff(s, va_o);
-  endfunction
+  // and of the go-back point, taken as zero for a frame already acknowledged.
+  // A number lies ahead of V(A) when it lies between V(A) and V(S). Nothing
+  // followed here lies further behind V(A) than the window, so with a window
+  // of half the sequence space a number one window behind V(A) equals V(S)
+  // only while the window is full, when V(S) names no request.
+  seq_t request_ahead;
+  seq_t next_ahead;
+  seq_t back_ahead;
+  seq_t limit_ahead;
+  seq_t sent_ahead;
+  logic request_behind;
+  logic next_behind;
+  logic back_passed;
+  logic take_counts;
 
   assign frame_take = frame_req_valid_o && frame_req_ready_i;
-  assign request_ahead = seq_diff(frame_req_o.seq, va_o);
-  assign next_ahead = ahead_of_va(last_seq_q + 1'b1);
-  assign back_passed = seq_diff(back_point_q, va_o) >= HALF;
-  assign back_ahead = tx_pending ? ahead_of_va(back_point_q) : '0;
+  assign sent_ahead = seq_diff(vs_o, va_o);
+  assign request_ahead = seq_diff(frame_req_seq, va_o);
+  assign request_behind = !(request_ahead < sent_ahead
+                            || request_ahead == sent_ahead && sent_ahead < seq_t'(window));
+  assign next_behind = seq_diff(last_seq_q + 1'b1, va_o) > sent_ahead;
+  assign next_ahead = next_behind ? '0 : seq_diff(last_seq_q + 1'b1, va_o);
+  assign back_passed = seq_diff(back_point_q, va_o) >= sent_ahead;
+  assign back_ahead = (tx_pending && !back_passed) ? seq_diff(back_point_q, va_o) : '0;
   assign limit_ahead = (back_ahead > next_ahead) ? back_ahead : next_ahead;
   assign stopped = tx_flushing || tx_reset_pending;
 
   // An exempt request counts as the last one only when it follows on from it
-  assign take_counts = !last_valid_q || !back_exempt_q || request_ahead <= limit_ahead && seq_diff(
-      frame_req_o.seq, last_seq_q
-  ) - 1'b1 < HALF;
+  assign take_counts = !last_valid_q || !back_exempt_q
+                    || request_ahead <= limit_ahead && !request_behind && request_ahead >= next_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,8 +173,8 @@ module mg_arq_props
     end else begin
       if (seq_take && take_counts) begin
         last_valid_q <= 1'b1;
-        last_seq_q   <= frame_req_o.seq;
-      end else if (seq_diff(last_seq_q + 1'b1, va_o) >= HALF) begin
+        last_seq_q   <= frame_req_seq;
+      end else if (next_behind) begin
         last_seq_q <= va_o - 1'b1;
       end
       if (!frame_req_valid_o || frame_take) begin
@@ -172,15 +193,15 @@ module mg_arq_props
 `ifdef FORMAL
 
   // Keep the previous clock for the clocked checks
-  logic    last_accept_q;
-  logic    last_rewind_q;
-  logic    last_ending_q;
-  logic    last_reset_q;
-  logic    last_new_take_q;
-  logic    last_stopped_q;
-  mg_seq_t last_vs_q;
-  mg_seq_t last_vr_q;
-  mg_seq_t last_nr_q;
+  logic last_accept_q;
+  logic last_rewind_q;
+  logic last_ending_q;
+  logic last_reset_q;
+  logic last_new_take_q;
+  logic last_stopped_q;
+  seq_t last_vs_q;
+  seq_t last_vr_q;
+  seq_t last_nr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +219,7 @@ module mg_arq_props
       last_rewind_q   <= rx_rewind;
       last_ending_q   <= rx_ending;
       last_reset_q    <= session_reset_i;
-      last_new_take_q <= seq_take && frame_req_o.seq == vs_o;
+      last_new_take_q <= seq_take && frame_req_seq == vs_o;
       last_stopped_q  <= stopped;
       last_vs_q       <= vs_o;
       last_vr_q       <= vr_o;
@@ -208,13 +229,13 @@ module mg_arq_props
 
   // The sender holds no more than the window unacknowledged
   window_kept :
-  assert property (@(posedge clk_i) !rst_ni || seq_diff(vs_o, va_o) <= mg_seq_t'(window));
+  assert property (@(posedge clk_i) !rst_ni || seq_diff(vs_o, va_o) <= seq_t'(window));
   new_frame_in_window :
   assert property (@(posedge clk_i)
-      !rst_ni || !(frame_req_valid_o && frame_req_o.ftype == FRAME_SEQ && frame_req_o.seq == vs_o)
+      !rst_ni || !(frame_req_valid_o && frame_req_o.ftype == FRAME_SEQ && frame_req_seq == vs_o)
       || seq_diff(
       vs_o, va_o
-  ) < mg_seq_t'(window));
+  ) < seq_t'(window));
 
   // V(S) passes a frame only when the framing unit takes it, and an
   // acknowledgment completes only frames that were sent
@@ -234,16 +255,16 @@ module mg_arq_props
   request_no_skip :
   assert property (@(posedge clk_i)
       !rst_ni || !(seq_take && last_valid_q && !back_exempt_q && !stopped) || request_ahead <= limit_ahead
-      || request_ahead >= HALF);
+      || request_behind);
   request_after_back :
   assert property (@(posedge clk_i)
       !rst_ni || !(seq_take && tx_pending && !back_exempt_q && !stopped) || request_ahead <= back_ahead
-      || request_ahead >= HALF);
+      || request_behind);
 
   // The receiver accepts only V(R) and steps it by one
   accept_in_order :
   assert property (@(posedge clk_i)
-      !rst_ni || !rx_accept || rx_frame_i.ftype == FRAME_SEQ && rx_frame_i.seq == vr_o);
+      !rst_ni || !rx_accept || rx_frame_i.ftype == FRAME_SEQ && rx_frame_seq == vr_o);
   vr_steps :
   assert property (@(posedge clk_i)
       !rst_ni || vr_o == last_vr_q
@@ -256,7 +277,7 @@ module mg_arq_props
   vr_after_accept :
   assert property (@(posedge clk_i) !rst_ni || !last_accept_q || vr_o == last_vr_q + 1'b1);
   nr_behind_vr :
-  assert property (@(posedge clk_i) !rst_ni || seq_diff(vr_o, nr_o) <= mg_seq_t'(BUFS_RX));
+  assert property (@(posedge clk_i) !rst_ni || seq_diff(vr_o, nr_o) <= seq_t'(BUFS_RX));
   nr_steps :
   assert property (@(posedge clk_i)
       !rst_ni || nr_o == last_nr_q || nr_o == last_nr_q + 1'b1 || last_reset_q && nr_o == '0);
@@ -268,16 +289,16 @@ module mg_arq_props
   deliver_in_order :
   assert property (@(posedge clk_i)
       !rst_ni || !(delivery_take && rxq_o.ftype == FRAME_SEQ && rx_dlv_current)
-      || rxq_o.seq == nr_o);
+      || rxq_seq == nr_o);
 
 `else
 
-  `MG_ASSERT(window_kept, seq_diff(vs_o, va_o) <= mg_seq_t'(window), clk_i, rst_ni)
+  `MG_ASSERT(window_kept, seq_diff(vs_o, va_o) <= seq_t'(window), clk_i, rst_ni)
   `MG_ASSERT(
       new_frame_in_window,
-      frame_req_valid_o && frame_req_o.ftype == FRAME_SEQ && frame_req_o.seq == vs_o |-> seq_diff(
-      vs_o, va_o) < mg_seq_t'(window), clk_i, rst_ni)
-  `MG_ASSERT(vs_steps_on_send, vs_o != $past(vs_o) |-> $past(seq_take && frame_req_o.seq == vs_o)
+      frame_req_valid_o && frame_req_o.ftype == FRAME_SEQ && frame_req_seq == vs_o |-> seq_diff(
+      vs_o, va_o) < seq_t'(window), clk_i, rst_ni)
+  `MG_ASSERT(vs_steps_on_send, vs_o != $past(vs_o) |-> $past(seq_take && frame_req_seq == vs_o)
                                && vs_o == $past(vs_o) + 1'b1 || $past(stopped), clk_i, rst_ni)
   `MG_ASSERT(
       ack_only_sent,
@@ -289,25 +310,25 @@ module mg_arq_props
       clk_i, rst_ni)
   `MG_ASSERT(
       request_no_skip,
-      seq_take && last_valid_q && !back_exempt_q && !stopped |-> request_ahead <= limit_ahead || request_ahead >= HALF,
+      seq_take && last_valid_q && !back_exempt_q && !stopped |-> request_ahead <= limit_ahead || request_behind,
       clk_i, rst_ni)
   `MG_ASSERT(
       request_after_back,
-      seq_take && tx_pending && !back_exempt_q && !stopped |-> request_ahead <= back_ahead || request_ahead >= HALF,
+      seq_take && tx_pending && !back_exempt_q && !stopped |-> request_ahead <= back_ahead || request_behind,
       clk_i, rst_ni)
-  `MG_ASSERT(accept_in_order,
-             rx_accept |-> rx_frame_i.ftype == FRAME_SEQ && rx_frame_i.seq == vr_o, clk_i, rst_ni)
+  `MG_ASSERT(accept_in_order, rx_accept |-> rx_frame_i.ftype == FRAME_SEQ && rx_frame_seq == vr_o,
+             clk_i, rst_ni)
   `MG_ASSERT(vr_steps, vr_o != $past(vr_o) |-> $past(rx_accept) && vr_o == $past(vr_o)
                        + 1'b1 || $past(rx_rewind || rx_ending) && seq_diff($past(vr_o), vr_o
                        ) <= $past(seq_diff(vr_o, nr_o)) || $past(session_reset_i) && vr_o == '0,
              clk_i, rst_ni)
   `MG_ASSERT(vr_after_accept, $past(rx_accept) |-> vr_o == $past(vr_o) + 1'b1, clk_i, rst_ni)
-  `MG_ASSERT(nr_behind_vr, seq_diff(vr_o, nr_o) <= mg_seq_t'(BUFS_RX), clk_i, rst_ni)
+  `MG_ASSERT(nr_behind_vr, seq_diff(vr_o, nr_o) <= seq_t'(BUFS_RX), clk_i, rst_ni)
   `MG_ASSERT(nr_steps, nr_o != $past(nr_o) |-> nr_o == $past(nr_o) + 1'b1 || $past(session_reset_i)
                        && nr_o == '0, clk_i, rst_ni)
   `MG_ASSERT(deliver_once, delivery_take |-> accepted_q[rxq_o.buf_id[SLOT_W-1:0]], clk_i, rst_ni)
   `MG_ASSERT(deliver_in_order,
-             delivery_take && rxq_o.ftype == FRAME_SEQ && rx_dlv_current |-> rxq_o.seq == nr_o,
+             delivery_take && rxq_o.ftype == FRAME_SEQ && rx_dlv_current |-> rxq_seq == nr_o,
              clk_i, rst_ni)
 
 `endif

@@ -464,6 +464,27 @@ that the copy is written back one clock later, and that both directions
 still deliver every SEQ frame exactly once and in order against the
 transaction model.
 
+Proofs of mg_arq
+----------------
+
+``mg_arq`` takes the width of its sequence numbers (``SEQ_BITS``) and its
+largest window (``MAX_WINDOW``) as parameters. The shipped builds use the
+defaults, 8 bits and the build's window. With ``SEQ_BITS`` below 8 the ports
+still carry 8-bit numbers, zero-extended, and the unit reads only the low
+bits of the numbers it receives. The sender then holds at most one frame less
+than the sequence space, and the largest window must not exceed half of it.
+
+``make formal`` proves the unit with 3-bit sequence numbers and a window of 4
+in the small build: the window is never exceeded, requests skip no
+unacknowledged frame and follow every go-back, the receiver accepts only
+V(R) and delivers in order, N(R) never passes V(R), and a queued frame is
+requested within a bound when the peer answers in time. These proofs are
+unbounded. The buffer checks (only sent frames are acknowledged, only held
+buffers are freed, a frame is delivered once) are bounded at 12 clocks from
+reset, which does not reach sequence wrap (see the known issues). Each
+property also runs as a concurrent assertion in the simulator. The proofs,
+their assumptions and their results are described in ``formal/README.rst``.
+
 Sessions
 --------
 

@@ -12,6 +12,12 @@ module tb_mg_arq_progress;
   localparam int unsigned LONG_WAIT = 4;
   localparam int unsigned MIN_LONG = 100;
 
+  // Run at the size of the proofs
+  localparam int unsigned SEQ_BITS = 3;
+  localparam int unsigned MAX_WINDOW = 4;
+
+  typedef logic [SEQ_BITS-1:0] seq_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -65,7 +71,10 @@ module tb_mg_arq_progress;
     session.session = SESSION;
   end
 
-  mg_arq dut (
+  mg_arq #(
+      .SEQ_BITS  (SEQ_BITS),
+      .MAX_WINDOW(MAX_WINDOW)
+  ) dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .us_tick_i           (1'b0),
@@ -123,7 +132,7 @@ module tb_mg_arq_progress;
   bit              buffer_free   [BUFS_SEQ];
   bit              sending;
   mg_buf_id_t      sending_buf;
-  mg_seq_t         peer_vr;
+  seq_t            peer_vr;
   int unsigned     req_age;
   int unsigned     done_age;
   int unsigned     ack_age;
@@ -188,7 +197,7 @@ module tb_mg_arq_progress;
           frame_done_valid <= 1'b1;
           frame_done       <= '{buf_id: sending_buf, aborted: 1'b0};
           sending          <= 1'b0;
-          if (frame_req.seq == peer_vr) peer_vr <= peer_vr + 1'b1;
+          if (seq_t'(frame_req.seq) == peer_vr) peer_vr <= peer_vr + 1'b1;
         end else begin
           done_age <= done_age + 1;
         end
@@ -201,12 +210,12 @@ module tb_mg_arq_progress;
 
       // Acknowledge every frame the peer holds within ACK_WAIT clocks
       rx_cw_valid <= 1'b0;
-      if (peer_vr != va && (ack_age + 1 >= ACK_WAIT || $urandom_range(1))) begin
+      if (mg_seq_t'(peer_vr) != va && (ack_age + 1 >= ACK_WAIT || $urandom_range(1))) begin
         rx_cw_valid <= 1'b1;
-        rx_cw       <= {CW_PLCW, SESSION, peer_vr, peer_vr, 1'b0, 7'd0};
+        rx_cw       <= {CW_PLCW, SESSION, mg_seq_t'(peer_vr), mg_seq_t'(peer_vr), 1'b0, 7'd0};
         ack_age     <= 0;
       end else begin
-        ack_age <= (peer_vr != va) ? ack_age + 1 : 0;
+        ack_age <= (mg_seq_t'(peer_vr) != va) ? ack_age + 1 : 0;
       end
 
       // Answer ownership requests one clock later and take freed buffers back

@@ -5,7 +5,10 @@
 module mg_arq
   import mg_pkg::*;
   import mg_arq_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_BITS   = SEQ_W,
+    parameter int unsigned MAX_WINDOW = WINDOW_MAX
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          us_tick_i,
@@ -64,9 +67,16 @@ module mg_arq
     output mg_arq_evt_t                   evt_o
 );
 
-  logic        active;
-  logic        send_allowed;
-  logic [24:0] timeout_sum;
+  logic                active;
+  logic                send_allowed;
+  logic [        24:0] timeout_sum;
+
+  // Sequence numbers inside the unit have SEQ_BITS bits, and the ports carry
+  // them zero-extended
+  logic [SEQ_BITS-1:0] vs;
+  logic [SEQ_BITS-1:0] va;
+  logic [SEQ_BITS-1:0] vr;
+  logic [SEQ_BITS-1:0] nr;
 
   // registers at the edges of the unit, voted like its state
   typedef struct packed {
@@ -197,7 +207,10 @@ edge_t
   assign peer_esn0_valid_o = plcw_valid_q;
   assign peer_esn0_o = ESN0_W'(plcw_q.esn0);
 
-  mg_arq_tx u_tx (
+  mg_arq_tx #(
+      .SEQ_BITS  (SEQ_BITS),
+      .MAX_WINDOW(MAX_WINDOW)
+  ) u_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .us_tick_i         (us_tick_i),
@@ -221,8 +234,8 @@ edge_t
       .frame_done_valid_i(frame_done_valid_i),
       .frame_done_i      (frame_done_i),
       .plcw_valid_i      (plcw_valid_q),
-      .plcw_nr_i         (plcw_q.nr),
-      .plcw_vr_i         (plcw_q.vr),
+      .plcw_nr_i         (SEQ_BITS'(plcw_q.nr)),
+      .plcw_vr_i         (SEQ_BITS'(plcw_q.vr)),
       .plcw_flag_i       (plcw_q.retransmit),
       .ded_valid_i       (ded_valid_q),
       .ded_buf_i         (ded_buf_q),
@@ -231,8 +244,8 @@ edge_t
       .free_buf_o        (tx_free_buf),
       .retx_limit_o      (retx_limit),
       .idle_o            (tx_idle),
-      .vs_o              (vs_o),
-      .va_o              (va_o),
+      .vs_o              (vs),
+      .va_o              (va),
       .evt_seq_tx_o      (evt_seq_tx),
       .evt_seq_retx_o    (evt_seq_retx),
       .evt_exp_tx_o      (evt_exp_tx),
@@ -242,7 +255,9 @@ edge_t
 
   assign txq_ready_o = txq_ready && ready_q;
 
-  mg_arq_rx u_rx (
+  mg_arq_rx #(
+      .SEQ_BITS(SEQ_BITS)
+  ) u_rx (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .us_tick_i           (us_tick_i),
@@ -271,8 +286,8 @@ edge_t
       .release_o           (rx_release),
       .moved_valid_i       (moved_valid),
       .moved_buf_i         (moved_buf),
-      .vr_o                (vr_o),
-      .nr_o                (nr_o),
+      .vr_o                (vr),
+      .nr_o                (nr),
       .evt_seq_rx_ok_o     (evt_seq_rx_ok),
       .evt_seq_rx_gap_o    (evt_seq_rx_gap),
       .evt_seq_rx_rep_o    (evt_seq_rx_rep),
@@ -304,6 +319,11 @@ edge_t
       .xfer_rsp_valid_i(xfer_rsp_valid_i),
       .xfer_rsp_i      (xfer_rsp_i)
   );
+
+  assign vs_o = mg_seq_t'(vs);
+  assign va_o = mg_seq_t'(va);
+  assign vr_o = mg_seq_t'(vr);
+  assign nr_o = mg_seq_t'(nr);
 
   // The idle flags serve the testbench's end checks through hierarchy
   /* verilator lint_off UNUSEDSIGNAL */

@@ -36,7 +36,6 @@ package mg_arq_pkg;
   } exp_entry_t;
 
   localparam int unsigned SEQ_SLOTS = IS_SMALL ? 16 : 128;
-  localparam int unsigned SEQ_SLOT_W = $clog2(SEQ_SLOTS);
   localparam int unsigned EXP_SLOTS = BUFS_EXP;
   localparam int unsigned RX_SLOTS = IS_SMALL ? 4 : 16;
   localparam int unsigned RX_SLOT_W = $clog2(RX_SLOTS);
@@ -44,10 +43,5 @@ package mg_arq_pkg;
 
   // receive records that can wait for delivery: every receive buffer
   localparam int unsigned RX_EXP_SLOTS = BUFS_RX;
-
-  // sequence distance b - a modulo 256
-  function automatic mg_seq_t seq_diff(mg_seq_t b, mg_seq_t a);
-    return b - a;
-  endfunction
 
 endpackage

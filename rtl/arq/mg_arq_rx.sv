@@ -5,7 +5,9 @@
 module mg_arq_rx
   import mg_pkg::*;
   import mg_arq_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_BITS = SEQ_W
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            us_tick_i,
@@ -41,8 +43,8 @@ module mg_arq_rx
     input  logic                            moved_valid_i,
     input  mg_buf_id_t                      moved_buf_i,
     // status
-    output mg_seq_t                         vr_o,
-    output mg_seq_t                         nr_o,
+    output logic             [SEQ_BITS-1:0] vr_o,
+    output logic             [SEQ_BITS-1:0] nr_o,
     output logic                            evt_seq_rx_ok_o,
     output logic                            evt_seq_rx_gap_o,
     output logic                            evt_seq_rx_rep_o,
@@ -53,6 +55,14 @@ module mg_arq_rx
   localparam int unsigned EXP_PTR_W = $clog2(RX_EXP_SLOTS);
   localparam int unsigned EXP_CNT_W = $clog2(RX_EXP_SLOTS + 1);
   localparam int unsigned SLOT_W = $clog2(NUM_BUFS);
+  localparam int unsigned HALF = 1 << (SEQ_BITS - 1);
+
+  typedef logic [SEQ_BITS-1:0] seq_t;
+
+  // sequence distance b - a modulo the sequence space
+  function automatic seq_t seq_diff(seq_t b, seq_t a);
+    return b - a;
+  endfunction
 
   typedef enum logic [1:0] {
     DLV_IDLE    = 2'd0,
@@ -62,8 +72,8 @@ module mg_arq_rx
 
   // protocol state, voted
   typedef struct packed {
-    mg_seq_t              vr;
-    mg_seq_t              nr;
+    seq_t                 vr;
+    seq_t                 nr;
     logic                 gap_open;
     logic                 flag;
     logic                 request;
@@ -99,8 +109,8 @@ module mg_arq_rx
   logic record_take;
   logic answer;
   logic rewind;
-  mg_seq_t rewind_to;
-  mg_seq_t count;
+  seq_t rewind_to;
+  seq_t count;
   logic [RX_SLOT_W:0] queued;
   logic [RX_SLOT_W-1:0] bad_offset;
   logic [RX_SLOTS-1:0] held;
@@ -110,11 +120,11 @@ module mg_arq_rx
   logic rel_dlv;
   logic [RX_SLOT_W-1:0] rewind_offset;
   logic [RX_SLOTS-1:0] match;
-  mg_seq_t bad_seq;
+  seq_t bad_seq;
   logic [RX_SLOTS-1:0] drop_slot;
   logic head_busy;
   logic accept;
-  mg_seq_t ahead;
+  seq_t ahead;
   logic set_flag;
   logic set_request;
   logic capture;
@@ -127,7 +137,7 @@ module mg_arq_rx
 
   // The table uses the low bits of the sequence number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RX_SLOT_W-1:0] rx_slot(mg_seq_t s);
+  function automatic logic [RX_SLOT_W-1:0] rx_slot(seq_t s);
     return s[RX_SLOT_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -184,7 +194,7 @@ module mg_arq_rx
 
   assign answer = rx_delivered_valid_i && state_q.dlv == DLV_HANDED;
   assign record_take = rx_frame_valid_i && rx_frame_ready_o;
-  assign ahead = seq_diff(rx_frame_i.seq, state_q.vr);
+  assign ahead = seq_diff(seq_t'(rx_frame_i.seq), state_q.vr);
   assign capture = state_q.request && !state_q.offer && active_i && !ending;
   assign exp_head_moved = exp_table_q[state_q.exp_head].bad || exp_table_q[state_q.exp_head].moved;
   assign seq_head_moved = rx_table_q[rx_slot(state_q.nr)].moved;
@@ -264,7 +274,7 @@ module mg_arq_rx
           state_d.gap_open = 1'b0;
           set_request = 1'b1;
         end
-      end else if (ahead < 8'd128) begin
+      end else if (ahead < seq_t'(HALF)) begin
         xfer_op_o = XOP_DROP;
         evt_seq_rx_gap_o = 1'b1;
         if (!state_q.gap_open && !rewind) begin
@@ -305,7 +315,7 @@ module mg_arq_rx
         state_d.dlv_item = '{
             buf_id: rx_table_q[rx_slot(state_q.nr)].buf_id,
             ftype: FRAME_SEQ,
-            seq: state_q.nr,
+            seq: mg_seq_t'(state_q.nr),
             len: rx_table_q[rx_slot(state_q.nr)].len
         };
       end
@@ -329,7 +339,12 @@ module mg_arq_rx
     if (capture) begin
       state_d.offer = 1'b1;
       state_d.word = {
-        CW_PLCW, session_i, state_q.nr, state_q.vr, state_q.flag, esn0_report(esn0_i)
+        CW_PLCW,
+        session_i,
+        mg_seq_t'(state_q.nr),
+        mg_seq_t'(state_q.vr),
+        state_q.flag,
+        esn0_report(esn0_i)
       };
       state_d.request = 1'b0;
       state_d.flag = 1'b0;
@@ -363,9 +378,9 @@ module mg_arq_rx
   end
 
   // Sequence number of the frame a slot holds, taken from N(R) without an adder
-  function automatic mg_seq_t slot_seq(logic [RX_SLOT_W-1:0] slot);
-    if (slot < state_q.nr[RX_SLOT_W-1:0]) return {state_q.nr[7:RX_SLOT_W] + 1'b1, slot};
-    return {state_q.nr[7:RX_SLOT_W], slot};
+  function automatic seq_t slot_seq(logic [RX_SLOT_W-1:0] slot);
+    if (slot < state_q.nr[RX_SLOT_W-1:0]) return {state_q.nr[SEQ_BITS-1:RX_SLOT_W] + 1'b1, slot};
+    return {state_q.nr[SEQ_BITS-1:RX_SLOT_W], slot};
   endfunction
 
   localparam logic [6:0] ESN0_REPORT_MAX = 7'd127;
@@ -523,6 +538,7 @@ module mg_arq_rx
   `MG_ASSERT_NEVER(answer_other_buffer, answer && rx_delivered_i.buf_id != state_q.dlv_item.buf_id,
                    clk_i, rst_ni)
   `MG_ASSERT(queue_bound, 32'(count) <= BUFS_RX, clk_i, rst_ni)
+  `MG_ASSERT_INIT(slots_in_sequence, RX_SLOT_W < SEQ_BITS && BUFS_RX <= RX_SLOTS)
   `MG_ASSERT(queue_length, 32'(queued) == 32'(count), clk_i, rst_ni)
   `MG_ASSERT_NEVER(accept_full, accept && 32'(count) >= RX_SLOTS, clk_i, rst_ni)
   `MG_ASSERT_NEVER(
@@ -531,7 +547,8 @@ module mg_arq_rx
       clk_i, rst_ni)
   // A buffer sits in one slot at most, so the matches merge into bad_seq by OR
   `MG_ASSERT(one_bad_slot, $onehot0(match), clk_i, rst_ni)
-  `MG_ASSERT(ack_after_delivery, !head_busy || state_q.dlv_item.seq == state_q.nr, clk_i, rst_ni)
+  `MG_ASSERT(ack_after_delivery, !head_busy || seq_t'(state_q.dlv_item.seq) == state_q.nr, clk_i,
+             rst_ni)
   `MG_ASSERT(
       offer_moved,
       state_q.dlv == DLV_OFFERED && state_q.dlv_current |-> state_q.dlv_exp || seq_head_moved,

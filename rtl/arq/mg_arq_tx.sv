@@ -5,7 +5,10 @@
 module mg_arq_tx
   import mg_pkg::*;
   import mg_arq_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_BITS   = SEQ_W,
+    parameter int unsigned MAX_WINDOW = WINDOW_MAX
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          us_tick_i,
@@ -32,8 +35,8 @@ module mg_arq_tx
     input  mg_frame_done_t                frame_done_i,
     // PLCW of this session, already checked for type and session
     input  logic                          plcw_valid_i,
-    input  mg_seq_t                       plcw_nr_i,
-    input  mg_seq_t                       plcw_vr_i,
+    input  logic           [SEQ_BITS-1:0] plcw_nr_i,
+    input  logic           [SEQ_BITS-1:0] plcw_vr_i,
     input  logic                          plcw_flag_i,
     // double error reported by the frame store, one clock late
     input  logic                          ded_valid_i,
@@ -45,8 +48,8 @@ module mg_arq_tx
     // status
     output logic                          retx_limit_o,
     output logic                          idle_o,
-    output mg_seq_t                       vs_o,
-    output mg_seq_t                       va_o,
+    output logic           [SEQ_BITS-1:0] vs_o,
+    output logic           [SEQ_BITS-1:0] va_o,
     output logic                          evt_seq_tx_o,
     output logic                          evt_seq_retx_o,
     output logic                          evt_exp_tx_o,
@@ -56,6 +59,27 @@ module mg_arq_tx
 
   localparam int unsigned EXP_PTR_W = $clog2(EXP_SLOTS);
   localparam int unsigned EXP_CNT_W = $clog2(EXP_SLOTS + 1);
+
+  // The table holds a slot per sequence number at most, and one slot stays
+  // free so that a full table differs from an empty one
+  localparam int unsigned SLOTS = (SEQ_SLOTS < (1 << SEQ_BITS)) ? SEQ_SLOTS : (1 << SEQ_BITS);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned HELD_MAX = (BUFS_SEQ < SLOTS) ? BUFS_SEQ : SLOTS - 1;
+
+  typedef logic [SEQ_BITS-1:0] seq_t;
+
+  // sequence distance b - a modulo the sequence space
+  function automatic seq_t seq_diff(seq_t b, seq_t a);
+    return b - a;
+  endfunction
+
+  // Sequence number carried in a request. A narrow sequence space leaves
+  // the upper bits unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_t frame_seq(mg_seq_t s);
+    return seq_t'(s);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef enum logic [1:0] {
     REQ_IDLE    = 2'd0,
@@ -71,15 +95,15 @@ module mg_arq_tx
 
   // protocol state, voted
   typedef struct packed {
-    mg_seq_t              vc;
-    mg_seq_t              va;
-    mg_seq_t              ns;
-    mg_seq_t              vs;
-    mg_seq_t              vt;
+    seq_t                 vc;
+    seq_t                 va;
+    seq_t                 ns;
+    seq_t                 vs;
+    seq_t                 vt;
     logic [7:0]           rc;
     logic                 pending;
     logic                 hold;
-    mg_seq_t              hold_vr;
+    seq_t                 hold_vr;
     logic [TIMER_W-1:0]   timer;
     req_state_e           req;
     mg_frame_req_t        req_frame;
@@ -102,8 +126,8 @@ module mg_arq_tx
   /* verilator lint_on UNUSEDSIGNAL */
 
   // frame tables, voted like the protocol state
-  seq_entry_t [SEQ_SLOTS-1:0] seq_table_q;
-  seq_entry_t [SEQ_SLOTS-1:0] seq_table_d;
+  seq_entry_t [SLOTS-1:0] seq_table_q;
+  seq_entry_t [SLOTS-1:0] seq_table_d;
   exp_entry_t [EXP_SLOTS-1:0] exp_table_q;
   exp_entry_t [EXP_SLOTS-1:0] exp_table_d;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,12 +139,12 @@ module mg_arq_tx
   logic req_take;
   logic go_back;
   logic limit_hit;
-  mg_seq_t resume;
+  seq_t resume;
   logic [EXP_PTR_W-1:0] exp_tail;
   logic plcw_ok;
-  mg_seq_t d_nr;
-  mg_seq_t d_vr;
-  mg_seq_t d_vs;
+  seq_t d_nr;
+  seq_t d_vr;
+  seq_t d_vs;
   logic acked_move;
   logic hold_passed;
   logic seq_take;
@@ -128,13 +152,16 @@ module mg_arq_tx
   logic flag_back;
   logic expired;
   logic [TIMER_W-1:0] timeout;
+  // A narrow sequence space reads only the low bits of the window
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WINDOW_W-1:0] window;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic flush_done;
 
   // The small build's table uses the low four bits of the sequence number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SEQ_SLOT_W-1:0] seq_slot(mg_seq_t s);
-    return s[SEQ_SLOT_W-1:0];
+  function automatic logic [SLOT_W-1:0] seq_slot(seq_t s);
+    return s[SLOT_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -143,7 +170,7 @@ module mg_arq_tx
   endfunction
 
   assign window = (window_i == '0) ? WINDOW_W'(1)
-                : (window_i > WINDOW_W'(WINDOW_MAX)) ? WINDOW_W'(WINDOW_MAX) : window_i;
+                : (window_i > WINDOW_W'(MAX_WINDOW)) ? WINDOW_W'(MAX_WINDOW) : window_i;
   assign timeout = (timeout_us_i == '0) ? TIMER_W'(1) : timeout_us_i;
 
   assign exp_tail = (32'(state_q.exp_head) + 32'(state_q.exp_count) >= EXP_SLOTS)
@@ -156,7 +183,7 @@ module mg_arq_tx
     if (active_i && !state_q.flushing && !state_q.reset_pending && !session_end_i
         && !session_reset_i) begin
       if (txq_i.ftype == FRAME_SEQ) begin
-        txq_ready_o = 32'(seq_diff(state_q.vt, state_q.vc)) < BUFS_SEQ;
+        txq_ready_o = 32'(seq_diff(state_q.vt, state_q.vc)) < HELD_MAX;
       end else begin
         txq_ready_o = 32'(state_q.exp_count) < EXP_SLOTS;
       end
@@ -227,18 +254,20 @@ module mg_arq_tx
   // registers, for both outcomes of the handshake, so that frame_req_ready_i
   // only selects at the end. A hand-over and a frame done never meet in one
   // clock.
-  logic          resend_due;
-  logic          take_ns;
-  logic          abort_back;
-  mg_seq_t       d_ns;
-  mg_seq_t       d_req;
-  logic          ns_behind;
-  logic          at_limit;
-  logic    [8:0] rc_next;
+  logic       resend_due;
+  logic       take_ns;
+  logic       abort_back;
+  seq_t       d_ns;
+  seq_t       d_req;
+  logic       ns_behind;
+  logic       at_limit;
+  logic [8:0] rc_next;
 
   assign d_ns = seq_diff(state_q.ns, state_q.va);
-  assign d_req = seq_diff(state_q.req_frame.seq, state_q.va);
-  assign resend_due = state_q.req_frame.ftype == FRAME_SEQ && state_q.req_frame.seq == state_q.ns;
+  assign d_req = seq_diff(frame_seq(state_q.req_frame.seq), state_q.va);
+  assign resend_due = state_q.req_frame.ftype == FRAME_SEQ && frame_seq(
+      state_q.req_frame.seq
+  ) == state_q.ns;
   assign take_ns = req_take && resend_due;
   assign abort_back = frame_done_valid_i && state_q.req == REQ_SENDING
                    && state_q.req_frame.ftype == FRAME_SEQ && frame_done_i.aborted && d_req < d_ns;
@@ -274,7 +303,7 @@ module mg_arq_tx
   assign offer_resend = state_q.exp_count == '0 && state_q.ns != state_q.vs;
   assign offer_new = state_q.exp_count == '0 && state_q.vs != state_q.vt && seq_diff(
       state_q.vs, state_q.va
-  ) < mg_seq_t'(window);
+  ) < seq_t'(window);
 
   always_comb begin
     state_d = state_q;
@@ -306,7 +335,7 @@ module mg_arq_tx
         state_d.exp_count = state_d.exp_count - 1'b1;
       end else begin
         state_d.timer = '0;
-        if (state_q.req_frame.seq == state_q.vs) begin
+        if (frame_seq(state_q.req_frame.seq) == state_q.vs) begin
           evt_seq_tx_o = 1'b1;
           state_d.vs   = state_q.vs + 1'b1;
         end else begin
@@ -333,7 +362,7 @@ module mg_arq_tx
         };
       end else if (abort_back) begin
         // the frame never left complete, so send it again uncounted
-        state_d.ns = state_q.req_frame.seq;
+        state_d.ns = frame_seq(state_q.req_frame.seq);
       end
     end
 
@@ -395,7 +424,7 @@ module mg_arq_tx
         state_d.req_frame = '{
             buf_id: seq_table_q[seq_slot(state_q.ns)].buf_id,
             ftype: FRAME_SEQ,
-            seq: state_q.ns,
+            seq: mg_seq_t'(state_q.ns),
             session: session_i,
             len: seq_table_q[seq_slot(state_q.ns)].len
         };
@@ -403,7 +432,7 @@ module mg_arq_tx
         state_d.req_frame = '{
             buf_id: seq_table_q[seq_slot(state_q.vs)].buf_id,
             ftype: FRAME_SEQ,
-            seq: state_q.vs,
+            seq: mg_seq_t'(state_q.vs),
             session: session_i,
             len: seq_table_q[seq_slot(state_q.vs)].len
         };
@@ -498,12 +527,13 @@ module mg_arq_tx
   `MG_ASSERT_NEVER(done_other_buffer,
                    frame_done_valid_i && frame_done_i.buf_id != state_q.req_frame.buf_id, clk_i,
                    rst_ni)
-  `MG_ASSERT(window_bound, seq_diff(state_q.vs, state_q.va) <= mg_seq_t'(WINDOW_MAX), clk_i, rst_ni)
+  `MG_ASSERT(window_bound, seq_diff(state_q.vs, state_q.va) <= seq_t'(MAX_WINDOW), clk_i, rst_ni)
   `MG_ASSERT(pointer_order, state_q.flushing || seq_diff(state_q.va, state_q.vc) <= seq_diff(
              state_q.vt, state_q.vc) && seq_diff(state_q.ns, state_q.va) <= seq_diff(
              state_q.vs, state_q.va) && seq_diff(state_q.vs, state_q.va) <= seq_diff(
              state_q.vt, state_q.va), clk_i, rst_ni)
   `MG_ASSERT_NEVER(ack_beyond_vs, plcw_ok && d_nr > d_vs, clk_i, rst_ni)
-  `MG_ASSERT(held_bound, 32'(seq_diff(state_q.vt, state_q.vc)) <= BUFS_SEQ, clk_i, rst_ni)
+  `MG_ASSERT(held_bound, 32'(seq_diff(state_q.vt, state_q.vc)) <= HELD_MAX, clk_i, rst_ni)
+  `MG_ASSERT_INIT(window_in_half, MAX_WINDOW >= 1 && MAX_WINDOW <= (1 << (SEQ_BITS - 1)))
 
 endmodule
