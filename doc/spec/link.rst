@@ -454,6 +454,11 @@ out from the vote.
      - the transfer on the ``mg_buf`` port and the scan position
      - 27
 
+The triplicated unit has 14,268 flip-flops and about 88,000 cells in the
+large build, and meets the 2,083 ps clock alone at the slow corner, with
+215 ps of slack by the layout estimate and 49 ps in the netlist
+(``make synth-unit U=arq``).
+
 ``make elab`` synthesizes the unit alone and checks that each of the 4,756
 voted bits is held by three flip-flops of its own (14,268 in all), that each
 register above is present, and that no other flip-flop is left. The test
@@ -462,7 +467,12 @@ one copy of a random register about every 300 clocks, choosing entries that
 hold frames where there are any. It checks that the vote hides every upset,
 that the copy is written back one clock later, and that both directions
 still deliver every SEQ frame exactly once and in order against the
-transaction model.
+transaction model. ``link_arq_netlist`` repeats the upsets on the synthesized
+netlist of the unit with the ASAP7 cell models, started from X. There the
+output of one flip-flop of a voted copy is forced to the opposite value up to
+the next clock edge, which is the same as a flipped bit, because every copy
+is written again in every clock. ``mac_unit_upset`` and ``mac_unit_netlist``
+do the same for the voted state of ``mg_mac`` under the session unit test.
 
 Proofs of mg_arq
 ----------------

@@ -309,6 +309,118 @@ module tb_mg_mac_unit;
     return c;
   endfunction
 
+  // Every control output is known from the first clock out of reset, also
+  // in a netlist started from X
+  for (genvar side = 0; side < 2; side++) begin : g_known
+    always @(posedge clk) begin
+      if (rst_n[side] && $isunknown(
+              {
+                cw_valid[side],
+                tx_enable[side],
+                tx_restart[side],
+                rx_restart[side],
+                session_reset[side],
+                session_end[side],
+                session_start[side]
+              }
+          )) begin
+        fail($sformatf("side %0d: a control output is unknown out of reset", side));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single upsets in one copy of the voted state of either side
+  // ---------------------------------------------------------------------------
+
+  int unsigned upset_period = 0;
+  int unsigned upsets = 0;
+
+`ifdef MG_MAC_NETLIST
+
+  // The units are synthesized netlists. The generated task forces the output
+  // of one flip-flop of a voted copy up to the next clock edge.
+  `include "tb_mac_netlist_upsets.svh"
+
+  task automatic upset_one();
+    int unsigned index = $urandom_range(NETLIST_UPSETS - 1);
+    bit          taken;
+    @(negedge clk);
+    #0.6ns;
+    if (!rst_n[0] || !rst_n[1]) return;
+    netlist_upset(index, taken);
+    if (!taken)
+      fail($sformatf("flip-flop of %s did not take its upset", netlist_upset_name(index)));
+    upsets++;
+  endtask
+
+`else
+
+  `define TB_MAC_UPSET(side) \
+  case (copy) \
+    0: g_side[side].dut.u_state.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
+    1: g_side[side].dut.u_state.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
+    default: g_side[side].dut.u_state.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
+  endcase
+
+  function automatic void set_upset(int unsigned side, int unsigned copy, int unsigned bit_index,
+                                    bit flip);
+    if (side == 0) `TB_MAC_UPSET(0)
+    else `TB_MAC_UPSET(1)
+  endfunction
+
+  `undef TB_MAC_UPSET
+
+  // Flip one bit of one copy for one clock edge, check that the vote hides
+  // it, and that the copy is written back on the next edge
+  task automatic upset_one();
+    int unsigned side = $urandom_range(1);
+    int unsigned copy = $urandom_range(2);
+    int unsigned bit_index = $urandom_range($bits(g_side[0].dut.state_q) - 1);
+    logic [2:0] copies;
+    logic voted;
+    @(negedge clk);
+    if (!rst_n[0] || !rst_n[1]) return;
+    set_upset(side, copy, bit_index, 1'b1);
+    @(negedge clk);
+    set_upset(side, copy, bit_index, 1'b0);
+    if (!rst_n[0] || !rst_n[1]) return;
+    for (int index = 0; index < 3; index++) begin
+      copies[index] = side == 0 ? g_side[0].dut.u_state.copy_value[index][bit_index]
+                                : g_side[1].dut.u_state.copy_value[index][bit_index];
+    end
+    voted = side == 0 ? g_side[0].dut.state_q[bit_index] : g_side[1].dut.state_q[bit_index];
+    if (copies[copy] === copies[(copy+1)%3] || copies[(copy+1)%3] !== copies[(copy+2)%3]
+        || voted !== copies[(copy+1)%3]) begin
+      fail($sformatf(
+           "upset of side %0d bit %0d copy %0d: copies %b, vote %b",
+           side,
+           bit_index,
+           copy,
+           copies,
+           voted
+           ));
+    end
+    @(negedge clk);
+    if (!rst_n[0] || !rst_n[1]) return;
+    if (side == 0 ? g_side[0].dut.u_state.mismatch_o : g_side[1].dut.u_state.mismatch_o) begin
+      fail($sformatf("side %0d copy %0d not written back after its upset", side, copy));
+    end
+    upsets++;
+  endtask
+
+`endif
+
+  initial begin
+    if ($value$plusargs("upsets=%d", upset_period) && upset_period != 0) begin
+      $display("one upset about every %0d clocks", upset_period);
+      forever begin
+        clocks($urandom_range(upset_period / 2, upset_period));
+        upset_one();
+      end
+    end
+  end
+
   initial begin
     cfg[0] = base_cfg(1'b1);
     cfg[1] = base_cfg(1'b0);
@@ -465,6 +577,10 @@ module tb_mg_mac_unit;
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],
              ends[1]);
+    if (upset_period != 0) begin
+      $display("%0d upsets", upsets);
+      if (upsets == 0) fail("no upset was made");
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -47,6 +47,7 @@ module tb_mg_arq;
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
   int unsigned     scale = 1;
+  bit              short_run;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -255,6 +256,7 @@ module tb_mg_arq;
 
   initial begin
     void'($value$plusargs("scale=%d", scale));
+    short_run = $test$plusargs("short");
     #10ps rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -305,176 +307,182 @@ module tb_mg_arq;
     a.deliver_delay_max = 200;
     b.deliver_delay_max = 200;
 
-    // Every copy of one SEQ frame lost for a while: the peer's timer PLCWs repeat the held V(R),
-    // and only the sender timeout can end the hold
-    clear_counts();
-    start_session(8, 2000, 100, 30);
-    a.drop_seq = 8'd5;
-    a.drop_seq_until = cycle + 40_000;
-    offer(20, 0, 20);
-    settle("one frame lost until the hold must time out", 200_000);
-    $display("tb_mg_arq: %0d copies of seq 5 lost, %0d sender timeouts", a.dropped_copies,
-             a.timeouts);
-    if (a.timeouts == 0) fail("the sender never timed out while its held frame stayed lost");
+    // Skip to the reset phase in a short run
+    if (!short_run) begin
+      // Every copy of one SEQ frame lost for a while: the peer's timer PLCWs repeat the held V(R),
+      // and only the sender timeout can end the hold
+      clear_counts();
+      start_session(8, 2000, 100, 30);
+      a.drop_seq = 8'd5;
+      a.drop_seq_until = cycle + 40_000;
+      offer(20, 0, 20);
+      settle("one frame lost until the hold must time out", 200_000);
+      $display("tb_mg_arq: %0d copies of seq 5 lost, %0d sender timeouts", a.dropped_copies,
+               a.timeouts);
+      if (a.timeouts == 0) fail("the sender never timed out while its held frame stayed lost");
 
-    // A rewind to the resume point the sender holds: the flag is ignored, so the sender
-    // timeout must end the hold
-    clear_counts();
-    start_session(16, 2000, 400, 30);
-    b.deliver_delay_max = 3000;
-    a.drop_seq = 8'd5;
-    a.drop_seq_copies = 1;
-    fork
-      offer(24, 0, 10);
+      // A rewind to the resume point the sender holds: the flag is ignored, so the sender
+      // timeout must end the hold
+      clear_counts();
+      start_session(16, 2000, 400, 30);
+      b.deliver_delay_max = 3000;
+      a.drop_seq = 8'd5;
+      a.drop_seq_copies = 1;
+      fork
+        offer(24, 0, 10);
+        begin
+          automatic longint unsigned start = cycle;
+          while (!(a.go_backs > 0 && b.receiver.vr > 8'd7)) begin
+            clocks(10);
+            if (cycle - start > 200_000) break;
+          end
+          if (!b.corrupt_waiting_seq(8'd5))
+            fail("seq 5 was not waiting for delivery to be corrupted");
+        end
+      join
+      settle("rewind to the held resume point", 300_000);
+      b.deliver_delay_max = 200;
+      if (a.timeouts == 0) fail("no sender timeout ended the hold after the rewind");
+
+      // Window 1, and losses of frames and PLCWs both ways
+      clear_counts();
+      start_session(1, 3000, 300, 16);
+      a.lose_frame_percent = 10;
+      b.lose_frame_percent = 10;
+      a.lose_word_percent  = 10;
+      b.lose_word_percent  = 10;
+      offer(60 * scale, 10, 50);
+      settle("window 1 with losses", PHASE_CLOCKS);
+
+      // Full window with losses, EXP between SEQ frames
+      clear_counts();
+      start_session(WINDOW_MAX, 3000, 300, 16);
+      offer(400 * scale, 80, 10);
+      settle("full window with losses and EXP", PHASE_CLOCKS);
+
+      // Control words lost until the window fills, then the link returns
+      clear_counts();
+      start_session(8, 3000, 300, 16);
+      a.lose_frame_percent = 0;
+      b.lose_frame_percent = 0;
+      b.lose_word_percent  = 100;
+      fork
+        offer(40, 0, 5);
+        begin
+          clocks(30_000);
+          b.lose_word_percent = 0;
+        end
+      join
+      settle("PLCWs lost until the window filled", PHASE_CLOCKS);
+      a.lose_word_percent = 0;
+
+      // Double errors in accepted frames behind the head and in the frame handed to the host
+      clear_counts();
+      start_session(16, 20000, 400, 16);
+      b.deliver_delay_max = 600;
+      fork
+        offer(150, 10, 20);
+        repeat (12) begin
+          clocks(3000 + $urandom_range(3000));
+          if ($urandom_range(1)) void'(b.corrupt_waiting_frame());
+          else void'(b.corrupt_handed_frame());
+        end
+      join
+      settle("double errors in received frames", PHASE_CLOCKS);
+      b.deliver_delay_max = 200;
+      $display("tb_mg_arq: %0d deliveries answered not ok, %0d rewinds in the model",
+               b.delivered_bad, b.receiver.rewinds);
+      if (b.receiver.rewinds == 0) fail("no rewind was reached");
+
+      // Double errors in queued transmit frames: fetch again, EXP dropped, acknowledgments meanwhile
+      clear_counts();
+      start_session(WINDOW_MAX, 4000, 300, 16);
+      a.corrupt_exp_percent = 30;
+      a.fetch_clocks = 4000;
+      fork
+        offer(150, 40, 10);
+        repeat (16) begin
+          clocks(2000 + $urandom_range(2000));
+          void'(a.corrupt_queued_frame($urandom_range(2) == 0 ? FRAME_EXP : FRAME_SEQ));
+        end
+      join
+      settle("double errors in transmit frames", PHASE_CLOCKS);
+      $display("tb_mg_arq: %0d fetched again, %0d EXP dropped", a.fetches_again, a.dropped_exp);
+      if (a.fetches_again == 0) fail("no frame was fetched again");
+      if (a.dropped_exp == 0) fail("no EXP frame was dropped after a double error");
+      a.corrupt_exp_percent = 0;
+      a.fetch_clocks = 0;
+
+      // Acknowledgments racing resends and the sender timeout. Two copies of one
+      // frame are lost as well, so at least one go-back must end by a timeout.
+      clear_counts();
+      start_session(WINDOW_MAX, 150, 100, 30);
+      a.lose_frame_percent = 5;
+      b.lose_word_percent = 50;
+      a.send_clocks = 2500;
+      a.drop_seq = 8'd40;
+      a.drop_seq_copies = 2;
+      offer(300, 0, 5);
+      settle("timeouts racing PLCWs", PHASE_CLOCKS);
+      if (a.timeouts == 0) fail("no sender timeout was reached");
+      a.send_clocks = 0;
+      a.lose_frame_percent = 0;
+      b.lose_word_percent = 0;
+
+      // An acknowledgment that arrives while its frame is being sent again
+      clear_counts();
+      start_session(8, 400, 100, 30);
+      b.lose_word_percent = 100;
+      offer(8, 0, 0);
+      clocks(1000);
+      a.send_fixed = 6000;
       begin
         automatic longint unsigned start = cycle;
-        while (!(a.go_backs > 0 && b.receiver.vr > 8'd7)) begin
-          clocks(10);
-          if (cycle - start > 200_000) break;
+        while (a.timeouts == 0 && cycle - start < 100_000) clocks(10);
+      end
+      b.lose_word_percent = 0;
+      settle("acknowledgment during a resend", PHASE_CLOCKS);
+      a.send_fixed = 0;
+
+      // A full small window: a PLCW follows every N(R) step, long before the PLCW timer
+      clear_counts();
+      start_session(4, 20000, 50000, 8);
+      b.nr_follow_bound = 2000;
+      offer(60, 0, 0);
+      settle("full window of 4", PHASE_CLOCKS);
+      b.nr_follow_bound = 0;
+
+      // A lost SEQ frame held back by EXP traffic is not counted until it goes again
+      clear_counts();
+      start_session(WINDOW_MAX, 100, 300, 2);
+      a.deliver_delay_max = 8;
+      b.deliver_delay_max = 8;
+      fork
+        begin
+          a.drop_next_seq = 1;
+          offer(20, 0, 0);
         end
-        if (!b.corrupt_waiting_seq(8'd5))
-          fail("seq 5 was not waiting for delivery to be corrupted");
-      end
-    join
-    settle("rewind to the held resume point", 300_000);
-    b.deliver_delay_max = 200;
-    if (a.timeouts == 0) fail("no sender timeout ended the hold after the rewind");
+        begin
+          clocks(200);
+          offer(0, 300, 0);
+        end
+      join
+      settle("EXP traffic ahead of a lost SEQ frame", PHASE_CLOCKS);
+      if (a.go_backs == 0) fail("the lost SEQ frame caused no go-back");
+      if (a.limits != 0) fail("EXP traffic ran up the retransmission limit");
+      a.deliver_delay_max = 200;
+      b.deliver_delay_max = 200;
 
-    // Window 1, and losses of frames and PLCWs both ways
-    clear_counts();
-    start_session(1, 3000, 300, 16);
-    a.lose_frame_percent = 10;
-    b.lose_frame_percent = 10;
-    a.lose_word_percent  = 10;
-    b.lose_word_percent  = 10;
-    offer(60 * scale, 10, 50);
-    settle("window 1 with losses", PHASE_CLOCKS);
-
-    // Full window with losses, EXP between SEQ frames
-    clear_counts();
-    start_session(WINDOW_MAX, 3000, 300, 16);
-    offer(400 * scale, 80, 10);
-    settle("full window with losses and EXP", PHASE_CLOCKS);
-
-    // Control words lost until the window fills, then the link returns
-    clear_counts();
-    start_session(8, 3000, 300, 16);
-    a.lose_frame_percent = 0;
-    b.lose_frame_percent = 0;
-    b.lose_word_percent  = 100;
-    fork
-      offer(40, 0, 5);
-      begin
-        clocks(30_000);
-        b.lose_word_percent = 0;
-      end
-    join
-    settle("PLCWs lost until the window filled", PHASE_CLOCKS);
-    a.lose_word_percent = 0;
-
-    // Double errors in accepted frames behind the head and in the frame handed to the host
-    clear_counts();
-    start_session(16, 20000, 400, 16);
-    b.deliver_delay_max = 600;
-    fork
-      offer(150, 10, 20);
-      repeat (12) begin
-        clocks(3000 + $urandom_range(3000));
-        if ($urandom_range(1)) void'(b.corrupt_waiting_frame());
-        else void'(b.corrupt_handed_frame());
-      end
-    join
-    settle("double errors in received frames", PHASE_CLOCKS);
-    b.deliver_delay_max = 200;
-    $display("tb_mg_arq: %0d deliveries answered not ok, %0d rewinds in the model",
-             b.delivered_bad, b.receiver.rewinds);
-    if (b.receiver.rewinds == 0) fail("no rewind was reached");
-
-    // Double errors in queued transmit frames: fetch again, EXP dropped, acknowledgments meanwhile
-    clear_counts();
-    start_session(WINDOW_MAX, 4000, 300, 16);
-    a.corrupt_exp_percent = 30;
-    a.fetch_clocks = 4000;
-    fork
-      offer(150, 40, 10);
-      repeat (16) begin
-        clocks(2000 + $urandom_range(2000));
-        void'(a.corrupt_queued_frame($urandom_range(2) == 0 ? FRAME_EXP : FRAME_SEQ));
-      end
-    join
-    settle("double errors in transmit frames", PHASE_CLOCKS);
-    $display("tb_mg_arq: %0d fetched again, %0d EXP dropped", a.fetches_again, a.dropped_exp);
-    if (a.fetches_again == 0) fail("no frame was fetched again");
-    if (a.dropped_exp == 0) fail("no EXP frame was dropped after a double error");
-    a.corrupt_exp_percent = 0;
-    a.fetch_clocks = 0;
-
-    // Acknowledgments racing resends and the sender timeout
-    clear_counts();
-    start_session(WINDOW_MAX, 150, 100, 30);
-    a.lose_frame_percent = 5;
-    b.lose_word_percent = 50;
-    a.send_clocks = 2500;
-    offer(300, 0, 5);
-    settle("timeouts racing PLCWs", PHASE_CLOCKS);
-    if (a.timeouts == 0) fail("no sender timeout was reached");
-    a.send_clocks = 0;
-    a.lose_frame_percent = 0;
-    b.lose_word_percent = 0;
-
-    // An acknowledgment that arrives while its frame is being sent again
-    clear_counts();
-    start_session(8, 400, 100, 30);
-    b.lose_word_percent = 100;
-    offer(8, 0, 0);
-    clocks(1000);
-    a.send_fixed = 6000;
-    begin
-      automatic longint unsigned start = cycle;
-      while (a.timeouts == 0 && cycle - start < 100_000) clocks(10);
+      // The PLCW for the last frame lost, the peer's PLCW timer far longer than the sender timeout
+      clear_counts();
+      start_session(8, 1500, 60000, 4);
+      offer(10, 0, 50);
+      b.lose_word_percent = 100;
+      clocks(6000);
+      b.lose_word_percent = 0;
+      settle("last PLCW lost with a long PLCW timer", PHASE_CLOCKS);
+      if (a.limits != 0) fail("a lost PLCW ended the session");
     end
-    b.lose_word_percent = 0;
-    settle("acknowledgment during a resend", PHASE_CLOCKS);
-    a.send_fixed = 0;
-
-    // A full small window: a PLCW follows every N(R) step, long before the PLCW timer
-    clear_counts();
-    start_session(4, 20000, 50000, 8);
-    b.nr_follow_bound = 2000;
-    offer(60, 0, 0);
-    settle("full window of 4", PHASE_CLOCKS);
-    b.nr_follow_bound = 0;
-
-    // A lost SEQ frame held back by EXP traffic is not counted until it goes again
-    clear_counts();
-    start_session(WINDOW_MAX, 100, 300, 2);
-    a.deliver_delay_max = 8;
-    b.deliver_delay_max = 8;
-    fork
-      begin
-        a.drop_next_seq = 1;
-        offer(20, 0, 0);
-      end
-      begin
-        clocks(200);
-        offer(0, 300, 0);
-      end
-    join
-    settle("EXP traffic ahead of a lost SEQ frame", PHASE_CLOCKS);
-    if (a.go_backs == 0) fail("the lost SEQ frame caused no go-back");
-    if (a.limits != 0) fail("EXP traffic ran up the retransmission limit");
-    a.deliver_delay_max = 200;
-    b.deliver_delay_max = 200;
-
-    // The PLCW for the last frame lost, the peer's PLCW timer far longer than the sender timeout
-    clear_counts();
-    start_session(8, 1500, 60000, 4);
-    offer(10, 0, 50);
-    b.lose_word_percent = 100;
-    clocks(6000);
-    b.lose_word_percent = 0;
-    settle("last PLCW lost with a long PLCW timer", PHASE_CLOCKS);
-    if (a.limits != 0) fail("a lost PLCW ended the session");
 
     // Reset in mid-traffic, then a new session from the first clock after
     begin
@@ -507,8 +515,12 @@ module tb_mg_arq;
     // Releases that meet a fetch again or a resend
     $display("tb_mg_arq: releases during a fetch again %0d/%0d, during a resend %0d/%0d",
              a.acks_during_fetch, b.acks_during_fetch, a.acks_during_send, b.acks_during_send);
-    if (a.acks_during_fetch + b.acks_during_fetch == 0) fail("no acknowledgment met a fetch again");
-    if (a.acks_during_send + b.acks_during_send == 0) fail("no acknowledgment met a resend");
+    if (!short_run && a.acks_during_fetch + b.acks_during_fetch == 0) begin
+      fail("no acknowledgment met a fetch again");
+    end
+    if (!short_run && a.acks_during_send + b.acks_during_send == 0) begin
+      fail("no acknowledgment met a resend");
+    end
 
     // Accepted frames must wait for delivery in OWN_RX_DELIVERY, where the scrub reads them
     $display(
@@ -523,11 +535,15 @@ module tb_mg_arq;
     if (upset_period != 0) begin
       a.upset_summary();
       b.upset_summary();
+`ifdef MG_ARQ_NETLIST
+      if (a.upsets + b.upsets == 0) fail("no upset was made in the netlist");
+`else
       foreach (a.upsets_in_use_by_register[index]) begin
         if (a.upsets_in_use_by_register[index] + b.upsets_in_use_by_register[index] == 0) begin
           fail($sformatf("no upset reached the %s while it was in use", a.VOTED_NAMES[index]));
         end
       end
+`endif
     end
 
     if (errors + a.errors + b.errors == 0) $display("TEST PASSED");

@@ -875,6 +875,27 @@ module tb_mg_arq_side #(
   // Checks on every clock
   // ---------------------------------------------------------------------------
 
+  // Every control output is known from the first clock out of reset, also
+  // in a netlist started from X
+  always @(posedge clk_i) begin
+    if (rst_ni && $isunknown(
+            {
+              txq_ready,
+              tx_done_valid,
+              rxq_valid,
+              frame_req_valid,
+              plcw_valid,
+              rx_frame_ready,
+              xfer_req_valid,
+              peer_esn0_valid,
+              retx_limit,
+              evt
+            }
+        )) begin
+      fail("a control output is unknown out of reset");
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (evt.go_back) go_backs++;
@@ -935,6 +956,7 @@ module tb_mg_arq_side #(
     rx_frame = '0;
     rx_cw_valid = 1'b0;
     rx_cw = '0;
+    ded = '0;
     rx_delivered_valid = 1'b0;
     rx_delivered = '0;
     session_reset = 1'b0;
@@ -947,6 +969,33 @@ module tb_mg_arq_side #(
   // ---------------------------------------------------------------------------
   // Single upsets in the voted registers
   // ---------------------------------------------------------------------------
+
+`ifdef MG_ARQ_NETLIST
+
+  // The unit is a synthesized netlist. The generated task forces the data
+  // input of one flip-flop of a voted copy for one clock edge.
+  `include "tb_arq_netlist_upsets.svh"
+
+  int unsigned upsets;
+
+  task automatic upset_one();
+    int unsigned index = $urandom_range(NETLIST_UPSETS - 1);
+    bit          taken;
+    @(negedge clk_i);
+    #0.8ns;
+    if (!rst_ni) return;
+    netlist_upset(index, taken);
+    if (!rst_ni) return;
+    if (!taken)
+      fail($sformatf("flip-flop of %s did not take its upset", netlist_upset_name(index)));
+    upsets++;
+  endtask
+
+  function automatic void upset_summary();
+    $display("tb_mg_arq: %s: %0d upsets in the netlist", NAME, upsets);
+  endfunction
+
+`else
 
   `define TB_ARQ_UPSET(path) \
   case (copy) \
@@ -1175,5 +1224,6 @@ module tb_mg_arq_side #(
   `undef TB_ARQ_UPSET
   `undef TB_ARQ_VOTE
 
+`endif
 
 endmodule

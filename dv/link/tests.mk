@@ -73,6 +73,23 @@ link_arq_upset_ARGS := +upsets=300
 link_arq_upset_SEEDS := 3
 link_arq_upset_RANDOM_INIT := mg_arq
 
+# The same upsets in the synthesized netlist of the unit (large build) with
+# the ASAP7 cell models, started from X, by name outside CI. The first step
+# synthesizes the unit, and the short run stops after the first phases and a
+# reset in mid-traffic.
+ASAP7_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+
+LONG_TESTS += link_arq_netlist
+link_arq_netlist_TOP := tb_mg_arq
+link_arq_netlist_PRE = $(MAKE) --no-print-directory synth-run-large.mg_arq \
+  && python3 dv/link/gen_netlist_upsets.py --registers $(BUILD)/synth/large/mg_arq/registers.tsv \
+     --instance u_arq --out $(BUILD)/link_arq_netlist/tb_arq_netlist_upsets.svh --count 400 --seed 9
+link_arq_netlist_FILES = rtl/mg_pkg.sv dv/link/mg_buf_model.sv dv/link/mg_link_model.sv \
+  +define+MG_ARQ_NETLIST +incdir+$(BUILD)/link_arq_netlist $(BUILD)/synth/large/mg_arq/mg_arq.v \
+  $(ASAP7_CELL_MODELS) dv/link/tb_mg_arq_side.sv dv/link/tb_mg_arq.sv
+link_arq_netlist_ARGS := +short +upsets=100
+link_arq_netlist_SEEDS := 1
+
 LONG_TESTS += link_arq_long
 link_arq_long_TOP := tb_mg_arq
 link_arq_long_FILES := $(link_arq_FILES)
