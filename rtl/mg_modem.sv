@@ -141,6 +141,8 @@ module mg_modem
   logic        txb_ready;
   mg_tx_beat_t txb;
   logic        tx_leadin;
+  logic        tx_taken;
+  logic        tx_taken_ctrl;
   mg_tx_evt_t  tx_evt;
 
   // framing and link
@@ -437,6 +439,10 @@ module mg_modem
     .evt_o                (arq_evt)
   );
 
+  // Blocks that the transmitter takes, for the session unit's word tracking
+  assign tx_taken = txb_valid && txb_ready && txb.last;
+  assign tx_taken_ctrl = tx_taken && txb.hdr.btype == BLK_CONTROL;
+
   mg_mac u_mac (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
@@ -457,6 +463,8 @@ module mg_modem
     .retx_limit_i        (retx_limit),
     .refetch_error_i     (refetch_error),
     .tx_evt_i            (tx_evt),
+    .tx_taken_i          (tx_taken),
+    .tx_taken_ctrl_i     (tx_taken_ctrl),
     .tx_phy_o            (tx_phy),
     .rx_phy_o            (rx_phy),
     .tx_enable_o         (tx_enable),

@@ -35,6 +35,7 @@ module tb_mg_mac_unit;
   logic                        cw_ready       [2];
   logic             [CW_W-1:0] cw             [2];
   mg_tx_evt_t                  tx_evt         [2];
+  logic                        tx_taken       [2];
   mg_phy_cfg_t                 tx_phy         [2];
   mg_phy_cfg_t                 rx_phy         [2];
   logic                        tx_enable      [2];
@@ -80,6 +81,8 @@ module tb_mg_mac_unit;
         .retx_limit_i       (1'b0),
         .refetch_error_i    (1'b0),
         .tx_evt_i           (tx_evt[side]),
+        .tx_taken_i         (tx_taken[side]),
+        .tx_taken_ctrl_i    (tx_taken[side]),
         .tx_phy_o           (tx_phy[side]),
         .rx_phy_o           (rx_phy[side]),
         .tx_enable_o        (tx_enable[side]),
@@ -118,6 +121,7 @@ module tb_mg_mac_unit;
   for (genvar side = 0; side < 2; side++) begin : g_air
     always @(posedge clk) begin
       tx_evt[side] <= '0;
+      tx_taken[side] <= 1'b0;
       hdr_valid[1-side] <= 1'b0;
       cw_ready[side] <= 1'b0;
       if (!tx_enable[side] || !rst_n[side]) begin
@@ -136,9 +140,17 @@ module tb_mg_mac_unit;
           if (leadin_left[side] > 0) leadin_left[side]--;
           if (heard_by_peer(side)) hdr_valid[1-side] <= 1'b1;
         end
+        // A block with words is taken by the transmitter and starts just
+        // before its boundary, so the unit sees it leave in that block
+        if (block_clock[side] == BLOCK_CLOCKS - 2 && words_in_block[side] > 0) begin
+          tx_taken[side] <= 1'b1;
+        end
+        if (block_clock[side] == BLOCK_CLOCKS - 1 && words_in_block[side] > 0) begin
+          tx_evt[side].blk_start <= 1'b1;
+        end
         // words go into the control block after the lead-in, 15 a block
         if (leadin_left[side] == 0 && words_in_block[side] < 15 && cw_valid[side]
-            && !cw_ready[side]) begin
+            && !cw_ready[side] && block_clock[side] < BLOCK_CLOCKS - 3) begin
           cw_ready[side] <= 1'b1;
         end
       end

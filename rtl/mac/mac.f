@@ -1,3 +1,4 @@
 rtl/mac/mg_mac_pkg.sv
 rtl/mac/mg_mac_words.sv
+rtl/mac/mg_mac_track.sv
 rtl/mac/mg_mac.sv

@@ -30,6 +30,8 @@ module mg_mac
     /* verilator lint_off UNUSEDSIGNAL */
     input  mg_tx_evt_t                    tx_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          tx_taken_i,
+    input  logic                          tx_taken_ctrl_i,
     output mg_phy_cfg_t                   tx_phy_o,
     output mg_phy_cfg_t                   rx_phy_o,
     output logic                          tx_enable_o,
@@ -84,7 +86,7 @@ module mg_mac
     logic [15:0]        blocks;
     logic [2:0]         prop_left;
     logic               switch_after_send;
-    logic [1:0]         sent_wait;
+    logic               listen_early;
     answer_e            answer;
     logic               burst_words;
     mg_rate_e           rate;
@@ -115,6 +117,9 @@ module mg_mac
   logic                                     in_session;
   logic                                     holding;
   logic                                     restart;
+  logic                                     restart_rx;
+  logic                                     listen_now;
+  logic                                     switch_listening;
   logic                                     end_now;
   mg_end_cause_e                            end_cause;
   logic                                     start_pulse;
@@ -123,6 +128,9 @@ module mg_mac
   logic                                     repropose;
   logic                                     adapt_now;
   logic                                     send_burst;
+  logic                                     track;
+  logic                                     word_sent;
+  logic          [                     1:0] blocks_after;
   logic                                     caller;
   logic          [                     3:0] rx_type;
   mg_session_t                              rx_session;
@@ -192,7 +200,7 @@ module mg_mac
       .airtime_us_o    (airtime)
   );
 
-  // Words to send
+  // Words to send, and when the last word followed has left on air
   mg_fifo #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(CW_W)
@@ -208,11 +216,29 @@ module mg_mac
       .count_o     (fifo_count)
   );
 
+  mg_mac_track #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_track (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .track_i        (track),
+      .fifo_count_i   (fifo_count),
+      .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
+      .tx_taken_i     (tx_taken_i),
+      .tx_taken_ctrl_i(tx_taken_ctrl_i),
+      .blk_start_i    (tx_evt_i.blk_start),
+      .blk_done_i     (tx_evt_i.blk_done),
+      .sent_o         (word_sent),
+      .blocks_after_o (blocks_after)
+  );
+
   always_comb begin
     state_d = state_q;
     push = 1'b0;
     push_word = '0;
     restart = 1'b0;
+    listen_now = 1'b0;
+    switch_listening = 1'b0;
     end_now = 1'b0;
     end_cause = END_NONE;
     start_pulse = 1'b0;
@@ -221,6 +247,7 @@ module mg_mac
     repropose = 1'b0;
     adapt_now = 1'b0;
     send_burst = 1'b0;
+    track = 1'b0;
 
     // Count contact, the phase timer and the watchdog
     if (hdr_valid_i) begin
@@ -357,8 +384,9 @@ module mg_mac
       MAC_WAIT: begin
       end
 
+      // Leave once the teardown word is on air
       MAC_ENDING: begin
-        if (fifo_empty && !mac_cw_valid_o && state_q.phase >= 24'd2) begin
+        if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2) begin
           state_d.state = MAC_OFF;
           state_d.want  = cfg_q.auto_rehail || !caller;
           state_d.turn  = TURN_NONE;
@@ -398,19 +426,25 @@ module mg_mac
         state_d.answer = ANS_ACCEPT;
         state_d.tag = proposal.tag;
         state_d.target = proposal.params;
+        state_d.listen_early = 1'b0;
         if (state_q.state != MAC_SWITCH) state_d.revert_run = state_q.state == MAC_RUN;
       end else begin
         state_d.answer = ANS_REJECT;
       end
     end
 
-    // Responder: switch two blocks after the accept has gone out
-    if (state_q.switch_after_send && fifo_empty && !mac_cw_valid_o && tx_evt_i.blk_done) begin
-      state_d.sent_wait = state_q.sent_wait + 1'b1;
+    // Responder: listen on the new parameters once the block that carries the
+    // accept has left, and switch the transmitter two blocks later. The caller
+    // switches when it hears the accept, so its lead-in then starts while this
+    // receiver already searches and is detected as a burst.
+    if (state_q.switch_after_send && word_sent && !state_q.listen_early) begin
+      state_d.listen_early = 1'b1;
+      state_d.silence = '0;
+      listen_now = 1'b1;
     end
-    if (state_q.switch_after_send && state_q.sent_wait >= 2'd2) begin
+    if (state_q.switch_after_send && word_sent && blocks_after >= 2'd2) begin
       state_d.switch_after_send = 1'b0;
-      state_d.sent_wait = '0;
+      switch_listening = state_q.listen_early;
       state_d.state = MAC_SWITCH;
       if (state_q.state == MAC_RUN) state_d.committed = state_q.in_use;
       state_d.in_use = state_q.target;
@@ -551,7 +585,7 @@ module mg_mac
             push_word = word(CW_ACCEPT, state_q.session, {1'b1, state_q.tag, 3'd0, 18'd0});
             state_d.answer = ANS_NONE;
             state_d.switch_after_send = 1'b1;
-            state_d.sent_wait = '0;
+            track = 1'b1;
           end
           ANS_REJECT: begin
             push = 1'b1;
@@ -565,14 +599,16 @@ module mg_mac
     end
     if (state_q.turn == TURN_SENDING && !state_q.in_use.full_duplex && fifo_empty && !push
         && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
+        && word_sent && !state_q.switch_after_send
         && (state_q.state != MAC_RUN || state_q.blocks >= cfg_q.burst_blocks)) begin
       push = 1'b1;
       push_word = word(CW_TURN, state_q.session, 24'h80_0000);
+      track = 1'b1;
       state_d.turn = TURN_PASSING;
       state_d.blocks = '0;
     end
-    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && state_q.blocks >= 16'd2)
-    begin
+    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && word_sent
+        && blocks_after >= 2'd2) begin
       state_d.turn = TURN_NONE;
       state_d.silence = '0;
     end
@@ -592,12 +628,22 @@ module mg_mac
     end
     if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
 
-    // A caller that switches holds the turn first on the new parameters
-    if (restart && caller) begin
+    // A caller that switches holds the turn first on the new parameters, but
+    // keeps silent before it hails
+    if (restart && caller && state_d.state != MAC_QUIET) begin
       state_d.turn   = TURN_SENDING;
       state_d.blocks = '0;
     end
     if (restart && !caller && !state_d.in_use.full_duplex) state_d.turn = TURN_NONE;
+
+    // Count silence from the restart of the receiver
+    if (restart) state_d.silence = '0;
+
+    // Restart the receiver with its parameters. An early listen that ends
+    // without a switch returns the receiver to the parameters in use.
+    state_d.listen_early = state_d.listen_early && state_d.switch_after_send;
+    restart_rx = restart && !switch_listening || listen_now
+                 || state_q.listen_early && !state_d.listen_early && !switch_listening;
 
     // End the session, send a teardown where the cause asks for one
     if (end_now && in_session || end_now && state_q.state == MAC_HAIL) begin
@@ -610,6 +656,7 @@ module mg_mac
       if (end_cause != END_PEER && end_cause != END_NEW_SESSION && push_ready && !push) begin
         push = 1'b1;
         push_word = word(CW_TEARDOWN, state_q.session, {end_cause, 21'd0});
+        track = 1'b1;
       end
       // a new session follows at once on the responder
       if (end_cause == END_NEW_SESSION) begin
@@ -659,7 +706,7 @@ module mg_mac
       end_cause_o     <= END_NONE;
     end else begin
       tx_restart_o    <= restart;
-      rx_restart_o    <= restart;
+      rx_restart_o    <= restart_rx;
       session_reset_o <= reset_pulse;
       session_end_o   <= end_now && (in_session || state_q.state == MAC_HAIL);
       session_start_o <= start_pulse;
@@ -668,9 +715,11 @@ module mg_mac
   end
 
   assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
-  assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
+  assign rx_phy_o = caller ? state_q.in_use.rev
+                  : state_q.listen_early ? state_q.target.fwd : state_q.in_use.fwd;
   assign tx_enable_o = state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
-                     : state_q.turn != TURN_NONE || state_q.state == MAC_ENDING && !fifo_empty;
+                     : state_q.turn != TURN_NONE
+                       || state_q.state == MAC_ENDING && !(fifo_empty && word_sent);
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
 
