@@ -278,6 +278,18 @@ without touching FR. In the track state after a blind hand-off, as long as
 ``trk_lock_i`` has not been seen, a detection restarts the FLL in the pull
 state, because the blind pull may have locked onto noise.
 
+Once ``trk_lock_i`` has been seen in the track state since reset, the last
+good frequency G is valid, and at or above the hailing rate the search hands
+off without the FLL. A detection, or the blind timeout, then moves search
+straight to track with FR at E (which is G after a restart or a loss of
+lock) and pulses ``trk_start_o``. If ``trk_lock_i`` does not rise within
+``leadin_symbols`` of this carried hand-off, the FLL starts in the pull
+state when the burst is detected at the end of a power block, and otherwise
+the search starts again at E. The carrier offset between two fixed modems
+changes little from burst to burst, so G is far closer than the FLL's
+estimate, whose bias on the idle blocks alone is about 0.011 Rs. A
+``leadin_symbols`` of 0 turns the carried hand-off off.
+
 Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
 through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``
 and so on, while the step stays within ``SPAN``, and then starts again at

@@ -79,6 +79,10 @@ module mg_acq
   logic        [           2:0] gear_count_q;
   logic signed [          16:0] smooth_q;
   logic                         blind_handoff_q;
+  logic                         good_valid_q;
+  logic                         carried_q;
+  logic                         carry;
+  logic                         carry_timeout;
   logic                         start_q;
   logic                         power_block;
   logic                         detect;
@@ -213,16 +217,27 @@ module mg_acq
   assign step_offset = negative_q ? -$signed(magnitude_q) : $signed(magnitude_q);
   assign locate_in_span = locate_offset_q <= $signed(SPAN) && locate_offset_q >= -$signed(SPAN);
 
+  // Hand off from the last good frequency, without the FLL, once tracking has
+  // locked since reset. The FLL runs only if tracking does not lock within the
+  // lead-in time.
+  assign carry = !restart_q && power_block && state_q == ACQ_SEARCH && !below_hail_q
+              && good_valid_q && cfg_i.leadin_symbols != '0
+              && (detect || blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
+  assign carry_timeout = power_block && state_q == ACQ_TRACK && carried_q && !trk_lock_i
+                      && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit;
+
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
     fll_start = 1'b0;
     if (!restart_q && power_block) begin
       unique case (state_q)
         ACQ_SEARCH:
-        fll_start = !below_hail_q && (detect || (cfg_i.leadin_symbols != '0
+        fll_start = !below_hail_q && !carry && (detect || (cfg_i.leadin_symbols != '0
                                            && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
         ACQ_BLIND: fll_start = detect;
-        ACQ_TRACK: fll_start = detect && blind_handoff_q && !trk_lock_i && !trk_loss_i;
+        ACQ_TRACK:
+        fll_start = (detect && blind_handoff_q || carry_timeout && detect) && !trk_lock_i
+                 && !trk_loss_i;
         default: fll_start = 1'b0;
       endcase
     end
@@ -247,6 +262,8 @@ module mg_acq
       gear_count_q    <= '0;
       smooth_q        <= '0;
       blind_handoff_q <= 1'b0;
+      good_valid_q    <= 1'b0;
+      carried_q       <= 1'b0;
       start_q         <= 1'b0;
       locate_offset_q <= '0;
       best_offset_q   <= '0;
@@ -263,7 +280,9 @@ module mg_acq
       locate_start_q <= 1'b0;
       if (state_q == ACQ_TRACK && trk_lock_i) begin
         good_q          <= freq_q;
+        good_valid_q    <= 1'b1;
         blind_handoff_q <= 1'b0;
+        carried_q       <= 1'b0;
       end
 
       if (restart_q || (state_q == ACQ_TRACK && trk_loss_i)) begin
@@ -277,7 +296,14 @@ module mg_acq
         lost_q          <= '0;
         blind_time_q    <= '0;
         blind_handoff_q <= 1'b0;
+        carried_q       <= 1'b0;
+      end else if (carry) begin
+        state_q      <= ACQ_TRACK;
+        start_q      <= 1'b1;
+        carried_q    <= 1'b1;
+        blind_time_q <= '0;
       end else if (fll_start) begin
+        carried_q     <= 1'b0;
         state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
         lost_q        <= '0;
         gear_q        <= '0;
@@ -417,7 +443,16 @@ module mg_acq
             end
           end
           ACQ_TRACK: begin
-            if (trk_freq_valid_i) begin
+            if (carry_timeout) begin
+              // No lock from the carried frequency and no burst: search again
+              state_q      <= ACQ_SEARCH;
+              freq_q       <= entry_q;
+              carried_q    <= 1'b0;
+              blind_time_q <= '0;
+            end else if (power_block && carried_q) begin
+              blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
+            end
+            if (trk_freq_valid_i && !carry_timeout) begin
               if (tracked > (NCO_W + 1)'(32'sh7fff_ffff)) freq_q <= 32'sh7fff_ffff;
               else if (tracked < -(NCO_W + 1)'(33'sh8000_0000)) freq_q <= 32'sh8000_0000;
               else freq_q <= NCO_W'(tracked);
