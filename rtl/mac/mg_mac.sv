@@ -80,13 +80,13 @@ module mg_mac
     logic               confirming;
     logic               want;
     logic [TIMER_W-1:0] silence;
+    logic [TIMER_W-1:0] turn_wait;
     logic [TIMER_W-1:0] phase;
     logic [TIMER_W-1:0] watchdog;
     turn_e              turn;
     logic [15:0]        blocks;
     logic [2:0]         prop_left;
     logic               switch_after_send;
-    logic               listen_early;
     answer_e            answer;
     logic               burst_words;
     mg_rate_e           rate;
@@ -117,9 +117,6 @@ module mg_mac
   logic                                     in_session;
   logic                                     holding;
   logic                                     restart;
-  logic                                     restart_rx;
-  logic                                     listen_now;
-  logic                                     switch_listening;
   logic                                     end_now;
   mg_end_cause_e                            end_cause;
   logic                                     start_pulse;
@@ -130,6 +127,8 @@ module mg_mac
   logic                                     send_burst;
   logic                                     track;
   logic                                     word_sent;
+  logic                                     word_on_air;
+  logic                                     responder_pause;
   logic          [                     1:0] blocks_after;
   logic                                     caller;
   logic          [                     3:0] rx_type;
@@ -229,6 +228,7 @@ module mg_mac
       .blk_start_i    (tx_evt_i.blk_start),
       .blk_done_i     (tx_evt_i.blk_done),
       .sent_o         (word_sent),
+      .on_air_o       (word_on_air),
       .blocks_after_o (blocks_after)
   );
 
@@ -237,8 +237,6 @@ module mg_mac
     push = 1'b0;
     push_word = '0;
     restart = 1'b0;
-    listen_now = 1'b0;
-    switch_listening = 1'b0;
     end_now = 1'b0;
     end_cause = END_NONE;
     start_pulse = 1'b0;
@@ -249,11 +247,17 @@ module mg_mac
     send_burst = 1'b0;
     track = 1'b0;
 
-    // Count contact, the phase timer and the watchdog
+    // Count contact, the phase timer and the watchdog. Silence adds up over
+    // the turns of the peer, and the turn wait starts again at each pass.
     if (hdr_valid_i) begin
       state_d.silence = '0;
     end else if (us_tick_i && state_q.silence != '1 && !(holding && !state_q.in_use.full_duplex)) begin
       state_d.silence = state_q.silence + 1'b1;
+    end
+    if (hdr_valid_i) begin
+      state_d.turn_wait = '0;
+    end else if (us_tick_i && state_q.turn_wait != '1 && !holding) begin
+      state_d.turn_wait = state_q.turn_wait + 1'b1;
     end
     if (us_tick_i && state_q.phase != '1) state_d.phase = state_q.phase + 1'b1;
     if (us_tick_i && (in_session || state_q.state == MAC_HAIL) && state_q.state != MAC_RUN
@@ -384,9 +388,10 @@ module mg_mac
       MAC_WAIT: begin
       end
 
-      // Leave once the teardown word is on air
+      // Leave once the teardown word is on air, or after a recovery time
       MAC_ENDING: begin
-        if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2) begin
+        if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2
+            || state_q.phase >= cfg_q.recovery_us) begin
           state_d.state = MAC_OFF;
           state_d.want  = cfg_q.auto_rehail || !caller;
           state_d.turn  = TURN_NONE;
@@ -426,25 +431,15 @@ module mg_mac
         state_d.answer = ANS_ACCEPT;
         state_d.tag = proposal.tag;
         state_d.target = proposal.params;
-        state_d.listen_early = 1'b0;
         if (state_q.state != MAC_SWITCH) state_d.revert_run = state_q.state == MAC_RUN;
       end else begin
         state_d.answer = ANS_REJECT;
       end
     end
 
-    // Responder: listen on the new parameters once the block that carries the
-    // accept has left, and switch the transmitter two blocks later. The caller
-    // switches when it hears the accept, so its lead-in then starts while this
-    // receiver already searches and is detected as a burst.
-    if (state_q.switch_after_send && word_sent && !state_q.listen_early) begin
-      state_d.listen_early = 1'b1;
-      state_d.silence = '0;
-      listen_now = 1'b1;
-    end
-    if (state_q.switch_after_send && word_sent && blocks_after >= 2'd2) begin
+    // Responder: switch once the block that carries the accept has left
+    if (state_q.switch_after_send && word_sent) begin
       state_d.switch_after_send = 1'b0;
-      switch_listening = state_q.listen_early;
       state_d.state = MAC_SWITCH;
       if (state_q.state == MAC_RUN) state_d.committed = state_q.in_use;
       state_d.in_use = state_q.target;
@@ -610,7 +605,7 @@ module mg_mac
     if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && word_sent
         && blocks_after >= 2'd2) begin
       state_d.turn = TURN_NONE;
-      state_d.silence = '0;
+      state_d.turn_wait = '0;
     end
     if (state_q.turn == TURN_NONE && !state_q.in_use.full_duplex
         && state_q.state inside {MAC_HAIL, MAC_PROPOSE, MAC_WAIT, MAC_SWITCH, MAC_RUN, MAC_LISTEN})
@@ -619,8 +614,9 @@ module mg_mac
           && (rx_session == state_q.session || state_q.state == MAC_LISTEN)) begin
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
-        state_d.burst_words = state_q.burst_words || state_q.state == MAC_WAIT;
-      end else if (caller && state_q.silence >= cfg_q.turn_timeout_us) begin
+        state_d.burst_words = state_q.burst_words
+                            || state_q.state inside {MAC_WAIT, MAC_HAIL, MAC_PROPOSE};
+      end else if (caller && state_q.turn_wait >= cfg_q.turn_timeout_us) begin
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
         state_d.burst_words = 1'b1;
@@ -638,12 +634,6 @@ module mg_mac
 
     // Count silence from the restart of the receiver
     if (restart) state_d.silence = '0;
-
-    // Restart the receiver with its parameters. An early listen that ends
-    // without a switch returns the receiver to the parameters in use.
-    state_d.listen_early = state_d.listen_early && state_d.switch_after_send;
-    restart_rx = restart && !switch_listening || listen_now
-                 || state_q.listen_early && !state_d.listen_early && !switch_listening;
 
     // End the session, send a teardown where the cause asks for one
     if (end_now && in_session || end_now && state_q.state == MAC_HAIL) begin
@@ -706,7 +696,7 @@ module mg_mac
       end_cause_o     <= END_NONE;
     end else begin
       tx_restart_o    <= restart;
-      rx_restart_o    <= restart_rx;
+      rx_restart_o    <= restart;
       session_reset_o <= reset_pulse;
       session_end_o   <= end_now && (in_session || state_q.state == MAC_HAIL);
       session_start_o <= start_pulse;
@@ -715,11 +705,18 @@ module mg_mac
   end
 
   assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
-  assign rx_phy_o = caller ? state_q.in_use.rev
-                  : state_q.listen_early ? state_q.target.fwd : state_q.in_use.fwd;
-  assign tx_enable_o = state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
-                     : state_q.turn != TURN_NONE
-                       || state_q.state == MAC_ENDING && !(fifo_empty && word_sent);
+  assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
+  // A responder stops transmitting at the end of the block that carries its
+  // accept, and after the switch stays off until it hears the caller on the
+  // new parameters. The caller's receiver then restarts on silence and detects
+  // the responder's lead-in as the start of a burst. The enable falls while
+  // that block is on air, because the transmitter samples it at boundaries.
+  assign responder_pause = !caller && (state_q.switch_after_send && word_on_air
+                                       || state_q.state == MAC_SWITCH && !state_q.heard);
+  assign tx_enable_o = !responder_pause
+                       && (state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
+                           : state_q.turn != TURN_NONE
+                             || state_q.state == MAC_ENDING && !(fifo_empty && word_sent));
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
 

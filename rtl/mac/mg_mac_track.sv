@@ -16,6 +16,7 @@ module mg_mac_track #(
     input  logic               blk_start_i,
     input  logic               blk_done_i,
     output logic               sent_o,
+    output logic               on_air_o,
     output logic [        1:0] blocks_after_o
 );
 
@@ -109,6 +110,7 @@ module mg_mac_track #(
   );
 
   assign sent_o = state_q.track == TRACK_NONE;
+  assign on_air_o = state_q.track == TRACK_AIR;
   assign blocks_after_o = state_q.after;
 
   `MG_ASSERT_NEVER(queue_overflow, state_q.queued > QUEUE_W'(QUEUE_MAX), clk_i, rst_ni)
