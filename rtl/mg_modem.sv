@@ -253,6 +253,7 @@ module mg_modem
     .cic_sample_i     (cic_sample),
     .trk_lock_i       (trk_lock),
     .trk_loss_i       (trk_loss),
+    .marker_lock_i    (marker_lock),
     .trk_freq_valid_i (trk_freq_valid),
     .trk_freq_adj_i   (trk_freq_adj),
     .freq_offset_o    (freq_offset),

@@ -39,6 +39,9 @@ Ports
    * - ``trk_lock_i``, ``trk_loss_i``
      - in
      - lock level and loss-of-lock pulse of ``mg_trk``
+   * - ``marker_lock_i``
+     - in
+     - marker lock of ``mg_dmp``, level
    * - ``trk_freq_valid_i``, ``trk_freq_adj_i``
      - in
      - frequency correction of ``mg_trk``, added to ``FR`` while tracking
@@ -276,14 +279,16 @@ covers a signal that was already on when the search began, which leaves the
 floor at the signal level. A detection in the blind state moves it to pull
 without touching FR. In the track state after a blind hand-off, as long as
 ``trk_lock_i`` has not been seen, a detection restarts the FLL in the pull
-state, because the blind pull may have locked onto noise.
+state, because the blind pull may have locked onto noise. It does not while
+``marker_lock_i`` is high, because the framer then already follows the
+burst and the lock detector is only slower to confirm it.
 
 Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection, or the blind timeout, then moves search
 straight to track with FR at E (which is G after a restart or a loss of
-lock) and pulses ``trk_start_o``. If ``trk_lock_i`` does not rise within
-``leadin_symbols`` of this carried hand-off, the FLL starts in the pull
+lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor ``marker_lock_i`` is high
+``leadin_symbols`` after this carried hand-off, the FLL starts in the pull
 state when the burst is detected at the end of a power block, and otherwise
 the search starts again at E. The carrier offset between two fixed modems
 changes little from burst to burst, so G is far closer than the FLL's

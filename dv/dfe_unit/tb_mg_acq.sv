@@ -69,6 +69,7 @@ module tb_mg_acq;
       .cic_sample_i    (cic_sample),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
+      .marker_lock_i   (1'b0),
       .trk_freq_valid_i(trk_freq_valid),
       .trk_freq_adj_i  (trk_freq_adj),
       .freq_offset_o   (freq_offset),

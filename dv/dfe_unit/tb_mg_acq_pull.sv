@@ -52,6 +52,7 @@ module tb_mg_acq_pull;
       .cic_sample_i    (cic_sample),
       .trk_lock_i      (1'b0),
       .trk_loss_i      (1'b0),
+      .marker_lock_i   (1'b0),
       .trk_freq_valid_i(1'b0),
       .trk_freq_adj_i  ('0),
       .freq_offset_o   (freq_offset),

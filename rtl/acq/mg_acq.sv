@@ -20,6 +20,7 @@ module mg_acq
     input  mg_cplx_t                cic_sample_i,
     input  logic                    trk_lock_i,
     input  logic                    trk_loss_i,
+    input  logic                    marker_lock_i,
     input  logic                    trk_freq_valid_i,
     input  logic signed [NCO_W-1:0] trk_freq_adj_i,
     output logic signed [NCO_W-1:0] freq_offset_o,
@@ -224,7 +225,7 @@ module mg_acq
               && good_valid_q && cfg_i.leadin_symbols != '0
               && (detect || blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
   assign carry_timeout = power_block && state_q == ACQ_TRACK && carried_q && !trk_lock_i
-                      && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit;
+                      && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit;
 
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
@@ -236,8 +237,8 @@ module mg_acq
                                            && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
         ACQ_BLIND: fll_start = detect;
         ACQ_TRACK:
-        fll_start = (detect && blind_handoff_q || carry_timeout && detect) && !trk_lock_i
-                 && !trk_loss_i;
+        fll_start = (detect && blind_handoff_q && !marker_lock_i || carry_timeout && detect)
+                 && !trk_lock_i && !trk_loss_i;
         default: fll_start = 1'b0;
       endcase
     end
