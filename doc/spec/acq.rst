@@ -287,8 +287,9 @@ Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection, or the blind timeout, then moves search
 straight to track with FR at E (which is G after a restart or a loss of
-lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor ``marker_lock_i`` is high
-``leadin_symbols`` after this carried hand-off, the FLL starts in the pull
+lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor ``marker_lock_i`` is high 2,048
+symbols (two windows of the default lock detector) after this carried
+hand-off, the FLL starts in the pull
 state when the burst is detected at the end of a power block, and otherwise
 the search starts again at E. The carrier offset between two fixed modems
 changes little from burst to burst, so G is far closer than the FLL's

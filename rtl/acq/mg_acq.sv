@@ -44,6 +44,8 @@ module mg_acq
   localparam int unsigned SYMBOL_UNITS = IS_SMALL ? 8 : 24;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned DWELL_BLOCKS = 12;
+  // Two windows of the tracking unit's default lock detector
+  localparam int unsigned CARRY_SYMBOLS = 2048;
   localparam int unsigned LOST_BLOCKS = 8;
   localparam int unsigned GEAR_BLOCKS = 6;
   localparam logic [2:0] GEAR_MAX = 3'd4;
@@ -116,6 +118,7 @@ module mg_acq
   logic        [    TIME_W-1:0] settle_next;
   logic        [    TIME_W-1:0] settle_limit;
   logic        [    TIME_W-1:0] blind_limit;
+  logic        [    TIME_W-1:0] carry_limit;
 
   // Take a new rate or roll-off as a restart, except in the first clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,6 +214,7 @@ module mg_acq
   assign settle_next = settle_time_q + (TIME_W'(32 * SAMPLE_UNITS) << decim_q);
   assign settle_limit = TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
   assign blind_limit = TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
+  assign carry_limit = TIME_W'(CARRY_SYMBOLS * SYMBOL_UNITS);
   assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
                 && settle_next >= settle_limit;
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
@@ -219,13 +223,13 @@ module mg_acq
   assign locate_in_span = locate_offset_q <= $signed(SPAN) && locate_offset_q >= -$signed(SPAN);
 
   // Hand off from the last good frequency, without the FLL, once tracking has
-  // locked since reset. The FLL runs only if tracking does not lock within the
-  // lead-in time.
+  // locked since reset. The FLL runs only if neither tracking nor the framer
+  // locks within CARRY_SYMBOLS.
   assign carry = !restart_q && power_block && state_q == ACQ_SEARCH && !below_hail_q
               && good_valid_q && cfg_i.leadin_symbols != '0
               && (detect || blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
   assign carry_timeout = power_block && state_q == ACQ_TRACK && carried_q && !trk_lock_i
-                      && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit;
+                      && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= carry_limit;
 
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
