@@ -353,7 +353,8 @@ directions are added to the sender timeout.
      - while a session is active, restarted at each PLCW capture
    * - recovery
      - ``CFG_RECOVERY``
-     - while no readable block header arrives in a session
+     - while no readable block header arrives in a session, from the last
+       header or receiver restart, not while holding the turn in half duplex
    * - switch deadline
      - ``CFG_SWITCH_DEADLINE``
      - from the accept until commit
@@ -362,7 +363,8 @@ directions are added to the sender timeout.
      - while the session is not committed
    * - turn timeout
      - ``CFG_TURN`` [15:0], 10 us units
-     - after passing the turn, until a block is heard
+     - from passing the turn or the last readable block header, while not
+       holding the turn
 
 The sender timeout in force follows the parameters in use. ``mg_mac`` gives
 the airtime terms on ``sender_timeout_us_o`` three clocks after any change
@@ -411,18 +413,34 @@ channel.
 #. The caller takes a marked hail reply of its session from the peer address
    (``CFG_ADDR`` [31:16]), clears ``mg_arq`` and sends a proposal.
 #. The responder answers accept, or reject with a cause. After an accept it
-   switches two blocks after the word has left and starts its switch
-   deadline. The caller switches when it hears the accept and starts its own
-   deadline.
+   switches when the block that carries the accept has been sent and starts
+   its switch deadline. It transmits on the new parameters only once it has
+   heard a readable block header there. The caller switches when it hears
+   the accept and starts its own deadline.
 #. After the switch each side sends a lead-in and then, once it has heard a
    readable block header on the new parameters, a confirm with the proposal
    tag in every control block until its deadline passes.
 #. A side commits when it has heard a confirm with the tag from its peer.
    SEQ and EXP frames flow only while committed.
 
+A receiver that restarts while the peer's signal is already on takes it for
+the noise floor and detects no burst, and the blind pull that follows is
+slow and can settle off the carrier. The order above avoids this. The
+responder's receiver restarts before the caller can have decoded the accept,
+so the caller's new lead-in rises while it searches. The responder's
+transmitter stops at the end of the block that carries the accept and stays
+off until it hears the caller, so the caller's receiver, restarted when it
+decoded the accept, sees the responder's lead-in rise from silence. The
+transmitter samples its enable at block boundaries, so ``mg_mac`` lowers it
+while that block is on air. In a
+half-duplex session the caller holds the turn first, so the rule changes
+nothing there.
+
 After a reset, and after the end of a session, a caller waits one recovery
-time in silence before it hails, so no word of the earlier exchange can
-still reach it. Hails repeat until a reply comes or the watchdog expires.
+time in silence, with its transmitter off, before it hails, so no word of the
+earlier exchange can still reach it. Hails repeat until a reply comes or the
+watchdog expires. Hailing that nobody answers therefore ends at the watchdog
+with cause 3, and a caller without ``CFG_MODE`` bit 2 then stays off.
 
 Revert and recovery
 -------------------
@@ -431,7 +449,13 @@ A side that has not committed when its switch deadline passes reverts to the
 parameters it had before the switch: a committed parameter set, or the
 hailing parameters within the session. A side that hears no readable block
 header for the recovery time moves to the hailing parameters within the
-session, without touching ``mg_arq``. A responder there repeats an unmarked
+session, without touching ``mg_arq``. The recovery time is counted from the
+last readable header or the last restart of the receiver, whichever is
+later, so a switch leaves a whole recovery time to acquire the peer's
+lead-in. In half duplex it stands still while the side holds the turn and
+adds up over the peer's turns, because the turn timeout starts again at
+every pass. A committed half-duplex session whose peer has gone therefore
+also reaches the hailing parameters, and from there the watchdog. A responder there repeats an unmarked
 hail reply in every control block, and a caller there proposes again. A
 caller that hears an unmarked hail reply while committed also proposes
 again, because its peer has lost the session parameters. Silence drives both
@@ -479,13 +503,40 @@ Bursts and turns
 The hailing parameters are half duplex, and so are session parameters
 proposed without full duplex. There a side transmits only while it holds the
 turn. The caller takes it when it starts to hail, after a switch, and when it
-proposes from the hailing parameters. A holder sends its lead-in, then the
-words of its burst, and after at least two blocks (in a committed
-half-duplex session, after ``CFG_TURN`` [31:16] blocks) a turn word. Two
-blocks after the turn word has left it stops transmitting. A side takes the
-turn when it receives a turn word of its session, or any turn word while it
-listens for hails. A caller that does not hold the turn and hears no
-readable block header for the turn timeout takes the turn back.
+proposes from the hailing parameters, but not while it keeps silent before
+hailing. A holder sends its lead-in, then the words of its burst, and after
+at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
+[31:16] blocks) a turn word, once the words before it have left. It stops
+transmitting two blocks after the block that carries the turn word. A side
+takes the turn when it receives a turn word of its session, or any turn word
+while it listens for hails. A caller that does not hold the turn and hears
+no readable block header for the turn timeout takes the turn back.
+
+A word has left when the block that carries it has been sent to its last
+symbol. Lead-in blocks, and blocks that ``mg_tx`` already holds, go out
+before the control block that carries a new word, so ``mg_mac`` follows its
+accept, turn and teardown words through ``mg_cs`` and the block queue of
+``mg_tx`` to the air. It counts the blocks that ``mg_tx`` takes and the
+blocks from a buffer that start on air (``evt_o.blk_start``), notes the
+position in that queue of the first control block taken after the word left
+its own word queue, and takes the word as sent at the boundary that ends
+that block.
+
+Every burst and every switch starts with a lead-in (``CFG_TX0`` [15:0]),
+which must last at least the receiver's acquisition time, or the block after
+it is lost. After a switch the caller hears nothing until the responder has
+acquired the caller's lead-in and sent its own, so the recovery time must
+hold two acquisition times at the session parameters. The receive chain
+falls well short of the acquisition target at present, because the frequency
+loop settles off the carrier on the spectral line of the idle blocks (see
+the known issues). The two-modem tests of the large build therefore program
+a lead-in of 5,000 symbols and a recovery time of 600 us at 25 Msym/s.
+``make test T=top_large_accept_heard`` prints the symbols from the start of
+every burst at the hailing parameters to marker lock. Its longest was 751
+symbols at Es/N0 12 dB with 100 kHz and 50 ppm in the run recorded here.
+Before the carried hand-off of the acquisition chapter, runs of the same
+test with other channel draws took up to 4,304 symbols, where the first FLL
+pull landed 0.028 Rs off the carrier, and the lead-in keeps that margin.
 
 .. list-table:: Words of a burst
    :header-rows: 1
@@ -493,9 +544,9 @@ readable block header for the turn timeout takes the turn back.
    * - Side and state
      - Words
    * - caller hailing
-     - one hail
+     - one hail, in every burst
    * - caller proposing
-     - the six proposal words
+     - the six proposal words, in every burst
    * - responder after a marked hail
      - a marked hail reply
    * - responder after a proposal
@@ -505,8 +556,9 @@ readable block header for the turn timeout takes the turn back.
    * - any side switching, having heard a block
      - one confirm per block sent, while no other word waits
 
-A responder switches two blocks after its accept has left. In a full-duplex
-session both sides transmit continuously and always hold the turn.
+A responder that has sent an accept sends no turn word, because its switch
+ends the burst. In a full-duplex session both sides transmit continuously
+and always hold the turn.
 
 Code rate
 ---------
@@ -550,7 +602,7 @@ Teardown
 
 A side that ends a session pulses ``session_end_o`` with the cause, sends a
 teardown word with its cause (cause 5 and 6 excepted) and keeps transmitting
-until the word has left. A caller then hails again after the silent recovery
+until the word has left, for at most one recovery time. A caller then hails again after the silent recovery
 time when ``CFG_MODE`` bit 2 is set, and a responder listens again. A
 responder that ends its session for a marked hail (cause 6) enters the new
 session at once.
@@ -617,6 +669,8 @@ It leaves out:
 * timing. A timer may expire at any time its condition holds, except that
   the long timers (switch deadline, recovery, watchdog, PLCW timer) wait for
   empty channels and the sender timeout waits until no frame is on its way;
+* lead-ins and the responder's silence after its switch, which only delay
+  words;
 * EXP frames, half duplex, the code rate and the proposal contents;
 * the ladder beyond one step, and a ceiling that never rises again.
 
@@ -706,6 +760,14 @@ Decisions
   end before it hails.
 * A failed switch makes the next proposal one step more robust. Only commit
   restarts the watchdog, and the watchdog must outlast the steps.
+* The responder switches when its accept has left and transmits on the new
+  parameters only after it has heard the caller there, so each side's
+  receiver restarts before the other's lead-in begins.
+* A word has left when the block that carries it has been sent, and
+  ``mg_mac`` follows its accept, turn and teardown words to the air.
+* The recovery time counts from the last readable header or receiver
+  restart and adds up over the peer's turns. The turn timeout starts again
+  at each pass. The ending state lasts at most one recovery time.
 * Proposals, accepts and confirms carry a 2-bit tag.
 
 Test cases
@@ -794,3 +856,23 @@ session or pipeline model that the row guards against.
      - an answer for the head and a double error in a later frame in one
        clock
      - N(R) steps and V(R) rewinds to the later frame
+   * - bring-up
+     - two modems hail, the responder accepts at the hailing parameters
+       (``top_large_accept_heard``)
+     - the responder switches when its accept has left, the caller switches
+       on hearing it, the responder's new lead-in starts after the caller's
+       switch, both commit at the first switch
+   * - bring-up
+     - connect, then a host teardown with ``CFG_MODE`` bit 2 set
+       (``top_large_quiet_before_hail``)
+     - no caller burst starts in either silent recovery time, the responder
+       ends with cause 5
+   * - bring-up
+     - the caller hails and the responder is off (``top_large_hail_watchdog``)
+     - hails repeat at the turn timeout, the session ends at the watchdog
+       with cause 3, the caller leaves the ending state within one recovery
+       time and stays silent
+   * - recovery target
+     - a dropout in mid-transfer takes the receiver out of lock
+       (``top_large_recovery``)
+     - SEQ delivery resumes within four sender timeouts of marker lock

@@ -1,8 +1,371 @@
 // Session bring-up tests
 
+// Progress line with simulated clocks and wall time. The shell keeps the start
+// time in a file named after the simulator's process, so parallel runs do not
+// share it.
+task automatic progress(string message);
+  int code;
+  $write("[%0d] %s (%0.1f us simulated, wall ", cycle, message, real'(cycle) / real'(CLOCKS_PER_US));
+  $fflush();
+  code = $system({"f=/tmp/mg_top_wall.$PPID; [ -f $f ] || date +%s > $f; ",
+                  "printf '%d s)\\n' $(( $(date +%s) - $(cat $f) ))"});
+endtask
+
+task automatic progress_done();
+  int code;
+  code = $system("rm -f /tmp/mg_top_wall.$PPID");
+endtask
+
+// Events inside each modem, by clock
+longint unsigned mac_enter[2][16][$];
+longint unsigned rx_restarts[2][$];
+longint unsigned tx_restarts[2][$];
+longint unsigned marker_rises[2][$];
+longint unsigned lock_losses[2][$];
+
+logic [3:0] mac_state_now[2];
+logic rx_restart_now[2];
+logic tx_restart_now[2];
+logic marker_lock_now[2];
+logic trk_loss_now[2];
+logic [3:0] mac_state_was[2] = '{4'hF, 4'hF};
+logic marker_lock_was[2] = '{1'b0, 1'b0};
+
+// The unit states and pulses are read inside each modem because they have no port
+always_comb begin
+  mac_state_now[0] = g_modem[0].u_modem.mac_state;
+  mac_state_now[1] = g_modem[1].u_modem.mac_state;
+  rx_restart_now[0] = g_modem[0].u_modem.rx_restart;
+  rx_restart_now[1] = g_modem[1].u_modem.rx_restart;
+  tx_restart_now[0] = g_modem[0].u_modem.tx_restart;
+  tx_restart_now[1] = g_modem[1].u_modem.tx_restart;
+  marker_lock_now[0] = g_modem[0].u_modem.marker_lock;
+  marker_lock_now[1] = g_modem[1].u_modem.marker_lock;
+  trk_loss_now[0] = g_modem[0].u_modem.trk_loss;
+  trk_loss_now[1] = g_modem[1].u_modem.trk_loss;
+end
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (rst_n[m] !== 1'b1) begin
+      mac_state_was[m] = 4'hF;
+      marker_lock_was[m] = 1'b0;
+      continue;
+    end
+    if (mac_state_now[m] !== mac_state_was[m]) mac_enter[m][mac_state_now[m]].push_back(cycle);
+    if (rx_restart_now[m] === 1'b1) rx_restarts[m].push_back(cycle);
+    if (tx_restart_now[m] === 1'b1) tx_restarts[m].push_back(cycle);
+    if (marker_lock_now[m] === 1'b1 && !marker_lock_was[m]) marker_rises[m].push_back(cycle);
+    if (trk_loss_now[m] === 1'b1) lock_losses[m].push_back(cycle);
+    mac_state_was[m] = mac_state_now[m];
+    marker_lock_was[m] = marker_lock_now[m] === 1'b1;
+  end
+end
+
+// First entry at or after a clock, or 0
+function automatic longint unsigned first_after(longint unsigned events[$], longint unsigned from);
+  foreach (events[i]) if (events[i] >= from) return events[i];
+  return 0;
+endfunction
+
+// Last entry before a clock, or 0
+function automatic longint unsigned last_before(longint unsigned events[$], longint unsigned limit);
+  longint unsigned found = 0;
+  foreach (events[i]) if (events[i] < limit) found = events[i];
+  return found;
+endfunction
+
+function automatic int unsigned count_between(longint unsigned events[$], longint unsigned from,
+                                              longint unsigned limit);
+  int unsigned count = 0;
+  foreach (events[i]) if (events[i] >= from && events[i] < limit) count++;
+  return count;
+endfunction
+
+function automatic real to_us(longint unsigned clocks);
+  return real'(clocks) / real'(CLOCKS_PER_US);
+endfunction
+
+// The caller hears the responder's accept on the hailing parameters. The
+// responder switches when its accept block has left and stays silent until it
+// hears the caller's lead-in on the new parameters, so each side's receiver
+// restarts on silence and detects the other's lead-in. Both commit at the
+// first switch.
+task automatic accept_heard_test();
+  longint unsigned caller_switch, responder_switch, responder_burst, commit;
+  modem_setup();
+  progress("bringing up a session");
+  bring_up();
+  progress("session committed on both sides");
+
+  if (mac_enter[0][6].size() != 1 || mac_enter[1][6].size() != 1) begin
+    fail($sformatf("switches before commit: caller %0d, responder %0d, expected one each",
+                   mac_enter[0][6].size(), mac_enter[1][6].size()));
+    modem_finish(1'b0);
+    return;
+  end
+  caller_switch = mac_enter[0][6][0];
+  responder_switch = mac_enter[1][6][0];
+  commit = first_after(mac_enter[1][7], responder_switch);
+  responder_burst = first_after(burst_on[1], responder_switch);
+
+  if (caller_switch <= responder_switch) begin
+    fail($sformatf("the caller switched %0d clocks before the responder's accept had left",
+                   responder_switch - caller_switch));
+  end
+  if (count_between(rx_restarts[0], caller_switch, caller_switch + 4) != 1
+      || count_between(rx_restarts[1], responder_switch, responder_switch + 4) != 1) begin
+    fail("a receiver did not restart at its switch");
+  end
+  if (responder_burst == 0 || count_between(burst_off[1], responder_switch, responder_burst) != 1) begin
+    fail("the responder's transmitter did not stop between its accept and its new lead-in");
+  end
+  if (responder_burst == 0 || responder_burst <= caller_switch || commit == 0 || responder_burst > commit) begin
+    fail("the responder did not start its lead-in between the caller's switch and its commit");
+  end else if (first_after(marker_rises[0], responder_burst) == 0) begin
+    fail("the caller never had marker lock on the responder's new lead-in");
+  end
+  progress($sformatf("caller switched %0.1f us after the responder, responder transmitted again %0.1f us after that",
+                     to_us(caller_switch - responder_switch),
+                     responder_burst > caller_switch ? to_us(responder_burst - caller_switch) : 0.0));
+  if (mac_enter[0][8].size() + mac_enter[1][8].size() != 0) fail("a session ended during bring-up");
+
+  // Acquisition time of every burst at the hailing parameters, for the lead-in
+  begin
+    real worst = 0.0;
+    for (int m = 0; m < 2; m++) begin
+      int unsigned p = 1 - m;
+      for (int i = 0; i < burst_on[p].size(); i++) begin
+        longint unsigned on = burst_on[p][i];
+        longint unsigned off = i < burst_off[p].size() ? burst_off[p][i] : cycle;
+        longint unsigned lock = first_after(marker_rises[m], on);
+        real symbols;
+        if (on >= caller_switch) continue;
+        if (lock == 0 || lock >= off) begin
+          progress($sformatf("%s had no marker lock in burst %0d of %s", modem_name[m], i + 1,
+                             modem_name[p]));
+          continue;
+        end
+        symbols = real'(lock - on) / hail_clocks_per_symbol;
+        if (symbols > worst) worst = symbols;
+        progress($sformatf("%s had marker lock %0.0f symbols into burst %0d of %s", modem_name[m],
+                           symbols, i + 1, modem_name[p]));
+      end
+    end
+    progress($sformatf("longest acquisition at the hailing parameters: %0.0f symbols, lead-in %0d symbols",
+                       worst, leadin));
+  end
+  progress_done();
+  modem_finish(1'b0);
+endtask
+
+// After connect, and after the end of a session, the caller keeps its
+// transmitter off for one recovery time before it hails
+task automatic quiet_before_hail_test();
+  longint unsigned quiet_start, hail_start, ending, rehail;
+  longint unsigned silent_clocks;
+  modem_setup();
+  setup[0].auto_rehail = 1'b1;
+  silent_clocks = longint'(setup[0].recovery_us) * CLOCKS_PER_US;
+  progress("connecting both modems");
+  bring_up();
+  progress("session committed on both sides");
+
+  quiet_start = first_after(mac_enter[0][1], 0);
+  hail_start = first_after(mac_enter[0][2], 0);
+  if (quiet_start == 0 || hail_start == 0) begin
+    fail("the caller never entered its silent time or never hailed");
+  end else begin
+    if (hail_start - quiet_start + CLOCKS_PER_US < silent_clocks) begin
+      fail($sformatf("the caller hailed %0.1f us after connect, recovery time %0d us",
+                     to_us(hail_start - quiet_start), setup[0].recovery_us));
+    end
+    if (burst_on[0].size() == 0 || burst_on[0][0] < hail_start) begin
+      fail("the caller transmitted during its silent time after connect");
+    end
+    progress($sformatf("first hail %0.1f us after connect, first burst %0.1f us after connect",
+                       to_us(hail_start - quiet_start),
+                       burst_on[0].size() > 0 ? to_us(burst_on[0][0] - quiet_start) : 0.0));
+  end
+  if (burst_on[1].size() > 0 && burst_on[1][0] < first_after(mac_enter[1][5], 0)) begin
+    fail("the responder transmitted before it heard a hail");
+  end
+
+  // End the session from the caller; it hails again on its own
+  regs[0].wr(CMD, CMD_TEARDOWN);
+  progress("caller teardown");
+  begin
+    longint unsigned start = cycle;
+    while (first_after(mac_enter[0][2], hail_start + 1) == 0) begin
+      @(posedge clk);
+      if (cycle - start > 4 * silent_clocks + 400_000) stall("the caller did not hail again");
+    end
+  end
+  ending = first_after(mac_enter[0][8], hail_start);
+  quiet_start = first_after(mac_enter[0][1], ending);
+  rehail = first_after(mac_enter[0][2], hail_start + 1);
+  if (quiet_start == 0 || rehail - quiet_start + CLOCKS_PER_US < silent_clocks) begin
+    fail("the caller hailed again without a silent recovery time");
+  end
+  for (int i = 0; i < burst_on[0].size(); i++) begin
+    if (burst_on[0][i] >= quiet_start && burst_on[0][i] < rehail) begin
+      fail($sformatf("the caller started a burst %0.1f us into its silent time",
+                     to_us(burst_on[0][i] - quiet_start)));
+    end
+  end
+  if (count_between(burst_on[0], 0, quiet_start) != count_between(burst_off[0], 0, quiet_start)) begin
+    fail("the caller was still transmitting when its silent time began");
+  end
+  progress($sformatf("ended %0.1f us after the teardown command, silent for %0.1f us, hailing again",
+                     to_us(quiet_start - ending), to_us(rehail - quiet_start)));
+
+  // The responder heard the teardown word
+  begin
+    longint unsigned start = cycle;
+    while (host[1].session_ends == 0 || host[0].session_ends == 0) begin
+      @(posedge clk);
+      if (cycle - start > 400_000) stall("the responder did not end its session");
+    end
+  end
+  if (host[1].end_cause != 5) fail($sformatf("responder ended with cause %0d, expected 5", host[1].end_cause));
+  if (host[0].end_cause != 1) fail($sformatf("caller ended with cause %0d, expected 1", host[0].end_cause));
+  progress_done();
+  modem_finish(1'b0);
+endtask
+
+// With nobody answering, hailing ends at the session watchdog with cause 3,
+// and the caller then stays silent when it is not set to hail again
+task automatic hail_watchdog_test();
+  longint unsigned hail_start, ending, off, limit;
+  longint unsigned watchdog_clocks;
+  int unsigned hails;
+  modem_setup();
+  watchdog_clocks = longint'(setup[0].watchdog_us) * CLOCKS_PER_US;
+  limit = watchdog_clocks + 2 * longint'(setup[0].recovery_us) * CLOCKS_PER_US + 400_000;
+  reset_both($urandom_range(40, 5));
+  host[0].start();
+  fork
+    host[0].run();
+  join_none
+  progress($sformatf("caller connected, responder off, watchdog %0d us", setup[0].watchdog_us));
+
+  begin
+    longint unsigned start = cycle;
+    while (host[0].session_ends == 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) stall("hailing did not end");
+    end
+  end
+  progress($sformatf("caller reported the end of its session, cause %0d", host[0].end_cause));
+
+  hail_start = first_after(mac_enter[0][2], 0);
+  ending = first_after(mac_enter[0][8], 0);
+  if (hail_start == 0 || ending == 0) begin
+    fail("the caller never hailed or never ended");
+  end else if (ending - hail_start + CLOCKS_PER_US < watchdog_clocks
+               || ending - hail_start > watchdog_clocks + 2 * CLOCKS_PER_US) begin
+    fail($sformatf("hailing ended %0.1f us after it began, watchdog %0d us", to_us(ending - hail_start),
+                   setup[0].watchdog_us));
+  end
+  if (host[0].end_cause != 3) fail($sformatf("end cause %0d, expected 3 (watchdog)", host[0].end_cause));
+  hails = count_between(burst_on[0], hail_start, ending);
+  if (hails < 2) fail($sformatf("%0d hail bursts before the watchdog, the turn timeout never repeated one", hails));
+
+  // The teardown word leaves, then the caller waits for a new connect
+  repeat (2 * setup[0].recovery_us * CLOCKS_PER_US) @(posedge clk);
+  off = first_after(mac_enter[0][0], ending);
+  if (off == 0 || off - ending > longint'(setup[0].recovery_us) * CLOCKS_PER_US + CLOCKS_PER_US) begin
+    fail("the caller did not leave its ending state within one recovery time");
+  end else if (mac_enter[0][2].size() != 1 || first_after(burst_on[0], off) != 0 || was_on[0]) begin
+    fail("the caller transmitted again after the watchdog without being asked to");
+  end
+  if (burst_on[1].size() != 0) fail("the responder transmitted while off");
+  progress($sformatf("%0d hail bursts, watchdog end %0.1f us after hailing began, off %0.1f us later",
+                     hails, to_us(ending - hail_start), off > ending ? to_us(off - ending) : 0.0));
+  progress_done();
+  host[0].halt();
+  finish_test();
+endtask
+
+// Loss of lock in mid-transfer: a dropout from A takes B's receiver out of
+// lock, and SEQ delivery to B must resume within four sender timeouts of
+// B's reacquisition
+task automatic recovery_test();
+  int unsigned frames = arg("frames", 24);
+  int unsigned drop_samples = arg("drop_samples", 16000);
+  longint unsigned dropped_at, lost_at, regained_at, delivered_at, start;
+  int unsigned delivered_before;
+  int unsigned delivered_regained;
+  real sender_timeout_us, figure_us;
+  int unsigned airtime;
+  modem_setup();
+  setup[0].code_rate = arg("rate", RATE_UNCODED);
+  setup[1].code_rate = setup[0].code_rate;
+  progress("bringing up a session");
+  bring_up();
+  progress("session committed on both sides");
+  counters_exact = 1'b0;
+
+  // Sender timeout in force, from the link chapter's airtime constants
+  airtime = IS_SMALL ? (arg("mod", MOD_QPSK) inside {MOD_BPSK, MOD_DBPSK} ? 8856 : 4428)
+                     : (arg("mod", MOD_QPSK) inside {MOD_BPSK, MOD_DBPSK} ? 1417 : 709);
+  sender_timeout_us = real'(setup[0].sender_timeout_us) + 2.0 * real'(airtime * session_div);
+
+  traffic = 1'b1;
+  queue_traffic(frames, 0);
+  while (board.streams[0][0].delivered < frames / 3) begin
+    @(posedge clk);
+    if (!traffic) return;
+  end
+
+  // Drop A's signal long enough for the lock detector to give up
+  delivered_before = board.streams[0][0].delivered;
+  dropped_at = cycle;
+  channel[0].drop_now(drop_samples);
+  progress($sformatf("dropout of %0d samples from A after %0d of %0d frames delivered to B", drop_samples,
+                     delivered_before, frames));
+  start = cycle;
+  while (first_after(lock_losses[1], dropped_at) == 0) begin
+    @(posedge clk);
+    if (cycle - start > 4 * longint'(drop_samples) * CLKS_PER_SAMPLE) stall("B never lost lock in the dropout");
+  end
+  lost_at = first_after(lock_losses[1], dropped_at);
+  while (first_after(marker_rises[1], lost_at) == 0) begin
+    @(posedge clk);
+    if (cycle - start > 8_000_000) stall("B did not reacquire after the dropout");
+  end
+  regained_at = first_after(marker_rises[1], lost_at);
+  delivered_regained = board.streams[0][0].delivered;
+  progress($sformatf("B lost lock %0.1f us into the dropout and had marker lock again %0.1f us later",
+                     to_us(lost_at - dropped_at), to_us(regained_at - lost_at)));
+
+  while (board.streams[0][0].delivered == delivered_regained) begin
+    @(posedge clk);
+    if (cycle - regained_at > 8_000_000) stall("no SEQ delivery to B after reacquisition");
+  end
+  delivered_at = cycle;
+  figure_us = to_us(delivered_at - regained_at);
+  progress($sformatf("recovery: first SEQ delivery %0.1f us after reacquisition, %0.2f sender timeouts of %0.0f us",
+                     figure_us, figure_us / sender_timeout_us, sender_timeout_us));
+  if (figure_us > 4.0 * sender_timeout_us) begin
+    fail($sformatf("SEQ delivery resumed %0.1f us after reacquisition, above four sender timeouts (%0.0f us)",
+                   figure_us, 4.0 * sender_timeout_us));
+  end
+  if (mac_enter[0][8].size() + mac_enter[1][8].size() != 0) fail("the session ended in the dropout");
+
+  wait_idle(arg("phase_limit", 100_000_000));
+  progress("every frame delivered");
+  progress_done();
+  modem_finish(1'b0);
+endtask
+
 task automatic session_group(string name, output bit found);
   found = 1'b1;
   case (name)
+    "accept_heard": accept_heard_test();
+    "quiet_before_hail": quiet_before_hail_test();
+    "hail_watchdog": hail_watchdog_test();
+    "recovery": recovery_test();
     default: found = 1'b0;
   endcase
 endtask

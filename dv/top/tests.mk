@@ -46,9 +46,14 @@ top_small_registers_ARGS := +test=registers
 
 # Session and traffic settings shared by the end-to-end tests. Hailing runs at
 # the session rate to fit the CI budget; the long forms hail at the default
-# 1 Msym/s. A bring-up that works needs about 0.8 M clocks.
+# 1 Msym/s. A bring-up that works needs about 1 M clocks. The large build's
+# lead-in covers the receiver's acquisition time at these settings, which runs
+# to about 4,300 symbols. Its turn timeout is a few bursts at the hailing rate,
+# so a burst that is not heard is repeated within the session limit, and its
+# recovery time holds two acquisitions, because after a switch the responder
+# waits to hear the caller before its own lead-in.
 TOP_CHANNEL := +esn0_tenths=120 +cfo_hz=100000 +ppm_tenths=500 +heartbeat=1000000
-TOP_LARGE_HAIL := +hail_div=1 +leadin=1500 +session_limit=1500000
+TOP_LARGE_HAIL := +hail_div=1 +leadin=5000 +turn_10us=60 +recovery_us=600 +session_limit=1500000
 TOP_SMALL_HAIL := +hail_div=1 +leadin=600 +session_limit=4000000
 
 # Hailing to a full-duplex session at 25 Msym/s QPSK, then SEQ and EXP both
