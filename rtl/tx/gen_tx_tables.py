@@ -3,11 +3,14 @@
 
 Root-raised-cosine taps for the three roll-offs at 64 phases per symbol over a
 span of 8 symbols, the quarter-wave sine of the output NCO, the raised-cosine
-ramp and the symbol-phase increments per rate divisor of both builds.
+ramp, the symbol-phase increments per rate divisor of both builds, and the
+idle-block payload that gen_idle_payload.py selects.
 """
 import sys
 
 import numpy as np
+
+from gen_idle_payload import search, words
 
 PHASES = 64
 SPAN = 8
@@ -99,6 +102,9 @@ def main(out_path):
     for name, steps in (("STEP_LARGE", steps_large()), ("STEP_SMALL", steps_small())):
         lines.append("  // symbol-phase increment per sample, by rate divisor")
         emit_array(lines, f"localparam logic [31:0] {name} [{len(steps)}]", steps, 4, lambda v: f"32'd{v}")
+    idle = words(search())
+    lines.append("  // idle-block payload, bit k in bit k mod 64 of word k / 64, before scrambling")
+    emit_array(lines, f"localparam logic [63:0] IDLE_PAYLOAD [{len(idle)}]", idle, 2, lambda v: f"64'h{v:016x}")
     lines.append("endpackage")
     with open(out_path, "w") as handle:
         handle.write("\n".join(lines) + "\n")

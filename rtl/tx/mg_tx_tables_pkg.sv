@@ -3089,4 +3089,16 @@ package mg_tx_tables_pkg;
       32'd16777216
   };
 
+  // idle-block payload, bit k in bit k mod 64 of word k / 64, before scrambling
+  localparam logic [63:0] IDLE_PAYLOAD[8] = '{
+      64'h414a7856c537c091,
+      64'hf0ecc046793723b8,
+      64'he4958ab477661c16,
+      64'h735539ac8f534aba,
+      64'he55109ed8087b408,
+      64'h4693e4f4d899c8f7,
+      64'h7de3fab96d0ab223,
+      64'h4e3a5173fe9183cc
+  };
+
 endpackage

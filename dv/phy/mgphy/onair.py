@@ -110,8 +110,15 @@ class Block:
                                                         self.size_class), coded])
 
 
+# idle-block payload of the on-air format, eight 64-bit words, bit k in bit k mod 64 of
+# word k / 64
+IDLE_WORDS = (0x414A7856C537C091, 0xF0ECC046793723B8, 0xE4958AB477661C16, 0x735539AC8F534ABA,
+              0xE55109ED8087B408, 0x4693E4F4D899C8F7, 0x7DE3FAB96D0AB223, 0x4E3A5173FE9183CC)
+IDLE_PAYLOAD = np.array([(IDLE_WORDS[k // 64] >> (k % 64)) & 1 for k in range(512)], dtype=np.int8)
+
+
 def idle_block():
-    return Block(UNCODED, IDLE, 0, np.zeros(512, dtype=np.int8))
+    return Block(UNCODED, IDLE, 0, IDLE_PAYLOAD)
 
 
 def lead_in(modulation, symbols=1500):
