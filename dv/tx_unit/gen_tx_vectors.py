@@ -2,10 +2,14 @@
 """On-air bit streams for the transmitter test: blocks from py3gpp, then marker, header and scrambler."""
 import argparse
 import os
+import sys
 
 import numpy as np
 
 from gen_enc_vectors import KPRIME, encode, to_words
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "phy"))
+from mgphy import onair  # noqa: E402
 
 MARKER = 0xFF8C_9CDA_3708_A7AD
 HDR_MASK = 0x9E37_79B9
@@ -48,7 +52,10 @@ def main():
     with open(path, "w") as handle:
         handle.write(f"{MARKER:016x}\n")
         handle.write(f"{header_word(*IDLE):08x}\n")
-        for word in to_words(scramble(np.zeros(512, int))):
+        # idle codeblock as the physical-layer model sends it
+        idle = onair.idle_block().bits("bpsk")
+        assert np.array_equal(idle[:64], [(MARKER >> k) & 1 for k in range(64)])
+        for word in to_words(idle[96:].astype(int)):
             handle.write(f"{word:016x}\n")
         for word in to_words(scrambler(4096)):
             handle.write(f"{word:016x}\n")

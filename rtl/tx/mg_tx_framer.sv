@@ -4,6 +4,7 @@
 
 module mg_tx_framer
   import mg_pkg::*;
+  import mg_tx_tables_pkg::*;
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -153,9 +154,14 @@ module mg_tx_framer
     end
   end
 
-  // Scramble the codeblock and pad bits
-  assign data0 = from_buf_eff && !broken_q && field_q == FIELD_CODE && word_q[pos_q[5:0]];
-  assign data1 = from_buf_eff && !broken_q && field_q == FIELD_CODE && word_q[pos_q[5:0]+6'd1];
+  // Pick buffer or idle payload bits, then scramble
+  logic [WORD_W-1:0] idle_word;
+  logic [WORD_W-1:0] code_word;
+
+  assign idle_word = IDLE_PAYLOAD[pos_q[8:6]];
+  assign code_word = from_buf_eff ? (broken_q ? '0 : word_q) : idle_word;
+  assign data0 = field_q == FIELD_CODE && code_word[pos_q[5:0]];
+  assign data1 = field_q == FIELD_CODE && code_word[pos_q[5:0]+6'd1];
   assign lfsr_mid = lfsr_step(lfsr_q);
   assign lfsr_next = qm2 ? lfsr_step(lfsr_mid) : lfsr_mid;
 
