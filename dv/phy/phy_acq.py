@@ -1,20 +1,107 @@
 #!/usr/bin/env python3
-# Marker acquisition time of the model over seeded bursts
+# Marker acquisition of the model over seeded bursts
 import argparse
 import sys
 from multiprocessing import Pool
 
 import numpy as np
 
+from mgphy import onair
+from mgphy.demapper import Demapper
 from mgphy.scenario import Scenario
+
+PROCESSES = 3
+FOUND_TARGET = 0.995
+FALSE_TARGET = 0.01
+
+
+def scenario_for(seed, args):
+    return Scenario(args.build, args.ratio, args.modulation, args.rolloff, args.rate,
+                    data_blocks=0, seed=seed, esn0_db=args.esn0, cfo_hz=args.cfo,
+                    ppm=args.ppm, pre_symbols=args.pre, lead_symbols=args.lead,
+                    receiver={"demapper": {"survey": args.survey},
+                              "acquisition": dict(args.acquisition)})
 
 
 def burst(job):
+    """One burst: first lock, whether it is at a sent marker, and the coarse error."""
     seed, args = job
-    scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, args.rate,
-                        data_blocks=1, seed=seed, esn0_db=args.esn0, cfo_hz=args.cfo,
-                        ppm=args.ppm, pre_symbols=args.pre)
-    return scenario.evaluate(scenario.receive(scenario.transmit()))["lock_symbols"]
+    scenario = scenario_for(seed, args)
+    scenario.receive(scenario.transmit())
+    result = {"seed": seed, "error": scenario.carrier_error(), "lock": None, "true": False}
+    if args.survey:
+        hits = [scenario.symbols_from_start(time) for _, time, _ in scenario.receiver.demapper.hits]
+        start = next((scenario.symbols_from_start(e[1]) for e in scenario.events
+                      if e[0] in ("handoff", "detect") and (e[0] == "handoff" or
+                                                            scenario.receiver.acquisition.early)),
+                     None)
+        result["hits"] = hits
+        result["start"] = start
+        return result
+    result["marker_error"], result["refined_error"] = scenario.estimate_errors()
+    lock = scenario.first_lock()
+    if lock is not None:
+        result["lock"] = lock[0]
+        result["true"] = scenario.true_marker(lock[0], lock[1])
+    return result
+
+
+def survey(results, args):
+    """Per-marker detection and false alarms, from searches that never stop."""
+    markers = found = false = alarmed = 0
+    by_age = {}
+    qm = onair.bits_per_symbol(args.modulation)
+    per_block = onair.block_symbols(args.modulation, onair.UNCODED, 0)
+    for result in results:
+        if result["start"] is None:
+            continue
+        scenario = scenario_for(result["seed"], args)
+        ends = scenario.burst.block_start + 64 // qm - 1
+        # count the markers that pass once the symbols have settled
+        settled = result["start"] + args.settle
+        for end in ends:
+            if settled <= end + 12.5 <= args.limit + per_block:
+                markers += 1
+                hit = any(abs(h - end - 12.5) <= 2.5 for h in result["hits"])
+                found += hit
+                late = int((end + 12.5 - result["start"]) // per_block)
+                by_age.setdefault(late, [0, 0])
+                by_age[late][0] += 1
+                by_age[late][1] += hit
+        wrong = sum(1 for h in result["hits"] if h >= settled and
+                    not any(abs(h - end - 12.5) <= 2.5 for end in ends))
+        false += wrong
+        alarmed += wrong > 0
+    print("  found by blocks since tracking started: " + ", ".join(
+        f"{age}: {hits} of {count}" for age, (count, hits) in sorted(by_age.items())))
+    rate = found / max(markers, 1)
+    alarm_rate = alarmed / max(len(results), 1)
+    print(f"marker search, never stopping: {found} of {markers} markers found ({rate:.4f}), "
+          f"{false} false alarms, in {alarmed} of {len(results)} lead-ins ({alarm_rate:.4f})")
+    return rate, alarm_rate
+
+
+def noise_search(args, symbols=1600, trials=1000):
+    """Framer on noise alone at the matched-filter level: runs with a marker found by the
+    search, and runs where the framer also read a header, which is a false marker lock."""
+    rng = np.random.default_rng(7)
+    alarms = locks = 0
+    for _ in range(trials):
+        demapper = Demapper(args.modulation)
+        noise = 2048 * (rng.standard_normal(symbols) + 1j * rng.standard_normal(symbols))
+        for k, z in enumerate(noise):
+            demapper.push(z, k)
+        kinds = [e[0] for e in demapper.events]
+        alarms += "marker lock" in kinds
+        locks += "header" in kinds
+    print(f"framer on noise, {trials} runs of {symbols} symbols: a marker found in {alarms} "
+          f"({alarms / trials:.4f}), a false marker lock in {locks} ({locks / trials:.4f})")
+    return locks / trials
+
+
+def setting(text):
+    name, value = text.split("=")
+    return name, float(value) if "." in value else int(value)
 
 
 def main():
@@ -29,21 +116,74 @@ def main():
     parser.add_argument("--cfo", type=float, default=1.0e6)
     parser.add_argument("--ppm", type=float, default=200.0)
     parser.add_argument("--limit", type=float, default=1500.0)
+    parser.add_argument("--lead", type=int, default=1500)
     parser.add_argument("--pre", type=int, default=256, help="symbols of noise before each burst")
+    parser.add_argument("--target", type=float, default=0.97,
+                        help="fraction of bursts that must lock at a sent marker in time")
+    parser.add_argument("--survey", action="store_true",
+                        help="keep searching after every marker, for the per-marker rates")
+    parser.add_argument("--settle", type=float, default=400.0,
+                        help="symbols after tracking starts before markers count (survey)")
+    parser.add_argument("--noise", action="store_true", help="also search on noise alone")
+    parser.add_argument("--acquisition", nargs="*", default=[], type=setting,
+                        help="acquisition settings as name=value")
     args = parser.parse_args()
-    print(f"acquisition of the model: {args.bursts} bursts, R {args.ratio}, {args.modulation}, "
-          f"Es/N0 {args.esn0} dB, {args.cfo / 1e3:.0f} kHz, {args.ppm:.0f} ppm")
-    with Pool() as pool:
-        locks = pool.map(burst, [(seed, args) for seed in range(1, args.bursts + 1)])
-    times = np.array([np.inf if t is None else t for t in locks])
-    within = np.mean(times <= args.limit)
-    found = times[np.isfinite(times)]
-    print(f"marker lock in {len(found)} of {args.bursts} bursts, within {args.limit:.0f} symbols "
-          f"in {within:.3f}")
+    print(f"acquisition of the model: {args.bursts} bursts, {args.build} build, R {args.ratio}, "
+          f"{args.modulation}, Es/N0 {args.esn0} dB, {args.cfo / 1e3:.0f} kHz, "
+          f"{args.ppm:.0f} ppm", flush=True)
+    with Pool(PROCESSES) as pool:
+        results = []
+        for result in pool.imap(burst, [(seed, args) for seed in range(1, args.bursts + 1)]):
+            results.append(result)
+            if len(results) % 20 == 0:
+                print(f"  {len(results)} bursts done", flush=True)
+
+    errors = np.array([r["error"] for r in results if r["error"] is not None])
+    if len(errors):
+        print(f"coarse error at hand-off ({len(errors)} bursts): mean {errors.mean():+.4f} Rs, "
+              f"std {errors.std():.4f} Rs, 99th percentile of magnitude "
+              f"{np.percentile(np.abs(errors), 99):.4f} Rs, within 0.05 Rs in "
+              f"{np.mean(np.abs(errors) <= 0.05):.3f}")
+    if args.survey:
+        rate, alarm_rate = survey(results, args)
+        passed = rate >= FOUND_TARGET and alarm_rate <= FALSE_TARGET
+        if args.noise:
+            passed &= noise_search(args) <= FALSE_TARGET
+        print(f"targets: at least {FOUND_TARGET} of markers found, false alarms in at most "
+              f"{FALSE_TARGET} of lead-ins: {'pass' if passed else 'FAIL'}")
+        return 0 if passed else 1
+
+    for key, name in (("marker_error", "marker estimate"), ("refined_error", "idle-block estimate")):
+        values = np.array([r[key] for r in results if r[key] is not None])
+        if len(values):
+            print(f"frequency error of the {name} ({len(values)} bursts): mean {values.mean():+.5f} "
+                  f"Rs, std {values.std():.5f} Rs, largest {np.abs(values).max():.5f} Rs")
+
+    locks = np.array([np.inf if r["lock"] is None else r["lock"] for r in results])
+    true = np.array([r["true"] for r in results])
+    good = true & (locks <= args.limit)
+    wrong = np.sum(np.isfinite(locks) & ~true)
+    print(f"first lock at a wrong position: {wrong} of {args.bursts} bursts")
+    found = locks[true]
     if len(found):
-        print("lock symbols: median %.0f, 90th percentile %.0f, worst %.0f" % (
-            np.median(found), np.percentile(found, 90), found.max()))
-    return 0
+        print("symbol of lock at a sent marker: " + ", ".join(
+            f"{p}th percentile {np.percentile(found, p):.0f}" for p in (10, 50, 90, 99))
+            + f", worst {found.max():.0f}")
+        edges = np.arange(0, max(args.limit, found.max()) + 150, 150)
+        counts, _ = np.histogram(found, edges)
+        print("  histogram: " + ", ".join(f"{int(a)}-{int(b)}: {c}"
+                                          for a, b, c in zip(edges[:-1], edges[1:], counts) if c))
+    missed = [r["seed"] for r, g in zip(results, good) if not g]
+    if missed:
+        print("seeds without a lock at a sent marker in time: " + " ".join(map(str, missed)))
+    fraction = np.mean(good)
+    passed = fraction >= args.target
+    print(f"marker lock at a sent marker within {args.limit:.0f} symbols in {int(np.sum(good))} "
+          f"of {args.bursts} bursts ({fraction:.3f}), target {args.target:.2f}: "
+          f"{'pass' if passed else 'FAIL'}")
+    if args.noise:
+        noise_search(args)
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

@@ -67,7 +67,7 @@ def main():
     # run every burst of every point in parallel
     jobs = [(esn0, 100 * k + 1, args) for esn0 in grid for k in range(bursts)]
     totals = {esn0: [0, 0, 0] for esn0 in grid}
-    with Pool() as pool:
+    with Pool(3) as pool:
         for esn0, seed, result in pool.imap_unordered(burst, jobs):
             state = f"{result['errors']} of {result['blocks']} lost"
             if not result["acquired"]:

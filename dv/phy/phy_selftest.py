@@ -44,7 +44,7 @@ def cases():
 def main():
     passed = failed = 0
     print(f"model self-test: loopbacks at Es/N0 {ESN0:.0f} dB", flush=True)
-    with Pool() as pool:
+    with Pool(3) as pool:
         for name, good, result in pool.imap(run, list(cases())):
             lock = result["lock_symbols"]
             lock_text = "no marker lock" if lock is None else f"marker lock at {lock:.0f} symbols"

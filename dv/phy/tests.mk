@@ -78,6 +78,20 @@ phy_rx_implementation_loss_FILES := dv/phy/rxchain_large.f
 phy_rx_implementation_loss_PRE := python3 dv/phy/phy_fer.py --long --out $(BUILD)/phy_rx_implementation_loss/model_esn0.txt && $(PHY_LOSS_STREAM) --esn0-file $(BUILD)/phy_rx_implementation_loss/model_esn0.txt --esn0-offset 0.5 --blocks 250 --bursts 8 --out $(BUILD)/phy_rx_implementation_loss/stream
 phy_rx_implementation_loss_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss/stream +fer_max=0.01
 
+# Acquisition of the floating-point model at Es/N0 3 dB, 1 MHz and 200 ppm, QPSK, large
+# build, 200 bursts at 25 and at 1 Msym/s: marker lock, then the search that never stops
+# for the per-marker rates, and the idle-payload check. It runs in the model alone, so it
+# is a make target of its own rather than a simulator test, and takes a few minutes.
+PHY_MODEL := PYTHONPATH=dv/phy OMP_NUM_THREADS=1 python3 dv/phy/phy_acq.py --bursts 200
+
+.PHONY: phy-model
+phy-model:
+	python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv
+	$(PHY_MODEL) --ratio 1
+	$(PHY_MODEL) --ratio 25
+	$(PHY_MODEL) --ratio 1 --survey
+	$(PHY_MODEL) --ratio 25 --survey --noise
+
 .PHONY: phy-long
-phy-long:
+phy-long: phy-model
 	TEST_TIMEOUT=28800 $(MAKE) --no-print-directory test T="$(filter phy_%,$(LONG_TESTS))"

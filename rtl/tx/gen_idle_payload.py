@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Idle-block payload search and check
 import argparse
+import re
 import sys
 
 import numpy as np
@@ -276,17 +277,31 @@ def check(payload):
     return good
 
 
+def table_words(path):
+    """IDLE_PAYLOAD words of the generated table package."""
+    text = open(path).read()
+    body = text[text.index("IDLE_PAYLOAD"):]
+    body = body[:body.index("};")]
+    return [int(value, 16) for value in re.findall(r"64'h([0-9a-fA-F]+)", body)]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", action="store_true",
                         help="search, then print the bias and correlation achieved")
+    parser.add_argument("--table", help="also compare with the IDLE_PAYLOAD of this package")
     args = parser.parse_args()
     payload = search()
     for w in words(payload):
         print(f"{w:016x}")
+    good = True
     if args.check:
-        return 0 if check(payload) else 1
-    return 0
+        good = check(payload)
+    if args.table:
+        same = table_words(args.table) == words(payload)
+        print(f"table {args.table}: {'matches' if same else 'DIFFERS from'} the search")
+        good &= same
+    return 0 if good else 1
 
 
 if __name__ == "__main__":

@@ -14,10 +14,16 @@ FLL_BLOCK = 32
 SETTLED = 0.2
 UNSETTLED = 0.4
 GEAR_MAX = 4
+# gear limit once tracking has started, so the FLL averages longer and its steps stay
+# small against the data-aided estimate over a marker
+GEAR_TRACKING = 5
 PULL_MISSES = 8
 SEARCH_DWELL = 12
 LOCATE_SKIP = 2
 LOCATE_SCORED = 2
+# widest raw offset, in symbol rates, at which tracking starts at detection
+EARLY_LIMIT = 0.05
+EARLY_WAIT = 16
 
 
 def band_edge_decimation(build, ratio):
@@ -38,8 +44,9 @@ def band_edge_taps(rolloff, taps, sps):
 
 
 class Acquisition:
-    def __init__(self, build="large", ratio=1, rolloff=0.35, detect_ratio=1.25, fll_gain=0.15,
-                 settle_symbols=150, leadin_symbols=1500):
+    def __init__(self, build="large", ratio=1, rolloff=0.35, detect_ratio=4710 / 4096,
+                 fll_gain=0.15, settle_symbols=300, leadin_symbols=1500,
+                 tracking_gear=GEAR_TRACKING):
         constants = BUILD_CONSTANTS[build]
         self.ratio = ratio
         self.sps = constants["sps"]
@@ -50,6 +57,7 @@ class Acquisition:
         self.lower = np.conj(self.upper)
         self.detect_ratio = detect_ratio
         self.fll_gain = fll_gain
+        self.tracking_gear = tracking_gear
         self.settle_samples = settle_symbols * self.sps
         self.leadin_samples = leadin_symbols * self.sps
 
@@ -63,6 +71,7 @@ class Acquisition:
         self.search_offsets = offsets if self.below_hailing else [0.0]
         self.span = constants["span"]
         self.candidates = constants["candidates"]
+        self.early = not self.below_hailing and self.span <= EARLY_LIMIT * self.symbol_rate
 
         self.good = 0.0
         self.events = []
@@ -89,6 +98,9 @@ class Acquisition:
         self.misses = 0
         self.blind_handoff = False
         self.lock_seen = False
+        self.tracking = False
+        self.start_request = False
+        self.early_wait = 0
 
     def start_fll(self, state):
         self.state = state
@@ -102,11 +114,16 @@ class Acquisition:
         self.misses = 0
 
     def block(self, cic, sample):
-        """One power block of 32 CIC samples, True on a hand-off."""
-        handoff = self.band_edge(cic, sample)
+        """One power block of 32 CIC samples, True when tracking must (re)start."""
+        self.band_edge(cic, sample)
         self.power(cic)
         self.transitions(sample)
-        return handoff
+        start, self.start_request = self.start_request, False
+        return start
+
+    def request_start(self):
+        self.start_request = True
+        self.tracking = True
 
     def band_edge(self, cic, sample):
         line = np.concatenate([self.edge_history, cic])
@@ -190,19 +207,20 @@ class Acquisition:
             self.settled_samples += FLL_BLOCK * self.decimation
             self.settled_blocks += 1
             if self.settled_blocks % 6 == 0:
-                self.gear = min(self.gear + 1, GEAR_MAX)
+                self.gear = min(self.gear + 1, self.tracking_gear if self.tracking else GEAR_MAX)
         else:
             self.settled_samples = 0
             self.settled_blocks = 0
             if abs(self.smoothed) >= UNSETTLED:
                 self.gear = 0
 
-        # hand over to tracking once settled long enough
-        if self.settled_samples >= self.settle_samples:
+        # start tracking once settled long enough, and keep pulling until the search finds
+        # a marker
+        if self.settled_samples >= self.settle_samples and not self.tracking:
             self.blind_handoff = self.state == BLIND
             self.lock_seen = False
-            self.state = TRACK
             self.events.append(("handoff", sample, self.frequency))
+            self.request_start()
             return True
         return False
 
@@ -233,6 +251,8 @@ class Acquisition:
                 self.events.append(("detect", sample, self.frequency))
                 if self.below_hailing:
                     self.start_locate()
+                elif self.early:
+                    self.start_early(sample, blind=False)
                 else:
                     self.start_fll(PULL)
             elif self.below_hailing:
@@ -243,11 +263,15 @@ class Acquisition:
                     self.frequency = self.entry + self.search_offsets[self.step_index]
             elif self.leadin_samples and self.search_samples >= self.leadin_samples:
                 self.events.append(("blind", sample, self.frequency))
-                self.start_fll(BLIND)
+                if self.early:
+                    self.start_early(sample, blind=True)
+                else:
+                    self.start_fll(BLIND)
         elif self.state == PULL:
             self.misses = 0 if self.detect else self.misses + 1
             if self.misses >= PULL_MISSES:
                 self.frequency = self.entry + self.search_offsets[self.step_index]
+                self.tracking = False
                 self.state = SEARCH
                 self.dwell = 0
                 self.events.append(("pull ended", sample, self.frequency))
@@ -256,9 +280,26 @@ class Acquisition:
                 self.state = PULL
                 self.misses = 0
         elif self.state == TRACK:
+            if self.early_wait:
+                self.early_wait -= 1
+                if not self.early_wait:
+                    self.request_start()
             if self.blind_handoff and not self.lock_seen and self.detect:
                 self.events.append(("detect", sample, self.frequency))
-                self.start_fll(PULL)
+                if self.early:
+                    self.start_early(sample, blind=False)
+                else:
+                    self.start_fll(PULL)
+                    self.tracking = False
+
+    def start_early(self, sample, blind):
+        """Track from FR, without the FLL, when the widest raw offset is within the tolerance
+        of the marker search. The start waits EARLY_WAIT power blocks for the AGC."""
+        self.state = TRACK
+        self.blind_handoff = blind
+        self.lock_seen = False
+        self.early_wait = EARLY_WAIT
+        self.events.append(("handoff", sample, self.frequency))
 
     def adjust(self, amount):
         """Frequency offload of the tracking loop."""
@@ -270,7 +311,19 @@ class Acquisition:
             self.good = self.frequency
             self.lock_seen = True
 
+    def freeze(self, sample):
+        """A marker found by the search ends the pull: the data-aided estimate takes over."""
+        if self.state in (PULL, BLIND):
+            self.state = TRACK
+            self.blind_handoff = False
+            self.lock_seen = False
+            self.events.append(("frozen", sample, self.frequency))
+
     def loss(self, sample):
+        """Re-enter from the last good frequency, without the FLL while the burst is detected."""
         if self.state == TRACK:
             self.events.append(("loss", sample, self.good))
             self.enter_search()
+            if self.detect and not self.below_hailing:
+                self.state = TRACK
+                self.request_start()

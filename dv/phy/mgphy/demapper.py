@@ -4,9 +4,13 @@ from scipy.special import erf
 
 from . import onair
 
+from .tracking import lr_frequency
+
 SEARCH, HEADER, BODY, MARKER_CHECK = 0, 1, 2, 3
-MARKER_WORD = onair.MARKER
-WORD_MASK = (1 << 64) - 1
+SEGMENT = 8
+BINS = (0.0, 1 / 32, -1 / 32)
+# symbols after the header that the framer still corrects before the carrier loop loads
+LOAD_DELAY = 4
 SHORT_COMPONENTS = 32
 LONG_COMPONENTS = 512
 CODE_LOW = 0.0
@@ -87,92 +91,177 @@ def decode_header(soft):
     return word
 
 
+def marker_reference(modulation):
+    """Marker symbols as the search compares them, +-1 +-j or +-1, up to a rotation."""
+    bits = onair.MARKER_BITS
+    if modulation == "bpsk":
+        return 1.0 - 2.0 * bits
+    if modulation == "dbpsk":
+        return 1.0 - 2.0 * (np.cumsum(bits) & 1)
+    return onair.map_bits(bits, modulation) * np.sqrt(2)
+
+
+def known_symbols(modulation):
+    """An idle block as sent, in the frame of marker_reference."""
+    bits = onair.idle_block().bits(modulation)
+    if modulation == "bpsk":
+        return 1.0 - 2.0 * bits
+    if modulation == "dbpsk":
+        return 1.0 - 2.0 * (np.cumsum(bits) & 1)
+    return onair.map_bits(bits, modulation) * np.sqrt(2)
+
+
+def magnitude(x):
+    a, b = abs(x.real), abs(x.imag)
+    return max(a, b) + 0.375 * min(a, b)
+
+
 class Demapper:
-    def __init__(self, modulation, marker_threshold=8, flywheel_misses=4):
+    def __init__(self, modulation, marker_threshold=32, flywheel_misses=4, segment=SEGMENT,
+                 marker_lags=None, survey=False):
         self.modulation = modulation
         self.qm = onair.bits_per_symbol(modulation)
         self.differential = modulation in ("dbpsk", "dqpsk")
         self.bpsk = self.qm == 1
-        self.rotations = 1 if self.differential else (2 if self.bpsk else 4)
         self.marker_threshold = marker_threshold
         self.flywheel_misses = max(flywheel_misses, 1)
         self.header_symbols = 32 // self.qm
         self.marker_symbols = 64 // self.qm
+        self.reference = marker_reference(modulation)
+        self.known = known_symbols(modulation)
+        self.segment = segment
+        self.marker_lags = marker_lags or self.marker_symbols // 2
+        k = np.arange(self.marker_symbols)
+        self.bin_rotors = [np.exp(-2j * np.pi * b * k) for b in BINS]
+        self.survey = survey
+        self.hits = []
         self.blocks = []
         self.events = []
         self.esn0 = 0.0
+        self.open_loop = True
+        self.on_found = None
+        self.on_load = None
+        self.on_search = None
+        self.index = -1
         self.reset()
 
     def reset(self):
         self.previous = 0j
-        self.windows = [0] * self.rotations
+        self.history = []
         self.search()
 
     def search(self):
         """Abort the block in progress and search, keeping history and previous symbol."""
+        if getattr(self, "state", SEARCH) != SEARCH and self.on_search is not None:
+            self.on_search()
         self.state = SEARCH
         self.rotation = 0
         self.misses = 0
         self.carried = None
+        self.correction = None
 
     def lock_fell(self, time):
         if self.state != SEARCH:
             self.events.append(("marker lost", time))
         self.search()
 
-    def soft_values(self, z):
-        """Soft values per rotation (coherent) or the differential soft values."""
+    def soft_values(self, z, rotation):
+        """Soft values after the rotation (coherent), or the differential soft values."""
         if self.differential:
             prev = self.previous
             if self.bpsk:
                 b0 = (abs(prev.real + z.real) - abs(prev.real - z.real)) / 2
-                return [(b0,)]
+                return (b0,)
             p, q = z.real + z.imag, z.imag - z.real
             pp, qp = prev.real + prev.imag, prev.imag - prev.real
             m0 = max(abs(pp + p), abs(qp + q))
             m1 = max(abs(pp + q), abs(qp - p))
             m2 = max(abs(pp - p), abs(qp - q))
             m3 = max(abs(pp - q), abs(qp + p))
-            return [((max(m0, m1) - max(m2, m3)) / 2, (max(m0, m3) - max(m1, m2)) / 2)]
+            return ((max(m0, m1) - max(m2, m3)) / 2, (max(m0, m3) - max(m1, m2)) / 2)
         i, q = z.real, z.imag
         if self.bpsk:
-            return [(i,), (-i,)]
-        return [(i, q), (q, -i), (-i, -q), (-q, i)]
+            return ((i,), (-i,))[rotation]
+        return ((i, q), (q, -i), (-i, -q), (-q, i))[rotation]
 
-    def correlate(self, values):
-        """Shift the hard bits into each rotation's window, and find the best rotation."""
-        best, best_rotation = 65, 0
-        for rotation, soft in enumerate(values):
-            window = self.windows[rotation]
-            for v in soft:
-                window = (window >> 1) | ((1 if v < 0 else 0) << 63)
-            self.windows[rotation] = window
-            distance = (window ^ MARKER_WORD).bit_count()
-            if distance < best:
-                best, best_rotation = distance, rotation
-        return best, best_rotation
+    def correlate(self):
+        """Segment metric of the window in every frequency bin: found, best bin, the coherent
+        sum of bin 0 and the normalized metric."""
+        window = np.array(self.history)
+        power = float(np.sum(window.real ** 2 + window.imag ** 2))
+        best = (-1.0, 0)
+        products = window * np.conj(self.reference)
+        coherent = complex(np.sum(products))
+        for b, rotor in enumerate(self.bin_rotors):
+            segments = (products * rotor).reshape(-1, self.segment).sum(axis=1)
+            total = sum(magnitude(c) for c in segments)
+            if total > best[0]:
+                best = (total, b)
+        total, b = best
+        return total * total >= self.marker_threshold * power, b, coherent, \
+            total * total / max(64 * power, 1e-30)
+
+    def rotation_of(self, coherent):
+        """Nearest rotation of the coherent correlation (ignored by differential decoding)."""
+        steps = 2 if self.bpsk else 4
+        return int(np.round(np.angle(coherent) / (2 * np.pi) * steps)) % steps
+
+    def estimate(self, b):
+        """Data-aided frequency and phase over the marker window, the phase at its last symbol.
+
+        The phase comes from the segment sums turned by the estimate to the window centre,
+        which stays unambiguous for any error below 1/SEGMENT cycles per symbol.
+        """
+        window = np.array(self.history)
+        products = window * np.conj(self.reference) * self.bin_rotors[b]
+        residual = lr_frequency(products, self.marker_lags)
+        segments = products.reshape(-1, self.segment).sum(axis=1)
+        count = len(window)
+        centre = (count - 1) / 2
+        middles = np.arange(len(segments)) * self.segment + (self.segment - 1) / 2
+        turned = np.sum(segments * np.exp(-2j * np.pi * residual * (middles - centre)))
+        # the bin rotor turns the products by -b per symbol from the first window symbol
+        phase = float(np.angle(turned)) + 2 * np.pi * BINS[b] * centre
+        frequency = BINS[b] + residual
+        return frequency, phase + 2 * np.pi * frequency * (count - 1 - centre)
 
     def push(self, z, time):
-        values = self.soft_values(z)
-        self.previous = z
-        distance, rotation = self.correlate(values)
-        found = distance <= self.marker_threshold
-        soft = values[0] if self.differential else values[self.rotation]
+        self.index += 1
+        self.history.append(z)
+        if len(self.history) > self.marker_symbols:
+            self.history.pop(0)
+        if self.correction is not None:
+            frequency, phase, origin = self.correction
+            z = z * np.exp(-1j * (phase + 2 * np.pi * frequency * (self.index - origin)))
 
         if self.state == SEARCH:
+            if len(self.history) < self.marker_symbols:
+                self.previous = z
+                return
+            found, b, coherent, metric = self.correlate()
+            if found and self.survey:
+                self.hits.append((self.index, time, metric))
+                found = False
             if found:
-                self.events.append(("marker lock", time))
-                self.begin_header(rotation, time, searched=True)
+                self.events.append(("marker lock", time, self.index))
+                self.found_marker(b, coherent, time, searched=True)
+            else:
+                self.previous = z
             return
 
+        soft = self.soft_values(z, self.rotation)
         if self.state == HEADER:
             self.collect(z, soft)
+            self.previous = z
             if len(self.soft) == 32:
                 self.read_header(time)
             return
 
+        self.previous = z
         if self.state == BODY:
             self.collect(z, soft)
+            if self.correction is not None and self.index + 1 == self.load_index:
+                self.load()
             if len(self.soft) == 32 + self.length:
                 self.finish_block()
                 self.state = MARKER_CHECK
@@ -183,9 +272,10 @@ class Demapper:
         self.marker_count += 1
         if self.marker_count < self.marker_symbols:
             return
+        found, b, coherent, _ = self.correlate()
         if found:
             self.misses = 0
-            self.begin_header(rotation, time, searched=False)
+            self.begin_header(self.rotation_of(coherent), time, searched=False)
             return
         self.misses += 1
         if self.misses >= self.flywheel_misses:
@@ -194,10 +284,31 @@ class Demapper:
             return
         self.begin_header(self.rotation, time, searched=False)
 
+    def found_marker(self, b, coherent, time, searched):
+        """A marker from the search: rotation, and the estimate while the carrier loop is open."""
+        if self.on_found is not None:
+            self.on_found(time)
+        rotation = self.rotation_of(coherent)
+        self.estimate_used = None
+        if self.open_loop:
+            # take the rotation at the last marker symbol, where the estimate's phase is
+            frequency, phase = self.estimate(b)
+            steps = 2 if self.bpsk else 4
+            rotation = self.rotation_of(np.exp(1j * phase))
+            fine = float(np.angle(np.exp(1j * (phase - 2 * np.pi * rotation / steps))))
+            self.estimate_used = (frequency, fine)
+            self.correction = (frequency, fine, self.index)
+            last = self.history[-1] * np.exp(-1j * fine)
+            self.previous = last
+        else:
+            self.previous = self.history[-1]
+        self.begin_header(rotation, time, searched)
+
     def begin_header(self, rotation, time, searched):
         self.state = HEADER
         self.rotation = rotation
         self.marker_time = time
+        self.marker_index = self.index
         self.searched = searched
         self.soft = []
         self.total = 0.0
@@ -224,15 +335,32 @@ class Demapper:
     def read_header(self, time):
         word = decode_header(self.soft)
         if word is None:
+            self.correction = None
             self.events.append(("header bad", time))
             self.events.append(("marker lost", time))
             self.search()
             return
         self.word = word
         self.events.append(("header", time, word))
-        rate, _, size_class = onair.header_fields(word)
+        rate, block_type, size_class = onair.header_fields(word)
         self.length = onair.codeblock_length(rate, size_class)
         self.state = BODY
+        self.load_index = self.index + 1 + LOAD_DELAY
+        self.idle_header = block_type == onair.IDLE and rate == onair.UNCODED and size_class == 0
+
+    def load(self):
+        """Carrier loop from the estimate, from load_index on, over the rest of an idle block
+        first."""
+        frequency, phase, origin = self.correction
+        self.correction = None
+        if self.on_load is None:
+            return
+        known = None
+        if self.idle_header:
+            first = self.marker_symbols + self.header_symbols + LOAD_DELAY
+            turn = np.exp(1j * self.rotation * (np.pi if self.bpsk else np.pi / 2))
+            known = self.known[first:] * turn
+        self.on_load(frequency, phase + 2 * np.pi * frequency * (self.load_index - origin), known)
 
     def finish_block(self):
         # scale by the last block's long estimate when framing was continuous

@@ -5,7 +5,7 @@ from . import ldpc, onair
 from .acquisition import POWER_BLOCK, TRACK, Acquisition
 from .demapper import Demapper
 from .frontend import FrontEnd
-from .tracking import Tracker
+from .tracking import HELD, Tracker
 
 
 class Receiver:
@@ -17,6 +17,10 @@ class Receiver:
         self.acquisition = Acquisition(build, ratio, rolloff, **(acquisition or {}))
         self.tracker = Tracker(build, modulation, ratio, **(tracker or {}))
         self.demapper = Demapper(modulation, **(demapper or {}))
+        self.demapper.on_found = self.acquisition.freeze
+        self.demapper.on_load = self.load
+        self.load_frequencies = []
+        self.demapper.on_search = self.tracker.hold
         self.chunk_blocks = chunk_blocks
         self.block_samples = POWER_BLOCK * ratio
         self.mf_per_block = POWER_BLOCK // 2
@@ -34,41 +38,55 @@ class Receiver:
         return (self.chunk_blocks if settled else 1) * self.block_samples
 
     def run(self, samples):
-        start = 0
+        position = 0
         total = len(samples)
-        while start + self.block_samples <= total:
-            whole = (total - start) // self.block_samples * self.block_samples
+        while position + self.block_samples <= total:
+            whole = (total - position) // self.block_samples * self.block_samples
             size = min(self.chunk_size(), whole)
             self.frontend.set_word(self.acquisition.frequency)
-            cic, mf = self.frontend.process(samples[start:start + size])
-            start += size
+            cic, mf = self.frontend.process(samples[position:position + size])
+            position += size
 
             # acquisition once per power block
-            handoff = False
+            start = False
             for b in range(len(cic) // POWER_BLOCK):
-                sample = start - size + (b + 1) * self.block_samples
-                handoff = self.acquisition.block(cic[b * POWER_BLOCK:(b + 1) * POWER_BLOCK],
-                                                 sample) or handoff
+                sample = position - size + (b + 1) * self.block_samples
+                start = self.acquisition.block(cic[b * POWER_BLOCK:(b + 1) * POWER_BLOCK],
+                                               sample) or start
 
-            # tracking and demapping of this chunk, then a restart on hand-off
+            # tracking and demapping of this chunk, then a restart when acquisition asks
             self.track(mf)
             self.mf_total += len(mf)
-            if handoff:
-                if self.tracker.locked:
-                    self.demapper.lock_fell(self.mf_time(self.mf_total))
-                self.tracker.start()
+            if start or self.acquisition.start_request:
+                self.acquisition.start_request = False
+                self.restart_tracking()
         self.events = sorted(self.acquisition.events + self.events, key=lambda e: e[1])
         return self.demapper.blocks
+
+    def load(self, frequency, phase, known):
+        self.load_frequencies.append(self.acquisition.frequency)
+        self.tracker.load(frequency, phase, known)
+
+    def restart_tracking(self):
+        time = self.mf_time(self.mf_total)
+        if self.demapper.state != 0:
+            self.demapper.lock_fell(time)
+        self.demapper.search()
+        self.tracker.start()
+        self.demapper.open_loop = True
 
     def track(self, mf):
         tracker = self.tracker
         first = tracker.symbols
-        symbols, times, events = tracker.run(mf, self.mf_total)
-        losses = [e[1] - first for e in events if e[0] == "loss"]
-        for k, (z, t) in enumerate(zip(symbols, times)):
-            self.demapper.push(z, self.mf_time(t))
-            if k in losses:
-                self.demapper.lock_fell(self.mf_time(t))
+
+        # each symbol goes to the demapper before the next, so a load takes effect at once
+        def sink(z, index, lost):
+            self.demapper.open_loop = tracker.mode == HELD
+            self.demapper.push(z, self.mf_time(index))
+            if lost:
+                self.demapper.lock_fell(self.mf_time(index))
+
+        symbols, times, events = tracker.run(mf, self.mf_total, sink)
         for event in events:
             if event[0] == "adjust":
                 self.acquisition.adjust(event[1])

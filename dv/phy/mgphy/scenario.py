@@ -6,6 +6,11 @@ from .channel import Channel
 from .modulator import Modulator
 from .receiver import Receiver, decode_blocks
 
+# delay of a marker event behind the last marker symbol as sent, in symbols, and the
+# distance from it within which an event counts as the sent marker
+LOCK_DELAY = 12.5
+POSITION_TOLERANCE = 2.5
+
 
 class Scenario:
     def __init__(self, build="large", ratio=1, modulation="qpsk", rolloff=0.35,
@@ -65,6 +70,51 @@ class Scenario:
             elif event[0] in ("marker lost", "header bad"):
                 pending = None
         return None
+
+    def first_lock(self):
+        """First marker lock with a readable header: symbols from burst start, word, index."""
+        pending = None
+        for event in self.demapper_events:
+            if event[0] == "marker lock":
+                pending = event
+            elif event[0] == "header" and pending is not None:
+                return self.symbols_from_start(pending[1]), event[2], pending[2]
+            elif event[0] in ("marker lost", "header bad"):
+                pending = None
+        return None
+
+    def true_marker(self, symbols, word=None):
+        """Whether a marker event at this time is a sent marker, and its header the sent one."""
+        ends = self.burst.block_start + 64 // onair.bits_per_symbol(self.modulation) - 1
+        nearest = int(np.argmin(np.abs(ends + LOCK_DELAY - symbols)))
+        if abs(ends[nearest] + LOCK_DELAY - symbols) > POSITION_TOLERANCE:
+            return False
+        return word is None or word == self.burst.blocks[nearest].word
+
+    def carrier_error(self):
+        """Carrier error of the coarse estimate when tracking takes over, in symbol rates."""
+        acquisition = self.receiver.acquisition
+        events = [e for e in acquisition.events if e[0] == "frozen"] or \
+            [e for e in acquisition.events if e[0] == "handoff"]
+        for event in events:
+                true = self.channel.cfo_hz / self.fs * 2 ** 32
+                return (true - event[2]) / acquisition.symbol_rate
+        return None
+
+    def estimate_errors(self):
+        """Errors of the first marker estimate and of the idle-block estimate after it, in
+        symbol rates, against the carrier left after the NCO."""
+        loads = self.receiver.tracker.loads
+        if not loads:
+            return None, None
+        symbol_rate = self.receiver.acquisition.symbol_rate * self.channel.ratio
+        true = (self.channel.cfo_hz / self.fs * 2 ** 32 - self.receiver.load_frequencies[0]) \
+            / symbol_rate
+        marker = loads[0][1] - true
+        refined = None
+        if loads[0][3] and len(loads) > 1 and not loads[1][3]:
+            refined = marker + loads[1][1]
+        return marker, refined
 
     def marker_locked(self, sample):
         """Whether the framer follows the blocks at a receiver sample."""

@@ -2,6 +2,8 @@
 import cmath
 import math
 
+import numpy as np
+
 SYMBOL_RADIUS = 2896.0
 CYCLE = 2.0 ** 32
 PHASE_TO_RADIANS = 2 * math.pi / CYCLE
@@ -24,6 +26,13 @@ TIMING_INTEGRAL_LIMIT = 2.0 ** 22
 TIMING_ADJUST_LIMIT = 2.0 ** 20
 CARRIER_FREQUENCY_LIMIT = 2.0 ** 28
 OFFLOAD_SPACING = 16
+REFINE_LAGS = 64
+REFINE_PARTS = 4
+REFINE_DELAY = 2
+
+# carrier loop modes: held until a data-aided load, open over known symbols, then
+# decision directed
+HELD, REFINE, DIRECTED = 0, 1, 2
 
 
 def clamp(x, limit):
@@ -34,6 +43,17 @@ def saturate(z, limit):
     if -limit <= z.real <= limit and -limit <= z.imag <= limit:
         return z
     return complex(clamp(z.real, limit), clamp(z.imag, limit))
+
+
+def lr_frequency(z, lags):
+    """Unweighted Luise-Reggiannini estimate in cycles per symbol, and its normalizer."""
+    z = np.asarray(z, dtype=np.complex128)
+    n = len(z)
+    total = 0j
+    for m in range(1, min(lags, n - 1) + 1):
+        total += np.sum(z[m:] * np.conj(z[:-m]))
+    mean_lag = sum(m * (n - m) for m in range(1, lags + 1)) / sum(n - m for m in range(1, lags + 1))
+    return float(np.angle(total)) / (2 * np.pi * mean_lag)
 
 
 def wrap(phase):
@@ -63,6 +83,7 @@ class Tracker:
         self.lock_symbols = max(lock_symbols, 1)
         self.slip_limit = 2.0 ** 29 if self.qpsk else 2.0 ** 30
         self.started = False
+        self.loads = []
         self.locked = False
         self.symbols = 0
         self.slips = 0
@@ -85,8 +106,73 @@ class Tracker:
         self.below = 0
         self.locked = False
         self.since_offload = 0
+        self.mode = HELD
+        self.known = None
+        self.products = []
 
-    def run(self, samples, first_index):
+    def load(self, frequency, phase, known=None):
+        """Carrier loop from a data-aided estimate, from the next symbol on.
+
+        frequency is in cycles per symbol and phase in radians at the next symbol. With
+        known symbols the loop stays open over them, and a second estimate over their
+        products replaces the first before the loop runs decision directed.
+        """
+        self.frequency = frequency * CYCLE
+        self.theta = (phase / (2 * math.pi) * CYCLE) % CYCLE
+        self.reference = self.theta
+        self.good = 0
+        self.window_count = 0
+        self.below = 0
+        self.loads.append((self.symbols, frequency, phase, known is not None))
+        if known is not None and len(known):
+            self.mode = REFINE
+            self.known = list(known)
+            self.products = []
+        else:
+            self.mode = DIRECTED
+
+    def hold(self):
+        """Back to the held carrier loop when the framer searches again before lock."""
+        if not self.locked:
+            self.mode = HELD
+            self.theta = 0.0
+            self.frequency = 0.0
+            self.reference = 0.0
+            self.known = None
+
+    def refine(self, z):
+        """Collect one product over the known symbols, then load the second estimate
+        REFINE_DELAY symbols after the last one."""
+        if self.known is not None:
+            self.products.append(z * self.known[len(self.products)].conjugate())
+            if len(self.products) == len(self.known):
+                self.known = None
+                self.delay = REFINE_DELAY
+            return
+        self.delay -= 1
+        if self.delay > 0:
+            return
+
+        # frequency over the products, phase from the quarter sums turned to the centre
+        products = np.array(self.products)
+        count = len(products)
+        residual = lr_frequency(products, REFINE_LAGS)
+        quarters = products.reshape(REFINE_PARTS, -1).sum(axis=1)
+        part = count // REFINE_PARTS
+        centre = (count - 1) / 2
+        middles = np.arange(REFINE_PARTS) * part + (part - 1) / 2
+        phase = float(np.angle(np.sum(quarters * np.exp(-2j * np.pi * residual *
+                                                        (middles - centre)))))
+
+        # theta already stands at the next symbol, count + REFINE_DELAY after the first
+        correction = phase + 2 * np.pi * residual * (count + REFINE_DELAY - centre)
+        self.loads.append((self.symbols + 1, residual, correction, False))
+        self.frequency += residual * CYCLE
+        self.theta = (self.theta + correction / (2 * math.pi) * CYCLE) % CYCLE
+        self.reference = self.theta
+        self.mode = DIRECTED
+
+    def run(self, samples, first_index, sink=None):
         """Matched-filter samples from index first_index to symbols, times and events."""
         symbols, times, events = [], [], []
         if not self.started:
@@ -109,9 +195,12 @@ class Tracker:
             window.insert(0, y)
             window.pop()
             if self.strobe:
+                count = len(events)
                 z = self.symbol(events)
                 symbols.append(z)
                 times.append(first_index + n)
+                if sink is not None:
+                    sink(z, first_index + n, any(e[0] == "loss" for e in events[count:]))
             self.strobe = not self.strobe
             position += self.nominal + self.adjustment / 2 ** 24
         self.history = [xm1, x0, x1, x2]
@@ -155,8 +244,15 @@ class Tracker:
             update = saturate(-y * modulus / 2 ** 23, WIDE_LIMIT) * self.cma_gain
         self.taps = [saturate(w + update * v.conjugate(), TAP_LIMIT) for w, v in zip(taps, x)]
 
-        # carrier loop
+        # carrier loop, open until loaded and over known symbols
         old_frequency = self.frequency
+        if self.mode != DIRECTED:
+            self.theta = (self.theta + self.frequency) % CYCLE
+            self.reference = self.theta
+            if self.mode == REFINE:
+                self.refine(z)
+            self.symbols += 1
+            return z
         self.theta = (self.theta + self.frequency + error * self.carrier_kp) % CYCLE
         self.frequency = clamp(self.frequency + error * self.carrier_ki, CARRIER_FREQUENCY_LIMIT)
 
