@@ -91,19 +91,9 @@ def decode_header(soft):
     return word
 
 
-def marker_reference(modulation):
-    """Marker symbols as the search compares them, +-1 +-j or +-1, up to a rotation."""
-    bits = onair.MARKER_BITS
-    if modulation == "bpsk":
-        return 1.0 - 2.0 * bits
-    if modulation == "dbpsk":
-        return 1.0 - 2.0 * (np.cumsum(bits) & 1)
-    return onair.map_bits(bits, modulation) * np.sqrt(2)
-
-
-def known_symbols(modulation):
-    """An idle block as sent, in the frame of marker_reference."""
-    bits = onair.idle_block().bits(modulation)
+def reference_symbols(bits, modulation):
+    """Bits as sent, on the points +-1 or +-1 +-j, differential ones from phase 0 or pi/4."""
+    bits = np.asarray(bits)
     if modulation == "bpsk":
         return 1.0 - 2.0 * bits
     if modulation == "dbpsk":
@@ -127,8 +117,8 @@ class Demapper:
         self.flywheel_misses = max(flywheel_misses, 1)
         self.header_symbols = 32 // self.qm
         self.marker_symbols = 64 // self.qm
-        self.reference = marker_reference(modulation)
-        self.known = known_symbols(modulation)
+        self.reference = reference_symbols(onair.MARKER_BITS, modulation)
+        self.known = reference_symbols(onair.idle_block().bits(modulation), modulation)
         self.segment = segment
         self.marker_lags = marker_lags or self.marker_symbols // 2
         k = np.arange(self.marker_symbols)
@@ -285,18 +275,16 @@ class Demapper:
         self.begin_header(self.rotation, time, searched=False)
 
     def found_marker(self, b, coherent, time, searched):
-        """A marker from the search: rotation, and the estimate while the carrier loop is open."""
+        """A marker from the search: rotation, and the estimate while the carrier loop is held."""
         if self.on_found is not None:
             self.on_found(time)
         rotation = self.rotation_of(coherent)
-        self.estimate_used = None
         if self.open_loop:
             # take the rotation at the last marker symbol, where the estimate's phase is
             frequency, phase = self.estimate(b)
             steps = 2 if self.bpsk else 4
             rotation = self.rotation_of(np.exp(1j * phase))
             fine = float(np.angle(np.exp(1j * (phase - 2 * np.pi * rotation / steps))))
-            self.estimate_used = (frequency, fine)
             self.correction = (frequency, fine, self.index)
             last = self.history[-1] * np.exp(-1j * fine)
             self.previous = last
