@@ -15,7 +15,7 @@ Ports
 Port                 Dir   Description
 ===================  ====  ===================================================================
 ``rx_phy_i``         in    ``modulation`` selects BPSK, QPSK, DBPSK or DQPSK
-``cfg_i``            in    ``marker_threshold`` (0 to 15), ``flywheel_misses`` (0 to 15)
+``cfg_i``            in    ``marker_threshold`` (0 to 63), ``flywheel_misses`` (0 to 15)
 ``restart_i``        in    pulse: abort the block in progress and search again
 ``trk_lock_i``       in    lock of mg_trk. A falling edge acts as ``restart_i``.
 ``sym_valid_i``      in    push, one symbol, at most one every 16 clocks
@@ -76,22 +76,190 @@ M2 = abs(I' - I) and b0 = (M0 - M2) >> 1. Soft values saturate to 16 bits.
 The previous symbol is zero after reset and ``restart_i``, and otherwise it is
 the symbol received before, across block boundaries.
 
-Marker search
--------------
+Acquisition at low Es/N0
+------------------------
 
-The correlator keeps the hard bits of the last 64 bits on air, a bit being 1
-when its value is negative. For BPSK and QPSK the hard bits are taken from the
-unrotated components (I then Q), and each rotation permutes and complements
-them as in the table above: rotation 1 of QPSK gives (hard Q, not hard I),
-rotation 2 gives (not hard I, not hard Q), rotation 3 (not hard Q, hard I),
-and rotation 1 of BPSK complements every bit. For DBPSK and DQPSK only
-rotation 0 is tried, on the hard bits of the soft values.
+The marker search works on the symbols of mg_trk as they arrive, before any
+differential decoding, in every modulation. It correlates coherently over
+segments of eight symbols, adds the segment magnitudes and compares the
+square of the sum with the power of the same window, so it tolerates the
+carrier error that mg_acq leaves (up to about 0.06 Rs) and needs no gain
+estimate. The same test is used in Search and in Marker check. While the
+carrier loop of mg_trk is held, a marker found by the search also gives a
+data-aided estimate of frequency and phase, which the framer uses for the
+header and hands to mg_trk. The figures below name the model runs that
+measured them (``make phy-model``).
 
-After every symbol the correlator counts, for each rotation, the bits that
-differ from ``MARKER`` (bit j against the j-th bit of the window, oldest
-first). The best rotation is the one with the fewest differences, the lowest
-rotation on a tie. A marker is found when that count is at most
-``cfg_i.marker_threshold``.
+Ports
+~~~~~
+
+These ports come in addition to the port table above.
+
+=====================  ====  ==============================================================
+Port                   Dir   Description
+=====================  ====  ==============================================================
+``trk_held_i``         in    carrier loop of mg_trk held, waiting for a load
+``found_o``            out   pulse: the search found a marker (to mg_acq, ends its FLL)
+``searching_o``        out   pulse: the framer moved to Search from another state
+``load_valid_o``       out   pulse: load the carrier loop, fields below
+``load_o.symbol``      out   16-bit symbol count at which the load takes effect
+``load_o.freq``        out   frequency F, signed 32 bits, 2^-32 cycles per symbol
+``load_o.phase``       out   phase at that symbol, 32 bits, 2^-32 turn
+``load_o.rotation``    out   rotation r of the found marker (0 to 3, or 0 to 1 for one bit per symbol)
+``load_o.refine``      out   the found block's header is the idle header, so the rest of it is known
+=====================  ====  ==============================================================
+
+Symbols are counted from ``start_i`` of mg_trk in both units, so n below is
+the same number in mg_trk and mg_dmp.
+
+Search window and reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window holds the last N = 64/Qm symbols x_k (k = 0 the oldest, 16 bits
+per part). The marker reference c_k is built from the marker bits m_j (bit 0
+first):
+
+========  =====================================================================
+BPSK      c_k = 1 - 2 m_k
+QPSK      c_k = (1 - 2 m_2k) + j (1 - 2 m_2k+1)
+DBPSK     c_k = (-1)^(m_0 + ... + m_k)
+DQPSK     c_k = (1 + j) j^q_k, q_k = d_0 + ... + d_k mod 4, with d_i = 0, 1, 2, 3 for
+          (m_2i m_2i+1) = 00, 01, 11, 10
+========  =====================================================================
+
+Every reference point is ±1 or ±1 ± j, so the products below are sums and
+differences, and N |c|^2 is 64 in every modulation. The differential
+references are the marker as the transmitter sends it after a symbol at
+phase zero (DBPSK) or pi/4 (DQPSK). The rotation search covers any other
+starting phase.
+
+Segment metric
+~~~~~~~~~~~~~~
+
+The window is tried in three frequency bins, b = 0, +1 and -1, which stand
+for 0 and ±1/32 cycle per symbol. Each symbol is turned by its bin with a
+free-running index n (mod 32):
+
+  u_b,n = (x_n ROT[(b n) mod 32] + 2^13) >> 14, saturated to 16 bits,
+
+  ROT[i] = (round(16384 cos(2 pi i / 32)), -round(16384 sin(2 pi i / 32)))
+
+so bin 0 passes the symbols unchanged. For each bin and each segment
+s = 0 to N/8 - 1:
+
+  C_b,s = sum over k = 8s to 8s + 7 of u_b,k conj(c_k)   (20 bits per part)
+
+  |C| = max(|Re C|, |Im C|) + (min >> 2) + (min >> 3)
+
+  M_b = sum over s of |C_b,s|,  M = max over b of M_b, b* the first bin with M_b = M
+
+  P = sum over k of (Re x_k)^2 + (Im x_k)^2
+
+A marker is found when M^2 >= ``marker_threshold`` x P. The normalized
+metric M^2 / (64 P) is 1 for a clean marker, so ``marker_threshold`` is 64
+times the normalized threshold. The test is exact on the full products (48
+bits for M^2, 43 for the right side). The decision for a symbol must be
+known within 16 clocks of it, so one symbol arrives per decision at
+25 Msym/s.
+
+In Search the test runs at every symbol once N symbols have arrived since the
+last restart. In Marker check it runs once, at the position the flywheel
+expects. Because the segment magnitudes do not depend on a common phase,
+the bins may use the free-running index and the test needs no rotation.
+
+Rotation
+~~~~~~~~
+
+While ``trk_held_i`` is high, the rotation of a marker found in Search comes
+from the estimate below. Otherwise it comes from the coherent sum of bin 0,
+A0 = sum over k of x_k conj(c_k): for two bits per symbol, r = 0 or 2 by the
+sign of Re A0 when |Re A0| >= |Im A0|, and r = 1 or 3 by the sign of Im A0
+otherwise; for one bit per symbol, r = 0 or 1 by the sign of Re A0. The
+rotation applies to the soft values as in the table of section Soft values.
+DBPSK and DQPSK ignore it, because differential decoding removes it.
+
+Data-aided estimate over the marker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the search finds a marker while ``trk_held_i`` is high, the framer
+estimates frequency and phase over the window of the winning bin. With
+p_k = u_b*,k conj(c_k), K = N/2 lags and n_P the count of the last marker
+symbol:
+
+1. S_k = sum over m = 1 to min(k, K) of p_(k-m), and
+   A = sum over k = 1 to N - 1 of p_k conj(S_k). S_k is a running sum, so
+   this takes one complex product per symbol.
+2. The residual frequency is F_res = angle(A) x LR_GAIN, with angle(A) in
+   2^-16 turn and F_res in 2^-32 cycles per symbol. LR_GAIN = round(2^16 / m)
+   with m = sum m (N - m) / sum (N - m) over m = 1 to K: 8,628 for N = 32 and
+   4,457 for N = 64.
+3. F = b* x 2^27 + F_res (the bin is 1/32 cycle, 2^27 units).
+4. The phase Phi is the angle of sum over s of C_b*,s exp(-j 2 pi F_res (8 s +
+   3.5 - (N - 1)/2)), the segment sums turned to the window centre. The
+   segment offsets are ±4 and ±12 symbols for N = 32 and ±4, ±12, ±20 and ±28
+   for N = 64.
+5. The phase of x at n_P is theta_P = Phi + b* (n_P mod 32) / 32 + F_res (N -
+   1)/2, in turns.
+6. r is the nearest quarter turn (two bits per symbol) or half turn (one bit)
+   of theta_P, and the fine phase theta_f = theta_P - r/4 (or r/2) lies within
+   ±1/8 (±1/4) turn.
+
+Angles are taken to 2^-16 turn, within ±2 LSB. The estimator is the
+Luise-Reggiannini frequency estimator without its per-lag weights, whose
+slope is then the mean lag m. Its range is ±1/(2 m), about ±0.066 cycle per
+symbol around the bin for N = 32, and its bias grows beyond 0.02 cycle from
+the bin centre (0.0018 cycle at 0.04). Over one QPSK marker at Es/N0 3 dB
+the Cramer-Rao bound is 0.0015 Rs, and the model reaches a standard
+deviation of 0.0019 Rs at 25 Msym/s. At 1 Msym/s it reaches 0.0035 Rs,
+because the FLL of ``mg_acq`` may still step during the marker.
+
+Header and load
+~~~~~~~~~~~~~~~
+
+The framer keeps the header symbols raw until the estimate is ready (16
+symbols for two bits per symbol, 32 for one), then turns each symbol n from
+n_P + 1 on by -(theta_f + F (n - n_P)) before it forms the soft values. The
+same correction continues through the first LOAD_DELAY = 4 codeblock symbols.
+From symbol n_L = n_P + H + 5, with H = 32/Qm header symbols, mg_trk
+derotates. After a readable header the framer pulses ``load_valid_o`` with
+``load_o.symbol`` = n_L, ``load_o.freq`` = F, ``load_o.phase`` = theta_f + F
+(H + 5), the rotation r, and ``load_o.refine`` set when the header decodes to
+the idle header (uncoded, idle, K' = 512). No load is sent after an unreadable
+header, and the framer returns to Search as before.
+
+A marker found while ``trk_held_i`` is low (a search again after a flywheel
+loss with the loop still locked) gives no estimate and no load. Every move to
+Search from another state pulses ``searching_o``, which returns an unlocked
+carrier loop to held.
+
+Figures
+~~~~~~~
+
+Measured with the model at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, large build,
+200 bursts each, ``marker_threshold`` 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - 25 Msym/s (R = 1)
+     - 1 Msym/s (R = 25)
+   * - Markers found by a search that never stops, from 400 symbols after ``mg_trk`` starts
+     - 794 of 794
+     - 552 of 553
+   * - False alarms of that search per lead-in
+     - 0 of 200 lead-ins
+     - 0 of 200 lead-ins
+   * - First lock at a wrong position or with a wrong header
+     - 0 of 200 bursts
+     - 1 of 200 (header misread)
+
+On noise alone at the matched-filter level, 12 of 1,000 runs of 1,600
+symbols find a marker, and 6 of them (0.6%) read a header, which is a false
+marker lock. These symbol-level runs leave out the front end and the timing
+loop. At 1 Msym/s the first marker after ``mg_trk`` starts is found in 143 of
+178 cases (``phy_acq.py --ratio 25 --survey --settle 100``), because the FLL
+is still closing in.
 
 Framing
 -------
@@ -229,9 +397,8 @@ Implementation
 --------------
 
 The soft values and hard decisions of a symbol are registered three clocks
-after it arrives. The correlator tries one rotation per clock with a two-stage
-64-bit population count, and its decision lands within 12 clocks of the
-symbol. The header decoder runs five in-place transform stages, one per clock,
+after it arrives. The marker decision lands within 16 clocks of the
+symbol, as section Acquisition at low Es/N0 requires. The header decoder runs five in-place transform stages, one per clock,
 and scans the 32 results in 32 clocks. The estimator uses two 15 by 15
 multipliers for the squares and a sequencer of 18 clocks with three more
 multipliers for each evaluation, so an evaluation is ready 26 clocks after its

@@ -211,10 +211,56 @@ with polynomial x^15 + x^14 + 1 whose state s[14:0] is loaded with
 f = s[14] ^ s[13], the sent bit is the codeblock bit XOR f, and the state
 becomes {s[13:0], f}.
 
-An idle block is uncoded with K' = 512 and all-zero information bits, so it
-sends the scrambler sequence. A control block has K' = 512 at the block's code
+An idle block is uncoded with K' = 512, and its information bits are the
+idle payload below, scrambled like every codeblock. A control block has K' = 512 at the block's code
 rate and carries 15 control words followed by a CRC-32, as the link chapter
 describes.
+
+Idle block
+~~~~~~~~~~
+
+The receiver acquires on the idle blocks of a lead-in, and from the first
+marker it finds it uses every symbol of an idle block as a known symbol. The
+payload is therefore a fixed pattern, chosen so that a run of scrambled idle
+blocks has a balanced spectrum at both band edges and does not look like the
+marker. Bit k of the 512 information bits is bit (k mod 64) of word
+floor(k/64):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words 0 to 3
+     - Words 4 to 7
+   * - ``64'h414A_7856_C537_C091``
+     - ``64'hE551_09ED_8087_B408``
+   * - ``64'hF0EC_C046_7937_23B8``
+     - ``64'h4693_E4F4_D899_C8F7``
+   * - ``64'hE495_8AB4_7766_1C16``
+     - ``64'h7DE3_FAB9_6D0A_B223``
+   * - ``64'h7355_39AC_8F53_4ABA``
+     - ``64'h4E3A_5173_FE91_83CC``
+
+The generator ``rtl/tx/gen_idle_payload.py`` found the pattern by a seeded
+search from a random start, flipping single bits, against two limits:
+
+* A lead-in of idle blocks, without noise, settles the band-edge
+  discriminator of the acquisition chapter less than 0.002 Rs from the true
+  carrier in QPSK and DQPSK at each roll-off, for the band-edge filters of
+  both builds. The pattern achieves at most 0.0003 Rs. The all-zero payload,
+  which sends the bare scrambler sequence, gives -0.0061 Rs in QPSK at
+  roll-off 0.25.
+* At every symbol of a lead-in other than the end of a marker, including the
+  windows that overlap the marker and the header, the normalized metric of
+  the marker search (demapper chapter) is at most 0.33 without noise, against
+  a threshold of 0.5. The pattern achieves 0.326 (DQPSK), 0.309 (QPSK), 0.316
+  (BPSK) and 0.282 (DBPSK). Windows over the marker and header alone, which
+  no payload can change, reach 0.279 in QPSK.
+
+``python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv``
+repeats the search, prints both figures for every case and fails when a limit
+or the table in the transmitter's package differs. The bias is computed from
+the line spectrum of the periodic lead-in through the transmit pulse and the
+band-edge filters, so it leaves out noise and the block structure of the FLL.
 
 Mapping
 ~~~~~~~

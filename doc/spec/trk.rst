@@ -232,6 +232,93 @@ adjustment to zero, the taps to the centre-tap state, theta, f and r to zero,
 the lock detector counts to zero, ``lock_o`` low, the engine schedule empty and
 the sample queue flushed. A start while locked does not pulse ``loss_o``.
 
+Acquisition at low Es/N0
+------------------------
+
+At Es/N0 3 dB the decision-directed carrier loop pulls in only about
+0.005 Rs, while the frequency that mg_acq hands over can be 0.05 Rs off. The
+carrier loop therefore does not run decision directed until it has been
+loaded from a data-aided estimate. After ``start_i`` it is held. mg_dmp loads
+it from the marker it finds, and when that marker starts an idle block, the
+loop first runs open over the rest of the block and loads a second estimate
+over those known symbols. The timing loop and the equalizer run from
+``start_i`` as before.
+
+Ports
+~~~~~
+
+These ports come in addition to the port table above.
+
+=====================  ====  ==============================================================
+Port                   Dir   Description
+=====================  ====  ==============================================================
+``load_valid_i``       in    pulse from mg_dmp: load the carrier loop
+``load_i``             in    symbol n_L, frequency F, phase, rotation r and refine flag, see the
+                             demapper chapter
+``searching_i``        in    pulse from mg_dmp: the framer returned to Search
+``held_o``             out   the carrier loop is held (to mg_dmp as ``trk_held_i``)
+=====================  ====  ==============================================================
+
+Output symbols are counted from ``start_i`` (the first symbol after a start
+is symbol 0), and mg_dmp counts the same symbols.
+
+Carrier loop modes
+~~~~~~~~~~~~~~~~~~
+
+======================  ====================================================================
+Mode                    Carrier loop
+======================  ====================================================================
+held                    theta = f = 0, no update
+open (refine)           theta(k+1) = theta(k) + f, no update from e_p
+directed                as in section Decisions and carrier loop
+======================  ====================================================================
+
+``start_i`` and reset enter held. In held and open the lock detector counts
+nothing and stays low, no offload is sent, the cycle-slip reference follows
+theta, and the equalizer stays in CMA. A load takes effect at symbol n_L:
+theta takes the loaded phase and f the loaded frequency (both in 2^-32
+units, so f is the integrator in its usual units), the lock detector window
+starts again, and the mode becomes open when ``load_i.refine`` is set and
+directed otherwise. ``searching_i`` while ``lock_o`` is low returns the loop
+to held. A load while ``lock_o`` is high is not sent by mg_dmp.
+
+Second estimate over an idle block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the open mode mg_trk multiplies each derotated symbol z_n by the conjugate
+of the known symbol it should be. The known symbols are the idle block as
+sent (marker, idle header and scrambled idle payload), mapped as the marker
+reference of the demapper chapter, with the differential modulations
+continuing from the marker. They are read from a ROM, KNOWN[j], j = 0 to
+608/Qm - 1, indexed from the first marker symbol. Symbol n_L + i uses
+j = N + H + 4 + i, for i = 0 to W - 1, where N = 64/Qm, H = 32/Qm and
+W = 608/Qm - N - H - 4 (252 for two bits per symbol, 508 for one):
+
+  p_i = (z_(n_L+i) conj(KNOWN[j] j^r)) >> 1
+
+The window ends with the idle payload, so the next marker is already
+received under the decision-directed loop and its check resolves the
+rotation as usual. With a 64-entry delay line of the products,
+
+  S_i = sum over m = 1 to min(i, 64) of p_(i-m),  A = sum over i = 1 to W - 1 of p_i conj(S_i)
+
+  F_r = angle(A) x REFINE_GAIN,  REFINE_GAIN = 2,118 (W = 252) or 2,062 (W = 508)
+
+with angle(A) in 2^-16 turn and F_r in 2^-32 cycles per symbol (REFINE_GAIN
+is round(2^16 / m), m the mean lag as in the demapper chapter). The four
+quarter sums Q_t of the products (63 or 127 each) give the phase at the
+window centre,
+
+  Phi_r = angle(sum over t of Q_t exp(-j 2 pi F_r (t - 1.5) W / 4))
+
+which stays unambiguous while F_r is below 1/63 cycle per symbol. At symbol
+n_L + W + 2 the loop takes theta + Phi_r + F_r (W + 5)/2 and f + F_r and
+becomes directed. The two symbols between give the estimate time to finish.
+
+In the model at Es/N0 3 dB the second estimate leaves a standard deviation
+of about 7e-5 Rs (QPSK), against the loop's pull-in of about 0.005 Rs, and
+the marker estimate alone (used when no idle block follows) about 0.0016 Rs.
+
 Configuration
 -------------
 

@@ -298,9 +298,11 @@ At every boundary the framer looks at the encoder once:
 * otherwise, if ``cw_valid_o`` is high, it sends that block;
 * otherwise it sends an idle block.
 
-An idle block is uncoded, K' = 512, of type idle, with all-zero information
-bits, so its codeblock is the scrambler sequence. Its header fields are rate
-0, type 3 and size 0.
+An idle block is uncoded, K' = 512, of type idle, and carries the idle
+payload of the on-air format (``IDLE_PAYLOAD`` in ``mg_tx_tables_pkg``,
+generated with the other tables), scrambled like any codeblock. Its header
+fields are rate 0, type 3 and size 0. A block from a buffer that is replaced
+by an idle block after a double error (below) sends the idle payload too.
 
 Before the header of a block from a buffer goes out, the framer reads every
 word of the buffer once while the marker is being sent. If any read reports a

@@ -7,6 +7,7 @@ from multiprocessing import Pool
 import numpy as np
 
 from mgphy import onair
+from mgphy.acquisition import POWER_BLOCK, SEARCH, Acquisition
 from mgphy.demapper import Demapper
 from mgphy.scenario import Scenario
 
@@ -32,9 +33,7 @@ def burst(job):
     if args.survey:
         hits = [scenario.symbols_from_start(time) for _, time, _ in scenario.receiver.demapper.hits]
         start = next((scenario.symbols_from_start(e[1]) for e in scenario.events
-                      if e[0] in ("handoff", "detect") and (e[0] == "handoff" or
-                                                            scenario.receiver.acquisition.early)),
-                     None)
+                      if e[0] == "start"), None)
         result["hits"] = hits
         result["start"] = start
         return result
@@ -81,6 +80,21 @@ def survey(results, args):
     return rate, alarm_rate
 
 
+def detector_on_noise(args, blocks=20000):
+    """Fraction of power blocks on noise alone in which the burst detector fires."""
+    rng = np.random.default_rng(8)
+    acquisition = Acquisition(args.build, args.ratio, args.rolloff, leadin_symbols=0,
+                              **dict(args.acquisition))
+    fired = 0
+    for b in range(blocks):
+        noise = rng.standard_normal(POWER_BLOCK) + 1j * rng.standard_normal(POWER_BLOCK)
+        acquisition.block(noise, b * POWER_BLOCK)
+        if acquisition.state != SEARCH:
+            fired += 1
+            acquisition.enter_search()
+    return fired / blocks
+
+
 def noise_search(args, symbols=1600, trials=1000):
     """Framer on noise alone at the matched-filter level: runs with a marker found by the
     search, and runs where the framer also read a header, which is a false marker lock."""
@@ -94,6 +108,8 @@ def noise_search(args, symbols=1600, trials=1000):
         kinds = [e[0] for e in demapper.events]
         alarms += "marker lock" in kinds
         locks += "header" in kinds
+    detections = detector_on_noise(args)
+    print(f"power detector on noise: detection in {detections:.4f} of power blocks")
     print(f"framer on noise, {trials} runs of {symbols} symbols: a marker found in {alarms} "
           f"({alarms / trials:.4f}), a false marker lock in {locks} ({locks / trials:.4f})")
     return locks / trials

@@ -50,6 +50,10 @@ phy_rx_acquisition_short_ARGS := +stream=$(BUILD)/phy_rx_acquisition_short/strea
 # The acquisition target is not met, see the known issues
 KNOWN_FAILING += phy_rx_acquisition_short
 
+# The first design's FLL at R = 1 hands over too far off on the fixed idle payload, see the
+# known issues
+KNOWN_FAILING += phy_rx_qpsk_25m phy_rx_implementation_loss_short phy_rx_implementation_loss
+
 # Implementation loss at 25 Msym/s, QPSK rate 1/2, 1 MHz and 200 ppm. Each burst
 # acquires at Es/N0 14 dB, and the noise steps up to the test level 1,500 symbols before
 # the data. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB

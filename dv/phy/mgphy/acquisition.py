@@ -121,9 +121,10 @@ class Acquisition:
         start, self.start_request = self.start_request, False
         return start
 
-    def request_start(self):
+    def request_start(self, sample):
         self.start_request = True
         self.tracking = True
+        self.events.append(("start", sample, self.frequency))
 
     def band_edge(self, cic, sample):
         line = np.concatenate([self.edge_history, cic])
@@ -220,7 +221,7 @@ class Acquisition:
             self.blind_handoff = self.state == BLIND
             self.lock_seen = False
             self.events.append(("handoff", sample, self.frequency))
-            self.request_start()
+            self.request_start(sample)
             return True
         return False
 
@@ -283,7 +284,7 @@ class Acquisition:
             if self.early_wait:
                 self.early_wait -= 1
                 if not self.early_wait:
-                    self.request_start()
+                    self.request_start(sample)
             if self.blind_handoff and not self.lock_seen and self.detect:
                 self.events.append(("detect", sample, self.frequency))
                 if self.early:
@@ -326,4 +327,4 @@ class Acquisition:
             self.enter_search()
             if self.detect and not self.below_hailing:
                 self.state = TRACK
-                self.request_start()
+                self.request_start(sample)
