@@ -128,7 +128,7 @@ DQPSK     c_k = (1 + j) j^q_k, q_k = d_0 + ... + d_k mod 4, with d_i = 0, 1, 2, 
 ========  =====================================================================
 
 Every reference point is ±1 or ±1 ± j, so the products below are sums and
-differences, and N |c|^2 is 64 in every modulation. The differential
+differences, and N abs(c)^2 is 64 in every modulation. The differential
 references are the marker as the transmitter sends it after a symbol at
 phase zero (DBPSK) or pi/4 (DQPSK). The rotation search covers any other
 starting phase.
@@ -149,9 +149,9 @@ s = 0 to N/8 - 1:
 
   C_b,s = sum over k = 8s to 8s + 7 of u_b,k conj(c_k)   (20 bits per part)
 
-  |C| = max(|Re C|, |Im C|) + (min >> 2) + (min >> 3)
+  mag(C) = max(abs(Re C), abs(Im C)) + (min >> 2) + (min >> 3)
 
-  M_b = sum over s of |C_b,s|,  M = max over b of M_b, b* the first bin with M_b = M
+  M_b = sum over s of mag(C_b,s),  M = max over b of M_b, b* the first bin with M_b = M
 
   P = sum over k of (Re x_k)^2 + (Im x_k)^2
 
@@ -173,7 +173,7 @@ Rotation
 While ``trk_held_i`` is high, the rotation of a marker found in Search comes
 from the estimate below. Otherwise it comes from the coherent sum of bin 0,
 A0 = sum over k of x_k conj(c_k): for two bits per symbol, r = 0 or 2 by the
-sign of Re A0 when |Re A0| >= |Im A0|, and r = 1 or 3 by the sign of Im A0
+sign of Re A0 when abs(Re A0) >= abs(Im A0), and r = 1 or 3 by the sign of Im A0
 otherwise; for one bit per symbol, r = 0 or 1 by the sign of Re A0. The
 rotation applies to the soft values as in the table of section Soft values.
 DBPSK and DQPSK ignore it, because differential decoding removes it.

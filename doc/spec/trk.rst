@@ -294,7 +294,10 @@ continuing from the marker. They are read from a ROM, KNOWN[j], j = 0 to
 j = N + H + 4 + i, for i = 0 to W - 1, where N = 64/Qm, H = 32/Qm and
 W = 608/Qm - N - H - 4 (252 for two bits per symbol, 508 for one):
 
-  p_i = (z_(n_L+i) conj(KNOWN[j] j^r)) >> 1
+  p_i = (z_(n_L+i) conj(KNOWN[j] R)) >> 1
+
+where R turns by the loaded rotation r, r quarter turns for two bits per
+symbol and r half turns for one.
 
 The window ends with the idle payload, so the next marker is already
 received under the decision-directed loop and its check resolves the
@@ -315,9 +318,11 @@ which stays unambiguous while F_r is below 1/63 cycle per symbol. At symbol
 n_L + W + 2 the loop takes theta + Phi_r + F_r (W + 5)/2 and f + F_r and
 becomes directed. The two symbols between give the estimate time to finish.
 
-In the model at Es/N0 3 dB the second estimate leaves a standard deviation
-of about 7e-5 Rs (QPSK), against the loop's pull-in of about 0.005 Rs, and
-the marker estimate alone (used when no idle block follows) about 0.0016 Rs.
+In the model at Es/N0 3 dB (QPSK, ``make phy-model``), the second estimate
+leaves a standard deviation of 9e-5 Rs and at most 3.2e-4 Rs in 400 bursts,
+well inside the loop's pull-in of about 0.005 Rs. The marker estimate alone,
+which is all there is when no idle block follows, leaves 0.0019 Rs at
+25 Msym/s and 0.0035 Rs at 1 Msym/s.
 
 Configuration
 -------------
