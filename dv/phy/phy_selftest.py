@@ -18,11 +18,19 @@ ESN0 = 30.0
 
 
 def run(case):
-    """One burst, in which every data block must decode to the sent bits."""
+    """One burst, in which every data block must decode to the sent bits, except as many
+    as the case allows."""
     name, options = case
-    scenario = Scenario(esn0_db=ESN0, data_blocks=len(RATES), rate=RATES, **options)
+    options = dict(options)
+    allowed = options.pop("allowed_errors", 0)
+    expect_loss = options.pop("expect_loss", False)
+    settings = dict(esn0_db=ESN0, data_blocks=len(RATES), rate=RATES)
+    settings.update(options)
+    scenario = Scenario(**settings)
     result = scenario.evaluate(scenario.receive(scenario.transmit()))
-    good = result["errors"] == 0 and result["lock_symbols"] is not None
+    good = result["errors"] <= allowed and result["lock_symbols"] is not None
+    if expect_loss:
+        good &= any(e[0] == "loss" for e in scenario.events)
     return name, good, result
 
 
@@ -41,11 +49,26 @@ def cases():
                     seed=3))
 
 
+def dropout_cases():
+    # dropouts in mid-stream at Es/N0 6 dB: 3,000 symbols end the carrier lock, so the
+    # receiver re-enters from the last good frequency and loads the carrier loop from the
+    # next marker, and 1,200 symbols cost the framer its marker but not the carrier lock
+    for ratio, symbols, allowed, loss in ((1, 3000, 4, True), (25, 3000, 4, True),
+                                          (25, 1200, 2, False)):
+        sps = 4.8 * ratio
+        start = int((256 + 1824 + 4000) * sps)
+        yield (f"dropout of {symbols} symbols large R={ratio} qpsk",
+               dict(build="large", ratio=ratio, modulation="qpsk", rate=[onair.RATE_1_2],
+                    data_blocks=12, esn0_db=6.0, cfo_hz=1.0e6, ppm=200.0, seed=5,
+                    dropouts=[(start, int(symbols * sps))], allowed_errors=allowed,
+                    expect_loss=loss))
+
+
 def main():
     passed = failed = 0
-    print(f"model self-test: loopbacks at Es/N0 {ESN0:.0f} dB", flush=True)
+    print(f"model self-test: loopbacks at Es/N0 {ESN0:.0f} dB, dropouts at 6 dB", flush=True)
     with Pool(3) as pool:
-        for name, good, result in pool.imap(run, list(cases())):
+        for name, good, result in pool.imap(run, list(cases()) + list(dropout_cases())):
             lock = result["lock_symbols"]
             lock_text = "no marker lock" if lock is None else f"marker lock at {lock:.0f} symbols"
             print(f"{'pass' if good else 'FAIL'}: {name}: {result['blocks'] - result['errors']} of "
