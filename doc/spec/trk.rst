@@ -277,7 +277,8 @@ directed                as in section Decisions and carrier loop
 nothing and stays low, no offload is sent, the cycle-slip reference follows
 theta, and the equalizer stays in CMA. A load takes effect at symbol n_L:
 theta takes the loaded phase and f the loaded frequency (both in 2^-32
-units, so f is the integrator in its usual units), the lock detector window
+units, so f is the integrator in its usual units, saturated to ±2^28 as
+always, which is 0.0625 cycle per symbol), the lock detector window
 starts again, and the mode becomes open when ``load_i.refine`` is set and
 directed otherwise. ``searching_i`` while ``lock_o`` is low returns the loop
 to held. A load while ``lock_o`` is high is not sent by mg_dmp.
@@ -315,8 +316,8 @@ window centre,
   Phi_r = angle(sum over t of Q_t exp(-j 2 pi F_r (t - 1.5) W / 4))
 
 which stays unambiguous while F_r is below 1/63 cycle per symbol. At symbol
-n_L + W + 2 the loop takes theta + Phi_r + F_r (W + 5)/2 and f + F_r and
-becomes directed. The two symbols between give the estimate time to finish.
+n_L + W + 2 the loop takes theta + Phi_r + F_r (W + 5)/2 and f + F_r
+(saturated) and becomes directed. The two symbols between give the estimate time to finish.
 
 In the model at Es/N0 3 dB (QPSK, ``make phy-model``), the second estimate
 leaves a standard deviation of 9e-5 Rs and at most 3.2e-4 Rs in 400 bursts,

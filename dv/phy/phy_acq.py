@@ -169,11 +169,12 @@ def main():
               f"{FALSE_TARGET} of lead-ins: {'pass' if passed else 'FAIL'}")
         return 0 if passed else 1
 
-    for key, name in (("marker_error", "marker estimate"), ("refined_error", "idle-block estimate")):
+    for key, name in (("marker_error", "marker"), ("refined_error", "idle-block")):
         values = np.array([r[key] for r in results if r[key] is not None])
         if len(values):
-            print(f"frequency error of the {name} ({len(values)} bursts): mean {values.mean():+.5f} "
-                  f"Rs, std {values.std():.5f} Rs, largest {np.abs(values).max():.5f} Rs")
+            print(f"frequency error of the {name} estimate ({len(values)} bursts): mean "
+                  f"{values.mean():+.5f} Rs, std {values.std():.5f} Rs, largest "
+                  f"{np.abs(values).max():.5f} Rs")
 
     locks = np.array([np.inf if r["lock"] is None else r["lock"] for r in results])
     true = np.array([r["true"] for r in results])

@@ -85,7 +85,7 @@ phy_rx_implementation_loss_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss/s
 # Acquisition of the floating-point model at Es/N0 3 dB, 1 MHz and 200 ppm, QPSK, large
 # build, 200 bursts at 25 and at 1 Msym/s: marker lock, then the search that never stops
 # for the per-marker rates, and the idle-payload check. It runs in the model alone, so it
-# is a make target of its own rather than a simulator test, and takes a few minutes.
+# is a make target of its own rather than a simulator test, and takes about ten minutes.
 PHY_MODEL := PYTHONPATH=dv/phy OMP_NUM_THREADS=1 python3 dv/phy/phy_acq.py --bursts 200
 
 .PHONY: phy-model

@@ -296,7 +296,6 @@ class Demapper:
         self.state = HEADER
         self.rotation = rotation
         self.marker_time = time
-        self.marker_index = self.index
         self.searched = searched
         self.soft = []
         self.total = 0.0

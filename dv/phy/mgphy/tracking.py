@@ -46,13 +46,15 @@ def saturate(z, limit):
 
 
 def lr_frequency(z, lags):
-    """Unweighted Luise-Reggiannini estimate in cycles per symbol, and its normalizer."""
+    """Luise-Reggiannini estimate without lag weights, in cycles per symbol."""
     z = np.asarray(z, dtype=np.complex128)
     n = len(z)
     total = 0j
     for m in range(1, min(lags, n - 1) + 1):
         total += np.sum(z[m:] * np.conj(z[:-m]))
-    mean_lag = sum(m * (n - m) for m in range(1, lags + 1)) / sum(n - m for m in range(1, lags + 1))
+    # the slope of the unweighted sum is its mean lag
+    lag = range(1, lags + 1)
+    mean_lag = sum(m * (n - m) for m in lag) / sum(n - m for m in lag)
     return float(np.angle(total)) / (2 * np.pi * mean_lag)
 
 
@@ -117,7 +119,7 @@ class Tracker:
         known symbols the loop stays open over them, and a second estimate over their
         products replaces the first before the loop runs decision directed.
         """
-        self.frequency = frequency * CYCLE
+        self.frequency = clamp(frequency * CYCLE, CARRIER_FREQUENCY_LIMIT)
         self.theta = (phase / (2 * math.pi) * CYCLE) % CYCLE
         self.reference = self.theta
         self.good = 0
@@ -167,7 +169,7 @@ class Tracker:
         # theta already stands at the next symbol, count + REFINE_DELAY after the first
         correction = phase + 2 * np.pi * residual * (count + REFINE_DELAY - centre)
         self.loads.append((self.symbols + 1, residual, correction, False))
-        self.frequency += residual * CYCLE
+        self.frequency = clamp(self.frequency + residual * CYCLE, CARRIER_FREQUENCY_LIMIT)
         self.theta = (self.theta + correction / (2 * math.pi) * CYCLE) % CYCLE
         self.reference = self.theta
         self.mode = DIRECTED
