@@ -69,10 +69,13 @@ output is low, ``dac_o`` is zero, ``dac_valid_o`` and ``tx_on_o``
 are low, and converter samples are ignored. Every register returns to its
 reset value, so the host must program the modem again after every reset. The
 AXI4 manager forgets any transaction in flight, so the interconnect and host
-memory model must be reset together with the modem. The register port holds
-its ready outputs low for one more clock after the internal release, so the
-first request it can take is taken at the fourth rising edge of ``clk_i``
-after ``rst_ni`` rises.
+memory model must be reset together with the modem.
+
+The register port raises its ready outputs in the first clock after the
+internal release. A request that you offer in that clock, or one that already
+waits at the release, is taken at the third rising edge of ``clk_i`` after
+``rst_ni`` rises. The DMA manager raises no valid or ready output before the
+following clock.
 
 The frame store then initializes its memories for 2,048 clocks. Until
 ``STATUS.buf_ready`` is set the DMA fetches nothing, but registers can be

@@ -67,9 +67,12 @@ taken. A read samples every register in the clock after its address was
 taken, and ``rvalid`` rises two clocks later. The next read address is taken
 once the data has been taken. All responses are ``OKAY``.
 
-The ready outputs are low in reset and in the first clock after it. ``rst_ni``
-of the unit is already synchronized by ``mg_modem``, which adds the two
-clocks of the interface document.
+The ready outputs are low in reset and rise in the first clock after it,
+so a request waiting at the release is taken at the first rising edge of
+``clk_i`` with ``rst_ni`` high. They are gated by ``rst_ni`` itself, which
+``mg_modem`` takes from its reset synchronizer flop, and every register behind
+the port is out of reset in that clock. The synchronizer adds the two clocks
+of the interface document.
 
 ``CMD`` bits act in the clock after the write is carried out: ``connect_o``
 and ``teardown_o`` pulse for one clock, the counters clear, and the snapshot
@@ -454,8 +457,10 @@ take, so k = 0 is the oldest. The ring resets to zeros.
 Reset
 -----
 
-Every register of the unit resets with ``rst_ni``. In reset and in the first
-clock after it every ready and valid output is low. The DMA reads no
+Every register of the unit resets with ``rst_ni``. In reset every ready and
+valid output is low. The register port is ready from the first clock after
+reset, as described above. The DMA manager, the frame store requests and
+the interrupt stay low in that clock too, and the DMA reads no
 descriptor until ``buf_init_done_i`` is high, and since the rings reset
 disabled, nothing moves until the host programs them again. A reset in the
 middle of a transfer forgets it, so the AXI interconnect and the memory must
@@ -467,7 +472,9 @@ Checks in the RTL
 * Every AXI output channel holds its valid and payload until ready, no burst
   crosses 4 KiB, ``wlast`` marks exactly the last beat of each burst, and no
   read data or write response arrives for an ID with nothing in flight.
-* No ready or valid output is high while the unit is inactive after reset.
+* No DMA manager, frame store or transfer request output is high in the
+  first clock after reset. The register port readies in and after reset are
+  checked by the unit testbench, because an assertion is disabled in reset.
 * The frame store and ownership requests stay stable while they wait.
 * A descriptor is offered in hand-over order, and a completion slot is never
   set twice.
