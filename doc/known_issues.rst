@@ -18,8 +18,6 @@ Failing tests
      - Seed 2 fails in the phase where one frame is lost until the hold must time out. The testbench's sender model applies a flagged go-back when it sees the ``go_back`` event, one clock after ``mg_arq`` applied it, so a hand-over of the resume frame in the clock between comes after the go-back in the unit and before it in the model. The link chapter now states when a PLCW is applied and that ``evt_o`` is registered, and the model has to follow it.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
-   * - ``top_large_registers``, ``top_small_registers``
-     - The register port takes a request offered in the first clock after the two-clock release one clock late. The host unit holds its readies low for one clock after its own reset, on top of the two synchronizer clocks, so the interface document and the host chapter disagree.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``

@@ -207,17 +207,22 @@ module tb_mg_host;
     end
     if (vif.refetch_error) refetch_errors <= refetch_errors + 1;
 
-    // No ready or valid in reset or in the clock after it
+    // Check the outputs in reset and in the first clock after it
     if (!vif.rst_n) begin
       since_release <= 0;
     end else if (since_release < 4) begin
       since_release <= since_release + 1;
     end
+    if (!vif.rst_n && (vif.s_awready || vif.s_wready || vif.s_arready)) begin
+      fail("a register port ready is high in reset");
+    end
+    if (vif.rst_n && since_release == 0 && !(vif.s_awready && vif.s_wready && vif.s_arready)) begin
+      fail("the register port is not ready in the first clock after reset");
+    end
     if (!vif.rst_n || since_release == 0) begin
-      if (vif.s_awready || vif.s_wready || vif.s_arready || vif.s_bvalid || vif.s_rvalid
-          || vif.awvalid || vif.wvalid || vif.arvalid || vif.rready || vif.bready
-          || vif.mem_req_valid || vif.xfer_req_valid || vif.txq_valid || vif.irq) begin
-        fail("a ready or valid output is high in reset or in the clock after it");
+      if (vif.s_bvalid || vif.s_rvalid || vif.awvalid || vif.wvalid || vif.arvalid || vif.rready
+          || vif.bready || vif.mem_req_valid || vif.xfer_req_valid || vif.txq_valid || vif.irq) begin
+        fail("a DMA, memory or response output is high in reset or in the clock after it");
       end
     end
   end
@@ -1331,7 +1336,7 @@ module tb_mg_host;
     vif.s_wdata <= 32'h0000_0201;
     vif.s_wstrb <= 4'hF;
     @(posedge clk);
-    if (vif.s_arready || vif.s_awready || vif.s_wready) fail("request taken in the first clock");
+    if (!(vif.s_arready && vif.s_awready && vif.s_wready)) fail("request not taken in the first clock");
     waited = 0;
     while (vif.s_arvalid || vif.s_awvalid || vif.s_wvalid) begin
       if (vif.s_arvalid && vif.s_arready) vif.s_arvalid <= 1'b0;

@@ -139,5 +139,5 @@ top_small_speed_one_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_speed_one_ARGS := +test=speed +modems=1 +clocks=1000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
 
 # The top level does not elaborate until every unit is in RTL
-KNOWN_FAILING += top_large_registers top_small_registers top_large_session top_small_session \
+KNOWN_FAILING += top_large_session top_small_session \
                  top_large_hail_reply top_large_reset top_large_dma_error top_large_random_init

@@ -140,7 +140,7 @@ module mg_host
   localparam int unsigned STREAM_RX_DESC = 32'(WID_RX_DESC);
   localparam int unsigned STREAM_RX_DATA = 32'(WID_RX_DATA);
 
-  // No ready or valid in reset or in the clock after it
+  // Hold the DMA side for one clock after reset
   logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,7 +191,6 @@ module mg_host
   mg_host_axil u_axil (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .active_i        (active_q),
       .s_axil_awvalid_i(s_axil_awvalid_i),
       .s_axil_awready_o(s_axil_awready_o),
       .s_axil_awaddr_i (s_axil_awaddr_i),

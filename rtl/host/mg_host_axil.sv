@@ -7,7 +7,6 @@ module mg_host_axil
 (
     input  logic                clk_i,
     input  logic                rst_ni,
-    input  logic                active_i,
     input  logic                s_axil_awvalid_i,
     output logic                s_axil_awready_o,
     input  logic         [15:0] s_axil_awaddr_i,
@@ -52,9 +51,12 @@ module mg_host_axil
   logic                w_take;
   logic                ar_take;
 
-  assign s_axil_awready_o = active_i && !aw_full_q;
-  assign s_axil_wready_o = active_i && !w_full_q;
-  assign s_axil_arready_o = active_i && !rd_busy_q;
+  // Gate the readies with the synchronized reset itself, so that a request
+  // waiting at the release is taken in the first clock after it. The reset
+  // comes from the synchronizer flop in mg_modem and is timed as a data path.
+  assign s_axil_awready_o = rst_ni && !aw_full_q;
+  assign s_axil_wready_o = rst_ni && !w_full_q;
+  assign s_axil_arready_o = rst_ni && !rd_busy_q;
   assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
   assign w_take = s_axil_wvalid_i && s_axil_wready_o;
   assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
@@ -142,8 +144,5 @@ module mg_host_axil
   `MG_ASSERT(r_held, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
                      (s_axil_rdata_o), clk_i, rst_ni)
   `MG_ASSERT_NEVER(read_overlap, rd_data_valid_i && r_valid_q, clk_i, rst_ni)
-  `MG_ASSERT_NEVER(ready_inactive,
-                   !active_i && (s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i,
-                   rst_ni)
 
 endmodule
