@@ -5,51 +5,51 @@
 module mg_cs_tx
   import mg_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  mg_rate_e               code_rate_i,
-  input  logic [LINK_ADDR_W-1:0] peer_addr_i,
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input mg_rate_e                   code_rate_i,
+    input logic     [LINK_ADDR_W-1:0] peer_addr_i,
 
-  // requests
-  input  logic                   frame_req_valid_i,
-  output logic                   frame_req_ready_o,
-  input  mg_frame_req_t          frame_req_i,
-  output logic                   frame_done_valid_o,
-  output mg_frame_done_t         frame_done_o,
-  input  logic                   plcw_valid_i,
-  output logic                   plcw_ready_o,
-  input  logic [CW_W-1:0]        plcw_i,
-  input  logic                   mac_cw_valid_i,
-  output logic                   mac_cw_ready_o,
-  input  logic [CW_W-1:0]        mac_cw_i,
+    // requests
+    input  logic                      frame_req_valid_i,
+    output logic                      frame_req_ready_o,
+    input  mg_frame_req_t             frame_req_i,
+    output logic                      frame_done_valid_o,
+    output mg_frame_done_t            frame_done_o,
+    input  logic                      plcw_valid_i,
+    output logic                      plcw_ready_o,
+    input  logic           [CW_W-1:0] plcw_i,
+    input  logic                      mac_cw_valid_i,
+    output logic                      mac_cw_ready_o,
+    input  logic           [CW_W-1:0] mac_cw_i,
 
-  // blocks
-  output logic                   txb_valid_o,
-  input  logic                   txb_ready_i,
-  output mg_tx_beat_t            txb_o,
+    // blocks
+    output logic        txb_valid_o,
+    input  logic        txb_ready_i,
+    output mg_tx_beat_t txb_o,
 
-  // frame store
-  output logic                   mem_req_valid_o,
-  input  logic                   mem_req_ready_i,
-  output mg_buf_mem_req_t        mem_req_o,
-  input  logic                   mem_rsp_valid_i,
-  // single errors are counted by the frame store
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  mg_buf_mem_rsp_t        mem_rsp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                   xfer_req_valid_o,
-  input  logic                   xfer_req_ready_i,
-  output mg_buf_xfer_req_t       xfer_req_o,
-  input  logic                   xfer_rsp_valid_i,
-  // only the verdict matters to the sender
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  mg_buf_xfer_rsp_t       xfer_rsp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // frame store
+    output logic             mem_req_valid_o,
+    input  logic             mem_req_ready_i,
+    output mg_buf_mem_req_t  mem_req_o,
+    input  logic             mem_rsp_valid_i,
+    // single errors are counted by the frame store
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_buf_mem_rsp_t  mem_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             xfer_req_valid_o,
+    input  logic             xfer_req_ready_i,
+    output mg_buf_xfer_req_t xfer_req_o,
+    input  logic             xfer_rsp_valid_i,
+    // only the verdict matters to the sender
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_buf_xfer_rsp_t xfer_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                   frame_boundary_o,
-  output logic                   evt_frame_done_o,
-  output logic                   evt_frame_abort_o,
-  output logic                   evt_ctrl_blk_o
+    output logic frame_boundary_o,
+    output logic evt_frame_done_o,
+    output logic evt_frame_abort_o,
+    output logic evt_ctrl_blk_o
 );
 
   localparam int unsigned PREFETCH = 4;
@@ -71,54 +71,83 @@ module mg_cs_tx
     TX_FLUSH      = 4'd9
   } tx_state_e;
 
-  tx_state_e state_q;
+  tx_state_e                       state_q;
 
   // ---------------------------------------------------------------------------
   // Frame geometry
   // ---------------------------------------------------------------------------
 
-  mg_frame_req_t        frame_q;
-  logic                 active_q;
-  logic                 aborted_q;
-  logic [WORD_W-1:0]    hdr_word;
-  logic [LEN_W:0]       crc_pos;
-  logic [AIR_W-1:0]     crc_word;
-  logic [2:0]           crc_offset;
-  logic                 crc_spill;
-  logic [AIR_W-1:0]     payload_words;
-  logic [LEN_W+1:0]     air_bytes;
-  logic [4:0]           blocks;
-  logic [LEN_W+1:0]     last_bytes;
-  logic [4:0]           block_q;
-  mg_rate_e             rate_q;
-  logic                 offered_q;
-  mg_rate_e             block_rate;
-  logic [AIR_W-1:0]     air_word_q;
-  logic [BLK_BEATS_W-1:0] beat_q;
-  logic [BLK_BEATS_W-1:0] block_beats;
-  mg_blk_size_e         block_size;
-  logic                 last_block;
+  mg_frame_req_t                   frame_q;
+  logic                            frame_new_q;
+  logic                            active_q;
+  logic                            aborted_q;
+  logic          [     WORD_W-1:0] hdr_word;
+  logic          [        LEN_W:0] crc_pos;
+  logic          [      AIR_W-1:0] crc_word_q;
+  logic          [            2:0] crc_offset_q;
+  logic                            crc_spill_q;
+  logic          [      AIR_W-1:0] payload_words_q;
+  logic          [      LEN_W+1:0] air_bytes;
+  logic          [            4:0] blocks;
+  logic          [      LEN_W+1:0] last_bytes;
+  logic          [            4:0] last_index_q;
+  mg_blk_size_e                    last_size_q;
+  logic          [BLK_BEATS_W-1:0] last_beats_q;
+  logic          [            4:0] block_q;
+  mg_rate_e                        rate_q;
+  logic                            offered_q;
+  mg_rate_e                        block_rate;
+  logic          [      AIR_W-1:0] air_word_q;
+  logic          [BLK_BEATS_W-1:0] beat_q;
+  logic          [BLK_BEATS_W-1:0] block_beats;
+  mg_blk_size_e                    block_size;
+  logic                            last_block;
 
   assign crc_pos = (LEN_W + 1)'(8) + (LEN_W + 1)'(frame_q.len);
-  assign crc_word = AIR_W'(crc_pos >> 3);
-  assign crc_offset = crc_pos[2:0];
-  assign crc_spill = crc_offset > 3'd4;
-  assign payload_words = AIR_W'((32'(frame_q.len) + 32'd7) >> 3);
   assign air_bytes = (LEN_W + 2)'(crc_pos) + (LEN_W + 2)'(4);
   assign blocks = 5'((32'(air_bytes) + 32'd127) >> 7);
   assign last_bytes = air_bytes - (LEN_W + 2)'({blocks - 5'd1, 7'd0});
-  assign last_block = block_q == blocks - 5'd1;
+
+  // Register the frame layout a clock after the frame is taken, so that the
+  // length stays out of the beat selection and the CRC. The first payload
+  // read waits for that clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_word_q      <= '0;
+      crc_offset_q    <= '0;
+      crc_spill_q     <= 1'b0;
+      payload_words_q <= '0;
+      last_index_q    <= '0;
+      last_size_q     <= SIZE_1024;
+      last_beats_q    <= BLK_BEATS_W'(16);
+    end else begin
+      crc_word_q      <= AIR_W'(crc_pos >> 3);
+      crc_offset_q    <= crc_pos[2:0];
+      crc_spill_q     <= crc_pos[2:0] > 3'd4;
+      payload_words_q <= AIR_W'((32'(frame_q.len) + 32'd7) >> 3);
+      last_index_q    <= blocks - 5'd1;
+      if (last_bytes > (LEN_W + 2)'(96)) begin
+        last_size_q  <= SIZE_1024;
+        last_beats_q <= BLK_BEATS_W'(16);
+      end else if (last_bytes > (LEN_W + 2)'(64)) begin
+        last_size_q  <= SIZE_768;
+        last_beats_q <= BLK_BEATS_W'(12);
+      end else begin
+        last_size_q  <= SIZE_512;
+        last_beats_q <= BLK_BEATS_W'(8);
+      end
+    end
+  end
+
+  assign last_block = block_q == last_index_q;
 
   always_comb begin
-    if (!last_block || last_bytes > (LEN_W + 2)'(96)) begin
+    if (last_block) begin
+      block_size  = last_size_q;
+      block_beats = last_beats_q;
+    end else begin
       block_size  = SIZE_1024;
       block_beats = BLK_BEATS_W'(16);
-    end else if (last_bytes > (LEN_W + 2)'(64)) begin
-      block_size  = SIZE_768;
-      block_beats = BLK_BEATS_W'(12);
-    end else begin
-      block_size  = SIZE_512;
-      block_beats = BLK_BEATS_W'(8);
     end
   end
 
@@ -137,13 +166,13 @@ module mg_cs_tx
   // Payload prefetch
   // ---------------------------------------------------------------------------
 
-  logic [WORD_W-1:0] pf_data_q [PREFETCH];
-  logic              pf_ded_q  [PREFETCH];
-  logic [1:0]        pf_head_q;
-  logic [1:0]        pf_tail_q;
-  logic [PF_W-1:0]   pf_count_q;
-  logic [PF_W-1:0]   pf_pending_q;
-  logic [AIR_W-1:0]  pf_next_q;
+  logic [WORD_W-1:0] pf_data_q    [PREFETCH];
+  logic              pf_ded_q     [PREFETCH];
+  logic [       1:0] pf_head_q;
+  logic [       1:0] pf_tail_q;
+  logic [  PF_W-1:0] pf_count_q;
+  logic [  PF_W-1:0] pf_pending_q;
+  logic [ AIR_W-1:0] pf_next_q;
   logic              pf_issue;
   logic              pf_pop;
   logic              pf_flush;
@@ -157,10 +186,14 @@ module mg_cs_tx
 
   // A request once raised stays up until taken, so an aborted frame finishes
   // its reads in the flush state
-  assign mem_req_valid_o = (active_q || state_q == TX_FLUSH) && pf_next_q <= payload_words
-      && pf_next_q != '0 && (pf_count_q + pf_pending_q) < PF_W'(PREFETCH);
-  assign mem_req_o = '{buf_id: frame_q.buf_id, addr: BUF_ADDR_W'(pf_next_q), write: 1'b0,
-                       wdata: '0};
+  assign mem_req_valid_o = (active_q || state_q == TX_FLUSH) && !frame_new_q
+      && pf_next_q <= payload_words_q && pf_next_q != '0 && (pf_count_q + pf_pending_q) < PF_W'(PREFETCH);
+  assign mem_req_o = '{
+          buf_id: frame_q.buf_id,
+          addr: BUF_ADDR_W'(pf_next_q),
+          write: 1'b0,
+          wdata: '0
+      };
   assign pf_issue = mem_req_valid_o && mem_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,53 +242,53 @@ module mg_cs_tx
   logic              crc_valid;
   logic              crc_ready;
   logic [WORD_W-1:0] crc_data;
-  logic [3:0]        crc_bytes;
+  logic [       3:0] crc_bytes;
   logic              crc_busy;
-  logic [31:0]       crc;
+  logic [      31:0] crc;
 
   mg_crc32 u_crc (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (crc_start),
-    .valid_i (crc_valid),
-    .ready_o (crc_ready),
-    .data_i  (crc_data),
-    .bytes_i (crc_bytes),
-    .busy_o  (crc_busy),
-    .crc_o   (crc)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(crc_start),
+      .valid_i(crc_valid),
+      .ready_o(crc_ready),
+      .data_i (crc_data),
+      .bytes_i(crc_bytes),
+      .busy_o (crc_busy),
+      .crc_o  (crc)
   );
 
   logic              ctrl_crc_start;
   logic              ctrl_crc_valid;
   logic              ctrl_crc_ready;
   logic [WORD_W-1:0] ctrl_crc_data;
-  logic [3:0]        ctrl_crc_bytes;
+  logic [       3:0] ctrl_crc_bytes;
   logic              ctrl_crc_busy;
-  logic [31:0]       ctrl_crc;
+  logic [      31:0] ctrl_crc;
 
   // Control blocks fall between blocks of a frame, so they keep a CRC of their own
   mg_crc32 u_ctrl_crc (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (ctrl_crc_start),
-    .valid_i (ctrl_crc_valid),
-    .ready_o (ctrl_crc_ready),
-    .data_i  (ctrl_crc_data),
-    .bytes_i (ctrl_crc_bytes),
-    .busy_o  (ctrl_crc_busy),
-    .crc_o   (ctrl_crc)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(ctrl_crc_start),
+      .valid_i(ctrl_crc_valid),
+      .ready_o(ctrl_crc_ready),
+      .data_i (ctrl_crc_data),
+      .bytes_i(ctrl_crc_bytes),
+      .busy_o (ctrl_crc_busy),
+      .crc_o  (ctrl_crc)
   );
 
-  logic [CW_W-1:0]   ctrl_q [CTRL_WORDS_PER_BLK];
+  logic [  CW_W-1:0] ctrl_q       [CTRL_WORDS_PER_BLK];
   logic [CTRL_W-1:0] ctrl_count_q;
-  logic [3:0]        ctrl_fed_q;
+  logic [       3:0] ctrl_fed_q;
   logic              ctrl_pending;
   logic [WORD_W-1:0] ctrl_beat;
 
   assign ctrl_pending = plcw_valid_i || mac_cw_valid_i;
 
   // Words 2b and 2b + 1 form beat b, the CRC fills word 15
-  logic [CW_W-1:0] ctrl_words [16];
+  logic [CW_W-1:0] ctrl_words[16];
 
   always_comb begin
     for (int word = 0; word < CTRL_WORDS_PER_BLK; word++) begin
@@ -263,8 +296,10 @@ module mg_cs_tx
     end
     ctrl_words[15] = ctrl_crc;
     ctrl_beat = {ctrl_words[{beat_q[2:0], 1'b1}], ctrl_words[{beat_q[2:0], 1'b0}]};
-    ctrl_crc_data = {(ctrl_fed_q == 4'd7) ? 32'h0 : ctrl_words[{ctrl_fed_q[2:0], 1'b1}],
-                     ctrl_words[{ctrl_fed_q[2:0], 1'b0}]};
+    ctrl_crc_data = {
+      (ctrl_fed_q == 4'd7) ? 32'h0 : ctrl_words[{ctrl_fed_q[2:0], 1'b1}],
+      ctrl_words[{ctrl_fed_q[2:0], 1'b0}]
+    };
   end
 
   // ---------------------------------------------------------------------------
@@ -277,9 +312,9 @@ module mg_cs_tx
   logic              data_beat_ready;
   logic              data_feed_word;
   logic              beat_fire;
-  logic [5:0]        tail_shift;
+  logic [       5:0] tail_shift;
 
-  assign tail_shift = {crc_offset, 3'b000};
+  assign tail_shift = {crc_offset_q, 3'b000};
 
   // Build the beat for the current air word
   always_comb begin
@@ -292,20 +327,20 @@ module mg_cs_tx
       data_beat       = hdr_word;
       data_beat_ready = crc_ready;
       data_feed_word  = 1'b1;
-    end else if (air_word_q < crc_word) begin
+    end else if (air_word_q < crc_word_q) begin
       data_beat       = pf_data;
       data_beat_ready = pf_valid && crc_ready && !pf_ded;
       data_feed_word  = 1'b1;
-    end else if (air_word_q == crc_word) begin
-      data_beat_ready = (crc_offset == '0 || tail_fed_q) && !crc_busy;
-      data_beat = (crc_offset == '0) ? WORD_W'(crc)
+    end else if (air_word_q == crc_word_q) begin
+      data_beat_ready = (crc_offset_q == '0 || tail_fed_q) && !crc_busy;
+      data_beat = (crc_offset_q == '0) ? WORD_W'(crc)
           : (tail_q & ((WORD_W'(1) << tail_shift) - 1'b1)) | (WORD_W'(crc) << tail_shift);
-    end else if (air_word_q == crc_word + 1'b1 && crc_spill) begin
+    end else if (air_word_q == crc_word_q + 1'b1 && crc_spill_q) begin
       data_beat = WORD_W'(crc >> (7'd64 - 7'(tail_shift)));
     end
   end
 
-  assign beat_fire = txb_valid_o && txb_ready_i;
+  assign beat_fire  = txb_valid_o && txb_ready_i;
 
   // Take the code rate in the clock the first beat is offered, then hold it
   assign block_rate = offered_q ? rate_q : code_rate_i;
@@ -338,13 +373,12 @@ module mg_cs_tx
   always_comb begin
     crc_start = 1'b0;
     crc_valid = 1'b0;
-    crc_data  = data_beat;
+    crc_data  = (air_word_q == '0) ? hdr_word : pf_data;
     crc_bytes = 4'd8;
     if (state_q == TX_DATA && !aborted_q) begin
-      if (air_word_q == crc_word && crc_offset != '0 && !tail_fed_q) begin
+      if (air_word_q == crc_word_q && crc_offset_q != '0 && !tail_fed_q) begin
         crc_valid = pf_valid && !pf_ded;
-        crc_data  = pf_data;
-        crc_bytes = {1'b0, crc_offset};
+        crc_bytes = {1'b0, crc_offset_q};
       end else begin
         crc_valid = beat_fire && data_feed_word;
       end
@@ -359,22 +393,22 @@ module mg_cs_tx
   assign ctrl_crc_bytes = (ctrl_fed_q == 4'd7) ? 4'd4 : 4'd8;
 
   assign pf_pop = state_q == TX_DATA && !aborted_q
-      && ((air_word_q < crc_word && air_word_q != '0 && beat_fire)
-          || (air_word_q == crc_word && crc_offset != '0 && !tail_fed_q && pf_valid && !pf_ded
+      && ((air_word_q < crc_word_q && air_word_q != '0 && beat_fire)
+          || (air_word_q == crc_word_q && crc_offset_q != '0 && !tail_fed_q && pf_valid && !pf_ded
               && crc_ready));
   assign pf_flush = state_q == TX_FLUSH;
 
   always_comb begin
-    txb_valid_o   = 1'b0;
-    txb_o         = '0;
-    txb_o.last    = beat_q == block_beats - 1'b1;
+    txb_valid_o = 1'b0;
+    txb_o       = '0;
+    txb_o.last  = beat_q == block_beats - 1'b1;
     if (state_q == TX_CTRL_SEND) begin
-      txb_valid_o    = 1'b1;
-      txb_o.hdr      = '{size: SIZE_512, btype: BLK_CONTROL, rate: block_rate};
-      txb_o.data     = ctrl_beat;
-      txb_o.last     = beat_q == BLK_BEATS_W'(7);
+      txb_valid_o = 1'b1;
+      txb_o.hdr   = '{size: SIZE_512, btype: BLK_CONTROL, rate: block_rate};
+      txb_o.data  = ctrl_beat;
+      txb_o.last  = beat_q == BLK_BEATS_W'(7);
     end else if (state_q == TX_DATA) begin
-      txb_valid_o    = data_beat_ready;
+      txb_valid_o     = data_beat_ready;
       txb_o.hdr.size  = block_size;
       txb_o.hdr.btype = (block_q == '0) ? BLK_FRAME_START : BLK_FRAME_CONT;
       txb_o.hdr.rate  = block_rate;
@@ -383,10 +417,10 @@ module mg_cs_tx
   end
 
   always_comb begin
-    xfer_req_valid_o = 1'b0;
-    xfer_req_o       = '0;
+    xfer_req_valid_o  = 1'b0;
+    xfer_req_o        = '0;
     xfer_req_o.buf_id = frame_req_i.buf_id;
-    xfer_req_o.op    = BUF_OP_SEND_BEGIN;
+    xfer_req_o.op     = BUF_OP_SEND_BEGIN;
     if (state_q == TX_BEGIN) begin
       xfer_req_valid_o = 1'b1;
     end else if (state_q == TX_END) begin
@@ -402,6 +436,7 @@ module mg_cs_tx
     if (!rst_ni) begin
       state_q            <= TX_IDLE;
       frame_q            <= '0;
+      frame_new_q        <= 1'b0;
       active_q           <= 1'b0;
       aborted_q          <= 1'b0;
       block_q            <= '0;
@@ -427,6 +462,7 @@ module mg_cs_tx
       evt_frame_done_o   <= 1'b0;
       evt_frame_abort_o  <= 1'b0;
       evt_ctrl_blk_o     <= 1'b0;
+      frame_new_q        <= state_q == TX_BEGIN_WAIT && xfer_rsp_valid_i;
 
       if (pf_issue) begin
         pf_next_q <= pf_next_q + 1'b1;
@@ -464,12 +500,12 @@ module mg_cs_tx
               active_q <= 1'b1;
               state_q  <= TX_IDLE;
             end else begin
-              frame_done_valid_o  <= 1'b1;
-              frame_done_o.buf_id <= frame_req_i.buf_id;
+              frame_done_valid_o   <= 1'b1;
+              frame_done_o.buf_id  <= frame_req_i.buf_id;
               frame_done_o.aborted <= 1'b1;
-              evt_frame_abort_o   <= 1'b1;
-              frame_boundary_o    <= 1'b1;
-              state_q             <= TX_IDLE;
+              evt_frame_abort_o    <= 1'b1;
+              frame_boundary_o     <= 1'b1;
+              state_q              <= TX_IDLE;
             end
           end
         end
@@ -511,10 +547,10 @@ module mg_cs_tx
 
         // One block of the frame
         TX_DATA: begin
-          if (!aborted_q && pf_valid && pf_ded && air_word_q != '0 && air_word_q <= crc_word) begin
+          if (!aborted_q && pf_valid && pf_ded && air_word_q != '0 && air_word_q <= crc_word_q) begin
             aborted_q <= 1'b1;
           end
-          if (air_word_q == crc_word && crc_offset != '0 && !tail_fed_q && pf_valid && !pf_ded
+          if (air_word_q == crc_word_q && crc_offset_q != '0 && !tail_fed_q && pf_valid && !pf_ded
               && crc_ready && !aborted_q) begin
             tail_fed_q <= 1'b1;
             tail_q     <= pf_data;
@@ -563,9 +599,10 @@ module mg_cs_tx
 
   `MG_ASSERT(txb_stable, txb_valid_o && !txb_ready_i |=> txb_valid_o && $stable(txb_o), clk_i,
              rst_ni)
-  `MG_ASSERT(prefetch_bound, pf_count_q + pf_pending_q <= PF_W'(PREFETCH), clk_i, rst_ni)
-  `MG_ASSERT(frame_len_legal, active_q |-> frame_q.len <= LEN_W'(PAYLOAD_BYTES_MAX), clk_i,
+  `MG_ASSERT(layout_current, state_q == TX_DATA || mem_req_valid_o |-> $stable(frame_q), clk_i,
              rst_ni)
+  `MG_ASSERT(prefetch_bound, pf_count_q + pf_pending_q <= PF_W'(PREFETCH), clk_i, rst_ni)
+  `MG_ASSERT(frame_len_legal, active_q |-> frame_q.len <= LEN_W'(PAYLOAD_BYTES_MAX), clk_i, rst_ni)
   `MG_ASSERT(frame_req_stable,
              frame_req_valid_i && !frame_req_ready_o |=> frame_req_valid_i && $stable(frame_req_i),
              clk_i, rst_ni)
