@@ -103,7 +103,7 @@ module mg_acq
   logic                         locate_start_q;
   logic                         locate_in_span;
   logic signed [          16:0] smooth_next;
-  logic signed [       NCO_W:0] pulled;
+  logic signed [     NCO_W-1:0] pulled;
   logic signed [       NCO_W:0] tracked;
   logic signed [     NCO_W-1:0] step_freq;
   logic                         settled;
@@ -111,6 +111,11 @@ module mg_acq
   logic        [    TIME_W-1:0] settle_next;
   logic        [    TIME_W-1:0] settle_limit;
   logic        [    TIME_W-1:0] blind_limit;
+  logic                         step_apply_q;
+  logic signed [     NCO_W-1:0] pull_high_q;
+  logic signed [     NCO_W-1:0] pull_low_q;
+  logic signed [     NCO_W+1:0] room_high_q;
+  logic signed [     NCO_W+1:0] room_low_q;
 
   // Take a new rate or roll-off as a restart, except in the first clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,7 +205,7 @@ module mg_acq
   );
 
   // FLL step, clamped around the entry frequency
-  assign pulled = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(delta);
+  assign pulled = freq_q + delta;
   assign smooth_next = smooth_q + ((ratio - smooth_q) >>> 3);
   assign settled = (smooth_next < 17'(SETTLE_LOW)) && (smooth_next > -17'(SETTLE_LOW));
   assign settle_next = settle_time_q + (TIME_W'(32 * SAMPLE_UNITS) << decim_q);
@@ -212,6 +217,23 @@ module mg_acq
   assign step_freq = negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
   assign step_offset = negative_q ? -$signed(magnitude_q) : $signed(magnitude_q);
   assign locate_in_span = locate_offset_q <= $signed(SPAN) && locate_offset_q >= -$signed(SPAN);
+
+  // Register the clamp bounds and the room left to them. The FLL steps at
+  // most once in 16 clocks and nothing else moves the frequency in a pull,
+  // so they are current whenever a step is taken (assertion pull_room_current).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pull_high_q <= '0;
+      pull_low_q  <= '0;
+      room_high_q <= '0;
+      room_low_q  <= '0;
+    end else begin
+      pull_high_q <= entry_q + NCO_W'(LIMIT);
+      pull_low_q  <= entry_q - NCO_W'(LIMIT);
+      room_high_q <= (NCO_W + 2)'(entry_q) + (NCO_W + 2)'(LIMIT) - (NCO_W + 2)'(freq_q);
+      room_low_q  <= (NCO_W + 2)'(entry_q) - (NCO_W + 2)'(LIMIT) - (NCO_W + 2)'(freq_q);
+    end
+  end
 
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
@@ -258,9 +280,11 @@ module mg_acq
       locate_move_q   <= 1'b0;
       locate_end_q    <= 1'b0;
       locate_start_q  <= 1'b0;
+      step_apply_q    <= 1'b0;
     end else begin
       start_q <= 1'b0;
       locate_start_q <= 1'b0;
+      step_apply_q <= 1'b0;
       if (state_q == ACQ_TRACK && trk_lock_i) begin
         good_q          <= freq_q;
         blind_handoff_q <= 1'b0;
@@ -278,6 +302,7 @@ module mg_acq
         blind_time_q    <= '0;
         blind_handoff_q <= 1'b0;
       end else if (fll_start) begin
+        if (step_apply_q) freq_q <= step_freq;
         state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
         lost_q        <= '0;
         gear_q        <= '0;
@@ -285,6 +310,9 @@ module mg_acq
         smooth_q      <= '0;
         settle_time_q <= '0;
       end else begin
+        // Move to the search step chosen a clock before
+        if (step_apply_q) freq_q <= step_freq;
+
         unique case (state_q)
           ACQ_SEARCH: begin
             if (power_block && below_hail_q && detect) begin
@@ -302,22 +330,19 @@ module mg_acq
               if (below_hail_q) begin
                 // Step the NCO after a dwell without detection
                 if (dwell_q == 5'(DWELL_BLOCKS - 1)) begin
-                  dwell_q <= '0;
+                  dwell_q      <= '0;
+                  step_apply_q <= 1'b1;
                   if (magnitude_q == '0) begin
                     magnitude_q <= step_size_q;
                     negative_q  <= 1'b0;
-                    freq_q      <= entry_q + $signed(step_size_q);
                   end else if (!negative_q) begin
                     negative_q <= 1'b1;
-                    freq_q     <= entry_q - $signed(magnitude_q);
                   end else if (magnitude_q + step_size_q <= SPAN) begin
                     magnitude_q <= magnitude_q + step_size_q;
                     negative_q  <= 1'b0;
-                    freq_q      <= entry_q + $signed(magnitude_q + step_size_q);
                   end else begin
                     magnitude_q <= '0;
                     negative_q  <= 1'b0;
-                    freq_q      <= entry_q;
                   end
                 end else begin
                   dwell_q <= dwell_q + 1'b1;
@@ -341,12 +366,12 @@ module mg_acq
             if (fll_done && !(power_block && state_q == ACQ_PULL && !detect
                               && lost_q == 4'(LOST_BLOCKS - 1))) begin
               // Step the frequency and track how long it has settled
-              if (pulled > (NCO_W + 1)'(entry_q) + (NCO_W + 1)'(LIMIT)) begin
-                freq_q <= entry_q + NCO_W'(LIMIT);
-              end else if (pulled < (NCO_W + 1)'(entry_q) - (NCO_W + 1)'(LIMIT)) begin
-                freq_q <= entry_q - NCO_W'(LIMIT);
+              if ((NCO_W + 2)'(delta) > room_high_q) begin
+                freq_q <= pull_high_q;
+              end else if ((NCO_W + 2)'(delta) < room_low_q) begin
+                freq_q <= pull_low_q;
               end else begin
-                freq_q <= NCO_W'(pulled);
+                freq_q <= pulled;
               end
               smooth_q <= smooth_next;
               if (settled) begin
@@ -435,6 +460,10 @@ module mg_acq
   assign state_o = state_q;
 
   `MG_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
+  `MG_ASSERT(pull_room_current,
+             fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) |-> $stable(freq_q)
+             && $stable(entry_q), clk_i, rst_ni)
+  `MG_ASSERT_NEVER(step_apply_outside_search, step_apply_q && state_q != ACQ_SEARCH, clk_i, rst_ni)
   `MG_ASSERT_NEVER(start_outside_track, start_q && state_q != ACQ_TRACK, clk_i, rst_ni)
   `MG_ASSERT(
       pull_within_limit,
