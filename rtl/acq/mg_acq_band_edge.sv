@@ -54,14 +54,13 @@ module mg_acq_band_edge
   logic        [     IDX_W-1:0] pair_q;
   logic signed [  SAMPLE_W-1:0] near_q         [2];
   logic signed [  SAMPLE_W-1:0] far_q          [2];
-  logic signed [      OP_W-1:0] op_q           [2];
-  logic signed [          15:0] coef_q;
-  logic signed [        OP_W:0] mul_a          [2];
-  logic signed [        OP_W:0] mul_b          [2];
+  logic signed [        OP_W:0] mul_a_q        [2];
+  logic signed [        OP_W:0] mul_b_q        [2];
   logic signed [       P_W-1:0] product        [2];
   // Accumulators A, B, C, D in low and high halves
   logic        [  ACC_LO_W-1:0] acc_lo         [4];
   logic        [  ACC_HI_W-1:0] acc_hi         [4];
+  logic signed [     OUT_W-1:0] out_next       [4];
   logic signed [     OUT_W-1:0] out_q          [4];
   // Sums of the upper (0) and lower (1) filter
   logic        [  SUM_LO_W-1:0] sum_lo         [2];
@@ -183,30 +182,23 @@ module mg_acq_band_edge
     end
   end
 
-  // Add the pair for the cosine part, subtract it for the sine part
+  // Multiply taps, then square the outputs. The operands are picked a clock
+  // ahead, so that the multipliers start from flops. The pair is added for
+  // the cosine part and subtracted for the sine part.
   always_ff @(posedge clk_i) begin
+    logic signed [OP_W-1:0] op;
     for (int r = 0; r < 2; r++) begin
-      op_q[r] <= odd_q[0] ? OP_W'(near_q[r]) - OP_W'(far_q[r]) : OP_W'(near_q[r]) + OP_W'(far_q[r]);
-    end
-    coef_q <= tap(pair_q, rolloff_i, odd_q[0]);
-  end
-
-  // Multiply taps, then square the outputs
-  always_comb begin
-    for (int r = 0; r < 2; r++) begin
-      mul_a[r] = (OP_W + 1)'(op_q[r]);
-      mul_b[r] = (OP_W + 1)'(coef_q);
-    end
-    if (tail_q[1]) begin
-      mul_a[0] = (OP_W + 1)'(out_q[0]);
-      mul_b[0] = (OP_W + 1)'(out_q[0]);
-      mul_a[1] = (OP_W + 1)'(out_q[1]);
-      mul_b[1] = (OP_W + 1)'(out_q[1]);
-    end else if (tail_q[2]) begin
-      mul_a[0] = (OP_W + 1)'(out_q[2]);
-      mul_b[0] = (OP_W + 1)'(out_q[2]);
-      mul_a[1] = (OP_W + 1)'(out_q[3]);
-      mul_b[1] = (OP_W + 1)'(out_q[3]);
+      op = odd_q[0] ? OP_W'(near_q[r]) - OP_W'(far_q[r]) : OP_W'(near_q[r]) + OP_W'(far_q[r]);
+      if (!restart_i && tail_q[0]) begin
+        mul_a_q[r] <= (OP_W + 1)'(out_next[r]);
+        mul_b_q[r] <= (OP_W + 1)'(out_next[r]);
+      end else if (!restart_i && tail_q[1]) begin
+        mul_a_q[r] <= (OP_W + 1)'(out_q[r+2]);
+        mul_b_q[r] <= (OP_W + 1)'(out_q[r+2]);
+      end else begin
+        mul_a_q[r] <= (OP_W + 1)'(op);
+        mul_b_q[r] <= (OP_W + 1)'(tap(pair_q, rolloff_i, odd_q[0]));
+      end
     end
   end
 
@@ -216,8 +208,8 @@ module mg_acq_band_edge
         .B_W(OP_W + 1)
     ) u_mult (
         .clk_i(clk_i),
-        .a_i  (mul_a[m]),
-        .b_i  (mul_b[m]),
+        .a_i  (mul_a_q[m]),
+        .b_i  (mul_b_q[m]),
         .p_o  (product[m])
     );
   end
@@ -276,13 +268,15 @@ module mg_acq_band_edge
     );
   end
 
+  // Form the outputs of both filters
+  assign out_next[0] = clamp_out(acc_hi[A], acc_hi[B], 1'b1, carry_sub(acc_lo[A], acc_lo[B]));
+  assign out_next[1] = clamp_out(acc_hi[C], acc_hi[D], 1'b0, carry_add(acc_lo[C], acc_lo[D]));
+  assign out_next[2] = clamp_out(acc_hi[A], acc_hi[B], 1'b0, carry_add(acc_lo[A], acc_lo[B]));
+  assign out_next[3] = clamp_out(acc_hi[D], acc_hi[C], 1'b1, carry_sub(acc_lo[D], acc_lo[C]));
+
   always_ff @(posedge clk_i) begin
-    // Form the outputs of both filters
     if (tail_q[0]) begin
-      out_q[0] <= clamp_out(acc_hi[A], acc_hi[B], 1'b1, carry_sub(acc_lo[A], acc_lo[B]));
-      out_q[1] <= clamp_out(acc_hi[C], acc_hi[D], 1'b0, carry_add(acc_lo[C], acc_lo[D]));
-      out_q[2] <= clamp_out(acc_hi[A], acc_hi[B], 1'b0, carry_add(acc_lo[A], acc_lo[B]));
-      out_q[3] <= clamp_out(acc_hi[D], acc_hi[C], 1'b1, carry_sub(acc_lo[D], acc_lo[C]));
+      out_q <= out_next;
     end
   end
 
@@ -342,5 +336,7 @@ module mg_acq_band_edge
   assign block_o = block_q;
 
   `MG_ASSERT_NEVER(start_while_busy, start && busy_q, clk_i, rst_ni)
+  // The second squares read out_q, which must not be formed again meanwhile
+  `MG_ASSERT_NEVER(tail_overlap, tail_q[0] && tail_q[1], clk_i, rst_ni)
 
 endmodule
