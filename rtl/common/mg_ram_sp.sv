@@ -5,6 +5,8 @@
 module mg_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
+    // The area rule picks the macro unless the instance names one
+    parameter  int          MACRO  = mg_ram_pkg::pick_sp(DEPTH, WIDTH),
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -16,9 +18,8 @@ module mg_ram_sp #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  localparam int MACRO = mg_ram_pkg::pick_sp(DEPTH, WIDTH);
-
   `MG_ASSERT_INIT(size_legal, DEPTH >= 1 && WIDTH >= 1)
+  `MG_ASSERT_INIT(macro_legal, MACRO >= mg_ram_pkg::NO_MACRO && MACRO < mg_ram_pkg::SP_MACROS)
 
   if (MACRO == mg_ram_pkg::NO_MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
