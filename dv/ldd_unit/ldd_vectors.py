@@ -169,6 +169,12 @@ SCENARIOS = {
     "busy": lambda: [(2, 0, 1, 30, 8.0, "awgn")] * 6,
     # mixed traffic for resets, backpressure and aborts
     "random": None,
+    # a coded block stopped after 1 to 30 iterations, an uncoded block, and a
+    # clean rate 4/5 block that fills the other buffer while the uncoded one
+    # is read out
+    "share": lambda: [block for rate in (1, 2, 3) for max_iter in range(1, 31)
+                      for block in ((rate, 2, 0, max_iter, 0.0, "noise"), (0, 2, 0, 30, 8.0, "awgn"),
+                                    (3, 2, 0, 30, 8.0, "awgn"))],
 }
 
 

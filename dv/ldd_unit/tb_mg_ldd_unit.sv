@@ -70,6 +70,8 @@ module tb_mg_ldd_unit;
   int unc_count = 0;
   int drop_count = 0;
   longint worst_decode = 0;
+  int hold_decode = 0;
+  int hold_copy = 0;
 
   // Options
   string vectors;
@@ -81,6 +83,7 @@ module tb_mg_ldd_unit;
   int busy_test = 0;
   int inject = 0;
   int check_budget = 0;
+  int min_holds = 0;
   int max_outstanding = 2;
   bit after_reset = 0;
 
@@ -246,17 +249,11 @@ module tb_mg_ldd_unit;
     if (bit_b >= 0) flip_mask[bit_b] = 1'b1;
     forever begin
       @(negedge clk);
-      if (dut.cw_write[buffer] && dut.wr_col == 5'(addr)) break;
+      if (dut.wr_en && dut.wr_buf == 1'(buffer) && dut.wr_col == 5'(addr)) break;
     end
-    if (buffer == 0) begin
-      force dut.g_cw[0].u_buf.wdata_i = dut.wr_code ^ flip_mask;
-      @(negedge clk);
-      release dut.g_cw[0].u_buf.wdata_i;
-    end else begin
-      force dut.g_cw[1].u_buf.wdata_i = dut.wr_code ^ flip_mask;
-      @(negedge clk);
-      release dut.g_cw[1].u_buf.wdata_i;
-    end
+    force dut.u_cw.wdata_i = dut.wr_code ^ flip_mask;
+    @(negedge clk);
+    release dut.u_cw.wdata_i;
     $display("cycle %0d: codeword buffer %0d column %0d written with bits %0d %0d flipped", cycle,
              buffer, addr, bit_a, bit_b);
   endtask
@@ -295,6 +292,15 @@ module tb_mg_ldd_unit;
         timing_step.push_back(
             (iters_seen > 1) ? (last_iter_cycle - first_iter_cycle) / (iters_seen - 1) : 0);
       end
+    end
+  end
+
+  // Count codeword reads held for a column write, in decoding and in the
+  // read-out of uncoded blocks
+  always @(negedge clk) begin
+    if (rst_n && dut.u_ctrl.cw_hold) begin
+      if (dut.u_ctrl.state_q == 3'd4) hold_copy++;
+      else hold_decode++;
     end
   end
 
@@ -384,6 +390,7 @@ module tb_mg_ldd_unit;
     void'($value$plusargs("inject=%d", inject));
     void'($value$plusargs("check_budget=%d", check_budget));
     void'($value$plusargs("max_outstanding=%d", max_outstanding));
+    void'($value$plusargs("min_holds=%d", min_holds));
     read_vectors();
     $display("build %s, %0d lanes, llr gap %0d, header gap %0d, ready %0d%%",
              IS_SMALL ? "small" : "large", LDD_LANES, llr_gap, hdr_gap, ready_pct);
@@ -400,11 +407,11 @@ module tb_mg_ldd_unit;
     for (int index = 0; index < blocks.size(); index++) begin
       block_c b;
       b = blocks[index];
+      // Keep within the two buffers unless the test is about running out of them
+      while (max_outstanding > 0 && expected.size() >= max_outstanding) @(posedge clk);
       if (index > 0 && !after_reset) repeat (hdr_gap) @(posedge clk);
       if (after_reset) $display("cycle %0d: header in the first clock after reset", cycle);
       after_reset = 1'b0;
-      // Keep within the two buffers unless the test is about running out of them
-      while (max_outstanding > 0 && expected.size() >= max_outstanding) @(posedge clk);
       if (inject == 2 && index == 1) begin
         // double error in a column the first iteration writes
         wait (dut.u_ctrl.state_q == 1 && dut.u_ctrl.iss_iter_q == 2);
@@ -459,6 +466,13 @@ module tb_mg_ldd_unit;
     end
     if (inject == 3 && sec_count == 0) begin
       $display("ERROR: the codeword single error was not corrected");
+      errors++;
+    end
+    $display("codeword reads held for a column write: %0d in decoding, %0d in read-out",
+             hold_decode, hold_copy);
+    if (hold_decode < min_holds || hold_copy < min_holds) begin
+      $display("ERROR: fewer than %0d held reads of either kind, the shared port was not exercised",
+               min_holds);
       errors++;
     end
     if (busy_test && drop_count != 1) begin

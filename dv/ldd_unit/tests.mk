@@ -44,6 +44,22 @@ ldd_unit_budget_PRE := $(call ldd_vectors,ldd_unit_budget,budget)
 ldd_unit_budget_ARGS := +vectors=$(BUILD)/ldd_unit_budget +llr_gap=9 +hdr_gap=922 \
                         +max_outstanding=0 +check_budget=1
 
+# LLRs at one per clock while the other buffer is read, so column writes meet
+# codeword reads in decoding and in the read-out of uncoded blocks
+TESTS += ldd_unit_port_share
+ldd_unit_port_share_TOP := tb_mg_ldd_unit
+ldd_unit_port_share_FILES := $(LDD_UNIT_FILES)
+ldd_unit_port_share_PRE := $(call ldd_vectors,ldd_unit_port_share,share)
+ldd_unit_port_share_ARGS := +vectors=$(BUILD)/ldd_unit_port_share +llr_gap=0 +hdr_gap=30 \
+                            +max_outstanding=3 +min_holds=2
+
+TESTS += ldd_unit_port_share_small
+ldd_unit_port_share_small_TOP := tb_mg_ldd_unit
+ldd_unit_port_share_small_FILES := $(LDD_UNIT_SMALL_FILES)
+ldd_unit_port_share_small_PRE := $(call ldd_vectors,ldd_unit_port_share_small,share)
+ldd_unit_port_share_small_ARGS := +vectors=$(BUILD)/ldd_unit_port_share_small +llr_gap=0 \
+                                  +hdr_gap=30 +max_outstanding=3 +min_holds=1
+
 # Single and double errors in the posterior memory and a codeword buffer
 TESTS += ldd_unit_sec_post ldd_unit_ded_post ldd_unit_sec_cw ldd_unit_ded_cw
 ldd_unit_sec_post_TOP := tb_mg_ldd_unit

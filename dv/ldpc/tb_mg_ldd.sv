@@ -628,13 +628,14 @@ module tb_mg_ldd;
 
   // Compile the backdoor paths for the memory test alone, so that a renamed instance fails only that test
 `ifdef LDD_BACKDOOR
-  // Flip one or two bits of column 3 in both codeword buffers, group 4, LLR 1
+  // Flip one or two bits of column 3 in both codeword buffers, group 4, LLR 1.
+  // Buffer 1 starts at word 32 of the shared array.
   task automatic flip_codeword(bit both);
-    dut.g_cw[0].u_buf.g_macro.g_row[0].g_col[8].g_64x28.u_macro.u_model.mem[3][2] ^= 1'b1;
-    dut.g_cw[1].u_buf.g_macro.g_row[0].g_col[8].g_64x28.u_macro.u_model.mem[3][2] ^= 1'b1;
+    dut.u_cw.g_macro.g_row[0].g_col[0].g_64x256.u_macro.u_model.mem[3][226] ^= 1'b1;
+    dut.u_cw.g_macro.g_row[0].g_col[0].g_64x256.u_macro.u_model.mem[35][226] ^= 1'b1;
     if (both) begin
-      dut.g_cw[0].u_buf.g_macro.g_row[0].g_col[8].g_64x28.u_macro.u_model.mem[3][3] ^= 1'b1;
-      dut.g_cw[1].u_buf.g_macro.g_row[0].g_col[8].g_64x28.u_macro.u_model.mem[3][3] ^= 1'b1;
+      dut.u_cw.g_macro.g_row[0].g_col[0].g_64x256.u_macro.u_model.mem[3][227] ^= 1'b1;
+      dut.u_cw.g_macro.g_row[0].g_col[0].g_64x256.u_macro.u_model.mem[35][227] ^= 1'b1;
     end
   endtask
 

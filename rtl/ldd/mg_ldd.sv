@@ -43,7 +43,8 @@ module mg_ldd
   logic cw_rd_en;
   logic cw_rd_buf;
   logic [COL_W-1:0] cw_rd_col;
-  logic [1:0][CW_WORD_W-1:0] cw_rdata;
+  logic cw_req;
+  logic [CW_ADDR_W-1:0] cw_addr;
   logic [CW_WORD_W-1:0] cw_rd_data;
 
   // Decoder
@@ -117,29 +118,26 @@ module mg_ldd
       .dropped_busy_o (dropped_busy)
   );
 
-  // Each buffer is written by the input side or read by the decoder, never both
-  logic [1:0] cw_write;
-  logic [1:0] cw_read;
+  // Hold both buffers in one array, buffer number in the top address bit.
+  // Columns are written whole from the staging registers, so the macros need
+  // no write mask. A column write takes the port, and the decoder holds a
+  // codeword read that meets it for one clock.
+  assign cw_req  = wr_en || cw_rd_en;
+  assign cw_addr = wr_en ? {wr_buf, wr_col} : {cw_rd_buf, cw_rd_col};
 
-  for (genvar index = 0; index < 2; index++) begin : g_cw
-    assign cw_write[index] = wr_en && wr_buf == index[0];
-    assign cw_read[index]  = cw_rd_en && cw_rd_buf == index[0];
-
-    mg_ram_sp #(
-        .DEPTH(CW_DEPTH),
-        .WIDTH(CW_WORD_W)
-    ) u_buf (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (cw_write[index] || cw_read[index]),
-        .we_i   (cw_write[index]),
-        .addr_i (cw_write[index] ? wr_col : cw_rd_col),
-        .wdata_i(wr_code),
-        .rdata_o(cw_rdata[index])
-    );
-  end
-
-  assign cw_rd_data = cw_rdata[cw_rd_buf];
+  mg_ram_sp #(
+      .DEPTH(2 * CW_DEPTH),
+      .WIDTH(CW_WORD_W),
+      .MACRO(CW_MACRO)
+  ) u_cw (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (cw_req),
+      .we_i   (wr_en),
+      .addr_i (cw_addr),
+      .wdata_i(wr_code),
+      .rdata_o(cw_rd_data)
+  );
 
   mg_ldd_ctrl u_ctrl (
       .clk_i          (clk_i),
@@ -154,6 +152,7 @@ module mg_ldd
       .cw_rd_en_o     (cw_rd_en),
       .cw_rd_buf_o    (cw_rd_buf),
       .cw_rd_col_o    (cw_rd_col),
+      .cw_write_i     (wr_en),
       .bg1_o          (bg1),
       .zc_o           (zc),
       .last_pass_o    (last_pass),
@@ -287,7 +286,7 @@ module mg_ldd
   assign evt_o.sec_corrected = sec;
   assign evt_o.ded_detected = ded;
 
-  `MG_ASSERT_NEVER(port_conflict, |(cw_write & cw_read), clk_i, rst_ni)
+  `MG_ASSERT_NEVER(port_conflict, wr_en && cw_rd_en, clk_i, rst_ni)
 
   // The decode budget keeps a buffer free for every block in normal operation
   `MG_ASSERT_NEVER(no_busy_drop, dropped_busy, clk_i, rst_ni)

@@ -20,6 +20,7 @@ module mg_ldd_ctrl
     output logic                      cw_rd_en_o,
     output logic                      cw_rd_buf_o,
     output logic         [ COL_W-1:0] cw_rd_col_o,
+    input  logic                      cw_write_i,
     // block constants
     output logic                      bg1_o,
     output logic         [       6:0] zc_o,
@@ -85,6 +86,7 @@ module mg_ldd_ctrl
   logic iter1;
   logic iter_last;
   logic stop;
+  logic cw_hold;
   logic issue_decode;
   logic issue_copy;
   logic take;
@@ -135,11 +137,15 @@ module mg_ldd_ctrl
       && (iter_pass_i || done_iter_q + 1'b1 == max_iter_q);
   assign flush_o = stop;
 
+  // Give the codeword buffer port to a column write of the input side
+  assign cw_hold = cw_write_i && (state_q == ST_COPY ? !coded_q
+      : iter1 && cand.first_occ && cand.col >= COL_W'(2));
+
   // Issue when the column is not waiting for a write-back and the Q FIFO
   // has room for every pass of the item
   assign issue_decode = state_q == ST_DECODE && !stop && !iss_done_q && wait_q == '0
-      && !pending_q[cand.col] && credit_q + passes <= CREDIT_W'(QFIFO_DEPTH);
-  assign issue_copy = state_q == ST_COPY;
+      && !pending_q[cand.col] && credit_q + passes <= CREDIT_W'(QFIFO_DEPTH) && !cw_hold;
+  assign issue_copy = state_q == ST_COPY && !cw_hold;
   assign issue_o = issue_decode || issue_copy;
 
   always_comb begin
@@ -234,10 +240,12 @@ module mg_ldd_ctrl
           end
         end
         ST_COPY: begin
-          copy_col_q <= copy_col_q + 1'b1;
-          if (copy_col_q == cfg_q.info_cols - 1'b1) begin
-            tail_q  <= 2'(COPY_TAIL);
-            state_q <= ST_FINISH;
+          if (issue_copy) begin
+            copy_col_q <= copy_col_q + 1'b1;
+            if (copy_col_q == cfg_q.info_cols - 1'b1) begin
+              tail_q  <= 2'(COPY_TAIL);
+              state_q <= ST_FINISH;
+            end
           end
         end
         ST_FINISH: begin
@@ -320,6 +328,7 @@ module mg_ldd_ctrl
   `MG_ASSERT_NEVER(clear_without_pending,
                    clear_valid_i && !pending_q[clear_col_i] && state_q == ST_DECODE, clk_i, rst_ni)
   `MG_ASSERT_NEVER(done_outside_decode, iter_done_i && state_q != ST_DECODE, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(read_meets_write, cw_rd_en_o && cw_write_i, clk_i, rst_ni)
   `MG_ASSERT(copy_waits_for_output, !issue_copy || !out_busy_i, clk_i, rst_ni)
   `MG_ASSERT(iterations_bounded, done_iter_q <= max_iter_q, clk_i, rst_ni)
 

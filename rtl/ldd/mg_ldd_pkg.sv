@@ -36,6 +36,10 @@ package mg_ldd_pkg;
   localparam int unsigned COLS_BG2 = 22;
   localparam int unsigned COL_W = 5;
   localparam int unsigned CW_DEPTH = 32;
+  localparam int unsigned CW_ADDR_W = COL_W + 1;
+  // Use three wide macros for the codeword buffers, because the area rule's
+  // 26 narrow tiles per buffer are hard to place around the lanes
+  localparam int CW_MACRO = mg_ram_pkg::FAKERAM7_64X256;
   localparam int unsigned LAYERS = BG2_ROWS;
   localparam int unsigned LAYER_W = 4;
   localparam int unsigned EDGES = BG1_CIRCULANTS;
