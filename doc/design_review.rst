@@ -57,8 +57,8 @@ First review
    * - DR-8
      - A posterior memory in single-port macros needs a load pass and too many accesses, so 30 iterations miss the two-buffer deadline.
      - serious
-     - Posterior and check-message memories are banked register arrays, and the first iteration reads the codeword buffer. Deadline restated as 6,759 clocks.
-     - ``ldd_unit_budget``, ``ldpc_ldd_throughput`` (rate 1/2 K' = 1024 at 30 iterations, then uncoded K' = 512 at 25 Msym/s timing, no drop) and ``ldd_unit_cycles`` (clocks per rate and size class)
+     - Posterior and check-message memories are banked register arrays, and the first iteration reads the codeword buffer. Deadline restated as 6,759 clocks. The two codeword buffers share one single-port array, where a column write holds a codeword read for one clock.
+     - ``ldd_unit_budget``, ``ldpc_ldd_throughput`` (rate 1/2 K' = 1024 at 30 iterations, then uncoded K' = 512 at 25 Msym/s timing, no drop), ``ldd_unit_cycles`` (clocks per rate and size class) and ``ldd_unit_port_share`` (column writes at one LLR per clock during codeword reads)
    * - DR-9
      - A FER of 1e-2 through two full modems needs hours per point.
      - serious

@@ -164,16 +164,47 @@ in the same clock are illegal (assertion ``llr_with_header`` in
 Codeword buffers
 ----------------
 
-The two buffers are ``g_cw[0].u_buf`` and ``g_cw[1].u_buf`` in ``mg_ldd``,
-``mg_ram_sp`` instances of 32 words of 715 bits. Word c holds column c. Its
-13 groups of 55 bits (group g at bits [55g+54:55g]) each protect 8 LLRs with
-the Hsiao SECDED code of ``mg_secded_enc`` for 48 data bits: LLR of offset
-8g+j at bits [6j+5:6j] of the group, check bits at [54:48]. The RAM wrapper
-picks the macros. With the current selection each buffer is 26
-``fakeram7_64x28`` tiles, and tile t
-(``u_buf.g_macro.g_row[0].g_col[t].g_64x28.u_macro.u_model.mem[c]``) holds
-word bits [28t+27:28t]. A testbench that must not depend on the macro choice
-can force ``u_buf.wdata_i`` while the input side writes the word.
+The two buffers share one single-port array, ``u_cw`` in ``mg_ldd``, of 64
+words of 715 bits. Buffer b holds column c in word 32b + c. Its 13 groups of
+55 bits (group g at bits [55g+54:55g]) each protect 8 LLRs with the Hsiao
+SECDED code of ``mg_secded_enc`` for 48 data bits: LLR of offset 8g+j at bits
+[6j+5:6j] of the group, check bits at [54:48].
+
+The input side gathers each column in a staging register and writes it in one
+access, so the macros need no write mask and no read-modify-write. A column
+write always takes the port. When the decoder would read the codeword buffer
+in the same clock, it holds that read for one clock. A block writes at most
+28 columns (2 to 29), so its writes can add at most 28 clocks to the decode
+of the block before it, against a margin of more than 1,300 clocks in the
+budget below. The write side keeps its rate of one LLR per clock.
+
+The array is mapped to three ``fakeram7_64x256`` macros in both builds, which
+the instance names instead of leaving the choice to the RAM wrapper's area
+rule (that rule would take 26 ``fakeram7_64x28`` tiles per buffer). Macro t
+(``u_cw.g_macro.g_row[0].g_col[t].g_64x256.u_macro.u_model.mem[w]``) holds
+word bits [256t+255:256t], and the top 53 bits of the last macro are unused.
+The only other macros of the decoder belong to the Q FIFO of the write-back
+side, which the RAM wrapper maps to register files. Each build then has the
+macros below, as counted by ``make synth SYNTH_TOPS=mg_ldd``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Codeword buffers
+     - Q FIFO
+     - Total
+   * - large
+     - 3 ``fakeram7_64x256``
+     - 21 ``fakeregfile_32x46``
+     - 24
+   * - small
+     - 3 ``fakeram7_64x256``
+     - 3 ``fakeregfile_128x64``
+     - 6
+
+A testbench that must not depend on the macro choice can force
+``u_cw.wdata_i`` while the input side writes the word.
 
 Blocks are decoded in the order they arrived. A buffer is free again as soon
 as the decoder has read it for the last time, which for a coded block is the
@@ -355,7 +386,8 @@ The decoder reads one circulant per clock (large build). Its pipeline is:
 
 A circulant whose column still has a write-back in flight waits in S0 until
 that write-back has passed W2. The decoder then reads the column in the clock
-of the write, and the write is forwarded. Each layer's write-back starts once
+of the write, and the write is forwarded. A circulant that reads the codeword
+buffer also waits in S0 while the input side writes a column. Each layer's write-back starts once
 its last circulant has passed S6, so at a layer boundary the next layer waits
 on every column it shares with the previous one. To shorten the wait, the
 circulants of a row are issued in four groups, each in table order: columns
@@ -433,6 +465,11 @@ T=ldd_unit_cycles`` and ``T=ldd_unit_cycles_small``):
      - 5,431
      - 441
      - 13,305
+
+The table is measured with no block arriving during the decode. With LLRs
+arriving at one per clock, so that column writes hold codeword reads, no
+block at 30 iterations took more than one clock longer than in the table
+(``make test T=ldd_unit_port_share`` and ``T=ldd_unit_port_share_small``).
 
 An uncoded block takes 18 to 31 clocks from the start of its read-out to its
 last word when the output is not held. The budget is 6,759 clocks in the large build (a rate 1/2 K' = 1024
