@@ -35,8 +35,8 @@ the CRC byte selection into the CRC register; registering the frame's layout
 when the frame is taken should remove it. The named worst path moves between
 units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
 register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
-the clock (``make synth-unit U=<unit>``). Only ``mg_cs`` and ``mg_buf`` have
-been placed and routed. The equivalence check of routed netlists and the
+the clock (``make synth-unit U=<unit>``). Only ``mg_cs``, ``mg_buf`` and ``mg_ldd``
+have been placed and routed (large build). The equivalence check of routed netlists and the
 simulation of a synthesized netlist have not been run.
 
 Targets
