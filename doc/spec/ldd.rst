@@ -178,9 +178,9 @@ in the same clock, it holds that read for one clock. A block writes at most
 of the block before it, against a margin of more than 1,300 clocks in the
 budget below. The write side keeps its rate of one LLR per clock.
 
-The array is mapped to three ``fakeram7_64x256`` macros in both builds, which
-the instance names instead of leaving the choice to the RAM wrapper's area
-rule (that rule would take 26 ``fakeram7_64x28`` tiles per buffer). Macro t
+The array is mapped to three ``fakeram7_64x256`` macros in both builds. The
+instance names the macro, because the RAM wrapper's area rule would pick 26
+``fakeram7_64x28`` tiles, which are hard to place around the lanes. Macro t
 (``u_cw.g_macro.g_row[0].g_col[t].g_64x256.u_macro.u_model.mem[w]``) holds
 word bits [256t+255:256t], and the top 53 bits of the last macro are unused.
 The only other macros of the decoder belong to the Q FIFO of the write-back

@@ -37,8 +37,8 @@ package mg_ldd_pkg;
   localparam int unsigned COL_W = 5;
   localparam int unsigned CW_DEPTH = 32;
   localparam int unsigned CW_ADDR_W = COL_W + 1;
-  // Use three wide macros for the codeword buffers, because the area rule's
-  // 26 narrow tiles per buffer are hard to place around the lanes
+  // Name three wide macros for the codeword buffers, because the area rule
+  // picks 26 narrow tiles, which are hard to place around the lanes
   localparam int CW_MACRO = mg_ram_pkg::FAKERAM7_64X256;
   localparam int unsigned LAYERS = BG2_ROWS;
   localparam int unsigned LAYER_W = 4;
