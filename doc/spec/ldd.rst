@@ -174,9 +174,9 @@ The input side gathers each column in a staging register and writes it in one
 access, so the macros need no write mask and no read-modify-write. A column
 write always takes the port. When the decoder would read the codeword buffer
 in the same clock, it holds that read for one clock. A block writes at most
-28 columns (2 to 29), so its writes can add at most 28 clocks to the decode
-of the block before it, against a margin of more than 1,300 clocks in the
-budget below. The write side keeps its rate of one LLR per clock.
+28 columns, so its writes can add at most 28 clocks to the decode of the
+block before it, against a margin of more than 1,300 clocks in the budget
+below. The write side keeps its rate of one LLR per clock.
 
 The array is mapped to three ``fakeram7_64x256`` macros in both builds. The
 instance names the macro, because the RAM wrapper's area rule would pick 26
@@ -387,9 +387,10 @@ The decoder reads one circulant per clock (large build). Its pipeline is:
 A circulant whose column still has a write-back in flight waits in S0 until
 that write-back has passed W2. The decoder then reads the column in the clock
 of the write, and the write is forwarded. A circulant that reads the codeword
-buffer also waits in S0 while the input side writes a column. Each layer's write-back starts once
-its last circulant has passed S6, so at a layer boundary the next layer waits
-on every column it shares with the previous one. To shorten the wait, the
+buffer also waits in S0 while the input side writes a column. Each layer's
+write-back starts once its last circulant has passed S6, so at a layer
+boundary the next layer waits on every column it shares with the previous
+one. To shorten the wait, the
 circulants of a row are issued in four groups, each in table order: columns
 that only the next row also uses, columns that neither neighbour uses,
 columns that both use, and columns that only the previous row uses. Row 0
