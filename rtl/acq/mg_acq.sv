@@ -111,11 +111,15 @@ module mg_acq
   logic        [    TIME_W-1:0] settle_next;
   logic        [    TIME_W-1:0] settle_limit;
   logic        [    TIME_W-1:0] blind_limit;
+  logic                         step_wait_q;
   logic                         step_apply_q;
-  logic signed [     NCO_W-1:0] pull_high_q;
-  logic signed [     NCO_W-1:0] pull_low_q;
-  logic signed [     NCO_W+1:0] room_high_q;
-  logic signed [     NCO_W+1:0] room_low_q;
+  logic signed [     NCO_W-1:0] step_freq_q;
+  logic signed [     NCO_W-1:0] locate_freq_q;
+  logic                         locate_load_q;
+  logic        [    TIME_W-1:0] settle_limit_q;
+  logic        [    TIME_W-1:0] blind_limit_q;
+  logic        [     NCO_W-1:0] next_magnitude_q;
+  logic                         next_in_span_q;
 
   // Take a new rate or roll-off as a restart, except in the first clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,29 +213,87 @@ module mg_acq
   assign smooth_next = smooth_q + ((ratio - smooth_q) >>> 3);
   assign settled = (smooth_next < 17'(SETTLE_LOW)) && (smooth_next > -17'(SETTLE_LOW));
   assign settle_next = settle_time_q + (TIME_W'(32 * SAMPLE_UNITS) << decim_q);
-  assign settle_limit = TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
-  assign blind_limit = TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
+  assign settle_limit = settle_limit_q;
+  assign blind_limit = blind_limit_q;
   assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
                 && settle_next >= settle_limit;
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
-  assign step_freq = negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
+  assign step_freq = step_freq_q;
   assign step_offset = negative_q ? -$signed(magnitude_q) : $signed(magnitude_q);
   assign locate_in_span = locate_offset_q <= $signed(SPAN) && locate_offset_q >= -$signed(SPAN);
 
-  // Register the clamp bounds and the room left to them. The FLL steps at
-  // most once in 16 clocks and nothing else moves the frequency in a pull,
-  // so they are current whenever a step is taken (assertion pull_room_current).
+  // Form the bounds of a pull and the room left to them in two halves, the
+  // high half a clock after the low one. The FLL steps at most once in 16
+  // clocks and nothing else moves the frequency in a pull, so both are current
+  // whenever a step is taken (assertion pull_room_current).
+  localparam int unsigned HALF_W = NCO_W / 2;
+  localparam int unsigned ROOM_W = NCO_W + 2;
+  localparam logic signed [ROOM_W-1:0] BOUND_OFFSET[2] = '{ROOM_W'(LIMIT), -ROOM_W'(LIMIT)};
+
+  logic        [       HALF_W-1:0] bound_low_q  [2];
+  logic                            bound_carry_q[2];
+  logic        [       HALF_W-1:0] bound_high_q [2];
+  logic        [       HALF_W-1:0] room_low_q   [2];
+  logic signed [              2:0] room_carry_q [2];
+  logic signed [ROOM_W-HALF_W-1:0] room_high_q  [2];
+  logic signed [        NCO_W-1:0] pull_bound   [2];
+  logic signed [       ROOM_W-1:0] pull_room    [2];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pull_high_q <= '0;
-      pull_low_q  <= '0;
-      room_high_q <= '0;
-      room_low_q  <= '0;
+      for (int k = 0; k < 2; k++) begin
+        bound_low_q[k]   <= '0;
+        bound_carry_q[k] <= 1'b0;
+        bound_high_q[k]  <= '0;
+        room_low_q[k]    <= '0;
+        room_carry_q[k]  <= '0;
+        room_high_q[k]   <= '0;
+      end
     end else begin
-      pull_high_q <= entry_q + NCO_W'(LIMIT);
-      pull_low_q  <= entry_q - NCO_W'(LIMIT);
-      room_high_q <= (NCO_W + 2)'(entry_q) + (NCO_W + 2)'(LIMIT) - (NCO_W + 2)'(freq_q);
-      room_low_q  <= (NCO_W + 2)'(entry_q) - (NCO_W + 2)'(LIMIT) - (NCO_W + 2)'(freq_q);
+      for (int k = 0; k < 2; k++) begin
+        logic [HALF_W:0] bound_sum;
+        logic signed [HALF_W+2:0] room_sum;
+        bound_sum = (HALF_W + 1)'(entry_q[HALF_W-1:0]) + (HALF_W + 1)'(BOUND_OFFSET[k][HALF_W-1:0]);
+        room_sum = $signed((HALF_W + 3)'(entry_q[HALF_W-1:0])) +
+            $signed((HALF_W + 3)'(BOUND_OFFSET[k][HALF_W-1:0])) -
+            $signed((HALF_W + 3)'(freq_q[HALF_W-1:0]));
+        bound_low_q[k] <= bound_sum[HALF_W-1:0];
+        bound_carry_q[k] <= bound_sum[HALF_W];
+        bound_high_q[k] <= entry_q[NCO_W-1:HALF_W] + BOUND_OFFSET[k][NCO_W-1:HALF_W]
+            + HALF_W'(bound_carry_q[k]);
+        room_low_q[k] <= room_sum[HALF_W-1:0];
+        room_carry_q[k] <= room_sum[HALF_W+2:HALF_W];
+        room_high_q[k] <= (ROOM_W - HALF_W)'($signed(
+            entry_q[NCO_W-1:HALF_W]
+        )) + BOUND_OFFSET[k][ROOM_W-1:HALF_W] - (ROOM_W - HALF_W)'($signed(
+            freq_q[NCO_W-1:HALF_W]
+        )) + (ROOM_W - HALF_W)'(room_carry_q[k]);
+      end
+    end
+  end
+
+  // The high bound is index 0, the low one index 1
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      pull_bound[k] = {bound_high_q[k], bound_low_q[k]};
+      pull_room[k]  = {room_high_q[k], room_low_q[k]};
+    end
+  end
+
+  // Register the search step and the configured limits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_freq_q      <= '0;
+      next_magnitude_q <= '0;
+      next_in_span_q   <= 1'b0;
+      settle_limit_q   <= '0;
+      blind_limit_q    <= '0;
+    end else begin
+      step_freq_q <= negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
+      next_magnitude_q <= magnitude_q + step_size_q;
+      next_in_span_q <= magnitude_q + step_size_q <= SPAN;
+      settle_limit_q <= TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
+      blind_limit_q <= TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
     end
   end
 
@@ -280,11 +342,16 @@ module mg_acq
       locate_move_q   <= 1'b0;
       locate_end_q    <= 1'b0;
       locate_start_q  <= 1'b0;
+      step_wait_q     <= 1'b0;
       step_apply_q    <= 1'b0;
+      locate_freq_q   <= '0;
+      locate_load_q   <= 1'b0;
     end else begin
       start_q <= 1'b0;
       locate_start_q <= 1'b0;
-      step_apply_q <= 1'b0;
+      step_wait_q <= 1'b0;
+      step_apply_q <= step_wait_q && !restart_q && !(state_q == ACQ_TRACK && trk_loss_i);
+      locate_load_q <= 1'b0;
       if (state_q == ACQ_TRACK && trk_lock_i) begin
         good_q          <= freq_q;
         blind_handoff_q <= 1'b0;
@@ -303,6 +370,7 @@ module mg_acq
         blind_handoff_q <= 1'b0;
       end else if (fll_start) begin
         if (step_apply_q) freq_q <= step_freq;
+        if (locate_load_q) freq_q <= locate_freq_q;
         state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
         lost_q        <= '0;
         gear_q        <= '0;
@@ -310,8 +378,10 @@ module mg_acq
         smooth_q      <= '0;
         settle_time_q <= '0;
       end else begin
-        // Move to the search step chosen a clock before
+        // Move to the search step chosen two clocks before, or to the
+        // frequency that the locate step formed a clock before
         if (step_apply_q) freq_q <= step_freq;
+        if (locate_load_q) freq_q <= locate_freq_q;
 
         unique case (state_q)
           ACQ_SEARCH: begin
@@ -330,15 +400,15 @@ module mg_acq
               if (below_hail_q) begin
                 // Step the NCO after a dwell without detection
                 if (dwell_q == 5'(DWELL_BLOCKS - 1)) begin
-                  dwell_q      <= '0;
-                  step_apply_q <= 1'b1;
+                  dwell_q     <= '0;
+                  step_wait_q <= 1'b1;
                   if (magnitude_q == '0) begin
                     magnitude_q <= step_size_q;
                     negative_q  <= 1'b0;
                   end else if (!negative_q) begin
                     negative_q <= 1'b1;
-                  end else if (magnitude_q + step_size_q <= SPAN) begin
-                    magnitude_q <= magnitude_q + step_size_q;
+                  end else if (next_in_span_q) begin
+                    magnitude_q <= next_magnitude_q;
                     negative_q  <= 1'b0;
                   end else begin
                     magnitude_q <= '0;
@@ -366,10 +436,10 @@ module mg_acq
             if (fll_done && !(power_block && state_q == ACQ_PULL && !detect
                               && lost_q == 4'(LOST_BLOCKS - 1))) begin
               // Step the frequency and track how long it has settled
-              if ((NCO_W + 2)'(delta) > room_high_q) begin
-                freq_q <= pull_high_q;
-              end else if ((NCO_W + 2)'(delta) < room_low_q) begin
-                freq_q <= pull_low_q;
+              if (ROOM_W'(delta) > pull_room[0]) begin
+                freq_q <= pull_bound[0];
+              end else if (ROOM_W'(delta) < pull_room[1]) begin
+                freq_q <= pull_bound[1];
               end else begin
                 freq_q <= pulled;
               end
@@ -399,8 +469,9 @@ module mg_acq
           ACQ_LOCATE: begin
             if (locate_end_q) begin
               // Go to the step with the most band-edge power and start the FLL
-              freq_q <= entry_q + best_offset_q;
-              locate_end_q <= 1'b0;
+              locate_freq_q  <= entry_q + best_offset_q;
+              locate_load_q  <= 1'b1;
+              locate_end_q   <= 1'b0;
               locate_start_q <= 1'b1;
             end else if (rewind_q != '0) begin
               // Start from the lowest candidate
@@ -409,7 +480,8 @@ module mg_acq
             end else if (locate_move_q) begin
               // Move to the next candidate within the span, or pass it over
               if (locate_in_span) begin
-                freq_q <= entry_q + locate_offset_q;
+                locate_freq_q <= entry_q + locate_offset_q;
+                locate_load_q <= 1'b1;
                 locate_move_q <= 1'b0;
                 locate_count_q <= '0;
                 score_q <= '0;
@@ -462,8 +534,18 @@ module mg_acq
   `MG_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `MG_ASSERT(pull_room_current,
              fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) |-> $stable(freq_q)
-             && $stable(entry_q), clk_i, rst_ni)
+             && $stable(entry_q) && $past($stable(freq_q)) && $past($stable(entry_q)), clk_i,
+             rst_ni)
+  `MG_ASSERT(step_freq_current, step_apply_q || (power_block && state_q == ACQ_PULL) |-> $stable
+                                (magnitude_q) && $stable(negative_q) && $stable(entry_q), clk_i,
+             rst_ni)
+  `MG_ASSERT(
+      next_magnitude_current,
+      power_block && state_q == ACQ_SEARCH && below_hail_q && dwell_q == 5'(DWELL_BLOCKS - 1) |-> $stable
+      (magnitude_q) && $stable(step_size_q), clk_i, rst_ni)
   `MG_ASSERT_NEVER(step_apply_outside_search, step_apply_q && state_q != ACQ_SEARCH, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(locate_load_outside_locate, locate_load_q && state_q != ACQ_LOCATE, clk_i,
+                   rst_ni)
   `MG_ASSERT_NEVER(start_outside_track, start_q && state_q != ACQ_TRACK, clk_i, rst_ni)
   `MG_ASSERT(
       pull_within_limit,
