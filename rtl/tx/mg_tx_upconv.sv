@@ -184,19 +184,19 @@ module mg_tx_upconv
   localparam int unsigned MA_A_W = SUM_W + 1;
   localparam int unsigned MA_B_W = 14;
   logic signed [MA_A_W-1:0] ma_a;
-  logic signed [MA_B_W-1:0] ma_b;
+  logic signed [MA_A_W-1:0] ma_a_q;
+  logic signed [MA_B_W-1:0] ma_b_q;
   logic signed [MA_A_W+MA_B_W-1:0] ma_p;
 
-  always_comb begin
-    ma_a = MA_A_W'($signed(diff_i[1]));
-    ma_b = MA_B_W'(frac_i);
-    if (tok_q[4]) begin
-      ma_a = MA_A_W'($signed(diff_i[0]));
-    end else if (tok_q[6]) begin
-      ma_a = MA_A_W'(gain_q);
-      ma_b = MA_B_W'(env_q);
-    end
+  // Pick the operands a clock ahead where they are ready, so that only the
+  // first rail, which arrives in the clock of its product, goes through a
+  // multiplexer
+  always_ff @(posedge clk_i) begin
+    ma_a_q <= tok_q[5] ? MA_A_W'(gain_q) : MA_A_W'($signed(diff_i[1]));
+    ma_b_q <= tok_q[5] ? MA_B_W'(env_q) : MA_B_W'(frac_i);
   end
+
+  assign ma_a = tok_q[4] ? MA_A_W'($signed(diff_i[0])) : ma_a_q;
 
   mg_mult #(
       .A_W(MA_A_W),
@@ -204,7 +204,7 @@ module mg_tx_upconv
   ) u_mul_interp (
       .clk_i(clk_i),
       .a_i  (ma_a),
-      .b_i  (ma_b),
+      .b_i  (ma_b_q),
       .p_o  (ma_p)
   );
 
