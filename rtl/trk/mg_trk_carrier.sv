@@ -60,6 +60,8 @@ module mg_trk_carrier
   logic signed [PHASE_W-1:0] dev_q;
   logic signed [PHASE_W-1:0] freq_old_q;
   logic signed [PHASE_W-1:0] correction_q;
+  logic signed [PHASE_W-1:0] room_high_q;
+  logic signed [PHASE_W-1:0] room_low_q;
   logic [3:0] pipe_q;
   logic [RATE_DIV_W-1:0] rate_div;
 
@@ -102,9 +104,13 @@ module mg_trk_carrier
   assign offload = pipe_q[2] && lock_o && holdoff_q == '0 && offload_due_q;
   assign offload_up = !freq_q[PHASE_W-1];
 
-  // Data registers of the update. The offload test reads f a clock early.
+  // Data registers of the update. The offload test reads f a clock early,
+  // and so does the limit of the integrator, which compares the increment
+  // with the room left to the limits (assertion room_current).
   always_ff @(posedge clk_i) begin
     offload_due_q <= freq_abs >= threshold_q;
+    room_high_q   <= FREQ_LIMIT - freq_q;
+    room_low_q    <= -FREQ_LIMIT - freq_q;
     if (pd_valid_i) begin
       prop_q <= PHASE_W'(err_shifted >>> kp_i);
       if (inc > ERR_SHIFTED_W'(INC_LIMIT)) begin
@@ -140,9 +146,9 @@ module mg_trk_carrier
 
       // Integrate
       if (pipe_q[0]) begin
-        if (freq_sum > (INC_W + 1)'(FREQ_LIMIT)) begin
+        if (PHASE_W'(inc_q) > room_high_q) begin
           freq_q <= FREQ_LIMIT;
-        end else if (freq_sum < -(INC_W + 1)'(FREQ_LIMIT)) begin
+        end else if (PHASE_W'(inc_q) < room_low_q) begin
           freq_q <= -FREQ_LIMIT;
         end else begin
           freq_q <= PHASE_W'(freq_sum);
@@ -290,6 +296,7 @@ module mg_trk_carrier
   assign freq_o = 24'(freq_q >>> 8);
 
   `MG_ASSERT(freq_bounded, freq_q <= FREQ_LIMIT && freq_q >= -FREQ_LIMIT, clk_i, rst_ni)
+  `MG_ASSERT(room_current, pipe_q[0] |-> $stable(freq_q), clk_i, rst_ni)
   `MG_ASSERT_NEVER(offload_during_update, offload && (pd_valid_i || pipe_q[0]), clk_i, rst_ni)
   `MG_ASSERT_NEVER(loss_while_unlocked, loss_o && lock_o, clk_i, rst_ni)
 
