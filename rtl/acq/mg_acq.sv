@@ -115,7 +115,11 @@ module mg_acq
   logic                         step_apply_q;
   logic signed [     NCO_W-1:0] step_freq_q;
   logic signed [     NCO_W-1:0] locate_freq_q;
-  logic                         locate_load_q;
+  logic signed [     NCO_W-1:0] best_freq_q;
+  logic signed [     NCO_W-1:0] locate_up_q;
+  logic signed [     NCO_W-1:0] locate_down_q;
+  logic                         locate_in_span_q;
+  logic                         locate_hold_q;
   logic        [    TIME_W-1:0] settle_limit_q;
   logic        [    TIME_W-1:0] blind_limit_q;
   logic        [     NCO_W-1:0] next_magnitude_q;
@@ -280,16 +284,26 @@ module mg_acq
     end
   end
 
-  // Register the search step and the configured limits
+  // Register the search and locate steps and the configured limits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_freq_q      <= '0;
+      locate_freq_q    <= '0;
+      best_freq_q      <= '0;
+      locate_up_q      <= '0;
+      locate_down_q    <= '0;
+      locate_in_span_q <= 1'b0;
       next_magnitude_q <= '0;
       next_in_span_q   <= 1'b0;
       settle_limit_q   <= '0;
       blind_limit_q    <= '0;
     end else begin
       step_freq_q <= negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
+      locate_freq_q <= entry_q + locate_offset_q;
+      best_freq_q <= entry_q + best_offset_q;
+      locate_up_q <= locate_offset_q + $signed(step_size_q);
+      locate_down_q <= locate_offset_q - $signed(step_size_q);
+      locate_in_span_q <= locate_in_span;
       next_magnitude_q <= magnitude_q + step_size_q;
       next_in_span_q <= magnitude_q + step_size_q <= SPAN;
       settle_limit_q <= TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
@@ -344,14 +358,13 @@ module mg_acq
       locate_start_q  <= 1'b0;
       step_wait_q     <= 1'b0;
       step_apply_q    <= 1'b0;
-      locate_freq_q   <= '0;
-      locate_load_q   <= 1'b0;
+      locate_hold_q   <= 1'b0;
     end else begin
       start_q <= 1'b0;
       locate_start_q <= 1'b0;
       step_wait_q <= 1'b0;
       step_apply_q <= step_wait_q && !restart_q && !(state_q == ACQ_TRACK && trk_loss_i);
-      locate_load_q <= 1'b0;
+      locate_hold_q <= 1'b0;
       if (state_q == ACQ_TRACK && trk_lock_i) begin
         good_q          <= freq_q;
         blind_handoff_q <= 1'b0;
@@ -370,7 +383,6 @@ module mg_acq
         blind_handoff_q <= 1'b0;
       end else if (fll_start) begin
         if (step_apply_q) freq_q <= step_freq;
-        if (locate_load_q) freq_q <= locate_freq_q;
         state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
         lost_q        <= '0;
         gear_q        <= '0;
@@ -378,16 +390,15 @@ module mg_acq
         smooth_q      <= '0;
         settle_time_q <= '0;
       end else begin
-        // Move to the search step chosen two clocks before, or to the
-        // frequency that the locate step formed a clock before
+        // Move to the search step chosen two clocks before
         if (step_apply_q) freq_q <= step_freq;
-        if (locate_load_q) freq_q <= locate_freq_q;
 
         unique case (state_q)
           ACQ_SEARCH: begin
             if (power_block && below_hail_q && detect) begin
               // Measure the steps around this one before the FLL starts
               state_q         <= ACQ_LOCATE;
+              locate_hold_q   <= 1'b1;
               locate_offset_q <= step_offset;
               best_offset_q   <= step_offset;
               locate_index_q  <= '0;
@@ -467,21 +478,23 @@ module mg_acq
             end
           end
           ACQ_LOCATE: begin
-            if (locate_end_q) begin
+            // Wait a clock after every move of the candidate, so that the
+            // sums above are formed from it
+            if (locate_hold_q) begin
+            end else if (locate_end_q) begin
               // Go to the step with the most band-edge power and start the FLL
-              locate_freq_q  <= entry_q + best_offset_q;
-              locate_load_q  <= 1'b1;
-              locate_end_q   <= 1'b0;
+              freq_q <= best_freq_q;
+              locate_end_q <= 1'b0;
               locate_start_q <= 1'b1;
             end else if (rewind_q != '0) begin
               // Start from the lowest candidate
-              locate_offset_q <= locate_offset_q - $signed(step_size_q);
+              locate_offset_q <= locate_down_q;
+              locate_hold_q <= 1'b1;
               rewind_q <= rewind_q - 1'b1;
             end else if (locate_move_q) begin
               // Move to the next candidate within the span, or pass it over
-              if (locate_in_span) begin
-                locate_freq_q <= entry_q + locate_offset_q;
-                locate_load_q <= 1'b1;
+              if (locate_in_span_q) begin
+                freq_q <= locate_freq_q;
                 locate_move_q <= 1'b0;
                 locate_count_q <= '0;
                 score_q <= '0;
@@ -489,7 +502,8 @@ module mg_acq
                 locate_move_q <= 1'b0;
                 locate_end_q  <= 1'b1;
               end else begin
-                locate_offset_q <= locate_offset_q + $signed(step_size_q);
+                locate_offset_q <= locate_up_q;
+                locate_hold_q   <= 1'b1;
                 locate_index_q  <= locate_index_q + 1'b1;
               end
             end else if (fll_done) begin
@@ -499,6 +513,7 @@ module mg_acq
                 score_q <= score_q + 13'(fll_level);
               end
               if (locate_count_q == 2'(LOCATE_SKIP + LOCATE_BLOCKS - 1)) begin
+                locate_hold_q <= 1'b1;
                 if (score_q + 13'(fll_level) > best_score_q) begin
                   best_score_q  <= score_q + 13'(fll_level);
                   best_offset_q <= locate_offset_q;
@@ -506,7 +521,7 @@ module mg_acq
                 if (locate_index_q == 4'(LOCATE_STEPS - 1)) begin
                   locate_end_q <= 1'b1;
                 end else begin
-                  locate_offset_q <= locate_offset_q + $signed(step_size_q);
+                  locate_offset_q <= locate_up_q;
                   locate_index_q  <= locate_index_q + 1'b1;
                   locate_move_q   <= 1'b1;
                 end
@@ -544,8 +559,9 @@ module mg_acq
       power_block && state_q == ACQ_SEARCH && below_hail_q && dwell_q == 5'(DWELL_BLOCKS - 1) |-> $stable
       (magnitude_q) && $stable(step_size_q), clk_i, rst_ni)
   `MG_ASSERT_NEVER(step_apply_outside_search, step_apply_q && state_q != ACQ_SEARCH, clk_i, rst_ni)
-  `MG_ASSERT_NEVER(locate_load_outside_locate, locate_load_q && state_q != ACQ_LOCATE, clk_i,
-                   rst_ni)
+  `MG_ASSERT(locate_sums_current, state_q == ACQ_LOCATE && !locate_hold_q |-> $stable
+                                  (locate_offset_q) && $stable(best_offset_q) && $stable(entry_q)
+                                  && $stable(step_size_q), clk_i, rst_ni)
   `MG_ASSERT_NEVER(start_outside_track, start_q && state_q != ACQ_TRACK, clk_i, rst_ni)
   `MG_ASSERT(
       pull_within_limit,
