@@ -30,6 +30,8 @@ module mg_mac
     /* verilator lint_off UNUSEDSIGNAL */
     input  mg_tx_evt_t                    tx_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          tx_taken_i,
+    input  logic                          tx_taken_ctrl_i,
     output mg_phy_cfg_t                   tx_phy_o,
     output mg_phy_cfg_t                   rx_phy_o,
     output logic                          tx_enable_o,
@@ -78,13 +80,13 @@ module mg_mac
     logic               confirming;
     logic               want;
     logic [TIMER_W-1:0] silence;
+    logic [TIMER_W-1:0] turn_wait;
     logic [TIMER_W-1:0] phase;
     logic [TIMER_W-1:0] watchdog;
     turn_e              turn;
     logic [15:0]        blocks;
     logic [2:0]         prop_left;
     logic               switch_after_send;
-    logic [1:0]         sent_wait;
     answer_e            answer;
     logic               burst_words;
     mg_rate_e           rate;
@@ -123,6 +125,11 @@ module mg_mac
   logic                                     repropose;
   logic                                     adapt_now;
   logic                                     send_burst;
+  logic                                     track;
+  logic                                     word_sent;
+  logic                                     word_on_air;
+  logic                                     responder_pause;
+  logic          [                     1:0] blocks_after;
   logic                                     caller;
   logic          [                     3:0] rx_type;
   mg_session_t                              rx_session;
@@ -192,7 +199,7 @@ module mg_mac
       .airtime_us_o    (airtime)
   );
 
-  // Words to send
+  // Words to send, and when the last word followed has left on air
   mg_fifo #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(CW_W)
@@ -208,6 +215,23 @@ module mg_mac
       .count_o     (fifo_count)
   );
 
+  mg_mac_track #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_track (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .track_i        (track),
+      .fifo_count_i   (fifo_count),
+      .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
+      .tx_taken_i     (tx_taken_i),
+      .tx_taken_ctrl_i(tx_taken_ctrl_i),
+      .blk_start_i    (tx_evt_i.blk_start),
+      .blk_done_i     (tx_evt_i.blk_done),
+      .sent_o         (word_sent),
+      .on_air_o       (word_on_air),
+      .blocks_after_o (blocks_after)
+  );
+
   always_comb begin
     state_d = state_q;
     push = 1'b0;
@@ -221,12 +245,19 @@ module mg_mac
     repropose = 1'b0;
     adapt_now = 1'b0;
     send_burst = 1'b0;
+    track = 1'b0;
 
-    // Count contact, the phase timer and the watchdog
+    // Count contact, the phase timer and the watchdog. Silence adds up over
+    // the turns of the peer, and the turn wait starts again at each pass.
     if (hdr_valid_i) begin
       state_d.silence = '0;
     end else if (us_tick_i && state_q.silence != '1 && !(holding && !state_q.in_use.full_duplex)) begin
       state_d.silence = state_q.silence + 1'b1;
+    end
+    if (hdr_valid_i) begin
+      state_d.turn_wait = '0;
+    end else if (us_tick_i && state_q.turn_wait != '1 && !holding) begin
+      state_d.turn_wait = state_q.turn_wait + 1'b1;
     end
     if (us_tick_i && state_q.phase != '1) state_d.phase = state_q.phase + 1'b1;
     if (us_tick_i && (in_session || state_q.state == MAC_HAIL) && state_q.state != MAC_RUN
@@ -357,8 +388,10 @@ module mg_mac
       MAC_WAIT: begin
       end
 
+      // Leave once the teardown word is on air, or after a recovery time
       MAC_ENDING: begin
-        if (fifo_empty && !mac_cw_valid_o && state_q.phase >= 24'd2) begin
+        if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2
+            || state_q.phase >= cfg_q.recovery_us) begin
           state_d.state = MAC_OFF;
           state_d.want  = cfg_q.auto_rehail || !caller;
           state_d.turn  = TURN_NONE;
@@ -404,13 +437,9 @@ module mg_mac
       end
     end
 
-    // Responder: switch two blocks after the accept has gone out
-    if (state_q.switch_after_send && fifo_empty && !mac_cw_valid_o && tx_evt_i.blk_done) begin
-      state_d.sent_wait = state_q.sent_wait + 1'b1;
-    end
-    if (state_q.switch_after_send && state_q.sent_wait >= 2'd2) begin
+    // Responder: switch once the block that carries the accept has left
+    if (state_q.switch_after_send && word_sent) begin
       state_d.switch_after_send = 1'b0;
-      state_d.sent_wait = '0;
       state_d.state = MAC_SWITCH;
       if (state_q.state == MAC_RUN) state_d.committed = state_q.in_use;
       state_d.in_use = state_q.target;
@@ -551,7 +580,7 @@ module mg_mac
             push_word = word(CW_ACCEPT, state_q.session, {1'b1, state_q.tag, 3'd0, 18'd0});
             state_d.answer = ANS_NONE;
             state_d.switch_after_send = 1'b1;
-            state_d.sent_wait = '0;
+            track = 1'b1;
           end
           ANS_REJECT: begin
             push = 1'b1;
@@ -565,16 +594,18 @@ module mg_mac
     end
     if (state_q.turn == TURN_SENDING && !state_q.in_use.full_duplex && fifo_empty && !push
         && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
+        && word_sent && !state_q.switch_after_send
         && (state_q.state != MAC_RUN || state_q.blocks >= cfg_q.burst_blocks)) begin
       push = 1'b1;
       push_word = word(CW_TURN, state_q.session, 24'h80_0000);
+      track = 1'b1;
       state_d.turn = TURN_PASSING;
       state_d.blocks = '0;
     end
-    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && state_q.blocks >= 16'd2)
-    begin
+    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && word_sent
+        && blocks_after >= 2'd2) begin
       state_d.turn = TURN_NONE;
-      state_d.silence = '0;
+      state_d.turn_wait = '0;
     end
     if (state_q.turn == TURN_NONE && !state_q.in_use.full_duplex
         && state_q.state inside {MAC_HAIL, MAC_PROPOSE, MAC_WAIT, MAC_SWITCH, MAC_RUN, MAC_LISTEN})
@@ -583,8 +614,9 @@ module mg_mac
           && (rx_session == state_q.session || state_q.state == MAC_LISTEN)) begin
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
-        state_d.burst_words = state_q.burst_words || state_q.state == MAC_WAIT;
-      end else if (caller && state_q.silence >= cfg_q.turn_timeout_us) begin
+        state_d.burst_words = state_q.burst_words
+                            || state_q.state inside {MAC_WAIT, MAC_HAIL, MAC_PROPOSE};
+      end else if (caller && state_q.turn_wait >= cfg_q.turn_timeout_us) begin
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
         state_d.burst_words = 1'b1;
@@ -592,12 +624,16 @@ module mg_mac
     end
     if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
 
-    // A caller that switches holds the turn first on the new parameters
-    if (restart && caller) begin
+    // A caller that switches holds the turn first on the new parameters, but
+    // keeps silent before it hails
+    if (restart && caller && state_d.state != MAC_QUIET) begin
       state_d.turn   = TURN_SENDING;
       state_d.blocks = '0;
     end
     if (restart && !caller && !state_d.in_use.full_duplex) state_d.turn = TURN_NONE;
+
+    // Count silence from the restart of the receiver
+    if (restart) state_d.silence = '0;
 
     // End the session, send a teardown where the cause asks for one
     if (end_now && in_session || end_now && state_q.state == MAC_HAIL) begin
@@ -610,6 +646,7 @@ module mg_mac
       if (end_cause != END_PEER && end_cause != END_NEW_SESSION && push_ready && !push) begin
         push = 1'b1;
         push_word = word(CW_TEARDOWN, state_q.session, {end_cause, 21'd0});
+        track = 1'b1;
       end
       // a new session follows at once on the responder
       if (end_cause == END_NEW_SESSION) begin
@@ -669,8 +706,17 @@ module mg_mac
 
   assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
   assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
-  assign tx_enable_o = state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
-                     : state_q.turn != TURN_NONE || state_q.state == MAC_ENDING && !fifo_empty;
+  // A responder stops transmitting at the end of the block that carries its
+  // accept, and after the switch stays off until it hears the caller on the
+  // new parameters. The caller's receiver then restarts on silence and detects
+  // the responder's lead-in as the start of a burst. The enable falls while
+  // that block is on air, because the transmitter samples it at boundaries.
+  assign responder_pause = !caller && (state_q.switch_after_send && word_on_air
+                                       || state_q.state == MAC_SWITCH && !state_q.heard);
+  assign tx_enable_o = !responder_pause
+                       && (state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
+                           : state_q.turn != TURN_NONE
+                             || state_q.state == MAC_ENDING && !(fifo_empty && word_sent));
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
 
