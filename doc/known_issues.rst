@@ -14,14 +14,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``link_arq``
-     - Seed 2 fails in the phase where one frame is lost until the hold must time out. The testbench's sender model applies a flagged go-back when it sees the ``go_back`` event, one clock after ``mg_arq`` applied it, so a hand-over of the resume frame in the clock between comes after the go-back in the unit and before it in the model. The link chapter now states when a PLCW is applied and that ``evt_o`` is registered, and the model has to follow it.
+   * - ``link_arq_long`` (seed 13, outside ``make test``)
+     - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
-   * - ``top_large_registers``, ``top_small_registers``
-     - The register port takes a request offered in the first clock after the two-clock release one clock late. The host unit holds its readies low for one clock after its own reset, on top of the two synchronizer clocks, so the interface document and the host chapter disagree.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
@@ -37,8 +35,8 @@ the CRC byte selection into the CRC register; registering the frame's layout
 when the frame is taken should remove it. The named worst path moves between
 units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
 register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
-the clock (``make synth-unit U=<unit>``). Only ``mg_cs`` and ``mg_buf`` have
-been placed and routed. The equivalence check of routed netlists and the
+the clock (``make synth-unit U=<unit>``). Only ``mg_cs``, ``mg_buf`` and ``mg_ldd``
+have been placed and routed (large build). The equivalence check of routed netlists and the
 simulation of a synthesized netlist have not been run.
 
 Targets
@@ -53,7 +51,7 @@ Link layer not yet built
 ------------------------
 
 * ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch.
-* The frame tables of ``mg_arq`` (SEQ frames held, frames waiting for delivery, EXP queues, pending buffer transfers) are plain flip-flops. Only the protocol state of ``mg_arq`` and ``mg_mac`` is triplicated.
+* Only the protocol state of ``mg_mac`` is triplicated. Its configuration copy, the word unit's registers and its output pulses (943 flip-flops in the large build, counted by ``make elab``) are plain flip-flops, so an upset there can change a parameter in use or end a session. Every flip-flop of ``mg_arq`` is voted.
 * Bursts, turns and lead-ins of ``mg_mac`` have run only against the channel model of its unit test, not against ``mg_tx`` and ``mg_acq``.
 
 Verification not yet built

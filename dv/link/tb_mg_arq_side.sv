@@ -185,7 +185,6 @@ module tb_mg_arq_side #(
   int unsigned       send_fixed;
   int unsigned       acks_during_fetch;
   int unsigned       acks_during_send;
-  bit                timer_could_run;
   bit                request_open;
   bit                plcw_offered;
   mg_seq_t           history_nr              [       3];
@@ -347,7 +346,7 @@ module tb_mg_arq_side #(
       txq_valid <= 1'b0;
       tx_done_ready <= 1'b0;
     end else begin
-      if (txq_valid && txq_ready) sender.queue(contents[txq_buffers.pop_front()]);
+      if (txq_valid && txq_ready) void'(txq_buffers.pop_front());
       txq_valid <= txq_buffers.size() > 0;
       if (txq_buffers.size() > 0) begin
         txq <= '{
@@ -529,7 +528,6 @@ module tb_mg_arq_side #(
       link_frame        frame;
       link_frame        on_air;
       bit               aborted;
-      send_kind_e       kind;
       @(posedge clk_i);
       frame_req_ready <= 1'b0;
       request_open = 1'b0;
@@ -540,8 +538,6 @@ module tb_mg_arq_side #(
       frame_req_ready <= 1'b0;
       request = frame_req;
       request_open = 1'b1;
-      last_take_seq = frame_req.seq;
-      last_take_at = cycle;
       frame = contents[request.buf_id];
 
       // The request must name the stored frame and the sender's next choice
@@ -552,10 +548,6 @@ module tb_mg_arq_side #(
       on_air = frame.copy();
       on_air.seq = request.seq;
       on_air.session = request.session;
-      kind = sender.sent(on_air);
-      if (kind == SEND_WRONG)
-        fail($sformatf("request for %s taken out of turn", on_air.describe()));
-      if (kind == SEND_AGAIN) seq_resent++;
 
       // Send begin, the read, and the frame on air unless it is aborted
       begin_request.op = BUF_OP_SEND_BEGIN;
@@ -587,11 +579,7 @@ module tb_mg_arq_side #(
           to_peer.push_back('{due: cycle + air_delay, frame: on_air, word: '0});
         end
       end
-      if (aborted) begin
-        aborts++;
-        last_abort_at = cycle;
-        sender.aborted(on_air);
-      end
+      if (aborted) aborts++;
       @(negedge clk_i);
       frame_done_valid <= 1'b1;
       frame_done <= '{buf_id: request.buf_id, aborted: aborted};
@@ -604,20 +592,24 @@ module tb_mg_arq_side #(
     if (sender != null && sender.exp_queued.size() == 0) exp_waiting_since = cycle;
   end
 
-  // A request is the sender's choice in the clock it is first offered
-  bit              offer_open;
+  // ---------------------------------------------------------------------------
+  // Sender model, stepped in the clock order of the link chapter
+  // ---------------------------------------------------------------------------
 
-  mg_seq_t         flag_vr;
-  bit              flag_noted;
-  longint unsigned flag_noted_at;
-  longint unsigned last_abort_at;
-  longint unsigned last_timeout_at;
-  mg_seq_t         held_flag_vr;
-  mg_seq_t         last_take_seq;
-  longint unsigned last_take_at;
-  longint unsigned held_flag_at;
-
-  link_frame       choices         [3];
+  // The unit registers a received control word and applies it one clock
+  // later. In one clock it applies the hand-over of the offered request,
+  // frame_done, the PLCW and then the sender timer, and evt_o shows the timer
+  // one clock after that. The model therefore takes the timeout of the
+  // previous clock first, then the hand-over, frame_done and the PLCW of this
+  // clock. A request first offered in this clock was chosen in the previous
+  // one, from the pointers after every event before it.
+  bit                   offer_open;
+  link_frame            last_choice;
+  bit                   last_timer_runs;
+  bit                   plcw_due;
+  logic      [CW_W-1:0] plcw_word;
+  link_frame            model_sending;
+  bit                   flag_back_due;
 
   function automatic bit offer_agrees(link_frame want);
     return want != null && frame_req.ftype == want.ftype && frame_req.len == want.len
@@ -627,66 +619,87 @@ module tb_mg_arq_side #(
   always @(posedge clk_i) begin
     if (!rst_ni || sender == null) begin
       offer_open = 1'b0;
-      choices = '{null, null, null};
+      last_choice = null;
+      last_timer_runs = 1'b0;
+      plcw_due = 1'b0;
+      model_sending = null;
+      flag_back_due = 1'b0;
     end else begin
-      // An offer was decided on the state of one of the last clocks
+      // Timer expiry of the previous clock
+      if (evt.timeout) begin
+        timeouts++;
+        if (!last_timer_runs)
+          fail("sender timeout while no frame was unacknowledged or a go-back was pending");
+        sender.timeout();
+      end
+
+      // Every go-back event follows a flagged go-back or an expiry of the previous clock
+      if (evt.go_back && !evt.timeout && !flag_back_due)
+        fail("go-back with no timeout or flagged PLCW behind it");
+      if (flag_back_due && !evt.go_back) fail("flagged PLCW not acted on");
+      flag_back_due = 1'b0;
+      if (retx_limit && !sender.limit_reached)
+        fail("retransmission limit while the model is below it");
+      if (retx_limit) limits++;
+
+      // A request first offered now names the choice of the previous clock
       if (frame_req_valid && !offer_open) begin
         automatic bit dropped_exp_offer = 1'b0;
         foreach (sender.exp_dropped[index])
         if (offer_agrees(sender.exp_dropped[index])) dropped_exp_offer = 1'b1;
-        if (!offer_agrees(
-                sender.choice()
-            ) && !offer_agrees(
-                choices[0]
-            ) && !offer_agrees(
-                choices[1]
-            ) && !offer_agrees(
-                choices[2]
-            ) && !dropped_exp_offer) begin
+        if (!offer_agrees(last_choice) && !dropped_exp_offer) begin
           fail($sformatf(
                "sender offers %s seq %0d len %0d, the model chooses %s",
                frame_req.ftype == FRAME_EXP ? "EXP" : "SEQ",
                frame_req.seq,
                frame_req.len,
-               choices[0] == null ? "nothing" : choices[0].describe()
+               last_choice == null ? "nothing" : last_choice.describe()
                ));
         end
-        offer_open = 1'b1;
       end
-      if (frame_req_valid && frame_req_ready) offer_open = 1'b0;
+      offer_open = frame_req_valid && !frame_req_ready;
 
-      // Events of this clock: PLCWs first, then the unit's own go-backs
-      if (rx_cw_valid) peer_plcw(rx_cw);
-      if (evt.timeout) begin
-        last_timeout_at = cycle;
-        timeouts++;
-        if (!timer_could_run)
-          fail("sender timeout while no frame was unacknowledged or a go-back was pending");
-        sender.timeout();
-      end else if (evt.go_back) begin
-        // A timeout and a flag held until then may meet in either order
-        if (flag_noted) sender.flag_go_back(flag_vr);
-        else if (cycle - last_timeout_at <= 4 && cycle - held_flag_at <= 4) begin
-          // It merges with the go-back of the timeout when that frame was just requested
-          if (last_take_seq == held_flag_vr && cycle - last_take_at <= 6) begin
-            sender.hold = 1'b1;
-            sender.hold_vr = held_flag_vr;
-          end else if (!(sender.go_back_pending && sender.ns == held_flag_vr)) begin
-            sender.flag_go_back(held_flag_vr);
-          end
-        end else if (cycle - last_abort_at > 8)
-          fail("go-back with no timeout, flagged PLCW or abort behind it");
-        flag_noted = 1'b0;
+      // The choice and the timer condition of this clock
+      last_choice = sender.choice();
+      last_timer_runs = sender.timer_runs();
+
+      // Hand-over of the offered request
+      if (frame_req_valid && frame_req_ready) begin
+        automatic link_frame  frame = contents[frame_req.buf_id];
+        automatic send_kind_e kind;
+        model_sending = null;
+        if (frame != null) begin
+          model_sending = frame.copy();
+          model_sending.seq = frame_req.seq;
+          model_sending.session = frame_req.session;
+          kind = sender.sent(model_sending);
+          if (kind == SEND_WRONG)
+            fail($sformatf("request for %s taken out of turn", model_sending.describe()));
+          if (kind == SEND_AGAIN) seq_resent++;
+        end
       end
-      if (flag_noted && cycle - flag_noted_at > 8) begin
-        fail($sformatf("flagged PLCW with V(R) %0d not acted on", flag_vr));
-        flag_noted = 1'b0;
+
+      // frame_done of the frame being sent
+      if (frame_done_valid && frame_done.aborted && model_sending != null) begin
+        sender.aborted(model_sending);
       end
-      timer_could_run = sender.timer_runs();
+
+      // PLCW received in the previous clock
+      if (plcw_due) begin
+        automatic mg_plcw_t received = plcw_word;
+        automatic int unsigned backs = sender.go_backs;
+        automatic bit flag_due;
+        if (received.session == session.session) begin
+          void'(sender.plcw(received.nr, received.vr, received.retransmit, 1'b1, flag_due));
+          flag_back_due = sender.go_backs != backs;
+        end
+      end
+      plcw_due  = rx_cw_valid;
+      plcw_word = rx_cw;
+
+      // Frames taken from the host in this clock count from the next
+      if (txq_valid && txq_ready) sender.queue(contents[txq.buf_id]);
       if (ded_valid && ded.owner == OWN_EXP_QUEUE) sender.drop_exp(contents[ded.buf_id]);
-      choices[2] = choices[1];
-      choices[1] = choices[0];
-      choices[0] = sender.choice();
     end
   end
 
@@ -752,25 +765,6 @@ module tb_mg_arq_side #(
       end
     end
   endtask
-
-  // The sender model follows every PLCW the unit receives
-  // Acknowledgments apply at once; a flagged go-back waits for the unit's go-back event,
-  // because the chapter leaves the clocks a received PLCW takes open
-  function automatic void peer_plcw(logic [CW_W-1:0] word);
-    mg_plcw_t received = word;
-    bit       flag_due;
-    if (received.session != session.session) return;
-    if (received.retransmit && sender.hold && sender.hold_vr == received.vr) begin
-      held_flag_vr = received.vr;
-      held_flag_at = cycle;
-    end
-    void'(sender.plcw(received.nr, received.vr, received.retransmit, 1'b0, flag_due));
-    if (flag_due) begin
-      flag_vr = received.vr;
-      flag_noted = 1'b1;
-      flag_noted_at = cycle;
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Double errors injected by the test
@@ -888,10 +882,6 @@ module tb_mg_arq_side #(
         fail("a frame request is offered before the previous frame is done");
         request_open = 1'b0;
       end
-      if (retx_limit) begin
-        limits++;
-        if (!sender.limit_reached) fail("retransmission limit while the model is below it");
-      end
 
       // A captured PLCW carries the receiver state of its capture clock
       // The word on plcw_o was captured one or two clocks before it shows
@@ -953,5 +943,237 @@ module tb_mg_arq_side #(
     incoming = new({"to ", NAME});
     outgoing = new({"from ", NAME});
   end
+
+  // ---------------------------------------------------------------------------
+  // Single upsets in the voted registers
+  // ---------------------------------------------------------------------------
+
+  `define TB_ARQ_UPSET(path) \
+  case (copy) \
+    0: path.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
+    1: path.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
+    default: path.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
+  endcase
+
+  `define TB_ARQ_VOTE(path) \
+  begin \
+    upset_bit = path.copy_value[copy][bit_index]; \
+    kept_bits = {path.copy_value[(copy+1)%3][bit_index], path.copy_value[(copy+2)%3][bit_index]}; \
+    voted_bit = path.q_o[bit_index]; \
+    mismatch = path.mismatch_o; \
+  end
+
+  localparam int unsigned VOTED_REGISTERS = 12;
+  localparam string VOTED_NAMES[VOTED_REGISTERS] = '{
+      "SEQ table",
+      "transmit EXP queue",
+      "delivery table",
+      "receive EXP queue",
+      "transfer table",
+      "transfer lengths",
+      "transfer issue state",
+      "sender state",
+      "receiver state",
+      "edge registers",
+      "release registers",
+      "transfer requests"
+  };
+
+  int unsigned upsets;
+  int unsigned upsets_in_use;
+  int unsigned upsets_by_register[VOTED_REGISTERS];
+  int unsigned upsets_in_use_by_register[VOTED_REGISTERS];
+
+  function automatic void set_upset(int unsigned target, int unsigned copy, int unsigned bit_index,
+                                    bit flip);
+    case (target)
+      0: `TB_ARQ_UPSET(u_arq.u_tx.u_seq_table)
+      1: `TB_ARQ_UPSET(u_arq.u_tx.u_exp_table)
+      2: `TB_ARQ_UPSET(u_arq.u_rx.u_rx_table)
+      3: `TB_ARQ_UPSET(u_arq.u_rx.u_exp_table)
+      4: `TB_ARQ_UPSET(u_arq.u_xfer.u_ops)
+      5: `TB_ARQ_UPSET(u_arq.u_xfer.u_lengths)
+      6: `TB_ARQ_UPSET(u_arq.u_xfer.u_issue)
+      7: `TB_ARQ_UPSET(u_arq.u_tx.u_state)
+      8: `TB_ARQ_UPSET(u_arq.u_rx.u_state)
+      9: `TB_ARQ_UPSET(u_arq.u_edge)
+      10: `TB_ARQ_UPSET(u_arq.u_rx.u_release)
+      default: `TB_ARQ_UPSET(u_arq.u_xfer.u_request)
+    endcase
+  endfunction
+
+  // The upset copy's bit, the two others, the vote and the mismatch flag
+  function automatic void read_vote(int unsigned target, int unsigned copy, int unsigned bit_index,
+                                    output logic upset_bit, output logic [1:0] kept_bits,
+                                    output logic voted_bit, output logic mismatch);
+    case (target)
+      0: `TB_ARQ_VOTE(u_arq.u_tx.u_seq_table)
+      1: `TB_ARQ_VOTE(u_arq.u_tx.u_exp_table)
+      2: `TB_ARQ_VOTE(u_arq.u_rx.u_rx_table)
+      3: `TB_ARQ_VOTE(u_arq.u_rx.u_exp_table)
+      4: `TB_ARQ_VOTE(u_arq.u_xfer.u_ops)
+      5: `TB_ARQ_VOTE(u_arq.u_xfer.u_lengths)
+      6: `TB_ARQ_VOTE(u_arq.u_xfer.u_issue)
+      7: `TB_ARQ_VOTE(u_arq.u_tx.u_state)
+      8: `TB_ARQ_VOTE(u_arq.u_rx.u_state)
+      9: `TB_ARQ_VOTE(u_arq.u_edge)
+      10: `TB_ARQ_VOTE(u_arq.u_rx.u_release)
+      default: `TB_ARQ_VOTE(u_arq.u_xfer.u_request)
+    endcase
+  endfunction
+
+  // Pick a register, an entry that holds a frame where there is one, a bit
+  // of it and a copy. Returns whether the entry was in use.
+  function automatic bit pick_upset(output int unsigned target, output int unsigned copy,
+                                    output int unsigned bit_index);
+    int unsigned entry_bits;
+    int unsigned entries;
+    int unsigned entry;
+    int unsigned used;
+    bit          in_use = 1'b0;
+    target = $urandom_range(VOTED_REGISTERS - 1);
+    copy   = $urandom_range(2);
+    case (target)
+      0: begin
+        entry_bits = $bits(mg_arq_pkg::seq_entry_t);
+        entries = $bits(u_arq.u_tx.seq_table_q) / entry_bits;
+        used = seq_ahead(u_arq.u_tx.state_q.vt, u_arq.u_tx.state_q.vc);
+        entry = (u_arq.u_tx.state_q.vc + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      1: begin
+        entry_bits = $bits(mg_arq_pkg::exp_entry_t);
+        entries = $bits(u_arq.u_tx.exp_table_q) / entry_bits;
+        used = u_arq.u_tx.state_q.exp_count;
+        entry = (u_arq.u_tx.state_q.exp_head + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      2: begin
+        entry_bits = $bits(mg_arq_pkg::rx_entry_t);
+        entries = $bits(u_arq.u_rx.rx_table_q) / entry_bits;
+        used = seq_ahead(u_arq.u_rx.state_q.vr, u_arq.u_rx.state_q.nr);
+        entry = (u_arq.u_rx.state_q.nr + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      3: begin
+        entry_bits = $bits(mg_arq_pkg::exp_entry_t);
+        entries = $bits(u_arq.u_rx.exp_table_q) / entry_bits;
+        used = u_arq.u_rx.state_q.exp_count;
+        entry = (u_arq.u_rx.state_q.exp_head + $urandom_range(used == 0 ? 0 : used - 1)) % entries;
+        in_use = used != 0;
+      end
+      4, 5: begin
+        entry_bits = target == 4 ? $bits(mg_arq_pkg::xfer_op_e) : $bits(mg_len_t);
+        entries = NUM_BUFS;
+        entry = $urandom_range(NUM_BUFS - 1);
+        for (int index = 0; index < NUM_BUFS; index++) begin
+          if (u_arq.u_xfer.op_q[index] != mg_arq_pkg::XOP_NONE && $urandom_range(1)) begin
+            entry  = index;
+            in_use = 1'b1;
+          end
+        end
+      end
+      6: begin
+        entry_bits = $bits(u_arq.u_xfer.issue_q);
+        entry = 0;
+        in_use = u_arq.u_xfer.issue_q.issue || u_arq.u_xfer.issue_q.waiting;
+      end
+      7: begin
+        entry_bits = $bits(u_arq.u_tx.state_q);
+        entry = 0;
+        in_use = u_arq.u_tx.state_q.va != u_arq.u_tx.state_q.vt;
+      end
+      8: begin
+        entry_bits = $bits(u_arq.u_rx.state_q);
+        entry = 0;
+        in_use = u_arq.u_rx.state_q.vr != u_arq.u_rx.state_q.nr;
+      end
+      9: begin
+        entry_bits = $bits(u_arq.edge_q);
+        entry = 0;
+        in_use = 1'b1;
+      end
+      10: begin
+        entry_bits = $bits(u_arq.u_rx.release_q);
+        entry = 0;
+        in_use = u_arq.u_rx.release_q.rx != '0 || u_arq.u_rx.release_q.exp != '0
+              || u_arq.u_rx.release_q.dlv;
+      end
+      default: begin
+        entry_bits = $bits(u_arq.u_xfer.request_q);
+        entry = 0;
+        in_use = u_arq.u_xfer.request_q.tx_set || u_arq.u_xfer.request_q.rx_set
+              || u_arq.u_xfer.request_q.exp_set || u_arq.u_xfer.request_q.release_mask != '0;
+      end
+    endcase
+    bit_index = entry * entry_bits + $urandom_range(entry_bits - 1);
+    return in_use;
+  endfunction
+
+  // Flip one bit of one copy for one clock edge, check that the vote hides
+  // it, and that the copy is written back on the next edge
+  task automatic upset_one();
+    int unsigned       target;
+    int unsigned       copy;
+    int unsigned       bit_index;
+    bit                in_use;
+    logic              upset_bit;
+    logic        [1:0] kept_bits;
+    logic              voted_bit;
+    logic              mismatch;
+    @(negedge clk_i);
+    if (!rst_ni) return;
+    in_use = pick_upset(target, copy, bit_index);
+    set_upset(target, copy, bit_index, 1'b1);
+    @(negedge clk_i);
+    set_upset(target, copy, bit_index, 1'b0);
+    if (!rst_ni) return;
+    read_vote(target, copy, bit_index, upset_bit, kept_bits, voted_bit, mismatch);
+    if (upset_bit === kept_bits[0] || kept_bits[0] !== kept_bits[1] || voted_bit !== kept_bits[0]
+        || !mismatch) begin
+      fail($sformatf(
+           "upset of %s bit %0d copy %0d: copy %b, others %b, vote %b, mismatch %b",
+           VOTED_NAMES[target],
+           bit_index,
+           copy,
+           upset_bit,
+           kept_bits,
+           voted_bit,
+           mismatch
+           ));
+    end
+    @(negedge clk_i);
+    if (!rst_ni) return;
+    read_vote(target, copy, bit_index, upset_bit, kept_bits, voted_bit, mismatch);
+    if (mismatch)
+      fail($sformatf("%s copy %0d not written back after its upset", VOTED_NAMES[target], copy));
+    upsets++;
+    upsets_by_register[target]++;
+    if (in_use) begin
+      upsets_in_use++;
+      upsets_in_use_by_register[target]++;
+    end
+  endtask
+
+  function automatic void upset_summary();
+    string line = "";
+    foreach (upsets_by_register[index]) begin
+      line = {
+        line,
+        $sformatf(
+            " %s %0d (%0d in use)",
+            VOTED_NAMES[index],
+            upsets_by_register[index],
+            upsets_in_use_by_register[index]
+        )
+      };
+    end
+    $display("tb_mg_arq: %s: %0d upsets, %0d in entries in use:%s", NAME, upsets, upsets_in_use,
+             line);
+  endfunction
+
+  `undef TB_ARQ_UPSET
+  `undef TB_ARQ_VOTE
+
 
 endmodule

@@ -38,9 +38,9 @@ so the block has not yet carried a frame from host to host (see "Status").
   interpolation at any ratio, output NCO and a raised-cosine burst ramp.
 - Go-back-n link layer with SEQ and EXP services, PLCWs, sender timeouts, a
   retransmission limit, hailing, negotiation with commit and revert, recovery
-  to the hailing parameters and teardown. The protocol state is triplicated
-  and voted, and the elaboration check counts three flip-flops per voted bit
-  after synthesis.
+  to the hailing parameters and teardown. Every register of `mg_arq` and the
+  protocol state of `mg_mac` are triplicated and voted, and the elaboration
+  check counts three flip-flops per voted bit after synthesis.
 - Frame store in SECDED-protected SRAM macros with ownership tracking, quotas and
   a background scrub.
 - Host interface with shadowed configuration registers carrying parity, three
@@ -77,6 +77,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack | 0 ps or more | large -132 ps, small -41 ps, not met | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +140 and +192 ps, hold +22 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
+| `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
 
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. The implementation-loss run lets each burst acquire at
