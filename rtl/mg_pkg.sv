@@ -166,6 +166,18 @@ package mg_pkg;
     logic                last;
   } mg_dec_beat_t;
 
+  // data-aided load of the carrier loop, mg_dmp to mg_trk
+  localparam int unsigned LOAD_SYMBOL_W = 16;
+  localparam int unsigned ANGLE_W = 16;
+
+  typedef struct packed {
+    logic [LOAD_SYMBOL_W-1:0] symbol;
+    logic signed [31:0]       freq;
+    logic [31:0]              phase;
+    logic [1:0]               rotation;
+    logic                     refine;
+  } mg_carrier_load_t;
+
   // snapshot sources
   typedef struct packed {
     logic [AGC_GAIN_W-1:0] agc_gain;

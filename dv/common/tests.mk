@@ -57,3 +57,8 @@ TESTS += common_rst_sync_xprop
 common_rst_sync_xprop_TOP := tb_mg_rst_sync
 common_rst_sync_xprop_FILES := $(common_rst_sync_FILES)
 common_rst_sync_xprop_SEEDS := 4
+
+TESTS += common_angle
+common_angle_TOP := tb_mg_angle
+common_angle_FILES := rtl/common/common.f dv/common/tb_mg_angle.sv
+common_angle_SEEDS := 1 2

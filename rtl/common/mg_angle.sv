@@ -1,0 +1,165 @@
+// Angle of a complex value
+
+`include "mg_assert.svh"
+
+module mg_angle #(
+    parameter  int unsigned IN_W    = 24,
+    parameter  int unsigned ANGLE_W = 16,
+    localparam int unsigned STAGES  = ANGLE_W + 1,
+    localparam int unsigned LATENCY = STAGES + 2
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  logic signed [ IN_W-1:0]   re_i,
+    input  logic signed [ IN_W-1:0]   im_i,
+    output logic                      valid_o,
+    output logic signed [ANGLE_W-1:0] angle_o
+);
+
+  // Vectoring CORDIC on a normalized vector. The angle is in 2^-ANGLE_W turn
+  // and wraps, so a half turn either way is the same code. The vector grows
+  // by 1.65 over the iterations, hence two bits above the input, and two
+  // guard bits below keep the truncation of the late iterations small.
+  localparam int unsigned GUARD_W = 2;
+  localparam int unsigned XY_W = IN_W + 2 + GUARD_W;
+  localparam int unsigned FRAC_W = 4;
+  localparam int unsigned Z_W = ANGLE_W + FRAC_W;
+  localparam int unsigned SHIFT_W = $clog2(IN_W);
+
+  // Arctangent of 2^-i in 2^-32 turn
+  localparam int unsigned TABLE_N = 24;
+  localparam logic [31:0] ATAN[TABLE_N] = '{
+      32'd536870912,
+      32'd316933406,
+      32'd167458907,
+      32'd85004756,
+      32'd42667331,
+      32'd21354465,
+      32'd10679838,
+      32'd5340245,
+      32'd2670163,
+      32'd1335087,
+      32'd667544,
+      32'd333772,
+      32'd166886,
+      32'd83443,
+      32'd41722,
+      32'd20861,
+      32'd10430,
+      32'd5215,
+      32'd2608,
+      32'd1304,
+      32'd652,
+      32'd326,
+      32'd163,
+      32'd81
+  };
+
+  `MG_ASSERT_INIT(widths_legal, IN_W >= 4 && IN_W <= 30 && ANGLE_W >= 8 && STAGES <= TABLE_N)
+
+  logic        [   IN_W-2:0] span;
+  logic        [SHIFT_W-1:0] shift;
+  logic                      norm_valid_q;
+  logic signed [   IN_W-1:0] norm_re_q;
+  logic signed [   IN_W-1:0] norm_im_q;
+  logic        [SHIFT_W-1:0] norm_shift_q;
+  logic signed [   IN_W-1:0] scaled_re;
+  logic signed [   IN_W-1:0] scaled_im;
+  logic                      valid_q     [STAGES+1];
+  logic signed [   XY_W-1:0] x_q         [STAGES+1];
+  logic signed [   XY_W-1:0] y_q         [STAGES+1];
+  logic signed [    Z_W-1:0] z_q         [STAGES+1];
+  logic signed [  ANGLE_W:0] rounded;
+
+  // Count the free sign bits of the larger part. The ones' complement stands
+  // in for the magnitude, so no adder is needed and the shift never overflows.
+  assign span = (re_i[IN_W-2:0] ^ {(IN_W - 1) {re_i[IN_W-1]}})
+              | (im_i[IN_W-2:0] ^ {(IN_W - 1) {im_i[IN_W-1]}});
+
+  always_comb begin
+    shift = SHIFT_W'(IN_W - 1);
+    for (int bit_index = 0; bit_index < IN_W - 1; bit_index++) begin
+      if (span[bit_index]) shift = SHIFT_W'(IN_W - 2 - bit_index);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      norm_valid_q <= 1'b0;
+      norm_re_q    <= '0;
+      norm_im_q    <= '0;
+      norm_shift_q <= '0;
+    end else begin
+      norm_valid_q <= valid_i;
+      if (valid_i) begin
+        norm_re_q    <= re_i;
+        norm_im_q    <= im_i;
+        norm_shift_q <= shift;
+      end
+    end
+  end
+
+  // Scale to full range, then turn the left half plane by a half turn
+  assign scaled_re = norm_re_q <<< norm_shift_q;
+  assign scaled_im = norm_im_q <<< norm_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q[0] <= 1'b0;
+      x_q[0]     <= '0;
+      y_q[0]     <= '0;
+      z_q[0]     <= '0;
+    end else begin
+      valid_q[0] <= norm_valid_q;
+      if (norm_valid_q) begin
+        if (scaled_re < 0) begin
+          x_q[0] <= -(XY_W'(scaled_re) <<< GUARD_W);
+          y_q[0] <= -(XY_W'(scaled_im) <<< GUARD_W);
+          z_q[0] <= {1'b1, {(Z_W - 1) {1'b0}}};
+        end else begin
+          x_q[0] <= XY_W'(scaled_re) <<< GUARD_W;
+          y_q[0] <= XY_W'(scaled_im) <<< GUARD_W;
+          z_q[0] <= '0;
+        end
+      end
+    end
+  end
+
+  // Rotate towards the real axis, one iteration a stage
+  for (genvar i = 0; i < STAGES; i++) begin : g_stage
+    localparam logic signed [Z_W-1:0] STEP = Z_W'((ATAN[i] + (32'd1 << (31 - Z_W))) >> (32 - Z_W));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[i+1] <= 1'b0;
+        x_q[i+1]     <= '0;
+        y_q[i+1]     <= '0;
+        z_q[i+1]     <= '0;
+      end else begin
+        valid_q[i+1] <= valid_q[i];
+        if (valid_q[i]) begin
+          if (y_q[i] >= 0) begin
+            x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
+            y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
+            z_q[i+1] <= z_q[i] + STEP;
+          end else begin
+            x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
+            y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
+            z_q[i+1] <= z_q[i] - STEP;
+          end
+        end
+      end
+    end
+  end
+
+  // Round to the output resolution
+  assign rounded = (ANGLE_W + 1)'(z_q[STAGES] >>> FRAC_W) + (ANGLE_W + 1)'(z_q[STAGES][FRAC_W-1]);
+  assign valid_o = valid_q[STAGES];
+  assign angle_o = rounded[ANGLE_W-1:0];
+
+  `MG_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)
+  `MG_ASSERT(scale_exact, norm_valid_q |-> (scaled_re >>> norm_shift_q) == norm_re_q
+             && (scaled_im >>> norm_shift_q) == norm_im_q, clk_i, rst_ni)
+
+endmodule
