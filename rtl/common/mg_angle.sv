@@ -5,8 +5,7 @@
 module mg_angle #(
     parameter  int unsigned IN_W    = 24,
     parameter  int unsigned ANGLE_W = 16,
-    localparam int unsigned STAGES  = ANGLE_W + 1,
-    localparam int unsigned LATENCY = STAGES + 2
+    localparam int unsigned STAGES  = ANGLE_W + 1
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -17,7 +16,8 @@ module mg_angle #(
     output logic signed [ANGLE_W-1:0] angle_o
 );
 
-  // Vectoring CORDIC on a normalized vector. The angle is in 2^-ANGLE_W turn
+  // Vectoring CORDIC on a normalized vector, with ANGLE_W + 3 clocks of
+  // latency and one input a clock. The angle is in 2^-ANGLE_W turn
   // and wraps, so a half turn either way is the same code. The vector grows
   // by 1.65 over the iterations, hence two bits above the input, and two
   // guard bits below keep the truncation of the late iterations small.
@@ -70,7 +70,7 @@ module mg_angle #(
   logic signed [   XY_W-1:0] x_q         [STAGES+1];
   logic signed [   XY_W-1:0] y_q         [STAGES+1];
   logic signed [    Z_W-1:0] z_q         [STAGES+1];
-  logic signed [  ANGLE_W:0] rounded;
+  logic signed [ANGLE_W-1:0] rounded;
 
   // Count the free sign bits of the larger part. The ones' complement stands
   // in for the magnitude, so no adder is needed and the shift never overflows.
@@ -154,9 +154,9 @@ module mg_angle #(
   end
 
   // Round to the output resolution
-  assign rounded = (ANGLE_W + 1)'(z_q[STAGES] >>> FRAC_W) + (ANGLE_W + 1)'(z_q[STAGES][FRAC_W-1]);
+  assign rounded = ANGLE_W'(z_q[STAGES] >>> FRAC_W) + ANGLE_W'(z_q[STAGES][FRAC_W-1]);
   assign valid_o = valid_q[STAGES];
-  assign angle_o = rounded[ANGLE_W-1:0];
+  assign angle_o = rounded;
 
   `MG_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)
   `MG_ASSERT(scale_exact, norm_valid_q |-> (scaled_re >>> norm_shift_q) == norm_re_q
