@@ -19,12 +19,12 @@ module mg_dfe_mixer
   localparam int unsigned A_W = CONV_W + 1;
   localparam int unsigned TRIG_W = 16;
   localparam int unsigned P_W = A_W + TRIG_W;
-  localparam int unsigned ANGLE_W = 12;
+  localparam int unsigned MIX_ANGLE_W = 12;
   localparam int unsigned STEPS = 8;
   localparam int unsigned SHIFT = 13;
 
   logic        [   NCO_W-1:0] phase_q;
-  logic        [ ANGLE_W-1:0] angle_q;
+  logic        [ MIX_ANGLE_W-1:0] angle_q;
   logic        [   STEPS-1:0] step_q;
   logic signed [     A_W-1:0] a_re_q;
   logic signed [     A_W-1:0] a_im_q;
@@ -43,12 +43,12 @@ module mg_dfe_mixer
   logic signed [SAMPLE_W-1:0] out_im_q;
 
   // Look up sin(2 pi (angle + 0.5) / 4096) in the quarter-wave table
-  function automatic logic signed [TRIG_W-1:0] sine(input logic [ANGLE_W-1:0] angle);
-    logic [ANGLE_W-3:0] index;
+  function automatic logic signed [TRIG_W-1:0] sine(input logic [MIX_ANGLE_W-1:0] angle);
+    logic [MIX_ANGLE_W-3:0] index;
     logic [ TRIG_W-1:0] magnitude;
-    index = angle[ANGLE_W-2] ? ~angle[ANGLE_W-3:0] : angle[ANGLE_W-3:0];
+    index = angle[MIX_ANGLE_W-2] ? ~angle[MIX_ANGLE_W-3:0] : angle[MIX_ANGLE_W-3:0];
     magnitude = mg_dfe_tables_pkg::SIN_QUARTER[index];
-    return angle[ANGLE_W-1] ? -$signed(magnitude) : $signed(magnitude);
+    return angle[MIX_ANGLE_W-1] ? -$signed(magnitude) : $signed(magnitude);
   endfunction
 
   // Advance the step flags of the samples in flight
@@ -63,7 +63,7 @@ module mg_dfe_mixer
     end else begin
       step_q <= {step_q[STEPS-2:0], valid_i};
       if (valid_i) begin
-        angle_q <= phase_q[NCO_W-1-:ANGLE_W];
+        angle_q <= phase_q[NCO_W-1-:MIX_ANGLE_W];
         phase_q <= phase_q + freq_i;
       end
     end
@@ -81,7 +81,7 @@ module mg_dfe_mixer
       sin_q    <= sine(angle_q);
     end
     if (step_q[1]) begin
-      cos_q <= sine(angle_q + ANGLE_W'(1024));
+      cos_q <= sine(angle_q + MIX_ANGLE_W'(1024));
     end
   end
 
