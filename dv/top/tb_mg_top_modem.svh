@@ -277,6 +277,8 @@ task automatic reset_test();
   modem_setup();
   setup[0].code_rate = arg("rate", RATE_UNCODED);
   setup[1].code_rate = setup[0].code_rate;
+  // A caller whose responder was reset ends its session and must hail again
+  setup[0].auto_rehail = 1'b1;
   bring_up();
   counters_exact = 1'b0;
 
