@@ -5,5 +5,6 @@ rtl/mg_pkg.sv
 -f rtl/acq/acq.f
 -f rtl/trk/trk.f
 -f rtl/dmp/dmp.f
+dv/phy/mg_wall_clock.c
 dv/phy/mg_channel.sv
 dv/phy/tb_mg_rxchain.sv

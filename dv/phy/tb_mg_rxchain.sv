@@ -12,6 +12,14 @@ module tb_mg_rxchain;
   logic rst_n = 1'b0;
   always #(CLK_PERIOD / 2.0) clk = ~clk;
 
+  import "DPI-C" function longint mg_wall_seconds();
+  longint wall_start;
+  initial wall_start = mg_wall_seconds();
+
+  function automatic longint wall_seconds();
+    return mg_wall_seconds() - wall_start;
+  endfunction
+
   // configuration
   mg_phy_cfg_t rx_phy;
   mg_dfe_cfg_t dfe_cfg;
@@ -195,6 +203,46 @@ module tb_mg_rxchain;
     end
   end
 
+  // Print the acquisition steps of each burst
+  logic trace_detect;
+  logic trace_start;
+  logic trace_lock;
+  logic trace_marker;
+
+  function automatic real symbols_since_start();
+    if (burst_start_clock == 0 || clock_count < burst_start_clock) return 0.0;
+    return real'(clock_count - burst_start_clock) / (real'(CLKS_PER_SAMPLE) * samples_per_symbol);
+  endfunction
+
+  function automatic real offset_hz();
+    return real'(freq_offset) * real'(SAMPLE_HZ) / (2.0 ** NCO_W);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trace_detect <= 1'b0;
+      trace_start  <= 1'b0;
+      trace_lock   <= 1'b0;
+      trace_marker <= 1'b0;
+    end else begin
+      trace_detect <= detect;
+      trace_start  <= trk_start;
+      trace_lock   <= trk_lock;
+      trace_marker <= marker_lock;
+      if (detect != trace_detect)
+        $display("%0t: symbol %0.1f, burst detect %0b, NCO offset %0.0f Hz", $time,
+                 symbols_since_start(), detect, offset_hz());
+      if (trk_start && !trace_start)
+        $display("%0t: symbol %0.1f, tracking starts at NCO offset %0.0f Hz", $time,
+                 symbols_since_start(), offset_hz());
+      if (trk_lock != trace_lock)
+        $display("%0t: symbol %0.1f, carrier lock %0b, NCO offset %0.0f Hz", $time,
+                 symbols_since_start(), trk_lock, offset_hz());
+      if (marker_lock != trace_marker)
+        $display("%0t: symbol %0.1f, marker lock %0b", $time, symbols_since_start(), marker_lock);
+    end
+  end
+
   // collect decoded blocks and match them to the sent ones in order
   logic [63:0] beat_data[16];
   int unsigned beat_count;
@@ -305,8 +353,9 @@ module tb_mg_rxchain;
       adc_valid = 1'b0;
       repeat (CLKS_PER_SAMPLE - 2) @(negedge clk);
       if (n % 200000 == 0 && n > 0) begin
-        $display("%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b", $time, n,
-                 burst_samples, acq_state, trk_lock, marker_lock);
+        $display("%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b, %0d clocks, %0d s",
+                 $time, n, burst_samples, acq_state, trk_lock, marker_lock, clock_count,
+                 wall_seconds());
       end
     end
     $fclose(fd);
@@ -387,6 +436,11 @@ module tb_mg_rxchain;
         adc.im = CONV_W'(mg_channel::quantize(im));
         if (fed == burst_start_sample) burst_start_clock = clock_count;
         fed++;
+        if (fed % 100000 == 0) begin
+          $display("%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b, %0d clocks, %0d s",
+                   $time, fed, tx_re.size(), acq_state, trk_lock, marker_lock, clock_count,
+                   wall_seconds());
+        end
         @(negedge clk);
         adc_valid = 1'b0;
         repeat (CLKS_PER_SAMPLE - 2) @(negedge clk);
@@ -500,9 +554,9 @@ module tb_mg_rxchain;
           if (lock_symbols <= lock_limit) bursts_in_time++;
         end
         $display(
-            "burst %0d: marker lock %s at %0.1f symbols, %0d headers, %0d of %0d blocks good, %0d bad, %0d flagged",
+            "burst %0d: marker lock %s at %0.1f symbols, %0d headers, %0d of %0d blocks good, %0d bad, %0d flagged, %0d clocks, %0d s",
             b, lock_seen ? "yes" : "no", lock_symbols, headers, expected_count - errors,
-            expected_count, decoded_bad, decoded_flagged);
+            expected_count, decoded_bad, decoded_flagged, clock_count, wall_seconds());
       end
     end
 

@@ -28,6 +28,16 @@ phy_rx_bpsk_1m_FILES := dv/phy/rxchain_large.f
 phy_rx_bpsk_1m_PRE := $(PHY_STREAM) --ratio 25 --modulation bpsk $(PHY_SHORT) --out $(BUILD)/phy_rx_bpsk_1m/stream
 phy_rx_bpsk_1m_ARGS := +stream=$(BUILD)/phy_rx_bpsk_1m/stream
 
+# Small build at 4 Msym/s, QPSK after a lead-in, Es/N0 12 dB, 100 kHz and 50 ppm as
+# in the top-level tests
+PHY_SMALL := --build small --ratio 1 --esn0 12 --cfo 100e3 --ppm 50
+
+TESTS += phy_rx_qpsk_4m_small
+phy_rx_qpsk_4m_small_TOP := tb_mg_rxchain
+phy_rx_qpsk_4m_small_FILES := dv/phy/rxchain_small.f
+phy_rx_qpsk_4m_small_PRE := $(PHY_STREAM) $(PHY_SMALL) --modulation qpsk --rates 0,1 --blocks 4 --out $(BUILD)/phy_rx_qpsk_4m_small/stream
+phy_rx_qpsk_4m_small_ARGS := +stream=$(BUILD)/phy_rx_qpsk_4m_small/stream
+
 # Channel class against the Python channel model
 TESTS += phy_channel
 phy_channel_TOP := tb_mg_channel
@@ -49,6 +59,18 @@ phy_rx_acquisition_short_ARGS := +stream=$(BUILD)/phy_rx_acquisition_short/strea
 
 # The acquisition target is not met, see the known issues
 KNOWN_FAILING += phy_rx_acquisition_short
+
+# Hail replies in the small build: BPSK lead-ins at 4 Msym/s through the channel
+# class under the rule of the acquisition target, marker lock within 1,500
+# symbols in 6 of 8 bursts
+TESTS += phy_rx_hail_4m_small
+phy_rx_hail_4m_small_TOP := tb_mg_rxchain
+phy_rx_hail_4m_small_FILES := dv/phy/rxchain_small.f
+phy_rx_hail_4m_small_PRE := $(PHY_STREAM) --transmit-only $(PHY_SMALL) --modulation bpsk --blocks 0 --bursts 8 --out $(BUILD)/phy_rx_hail_4m_small/stream
+phy_rx_hail_4m_small_ARGS := +stream=$(BUILD)/phy_rx_hail_4m_small/stream $(PHY_ACQ_ARGS) +lock_fraction=0.75
+
+# The small build acquires no better than the large one, see the known issues
+KNOWN_FAILING += phy_rx_hail_4m_small
 
 # Implementation loss at 25 Msym/s, QPSK rate 1/2, 1 MHz and 200 ppm. Each burst
 # acquires at Es/N0 14 dB, and the noise steps up to the test level 1,500 symbols before
