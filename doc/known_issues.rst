@@ -20,10 +20,8 @@ Failing tests
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
-   * - ``phy_rx_hail_4m_small``
-     - BPSK lead-ins at 4 Msym/s in the small build, at Es/N0 12 dB with 100 kHz and 50 ppm, reach marker lock within 1,500 symbols in 5 of 8 bursts. The FLL hands over up to 190 kHz (0.048 Rs) off, and the BPSK carrier loop at its specified gains does not pull such an error in within the lead-in. The receive chain follows the floating-point model here. In hand runs on the same converter streams both handed over within a few kHz of each other and locked in the same symbol, so the acquisition and tracking chapters fall short rather than the RTL, as for ``phy_rx_acquisition_short``. The passing ``phy_rx_qpsk_4m_small`` runs the stream of seed 1. With ``--seed 2`` and ``--seed 4`` of ``phy_stream.py`` in the same settings, the testbench loses 2 and 1 of 4 blocks, because marker lock comes only after 2,426 and 1,866 symbols.
    * - ``top_small_session``
-     - No session comes up. With seed 1 the responder hears the hail and replies, but the caller's FLL hands over so far off on the lead-in of the reply that its carrier loop does not pull in before the reply ends, and the caller hails again after its turn timeout. In hand runs with seeds 2 and 3 the caller hears the reply and proposes, but no side commits within 4 M clocks. The cause is the acquisition weakness of ``phy_rx_hail_4m_small``.
+     - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
 
 Timing
 ------

@@ -69,9 +69,6 @@ phy_rx_hail_4m_small_FILES := dv/phy/rxchain_small.f
 phy_rx_hail_4m_small_PRE := $(PHY_STREAM) --transmit-only $(PHY_SMALL) --modulation bpsk --blocks 0 --bursts 8 --out $(BUILD)/phy_rx_hail_4m_small/stream
 phy_rx_hail_4m_small_ARGS := +stream=$(BUILD)/phy_rx_hail_4m_small/stream $(PHY_ACQ_ARGS) +lock_fraction=0.75
 
-# The small build acquires no better than the large one, see the known issues
-KNOWN_FAILING += phy_rx_hail_4m_small
-
 # Implementation loss at 25 Msym/s, QPSK rate 1/2, 1 MHz and 200 ppm. Each burst
 # acquires at Es/N0 14 dB, and the noise steps up to the test level 1,500 symbols before
 # the data. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB
