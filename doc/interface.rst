@@ -71,8 +71,9 @@ reset value, so the host must program the modem again after every reset. The
 AXI4 manager forgets any transaction in flight, so the interconnect and host
 memory model must be reset together with the modem.
 
-The register port raises its ready outputs in the first clock after the
-internal release. A request that you offer in that clock, or one that already
+No port takes a transfer while the logic behind it is in reset. The
+register port raises its ready outputs in the first clock after the internal
+release. A request that you offer in that clock, or one that already
 waits at the release, is taken at the third rising edge of ``clk_i`` after
 ``rst_ni`` rises. The DMA manager raises no valid or ready output before the
 following clock.

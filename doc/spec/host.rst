@@ -459,8 +459,8 @@ Reset
 
 Every register of the unit resets with ``rst_ni``. In reset every ready and
 valid output is low. The register port is ready from the first clock after
-reset, as described above. The DMA manager, the frame store requests and
-the interrupt stay low in that clock too, and the DMA reads no
+reset, as described above. The DMA manager outputs, the frame store
+requests and the interrupt stay low in that clock too. The DMA reads no
 descriptor until ``buf_init_done_i`` is high, and since the rings reset
 disabled, nothing moves until the host programs them again. A reset in the
 middle of a transfer forgets it, so the AXI interconnect and the memory must
