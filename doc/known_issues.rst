@@ -23,7 +23,7 @@ Failing tests
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
-     - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
+     - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
 
 Timing
 ------
