@@ -124,6 +124,7 @@ module mg_acq
   logic        [    TIME_W-1:0] blind_limit_q;
   logic        [     NCO_W-1:0] next_magnitude_q;
   logic                         next_in_span_q;
+  logic        [       NCO_W:0] span_room_q;
 
   // Take a new rate or roll-off as a restart, except in the first clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,6 +296,7 @@ module mg_acq
       locate_in_span_q <= 1'b0;
       next_magnitude_q <= '0;
       next_in_span_q   <= 1'b0;
+      span_room_q      <= '0;
       settle_limit_q   <= '0;
       blind_limit_q    <= '0;
     end else begin
@@ -305,7 +307,8 @@ module mg_acq
       locate_down_q <= locate_offset_q - $signed(step_size_q);
       locate_in_span_q <= locate_in_span;
       next_magnitude_q <= magnitude_q + step_size_q;
-      next_in_span_q <= magnitude_q + step_size_q <= SPAN;
+      span_room_q <= {1'b0, SPAN} - {1'b0, step_size_q};
+      next_in_span_q <= !span_room_q[NCO_W] && magnitude_q <= span_room_q[NCO_W-1:0];
       settle_limit_q <= TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
       blind_limit_q <= TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
     end
@@ -557,7 +560,7 @@ module mg_acq
   `MG_ASSERT(
       next_magnitude_current,
       power_block && state_q == ACQ_SEARCH && below_hail_q && dwell_q == 5'(DWELL_BLOCKS - 1) |-> $stable
-      (magnitude_q) && $stable(step_size_q), clk_i, rst_ni)
+      (magnitude_q) && $stable(step_size_q) && $past($stable(step_size_q)), clk_i, rst_ni)
   `MG_ASSERT_NEVER(step_apply_outside_search, step_apply_q && state_q != ACQ_SEARCH, clk_i, rst_ni)
   `MG_ASSERT(locate_sums_current, state_q == ACQ_LOCATE && !locate_hold_q |-> $stable
                                   (locate_offset_q) && $stable(best_offset_q) && $stable(entry_q)
