@@ -105,16 +105,49 @@ module mg_dmp_front
     end
   end
 
-  // Half the max-log differences, one per bit
+  // Half the max-log differences, one per bit. Every difference that a
+  // maximum can pick is formed beside the comparisons, so that no subtraction
+  // waits for a comparison.
   logic signed [W-1:0] diff0;
   logic signed [W-1:0] diff1;
+  logic signed [W-1:0] d01;
+  logic signed [W-1:0] d02;
+  logic signed [W-1:0] d03;
+  logic signed [W-1:0] d12;
+  logic signed [W-1:0] d13;
+  logic signed [W-1:0] d31;
+  logic signed [W-1:0] d32;
+  logic                m0_over_m1;
+  logic                m2_over_m3;
+  logic                m0_over_m3;
+  logic                m1_over_m2;
+
+  assign d01 = m0_q - m1_q;
+  assign d02 = m0_q - m2_q;
+  assign d03 = m0_q - m3_q;
+  assign d12 = m1_q - m2_q;
+  assign d13 = m1_q - m3_q;
+  assign d31 = m3_q - m1_q;
+  assign d32 = m3_q - m2_q;
+  assign m0_over_m1 = m0_q > m1_q;
+  assign m2_over_m3 = m2_q > m3_q;
+  assign m0_over_m3 = m0_q > m3_q;
+  assign m1_over_m2 = m1_q > m2_q;
 
   always_comb begin
     if (qpsk_i) begin
-      diff0 = (max_w(m0_q, m1_q) - max_w(m2_q, m3_q)) >>> 1;
-      diff1 = (max_w(m0_q, m3_q) - max_w(m1_q, m2_q)) >>> 1;
+      if (m0_over_m1) begin
+        diff0 = (m2_over_m3 ? d02 : d03) >>> 1;
+      end else begin
+        diff0 = (m2_over_m3 ? d12 : d13) >>> 1;
+      end
+      if (m0_over_m3) begin
+        diff1 = (m1_over_m2 ? d01 : d02) >>> 1;
+      end else begin
+        diff1 = (m1_over_m2 ? d31 : d32) >>> 1;
+      end
     end else begin
-      diff0 = (m0_q - m2_q) >>> 1;
+      diff0 = d02 >>> 1;
       diff1 = '0;
     end
   end
