@@ -224,28 +224,36 @@ module mg_dmp_llr
   // floor((floor(p / 2^(T-1)) + 1) / 2), and the coarse value clamped to
   // 7 bits still saturates the same way.
   localparam int unsigned COARSE_W = 7;
+  localparam int unsigned PIPE = 5;
 
-  logic [3:0] valid_pipe_q;
-  logic [3:0] last_pipe_q;
-  logic [3:0] first_pipe_q;
-  logic [5:0] shift_pipe_q[2];
+  logic [PIPE-1:0] valid_pipe_q;
+  logic [PIPE-1:0] last_pipe_q;
+  logic [PIPE-1:0] first_pipe_q;
+  logic [5:0] shift_pipe_q[3];
+  logic signed [15:0] emit_value_q;
   logic signed [32:0] product;
   logic signed [32:0] shifted;
   logic signed [COARSE_W-1:0] coarse_q;
   logic signed [COARSE_W:0] rounded;
   mg_llr_t llr_q;
 
+  // Register the value taken from the queue, so that the multiplier starts
+  // from flops. The pipes below are a stage longer for it.
+  always_ff @(posedge clk_i) begin
+    emit_value_q <= emit_value;
+  end
+
   mg_mult #(
       .A_W(16),
       .B_W(17)
   ) u_scale (
       .clk_i(clk_i),
-      .a_i  (emit_value),
+      .a_i  (emit_value_q),
       .b_i  ($signed({1'b0, scale_q})),
       .p_o  (product)
   );
 
-  assign shifted = product >>> (shift_pipe_q[1] - 6'd1);
+  assign shifted = product >>> (shift_pipe_q[2] - 6'd1);
   assign rounded = ((COARSE_W + 1)'(coarse_q) + 8'sd1) >>> 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,14 +263,16 @@ module mg_dmp_llr
       first_pipe_q <= '0;
       shift_pipe_q[0] <= '0;
       shift_pipe_q[1] <= '0;
+      shift_pipe_q[2] <= '0;
       coarse_q <= '0;
       llr_q <= '0;
     end else begin
-      valid_pipe_q <= {valid_pipe_q[2:0], emit};
-      last_pipe_q <= {last_pipe_q[2:0], emit && bit_q == length_q - E_W'(1)};
-      first_pipe_q <= {first_pipe_q[2:0], emit && bit_q == '0};
+      valid_pipe_q <= {valid_pipe_q[PIPE-2:0], emit};
+      last_pipe_q <= {last_pipe_q[PIPE-2:0], emit && bit_q == length_q - E_W'(1)};
+      first_pipe_q <= {first_pipe_q[PIPE-2:0], emit && bit_q == '0};
       shift_pipe_q[0] <= shift_q;
       shift_pipe_q[1] <= shift_pipe_q[0];
+      shift_pipe_q[2] <= shift_pipe_q[1];
 
       // Shift and clamp
       if (shifted > 33'sd63) begin
@@ -288,7 +298,7 @@ module mg_dmp_llr
   logic [14:0] lfsr_now;
   logic flip;
 
-  assign lfsr_now = first_pipe_q[3] ? SCRAMBLER_SEED : lfsr_q;
+  assign lfsr_now = first_pipe_q[PIPE-1] ? SCRAMBLER_SEED : lfsr_q;
   assign flip = lfsr_now[14] ^ lfsr_now[13];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,9 +308,9 @@ module mg_dmp_llr
       llr_o <= '0;
       llr_last_o <= 1'b0;
     end else begin
-      llr_valid_o <= valid_pipe_q[3];
-      llr_last_o  <= last_pipe_q[3];
-      if (valid_pipe_q[3]) begin
+      llr_valid_o <= valid_pipe_q[PIPE-1];
+      llr_last_o  <= last_pipe_q[PIPE-1];
+      if (valid_pipe_q[PIPE-1]) begin
         lfsr_q <= {lfsr_now[13:0], flip};
         llr_o  <= flip ? -llr_q : llr_q;
       end
