@@ -342,3 +342,10 @@ difference in the FLL at bit 20. The FLL also gives its leading-one search
 and its normalizing shift a clock each, and registers the operands of its
 multiplier. These steps add some clocks to the detector and the FLL, which
 act once per block of 32 samples or outputs.
+
+FR is never written from a sum formed in the same clock. The bounds of an
+FLL step (E plus and minus the limit) and the room between them and FR are
+formed in halves a clock ahead, so a step compares its increment with that
+room. A search step reaches FR two clocks after the dwell ends, and the
+locate state waits one clock after each move of its candidate before it
+reads the sums formed from it.
