@@ -44,7 +44,7 @@ module mg_acq_power
   logic        [     SUM_W-1:0] floor_q;
   logic        [           8:0] count_q;
   logic        [           8:0] count_next;
-  logic        [           3:0] floor_shift;
+  logic        [           3:0] floor_shift_q;
   logic        [           5:0] lead_q;
   logic        [    MANT_W-1:0] level_mant_q;
   logic        [    MANT_W-1:0] floor_mant_q;
@@ -133,15 +133,21 @@ module mg_acq_power
   // two steps, the low 19 bits and then the high bits with the carry.
   assign count_next = (count_q == 9'd256) ? count_q : count_q + 1'b1;
 
-  always_comb begin
-    floor_shift = 4'd8;
-    for (int i = 7; i >= 0; i--) begin
-      if (count_next < 9'(1 << (i + 1))) floor_shift = 4'(i);
+  // Register the floor shift. The count changes only in the last floor step
+  // of a block, so the shift is current when the next block reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_shift_q <= 4'd0;
+    end else begin
+      floor_shift_q <= 4'd8;
+      for (int i = 7; i >= 0; i--) begin
+        if (count_next < 9'(1 << (i + 1))) floor_shift_q <= 4'(i);
+      end
     end
   end
 
   assign diff = {diff_hi_q, diff_lo_q};
-  assign step = SUM_W'(seq_q[2] || seq_q[3] ? diff >>> 3 : diff >>> floor_shift);
+  assign step = SUM_W'(seq_q[2] || seq_q[3] ? diff >>> 3 : diff >>> floor_shift_q);
   assign add_low = seq_q[2] ? {1'b0, level_q[LO_W-1:0]} + {1'b0, step[LO_W-1:0]}
                             : {1'b0, floor_q[LO_W-1:0]} + {1'b0, step[LO_W-1:0]};
 
@@ -260,6 +266,8 @@ module mg_acq_power
   end
 
   assign block_o = seq_q[SEQ_STEPS-1];
+
+  `MG_ASSERT(floor_shift_current, seq_q[6] || seq_q[7] |-> $stable(count_q), clk_i, rst_ni)
 
   `MG_ASSERT_NEVER(sample_spacing, valid_i && (|step_q[2:0]), clk_i, rst_ni)
 
