@@ -37,7 +37,7 @@ module mg_dfe
   logic        [RATE_DIV_W-1:0] rate_q;
   mg_rolloff_e                  rolloff_q;
   logic        [RATE_DIV_W-1:0] rate_eff;
-  logic        [           4:0] cic_shift;
+  logic        [           4:0] cic_shift_q;
   logic        [     NCO_W-1:0] freq_q;
   logic                         in_valid_q;
   mg_conv_t                     in_q;
@@ -53,8 +53,8 @@ module mg_dfe
   logic                         agc_valid;
   mg_cplx_t                     agc_sample;
   logic        [AGC_GAIN_W-1:0] agc_gain;
-  logic signed [          15:0] hb_coef    [HB_UNIQUE];
-  logic signed [          15:0] mf_coef    [MF_UNIQUE];
+  logic signed [          15:0] hb_coef     [HB_UNIQUE];
+  logic signed [          15:0] mf_coef     [MF_UNIQUE];
 
   // Flush on restart and whenever the rate or roll-off changes. A sample
   // accepted in the clock of the request leaves the DC stage one clock after
@@ -82,7 +82,16 @@ module mg_dfe
     else if (rate_q > RATE_DIV_W'(RATE_DIV_MAX)) rate_eff = RATE_DIV_W'(RATE_DIV_MAX);
     else rate_eff = rate_q;
   end
-  assign cic_shift = mg_dfe_tables_pkg::CIC_SHIFT[rate_eff];
+
+  // Register the CIC shift, which changes only with the rate and so only in a
+  // flush, so that the table read stays out of the rounding adder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cic_shift_q <= '0;
+    end else begin
+      cic_shift_q <= mg_dfe_tables_pkg::CIC_SHIFT[rate_eff];
+    end
+  end
 
   // Register the converter sample and the NCO word
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,7 +134,7 @@ module mg_dfe
       .rst_ni    (rst_ni),
       .flush_i   (flush_q),
       .rate_div_i(rate_eff),
-      .shift_i   (cic_shift),
+      .shift_i   (cic_shift_q),
       .valid_i   (mix_valid),
       .sample_i  (mix_sample),
       .valid_o   (cic_valid),
