@@ -269,10 +269,21 @@ module mg_acq_band_edge
   end
 
   // Form the outputs of both filters
-  assign out_next[0] = clamp_out(acc_hi[A], acc_hi[B], 1'b1, carry_sub(acc_lo[A], acc_lo[B]));
-  assign out_next[1] = clamp_out(acc_hi[C], acc_hi[D], 1'b0, carry_add(acc_lo[C], acc_lo[D]));
-  assign out_next[2] = clamp_out(acc_hi[A], acc_hi[B], 1'b0, carry_add(acc_lo[A], acc_lo[B]));
-  assign out_next[3] = clamp_out(acc_hi[D], acc_hi[C], 1'b1, carry_sub(acc_lo[D], acc_lo[C]));
+  // Take the carries of the low halves a clock ahead. The low halves are
+  // complete a clock before the high ones (assertion carries_current).
+  logic [1:0] carry_q[4];
+
+  always_ff @(posedge clk_i) begin
+    carry_q[0] <= carry_sub(acc_lo[A], acc_lo[B]);
+    carry_q[1] <= carry_add(acc_lo[C], acc_lo[D]);
+    carry_q[2] <= carry_add(acc_lo[A], acc_lo[B]);
+    carry_q[3] <= carry_sub(acc_lo[D], acc_lo[C]);
+  end
+
+  assign out_next[0] = clamp_out(acc_hi[A], acc_hi[B], 1'b1, carry_q[0]);
+  assign out_next[1] = clamp_out(acc_hi[C], acc_hi[D], 1'b0, carry_q[1]);
+  assign out_next[2] = clamp_out(acc_hi[A], acc_hi[B], 1'b0, carry_q[2]);
+  assign out_next[3] = clamp_out(acc_hi[D], acc_hi[C], 1'b1, carry_q[3]);
 
   always_ff @(posedge clk_i) begin
     if (tail_q[0]) begin
@@ -338,5 +349,9 @@ module mg_acq_band_edge
   `MG_ASSERT_NEVER(start_while_busy, start && busy_q, clk_i, rst_ni)
   // The second squares read out_q, which must not be formed again meanwhile
   `MG_ASSERT_NEVER(tail_overlap, tail_q[0] && tail_q[1], clk_i, rst_ni)
+  `MG_ASSERT(carries_current, tail_q[0] |-> carry_q[0] == carry_sub(acc_lo[A], acc_lo[B]
+                              ) && carry_q[1] == carry_add(acc_lo[C], acc_lo[D]
+                              ) && carry_q[2] == carry_add(acc_lo[A], acc_lo[B]
+                              ) && carry_q[3] == carry_sub(acc_lo[D], acc_lo[C]), clk_i, rst_ni)
 
 endmodule
