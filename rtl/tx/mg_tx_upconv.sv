@@ -50,7 +50,11 @@ module mg_tx_upconv
   env_state_e env_state_d;
   logic [NCO_W-1:0] ramp_q;
   logic [NCO_W-1:0] ramp_d;
+  localparam int unsigned THETA_LO_W = NCO_W / 2;
   logic [NCO_W-1:0] theta_q;
+  logic theta_carry_q;
+  logic theta_clear_q;
+  logic [NCO_W-THETA_LO_W-1:0] freq_high_q;
   logic [NCO_W:0] ramp_sum;
 
   assign ramp_sum = {1'b0, ramp_q} + {1'b0, delta_i};
@@ -85,13 +89,26 @@ module mg_tx_upconv
       env_state_q <= ENV_OFF;
       ramp_q <= '0;
       theta_q <= '0;
+      theta_carry_q <= 1'b0;
+      theta_clear_q <= 1'b0;
+      freq_high_q <= '0;
     end else begin
       tok_q <= {tok_q[STAGES-2:1], slot_i};
       on_q <= {on_q[STAGES-2:1], env_state_d != ENV_OFF};
       env_state_q <= env_state_d;
       ramp_q <= ramp_d;
+
+      // Advance the phase in two halves, the high half in the next clock
       if (slot_i) begin
-        theta_q <= burst_start_i ? '0 : theta_q + freq_i;
+        {theta_carry_q, theta_q[THETA_LO_W-1:0]} <= burst_start_i ? '0
+            : {1'b0, theta_q[THETA_LO_W-1:0]} + {1'b0, freq_i[THETA_LO_W-1:0]};
+        theta_clear_q <= burst_start_i;
+        freq_high_q <= freq_i[NCO_W-1:THETA_LO_W];
+      end
+      if (tok_q[1]) begin
+        theta_q[NCO_W-1:THETA_LO_W] <= theta_clear_q ? '0
+            : theta_q[NCO_W-1:THETA_LO_W] + freq_high_q
+            + (NCO_W - THETA_LO_W)'(theta_carry_q);
       end
     end
   end
@@ -107,7 +124,7 @@ module mg_tx_upconv
   assign trig_idx = 12'((theta_q[NCO_W-1:19] + 13'd1) >> 1);
 
   always_ff @(posedge clk_i) begin
-    if (tok_q[1]) begin
+    if (tok_q[2]) begin
       quadrant_q <= trig_idx[11:10];
       sin_idx_q  <= 11'(trig_idx[9:0]);
       cos_idx_q  <= 11'd1024 - 11'(trig_idx[9:0]);
