@@ -159,8 +159,8 @@ A marker is found when M^2 >= ``marker_threshold`` x P. The normalized
 metric M^2 / (64 P) is 1 for a clean marker, so ``marker_threshold`` is 64
 times the normalized threshold. The test is exact on the full products (48
 bits for M^2, 43 for the right side). The decision for a symbol must be
-known within 16 clocks of it, so one symbol arrives per decision at
-25 Msym/s.
+known within 16 clocks of it, before the next symbol at 25 Msym/s
+(19.2 clocks).
 
 In Search the test runs at every symbol once N symbols have arrived since the
 last restart. In Marker check it runs once, at the position the flywheel
@@ -190,9 +190,9 @@ symbol:
    A = sum over k = 1 to N - 1 of p_k conj(S_k). S_k is a running sum, so
    this takes one complex product per symbol.
 2. The residual frequency is F_res = angle(A) x LR_GAIN, with angle(A) in
-   2^-16 turn and F_res in 2^-32 cycles per symbol. LR_GAIN = round(2^16 / m)
-   with m = sum m (N - m) / sum (N - m) over m = 1 to K: 8,628 for N = 32 and
-   4,457 for N = 64.
+   2^-16 turn and F_res in 2^-32 cycles per symbol. LR_GAIN = round(2^16 / L)
+   with the mean lag L = sum of m (N - m) over sum of (N - m), m = 1 to K:
+   8,628 for N = 32 (L = 7.596) and 4,457 for N = 64 (L = 14.705).
 3. F = b* x 2^27 + F_res (the bin is 1/32 cycle, 2^27 units).
 4. The phase Phi is the angle of sum over s of C_b*,s exp(-j 2 pi F_res (8 s +
    3.5 - (N - 1)/2)), the segment sums turned to the window centre. The
@@ -206,7 +206,7 @@ symbol:
 
 Angles are taken to 2^-16 turn, within ±2 LSB. The estimator is the
 Luise-Reggiannini frequency estimator without its per-lag weights, whose
-slope is then the mean lag m. Its range is ±1/(2 m), about ±0.066 cycle per
+slope is then the mean lag L. Its range is ±1/(2 L), about ±0.066 cycle per
 symbol around the bin for N = 32, and its bias grows beyond 0.02 cycle from
 the bin centre (0.0018 cycle at 0.04). Over one QPSK marker at Es/N0 3 dB
 the Cramer-Rao bound is 0.0015 Rs, and the model reaches a standard

@@ -309,7 +309,8 @@ rotation as usual. With a 64-entry delay line of the products,
   F_r = angle(A) x REFINE_GAIN,  REFINE_GAIN = 2,118 (W = 252) or 2,062 (W = 508)
 
 with angle(A) in 2^-16 turn and F_r in 2^-32 cycles per symbol (REFINE_GAIN
-is round(2^16 / m), m the mean lag as in the demapper chapter). The four
+is round(2^16 / L), L the mean lag as in the demapper chapter, 30.945 and
+31.782). The four
 quarter sums Q_t of the products (63 or 127 each) give the phase at the
 window centre,
 
