@@ -5,6 +5,7 @@ import os
 
 import numpy as np
 
+from mgphy import onair
 from mgphy.channel import Channel, write_samples
 from mgphy.scenario import Scenario
 
@@ -32,6 +33,10 @@ def main():
     parser.add_argument("--acquire-esn0", type=float, default=None,
                         help="Es/N0 up to --acquire-symbols after burst start, then --esn0")
     parser.add_argument("--acquire-symbols", type=int, default=0)
+    parser.add_argument("--phase-jump", default="",
+                        help="BLOCK:DEGREES,... jumps in the middle of data block codeblocks")
+    parser.add_argument("--dropout", default="",
+                        help="START:LENGTH,... dropouts in symbols from burst start")
     parser.add_argument("--transmit-only", action="store_true",
                         help="write the noise-free transmitter samples for the channel class")
     parser.add_argument("--channel-reference", action="store_true",
@@ -60,8 +65,10 @@ def main():
                             data_blocks=args.blocks, lead_symbols=args.lead, seed=seed,
                             esn0_db=esn0, cfo_hz=args.cfo, ppm=args.ppm,
                             acquire_esn0_db=args.acquire_esn0, acquire_symbols=args.acquire_symbols)
+        events = place_events(scenario, args.phase_jump, args.dropout)
         samples = scenario.transmit()
         stem = os.path.join(args.out, f"burst{burst}")
+        write_events(stem, scenario, events)
         write_samples(stem + "_samples.txt", samples)
         with open(stem + "_blocks.txt", "w") as out:
             for block in scenario.data:
@@ -76,6 +83,54 @@ def main():
     with open(os.path.join(args.out, "config.txt"), "w") as out:
         out.write(f"{args.bursts} {args.ratio} {MODULATION_CODES[args.modulation]} "
                   f"{ROLLOFF_CODES[args.rolloff]}\n")
+
+
+def burst_sample(scenario, symbol):
+    """Receiver converter sample at the centre of a burst symbol."""
+    position = scenario.pre + (symbol + scenario.modulator.span // 2) * scenario.sps
+    return int(round(position / scenario.channel.ratio))
+
+
+def place_events(scenario, jumps, dropouts):
+    """Puts phase jumps and dropouts into the channel, in receiver samples."""
+    qm = onair.bits_per_symbol(scenario.modulation)
+    first_data = len(scenario.lead)
+    events = []
+
+    # jump at the middle symbol of the codeblock
+    for item in filter(None, jumps.split(",")):
+        block, degrees = item.split(":")
+        block = int(block)
+        sent = scenario.data[block]
+        codeblock = onair.codeblock_length(sent.rate, sent.size_class) // qm
+        symbol = scenario.burst.block_start[first_data + block] + 96 // qm + codeblock // 2
+        sample = burst_sample(scenario, symbol)
+        scenario.channel.phase_jumps.append((sample, np.deg2rad(float(degrees))))
+        events.append(f"jump {sample} {block}")
+        print(f"  {float(degrees):+.0f} degrees in data block {block}")
+
+    for item in filter(None, dropouts.split(",")):
+        start, length = (int(v) for v in item.split(":"))
+        first = burst_sample(scenario, start)
+        end = burst_sample(scenario, start + length)
+        scenario.channel.dropouts.append((first, end - first))
+        events.append(f"dropout {first} {end}")
+    return events
+
+
+def write_events(stem, scenario, events):
+    """Channel events and the receiver samples of each data block's first and last symbol."""
+    first_data = len(scenario.lead)
+    starts = list(scenario.burst.block_start) + [len(scenario.burst.symbols)]
+    with open(stem + "_events.txt", "w") as out:
+        out.write(f"{len(events)}\n")
+        for event in events:
+            out.write(event + "\n")
+            print(f"  {event}")
+        for k in range(len(scenario.data)):
+            first = burst_sample(scenario, starts[first_data + k])
+            last = burst_sample(scenario, starts[first_data + k + 1] - 1)
+            out.write(f"{first} {last}\n")
 
 
 def transmit_only(args):
