@@ -155,6 +155,28 @@ module tb_mg_rxchain;
   int unsigned expected_count;
   int unsigned next_expected;
 
+  // channel events of the current burst, in receiver samples
+  bit use_events;
+  longint unsigned block_first[MAX_BLOCKS];
+  longint unsigned block_last[MAX_BLOCKS];
+  longint unsigned block_done_sample[MAX_BLOCKS];
+  bit block_hit[MAX_BLOCKS];
+  int unsigned jump_count;
+  bit dropout_seen;
+  longint unsigned dropout_first;
+  longint unsigned dropout_end;
+  longint unsigned sample_index;
+  longint unsigned first_event_sample;
+  bit event_locked;
+  real recover_symbols;
+  int expected_slips;
+  int unsigned event_failures = 0;
+  int unsigned required_count;
+  int unsigned dropout_bursts = 0;
+  int unsigned recoveries = 0;
+  real recover_sum = 0.0;
+  real recover_worst = 0.0;
+
   // per-burst and total results
   longint unsigned clock_count = 0;
   longint unsigned burst_start_clock;
@@ -191,6 +213,64 @@ module tb_mg_rxchain;
         lock_seen <= 1'b1;
         lock_symbols <= real'(lock_rise_clock - burst_start_clock) /
             (real'(CLKS_PER_SAMPLE) * samples_per_symbol);
+      end
+    end
+  end
+
+  // count restarts, losses and slips of the burst
+  int unsigned starts;
+  int unsigned starts_after_loss;
+  int unsigned losses;
+  int unsigned slips;
+  int unsigned markers_lost;
+  int unsigned uncorrectable;
+  int unsigned track_exits;
+  int unsigned reentry_errors;
+  logic [2:0] previous_state;
+  logic signed [NCO_W-1:0] last_good_freq;
+  bit reentry_pending;
+  longint unsigned loss_clock;
+
+  // Count from the first event to the last data block only, because acquisition may
+  // restart in the lead-in and the framer loses the marker after every burst.
+  bit in_window;
+  assign in_window = use_events && sample_index >= first_event_sample &&
+      sample_index <= block_last[expected_count-1];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      previous_state <= acq_state;
+      if (in_window) begin
+        if (trk_start) starts <= starts + 1;
+        if (trk_start && losses != 0) starts_after_loss <= starts_after_loss + 1;
+        if (trk_slip) slips <= slips + 1;
+        if (dmp_evt.marker_lost) markers_lost <= markers_lost + 1;
+        if (previous_state == 3'd3 && acq_state != 3'd3) track_exits <= track_exits + 1;
+      end
+      if (ldd_evt.blk_uncorrectable) uncorrectable <= uncorrectable + 1;
+      if (trk_lock) last_good_freq <= freq_offset;
+      if (trk_loss) begin
+        if (in_window) losses <= losses + 1;
+        loss_clock <= clock_count;
+        reentry_pending <= (acq_state == 3'd3);
+        $display("%0t: loss of lock at sample %0d, last good frequency %0d", $time, sample_index,
+                 last_good_freq);
+      end
+
+      // re-entry takes the last good frequency
+      if (reentry_pending && acq_state == 3'd0) begin
+        reentry_pending <= 1'b0;
+        if (freq_offset != last_good_freq) begin
+          reentry_errors <= reentry_errors + 1;
+          $display("%0t: search entered at frequency %0d, last good frequency %0d", $time,
+                   freq_offset, last_good_freq);
+        end
+      end
+
+      // a loss of lock sends the framer back to the search
+      if (loss_clock != 0 && clock_count == loss_clock + 64 && marker_lock) begin
+        reentry_errors <= reentry_errors + 1;
+        $display("%0t: framer still locked 64 clocks after the loss of lock", $time);
       end
     end
   end
@@ -235,6 +315,7 @@ module tb_mg_rxchain;
       end
     end else begin
       block_good[found] = 1'b1;
+      block_done_sample[found] = sample_index;
       decoded_good++;
       next_expected = found + 1;
     end
@@ -275,6 +356,44 @@ module tb_mg_rxchain;
       for (int unsigned w = 0; w < 16; w++) code = $fscanf(fd, "%h", expected_data[j][w]);
       if (code != 1) $fatal(1, "short block list in %s", stem);
       block_good[j] = 1'b0;
+      block_hit[j]  = 1'b0;
+    end
+    $fclose(fd);
+    if (use_events) load_events(stem);
+  endtask
+
+  task automatic load_events(input string stem);
+    int fd;
+    int code;
+    int unsigned count;
+    string kind;
+    longint unsigned first;
+    longint unsigned second;
+    fd = $fopen({stem, "_events.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s_events.txt", stem);
+    code = $fscanf(fd, "%d", count);
+    if (code != 1) $fatal(1, "malformed %s_events.txt", stem);
+    jump_count = 0;
+    dropout_seen = 1'b0;
+    first_event_sample = '1;
+    for (int unsigned e = 0; e < count; e++) begin
+      code = $fscanf(fd, "%s %d %d", kind, first, second);
+      if (code != 3) $fatal(1, "malformed event %0d in %s_events.txt", e, stem);
+      if (first < first_event_sample) first_event_sample = first;
+      if (kind == "jump" && second < expected_count) begin
+        block_hit[second] = 1'b1;
+        jump_count++;
+      end else if (kind == "dropout" && !dropout_seen) begin
+        dropout_seen  = 1'b1;
+        dropout_first = first;
+        dropout_end   = second;
+      end else begin
+        $fatal(1, "unsupported event %s %0d %0d in %s_events.txt", kind, first, second, stem);
+      end
+    end
+    for (int unsigned j = 0; j < expected_count; j++) begin
+      code = $fscanf(fd, "%d %d", block_first[j], block_last[j]);
+      if (code != 2) $fatal(1, "short block timing in %s_events.txt", stem);
     end
     $fclose(fd);
   endtask
@@ -294,6 +413,8 @@ module tb_mg_rxchain;
       adc_valid = 1'b1;
       adc.re = CONV_W'(sample_re);
       adc.im = CONV_W'(sample_im);
+      sample_index = n;
+      if (use_events && n == first_event_sample) event_locked = marker_lock;
       if (n == burst_start_sample) burst_start_clock = clock_count;
 
       // record the marker lock at the noise step, bursts without it leave the FER
@@ -395,6 +516,97 @@ module tb_mg_rxchain;
     repeat (2000) @(negedge clk);
   endtask
 
+  // check the blocks and the restarts around the channel events of one burst
+  function automatic int unsigned check_events(int unsigned burst, bit counted);
+    int unsigned failures_before = event_failures;
+    int unsigned errors = 0;
+    int unsigned coded_hits = 0;
+    int unsigned uncoded_hits = 0;
+    int unsigned first_good = MAX_BLOCKS;
+    bit restarted;
+    longint unsigned recover_sample;
+    recover_sample = dropout_end + longint'(recover_symbols * samples_per_symbol);
+    required_count = 0;
+
+    // data blocks: a jump loses its own block only, a dropout those up to the recovery time
+    for (int unsigned j = 0; j < expected_count; j++) begin
+      bit required;
+      required = !block_hit[j] && (!dropout_seen || block_last[j] < dropout_first ||
+                                   block_first[j] >= recover_sample);
+      if (block_hit[j]) begin
+        if (expected_word[j][1:0] != 2'd0) coded_hits++;
+        else uncoded_hits++;
+        if (block_good[j]) begin
+          event_failures++;
+          $display("burst %0d: block %0d decoded good across the phase jump", burst, j);
+        end
+      end
+      if (required) required_count++;
+      if (required && !block_good[j]) begin
+        errors++;
+        $display("burst %0d: block %0d (samples %0d to %0d) lost", burst, j, block_first[j],
+                 block_last[j]);
+      end
+      if (dropout_seen && block_good[j] && block_first[j] >= dropout_end && first_good == MAX_BLOCKS)
+        first_good = j;
+    end
+
+    // a jump costs its block, flagged when coded, and nothing else
+    if (jump_count != 0 && !dropout_seen) begin
+      $display("burst %0d: %0d jumps, %0d flagged and %0d wrong blocks, %0d uncorrectable events",
+               burst, jump_count, decoded_flagged, decoded_bad, uncorrectable);
+      if (decoded_flagged != coded_hits || uncorrectable != coded_hits ||
+          decoded_bad != uncoded_hits) begin
+        event_failures++;
+        $display("burst %0d: expected %0d flagged and %0d wrong blocks", burst, coded_hits,
+                 uncoded_hits);
+      end
+    end
+
+    $display(
+        "burst %0d: after the first event %0d starts, %0d losses, %0d slips, %0d marker losses, %0d exits from track",
+        burst, starts, losses, slips, markers_lost, track_exits);
+    if (expected_slips >= 0 && slips != expected_slips) begin
+      event_failures++;
+      $display("burst %0d: %0d slips reported, expected %0d", burst, slips, expected_slips);
+    end
+    restarted = starts != 0 || losses != 0 || markers_lost != 0 || track_exits != 0;
+    if ($test$plusargs("no_restart") && restarted) begin
+      event_failures++;
+      $display("burst %0d: acquisition or the framer restarted", burst);
+    end
+    if ($test$plusargs("lock_loss")) begin
+      if (losses == 0 || starts_after_loss == 0 || reentry_errors != 0) begin
+        event_failures++;
+        $display("burst %0d: no loss of lock, no restart after it, or a faulty re-entry", burst);
+      end
+    end
+
+    // recovery time after the dropout
+    if (dropout_seen && counted) dropout_bursts++;
+    if (dropout_seen) begin
+      if (first_good == MAX_BLOCKS) begin
+        event_failures++;
+        $display("burst %0d: no good block after the dropout", burst);
+      end else begin
+        real symbols;
+        real delivered;
+        symbols   = real'(block_first[first_good] - dropout_end) / samples_per_symbol;
+        delivered = real'(block_done_sample[first_good] - dropout_end) / samples_per_symbol;
+        $display(
+            "burst %0d: first good block %0d starts %0.1f symbols after the dropout, delivered after %0.1f",
+            burst, first_good, symbols, delivered);
+        if (counted) begin
+          recoveries++;
+          recover_sum += symbols;
+          if (symbols > recover_worst) recover_worst = symbols;
+        end
+      end
+    end
+    if (!counted) event_failures = failures_before;
+    return errors;
+  endfunction
+
   // watchdog
   longint unsigned watchdog_limit;
   initial begin
@@ -419,6 +631,9 @@ module tb_mg_rxchain;
     if (!$value$plusargs("lock_max=%f", lock_limit)) lock_limit = 1.0e9;
     if (!$value$plusargs("lock_fraction=%f", lock_fraction)) lock_fraction = 1.0;
     stop_at_lock = $test$plusargs("stop_at_lock");
+    use_events   = $test$plusargs("events");
+    if (!$value$plusargs("recover_symbols=%f", recover_symbols)) recover_symbols = 1500.0;
+    if (!$value$plusargs("slips=%d", expected_slips)) expected_slips = -1;
     fd = $fopen({directory, "/config.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", directory);
     code = $fscanf(fd, "%d %d %d %d", bursts, rate_div, modulation, rolloff);
@@ -477,6 +692,19 @@ module tb_mg_rxchain;
       lock_symbols = 0.0;
       burst_start_clock = 0;
       acquired = 1'b1;
+      event_locked = 1'b0;
+      sample_index = 0;
+      starts = 0;
+      starts_after_loss = 0;
+      losses = 0;
+      slips = 0;
+      markers_lost = 0;
+      uncorrectable = 0;
+      track_exits = 0;
+      reentry_errors = 0;
+      reentry_pending = 1'b0;
+      loss_clock = 0;
+      previous_state = 3'd0;
       rst_n = 1'b1;
       if ($test$plusargs("channel")) run_channel_burst(b + 1);
       else run_burst(stem);
@@ -484,14 +712,20 @@ module tb_mg_rxchain;
       // tally the burst
       begin
         int unsigned errors;
+        int unsigned counted;
         errors = 0;
-        for (int unsigned j = 0; j < expected_count; j++) if (!block_good[j]) errors++;
+        // bursts not yet framed at the first event leave the tally, as at the noise step
+        if (use_events && $test$plusargs("locked_at_event") && !event_locked) acquired = 1'b0;
+        if (use_events) errors = check_events(b, acquired);
+        else for (int unsigned j = 0; j < expected_count; j++) if (!block_good[j]) errors++;
+        counted = use_events ? required_count : expected_count;
         if (acquired) begin
-          total_blocks += expected_count;
+          total_blocks += counted;
           total_errors += errors;
         end else begin
           bursts_excluded++;
-          $display("burst %0d: no marker lock at the noise step, left out of the FER", b);
+          $display("burst %0d: no marker lock at the %s, left out of the FER", b,
+                   use_events ? "first channel event" : "noise step");
         end
         if (lock_seen) begin
           bursts_locked++;
@@ -501,8 +735,8 @@ module tb_mg_rxchain;
         end
         $display(
             "burst %0d: marker lock %s at %0.1f symbols, %0d headers, %0d of %0d blocks good, %0d bad, %0d flagged",
-            b, lock_seen ? "yes" : "no", lock_symbols, headers, expected_count - errors,
-            expected_count, decoded_bad, decoded_flagged);
+            b, lock_seen ? "yes" : "no", lock_symbols, headers, counted - errors, counted,
+            decoded_bad, decoded_flagged);
       end
     end
 
@@ -518,6 +752,12 @@ module tb_mg_rxchain;
           "marker lock in %0d of %0d bursts, %0d within %0.0f symbols (%0.3f), mean %0.1f, worst %0.1f",
           bursts_locked, bursts, bursts_in_time, lock_limit, in_time,
           bursts_locked ? lock_sum / bursts_locked : 0.0, lock_worst);
+      if (use_events && dropout_bursts != 0) begin
+        $display(
+            "recovery in %0d bursts, mean %0.1f, worst %0.1f symbols from the end of the dropout",
+            recoveries, recoveries ? recover_sum / recoveries : 0.0, recover_worst);
+      end
+      if (event_failures != 0) $fatal(1, "%0d event checks failed", event_failures);
       if (total_blocks == 0 && !$test$plusargs("channel")) $fatal(1, "no data block was counted");
       if (fer > fer_limit) $fatal(1, "FER %0.4f above the limit %0.4f", fer, fer_limit);
       if (in_time < lock_fraction)
