@@ -28,6 +28,71 @@ phy_rx_bpsk_1m_FILES := dv/phy/rxchain_large.f
 phy_rx_bpsk_1m_PRE := $(PHY_STREAM) --ratio 25 --modulation bpsk $(PHY_SHORT) --out $(BUILD)/phy_rx_bpsk_1m/stream
 phy_rx_bpsk_1m_ARGS := +stream=$(BUILD)/phy_rx_bpsk_1m/stream
 
+# Differential modulations at 25 Msym/s, every block decodes as in the tests above
+TESTS += phy_rx_dbpsk_25m
+phy_rx_dbpsk_25m_TOP := tb_mg_rxchain
+phy_rx_dbpsk_25m_FILES := dv/phy/rxchain_large.f
+phy_rx_dbpsk_25m_PRE := $(PHY_STREAM) --ratio 1 --modulation dbpsk $(PHY_SHORT) --out $(BUILD)/phy_rx_dbpsk_25m/stream
+phy_rx_dbpsk_25m_ARGS := +stream=$(BUILD)/phy_rx_dbpsk_25m/stream
+
+TESTS += phy_rx_dqpsk_25m
+phy_rx_dqpsk_25m_TOP := tb_mg_rxchain
+phy_rx_dqpsk_25m_FILES := dv/phy/rxchain_large.f
+phy_rx_dqpsk_25m_PRE := $(PHY_STREAM) --ratio 1 --modulation dqpsk $(PHY_SHORT) --out $(BUILD)/phy_rx_dqpsk_25m/stream
+phy_rx_dqpsk_25m_ARGS := +stream=$(BUILD)/phy_rx_dqpsk_25m/stream
+
+# Channel events at 1 Msym/s, QPSK, Es/N0 14 dB. Data blocks take 560 (uncoded) and
+# 1,072 symbols (rate 1/2). The jump and loss-of-lock tests send a lead-in of 15 idle
+# blocks (4,560 symbols), so that the framer follows the blocks before the event, and
+# leave out a burst that is not marker locked at the event.
+PHY_EVENT_STREAM := $(PHY_STREAM) --ratio 25 --modulation qpsk --esn0 14 --cfo 100e3 --ppm 50
+PHY_EVENT_LEAD := --lead 4000
+
+# Quarter-turn phase jumps in mid-codeword of data blocks 1 (+90) and 3 (-90). Each costs
+# its own block only, the slip detector stays quiet and nothing restarts.
+PHY_SLIP_ARGS := +events +locked_at_event +slips=0 +no_restart
+TESTS += phy_rx_slip_rate12
+phy_rx_slip_rate12_TOP := tb_mg_rxchain
+phy_rx_slip_rate12_FILES := dv/phy/rxchain_large.f
+phy_rx_slip_rate12_PRE := $(PHY_EVENT_STREAM) $(PHY_EVENT_LEAD) --rates 1 --blocks 5 --phase-jump 1:90,3:-90 --out $(BUILD)/phy_rx_slip_rate12/stream
+phy_rx_slip_rate12_ARGS := +stream=$(BUILD)/phy_rx_slip_rate12/stream $(PHY_SLIP_ARGS)
+
+TESTS += phy_rx_slip_uncoded
+phy_rx_slip_uncoded_TOP := tb_mg_rxchain
+phy_rx_slip_uncoded_FILES := dv/phy/rxchain_large.f
+phy_rx_slip_uncoded_PRE := $(PHY_EVENT_STREAM) $(PHY_EVENT_LEAD) --rates 0 --blocks 5 --phase-jump 1:90,3:-90 --out $(BUILD)/phy_rx_slip_uncoded/stream
+phy_rx_slip_uncoded_ARGS := +stream=$(BUILD)/phy_rx_slip_uncoded/stream $(PHY_SLIP_ARGS)
+
+# Loss of lock in mid-stream: a dropout of 3,500 symbols from the middle of data block 2
+# (symbol 6,400), longer than two lock windows, with data blocks and no lead-in after it.
+# Every block that starts 1,500 symbols or more after the dropout must decode.
+PHY_LOCK_LOSS := $(PHY_EVENT_LEAD) --rates 0,1 --blocks 14 --dropout 6400:3500
+PHY_LOCK_LOSS_ARGS := +events +locked_at_event +lock_loss
+
+TESTS += phy_rx_lock_loss
+phy_rx_lock_loss_TOP := tb_mg_rxchain
+phy_rx_lock_loss_FILES := dv/phy/rxchain_large.f
+phy_rx_lock_loss_PRE := $(PHY_EVENT_STREAM) $(PHY_LOCK_LOSS) --out $(BUILD)/phy_rx_lock_loss/stream
+phy_rx_lock_loss_ARGS := +stream=$(BUILD)/phy_rx_lock_loss/stream $(PHY_LOCK_LOSS_ARGS)
+
+# Lead-in cut short by a dropout, after the hand-off to tracking (symbols 600 to 1,400)
+# and during the frequency pull (symbols 100 to 1,100). Every block that starts 1,500
+# symbols or more after the dropout must decode.
+PHY_CUT_TRACKING := --rates 0,1 --blocks 8 --dropout 600:800
+PHY_CUT_PULL := --rates 0,1 --blocks 8 --dropout 100:1000
+
+TESTS += phy_rx_leadin_cut_tracking
+phy_rx_leadin_cut_tracking_TOP := tb_mg_rxchain
+phy_rx_leadin_cut_tracking_FILES := dv/phy/rxchain_large.f
+phy_rx_leadin_cut_tracking_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_TRACKING) --out $(BUILD)/phy_rx_leadin_cut_tracking/stream
+phy_rx_leadin_cut_tracking_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_tracking/stream +events
+
+TESTS += phy_rx_leadin_cut_pull
+phy_rx_leadin_cut_pull_TOP := tb_mg_rxchain
+phy_rx_leadin_cut_pull_FILES := dv/phy/rxchain_large.f
+phy_rx_leadin_cut_pull_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --out $(BUILD)/phy_rx_leadin_cut_pull/stream
+phy_rx_leadin_cut_pull_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull/stream +events
+
 # Channel class against the Python channel model
 TESTS += phy_channel
 phy_channel_TOP := tb_mg_channel
@@ -77,6 +142,25 @@ phy_rx_implementation_loss_TOP := tb_mg_rxchain
 phy_rx_implementation_loss_FILES := dv/phy/rxchain_large.f
 phy_rx_implementation_loss_PRE := python3 dv/phy/phy_fer.py --long --out $(BUILD)/phy_rx_implementation_loss/model_esn0.txt && $(PHY_LOSS_STREAM) --esn0-file $(BUILD)/phy_rx_implementation_loss/model_esn0.txt --esn0-offset 0.5 --blocks 250 --bursts 8 --out $(BUILD)/phy_rx_implementation_loss/stream
 phy_rx_implementation_loss_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss/stream +fer_max=0.01
+
+# Recovery after the dropouts above over 20 seeded bursts each
+LONG_TESTS += phy_rx_lock_loss_long
+phy_rx_lock_loss_long_TOP := tb_mg_rxchain
+phy_rx_lock_loss_long_FILES := dv/phy/rxchain_large.f
+phy_rx_lock_loss_long_PRE := $(PHY_EVENT_STREAM) $(PHY_LOCK_LOSS) --bursts 20 --seed 101 --out $(BUILD)/phy_rx_lock_loss_long/stream
+phy_rx_lock_loss_long_ARGS := +stream=$(BUILD)/phy_rx_lock_loss_long/stream $(PHY_LOCK_LOSS_ARGS)
+
+LONG_TESTS += phy_rx_leadin_cut_tracking_long
+phy_rx_leadin_cut_tracking_long_TOP := tb_mg_rxchain
+phy_rx_leadin_cut_tracking_long_FILES := dv/phy/rxchain_large.f
+phy_rx_leadin_cut_tracking_long_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_TRACKING) --bursts 20 --seed 201 --out $(BUILD)/phy_rx_leadin_cut_tracking_long/stream
+phy_rx_leadin_cut_tracking_long_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_tracking_long/stream +events
+
+LONG_TESTS += phy_rx_leadin_cut_pull_long
+phy_rx_leadin_cut_pull_long_TOP := tb_mg_rxchain
+phy_rx_leadin_cut_pull_long_FILES := dv/phy/rxchain_large.f
+phy_rx_leadin_cut_pull_long_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --bursts 20 --seed 301 --out $(BUILD)/phy_rx_leadin_cut_pull_long/stream
+phy_rx_leadin_cut_pull_long_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull_long/stream +events
 
 .PHONY: phy-long
 phy-long:
