@@ -231,6 +231,7 @@ module tb_mg_rxchain;
   logic signed [NCO_W-1:0] last_good_freq;
   bit reentry_pending;
   longint unsigned loss_clock;
+  longint unsigned relock_sample;
 
   // Count from the first event to the last data block only, because acquisition may
   // restart in the lead-in and the framer loses the marker after every burst.
@@ -249,6 +250,8 @@ module tb_mg_rxchain;
         if (previous_state == 3'd3 && acq_state != 3'd3) track_exits <= track_exits + 1;
       end
       if (ldd_evt.blk_uncorrectable) uncorrectable <= uncorrectable + 1;
+      if (dropout_seen && dmp_evt.marker_lock && sample_index >= dropout_end && relock_sample == 0)
+        relock_sample <= sample_index;
       if (trk_lock) last_good_freq <= freq_offset;
       if (trk_loss) begin
         if (in_window) losses <= losses + 1;
@@ -586,6 +589,10 @@ module tb_mg_rxchain;
     // recovery time after the dropout
     if (dropout_seen && counted) dropout_bursts++;
     if (dropout_seen) begin
+      if (relock_sample != 0) begin
+        $display("burst %0d: marker lock again %0.1f symbols after the dropout", burst,
+                 real'(relock_sample - dropout_end) / samples_per_symbol);
+      end
       if (first_good == MAX_BLOCKS) begin
         event_failures++;
         $display("burst %0d: no good block after the dropout", burst);
@@ -705,6 +712,7 @@ module tb_mg_rxchain;
       reentry_errors = 0;
       reentry_pending = 1'b0;
       loss_clock = 0;
+      relock_sample = 0;
       previous_state = 3'd0;
       rst_n = 1'b1;
       if ($test$plusargs("channel")) run_channel_burst(b + 1);
