@@ -153,10 +153,20 @@ class mg_top_stream;
   endfunction
 endclass
 
+// Extra checks that follow every event the scoreboard sees
+virtual class mg_top_observer;
+  pure virtual function void submitted(mg_top_frame frame);
+  pure virtual function void completed(mg_top_frame frame, int status);
+  pure virtual function void delivered(int unsigned receiver, bit exp, const ref byte unsigned data[],
+                                       input int session, int seq);
+  pure virtual function void epoch();
+endclass
+
 class mg_top_scoreboard;
   // Stream [source][exp]
   mg_top_stream streams[2][2];
   longint unsigned last_progress = 0;
+  mg_top_observer observers[$];
 
   function new();
     string names[2] = '{"A to B", "B to A"};
@@ -168,10 +178,12 @@ class mg_top_scoreboard;
 
   function void submit(mg_top_frame frame);
     streams[frame.source][frame.exp].submit(frame);
+    foreach (observers[i]) observers[i].submitted(frame);
   endfunction
 
   function void complete(mg_top_frame frame, int status);
     streams[frame.source][frame.exp].complete(frame, status);
+    foreach (observers[i]) observers[i].completed(frame, status);
     last_progress = cycle;
   endfunction
 
@@ -179,6 +191,7 @@ class mg_top_scoreboard;
   function void deliver(int unsigned receiver, bit exp, input byte unsigned data[], int session,
                         int seq);
     streams[1-receiver][exp].deliver(data, session, seq);
+    foreach (observers[i]) observers[i].delivered(receiver, exp, data, session, seq);
     last_progress = cycle;
   endfunction
 
@@ -188,6 +201,7 @@ class mg_top_scoreboard;
       streams[s][0].epoch++;
       streams[s][1].epoch++;
     end
+    foreach (observers[i]) observers[i].epoch();
   endfunction
 
   function void sender_reset(int unsigned source);
