@@ -1,1 +1,190 @@
 # End-to-end traffic tests
+
+# Full-duplex traffic at the session rate of each build. The window phase
+# sends one-block frames over a one-way delay longer than half the window's
+# airtime, so the window fills.
+E2E_LARGE := rtl/mg_large.f $(TOP_TB)
+E2E_SMALL := rtl/mg_small.f $(TOP_TB)
+E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60
+E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60
+E2E_PROGRESS := +progress=1000000
+
+# The checks themselves, on the host-side model of the modem: clean traffic
+# passes, and each planted fault is caught by the link check
+E2E_MODEL := dv/top/model_e2e.f
+TESTS += top_model_e2e_duplex
+top_model_e2e_duplex_TOP := tb_mg_top
+top_model_e2e_duplex_FILES := $(E2E_MODEL)
+top_model_e2e_duplex_ARGS := +test=e2e_duplex +rates=1 +fill=0 +full_duplex=0 +frames=90 +exp_frames=3 \
+                             +drops=0 +poll_min=50 +poll_max=400
+top_model_e2e_duplex_SEEDS := 1 2
+
+E2E_FAULTS := duplicate corrupt swap ack_unsent
+TESTS += $(E2E_FAULTS:%=top_model_e2e_fault_%)
+$(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_TOP := tb_mg_top))
+$(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_FILES := $(E2E_MODEL)))
+$(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=e2e_model_fault +fault=$(fault)))
+
+# Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and a
+# dropout, then the window phase
+TESTS += top_large_e2e_duplex
+top_large_e2e_duplex_TOP := tb_mg_top
+top_large_e2e_duplex_FILES := $(E2E_LARGE)
+top_large_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                             $(E2E_LARGE_FILL) +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000
+
+TESTS += top_small_e2e_duplex
+top_small_e2e_duplex_TOP := tb_mg_top
+top_small_e2e_duplex_FILES := $(E2E_SMALL)
+top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                             $(E2E_SMALL_FILL) +rates=9 +frames=2 +exp_frames=1 +max_len=600 +drops=1 \
+                             +drop_spacing=100000
+
+# PLCWs lost until the window is full, then restored
+TESTS += top_large_e2e_plcw_loss
+top_large_e2e_plcw_loss_TOP := tb_mg_top
+top_large_e2e_plcw_loss_FILES := $(E2E_LARGE)
+top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                                +window=64 +recovery_us=4000 +hold=50000
+
+# Long forms, outside the per-landing set: make e2e-long
+LONG_TESTS += top_large_e2e_rates
+top_large_e2e_rates_TOP := tb_mg_top
+top_large_e2e_rates_FILES := $(E2E_LARGE)
+top_large_e2e_rates_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                            $(E2E_LARGE_FILL) +rates=15 +frames=12 +exp_frames=4 +drops=2 +drop_spacing=150000
+top_large_e2e_rates_SEEDS := 1 2
+
+LONG_TESTS += top_small_e2e_rates
+top_small_e2e_rates_TOP := tb_mg_top
+top_small_e2e_rates_FILES := $(E2E_SMALL)
+top_small_e2e_rates_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                            $(E2E_SMALL_FILL) +rates=15 +frames=6 +exp_frames=2 +drops=2 +drop_spacing=400000
+
+# Other modulations, uncoded and at rate 1/2
+E2E_MODULATIONS := bpsk dbpsk dqpsk
+E2E_MOD_bpsk := 0
+E2E_MOD_dbpsk := 2
+E2E_MOD_dqpsk := 3
+define e2e_modulation
+LONG_TESTS += top_large_e2e_$(1) top_small_e2e_$(1)
+top_large_e2e_$(1)_TOP := tb_mg_top
+top_large_e2e_$(1)_FILES := $(E2E_LARGE)
+top_large_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                           +mod=$(E2E_MOD_$(1)) +rates=3 +frames=6 +exp_frames=2 +drops=1 +fill=0
+top_small_e2e_$(1)_TOP := tb_mg_top
+top_small_e2e_$(1)_FILES := $(E2E_SMALL)
+top_small_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                           +mod=$(E2E_MOD_$(1)) +rates=3 +frames=3 +exp_frames=1 +max_len=600 +drops=1 \
+                           +drop_spacing=100000 +fill=0
+endef
+$(foreach modulation,$(E2E_MODULATIONS),$(eval $(call e2e_modulation,$(modulation))))
+
+# Corrupted control blocks and go-back-n
+LONG_TESTS += top_large_e2e_control_hits top_small_e2e_control_hits
+top_large_e2e_control_hits_TOP := tb_mg_top
+top_large_e2e_control_hits_FILES := $(E2E_LARGE)
+top_large_e2e_control_hits_ARGS := +test=e2e_control_hits $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+                                   +div=1 +frames=20 +exp_frames=4 +hit_spacing=40000
+top_small_e2e_control_hits_TOP := tb_mg_top
+top_small_e2e_control_hits_FILES := $(E2E_SMALL)
+top_small_e2e_control_hits_ARGS := +test=e2e_control_hits $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+                                   +div=1 +frames=8 +exp_frames=2 +max_len=600 +hit_spacing=200000 \
+                                   +hit_min=20 +hit_max=80
+
+# Too few receive descriptors, so received frames wait for the host
+LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
+top_large_e2e_rx_wait_TOP := tb_mg_top
+top_large_e2e_rx_wait_FILES := $(E2E_LARGE)
+top_large_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                              +frames=12 +exp_frames=3 +rx_supply=1
+top_small_e2e_rx_wait_TOP := tb_mg_top
+top_small_e2e_rx_wait_FILES := $(E2E_SMALL)
+top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                              +frames=6 +exp_frames=2 +max_len=600 +rx_supply=1 +poll_min=100000 \
+                              +poll_max=300000
+
+# Half-duplex session with turns and ramps
+LONG_TESTS += top_large_e2e_half_duplex top_small_e2e_half_duplex
+top_large_e2e_half_duplex_TOP := tb_mg_top
+top_large_e2e_half_duplex_FILES := $(E2E_LARGE)
+top_large_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+                                  +div=1 +frames=8 +exp_frames=2 +burst_blocks=16 +full_duplex=0
+top_small_e2e_half_duplex_TOP := tb_mg_top
+top_small_e2e_half_duplex_FILES := $(E2E_SMALL)
+top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+                                  +div=1 +frames=4 +exp_frames=1 +max_len=600 +burst_blocks=8 +full_duplex=0
+
+# Corner cases: PLCWs lost until the window fills, a go-back across
+# sequence wrap, and maximum-length frames ending in a shortened block
+LONG_TESTS += top_small_e2e_plcw_loss
+top_small_e2e_plcw_loss_TOP := tb_mg_top
+top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
+top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                                +window=8 +recovery_us=4000 +hold=100000
+
+LONG_TESTS += top_large_e2e_seq_wrap top_small_e2e_seq_wrap
+top_large_e2e_seq_wrap_TOP := tb_mg_top
+top_large_e2e_seq_wrap_FILES := $(E2E_LARGE)
+top_large_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                               +frames=300
+top_small_e2e_seq_wrap_TOP := tb_mg_top
+top_small_e2e_seq_wrap_FILES := $(E2E_SMALL)
+top_small_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                               +frames=280 +wrap_drop=600
+
+LONG_TESTS += top_large_e2e_max_frame top_small_e2e_max_frame
+top_large_e2e_max_frame_TOP := tb_mg_top
+top_large_e2e_max_frame_FILES := $(E2E_LARGE)
+top_large_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                                +frames=3 +exp_frames=1
+top_small_e2e_max_frame_TOP := tb_mg_top
+top_small_e2e_max_frame_FILES := $(E2E_SMALL)
+top_small_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                                +frames=2 +exp_frames=1
+
+E2E_LONG := $(filter top_%_e2e_%,$(LONG_TESTS))
+
+# Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail
+E2E_HAIL := top_large_e2e_hail top_small_e2e_hail
+LONG_TESTS += $(E2E_HAIL)
+top_large_e2e_hail_TOP := tb_mg_top
+top_large_e2e_hail_FILES := $(E2E_LARGE)
+top_large_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=1 +rates=3 +frames=4 \
+                           +exp_frames=1 +drops=0 +fill=0 +turn_10us=2000 +watchdog_us=200000 \
+                           +session_limit=40000000
+top_small_e2e_hail_TOP := tb_mg_top
+top_small_e2e_hail_FILES := $(E2E_SMALL)
+top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=1 +rates=3 +frames=2 \
+                           +exp_frames=1 +max_len=600 +drops=0 +fill=0 +turn_10us=2000 +watchdog_us=200000 \
+                           +session_limit=60000000
+
+# Reference scenario, uncoded and at rate 4/5 as two parallel jobs: make
+# scenario. Es/N0 12 dB at the receiver input, 500 kHz, 200 ppm, DQPSK at
+# 25 Msym/s, window 5, 2,000-byte frames. The session is hailed at the
+# session rate to save time; the link counts start at reset.
+SCENARIO_TESTS := top_large_scenario_uncoded top_large_scenario_rate45
+SCENARIO_ARGS := +test=scenario +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
+                 $(E2E_PROGRESS) +div=1 +mod=3 +window=5 +retx_limit=64 +image_bytes=77800 \
+                 +frame_bytes=2000 +stall_limit=40000000 +phase_limit=600000000 +cycle_limit=800000000
+LONG_TESTS += $(SCENARIO_TESTS)
+top_large_scenario_uncoded_TOP := tb_mg_top
+top_large_scenario_uncoded_FILES := $(E2E_LARGE)
+top_large_scenario_uncoded_ARGS := $(SCENARIO_ARGS) +rate=0
+top_large_scenario_rate45_TOP := tb_mg_top
+top_large_scenario_rate45_FILES := $(E2E_LARGE)
+top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
+
+# No session comes up between the two modems yet
+KNOWN_FAILING += top_large_e2e_duplex top_small_e2e_duplex top_large_e2e_plcw_loss $(E2E_LONG) \
+                 $(E2E_HAIL) $(SCENARIO_TESTS)
+
+.PHONY: e2e-long e2e-hail scenario
+e2e-long:
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_LONG)"
+
+e2e-hail:
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_HAIL)"
+
+scenario:
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(SCENARIO_TESTS)"

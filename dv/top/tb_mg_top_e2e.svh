@@ -1,8 +1,545 @@
 // End-to-end traffic tests
 
+mg_top_check_pkg::mg_top_link_check link_check;
+int unsigned in_flight_max[2];
+logic [31:0] arq_seen[2];
+bit arq_watching = 1'b0;
+
+// Progress line with the wall clock
+function automatic void progress(string text);
+  void'($system($sformatf("echo '[%0d] %s, wall '$(date -u +%%T)", cycle, text)));
+endfunction
+
+task automatic e2e_progress(longint unsigned period);
+  fork
+    forever begin
+      repeat (period) @(posedge clk);
+      if (board == null) continue;
+      progress($sformatf("A to B %0d of %0d SEQ and %0d EXP delivered, B to A %0d of %0d SEQ and %0d EXP",
+                         board.streams[0][0].delivered, board.streams[0][0].sent.size(),
+                         board.streams[0][1].delivered, board.streams[1][0].delivered,
+                         board.streams[1][0].sent.size(), board.streams[1][1].delivered));
+    end
+  join_none
+endtask
+
+// Frames in flight on both sides, from ARQ_STATE, never above the window
+task automatic arq_monitor();
+  arq_watching = 1'b1;
+  fork
+    begin
+      int unsigned period = arg("arq_period", 2000);
+      while (arq_watching) begin
+        repeat (period) @(posedge clk);
+        for (int m = 0; m < 2; m++) begin
+          logic [31:0] value;
+          int unsigned flight;
+          int unsigned window = setup[m].window == 0 ? 1 : setup[m].window;
+          if (rst_n[m] !== 1'b1) continue;
+          regs[m].rd(ARQ_STATE, value);
+          arq_seen[m] = value;
+          flight = 8'(value[7:0] - value[15:8]);
+          if (flight > in_flight_max[m]) in_flight_max[m] = flight;
+          if (flight > window) begin
+            fail($sformatf("%s: %0d SEQ frames in flight with a window of %0d (ARQ_STATE 0x%08h)",
+                           modem_name[m], flight, window, value));
+          end
+        end
+      end
+    end
+  join_none
+endtask
+
+// Bring up the session, then follow it with the link model
+task automatic e2e_bring_up();
+  progress($sformatf("test %s: bring-up starts", test_name));
+  e2e_progress(arg("progress", 1_000_000));
+  bring_up();
+  progress("session committed on both sides");
+  link_check = new(host[0], host[1]);
+  board.observers.push_back(link_check);
+  link_check.attach(board);
+  in_flight_max = '{0, 0};
+  arq_monitor();
+endtask
+
+function automatic mg_top_frame e2e_frame(bit exp, int unsigned m, int unsigned length);
+  mg_top_frame frame = new(exp, m, length);
+  if (exp) host[m].queue_exp(frame);
+  else host[m].queue_seq(frame);
+  return frame;
+endfunction
+
+// SEQ frames first, then EXP frames, so the EXP frames must overtake
+task automatic e2e_queue(int unsigned m, int unsigned seq_frames, int unsigned exp_frames,
+                         ref mg_top_frame seq_list[$], ref mg_top_frame exp_list[$]);
+  for (int i = 0; i < seq_frames; i++) seq_list.push_back(e2e_frame(1'b0, m, lengths.pick()));
+  for (int i = 0; i < exp_frames; i++) exp_list.push_back(e2e_frame(1'b1, m, lengths.pick()));
+  host[m].kick = 1'b1;
+endtask
+
+// An EXP frame goes ahead of SEQ frames not yet sent. Queued together, at
+// most the SEQ quota and the frame on air can be delivered before it.
+function automatic void check_exp_ahead(const ref mg_top_frame seq_list[$],
+                                        const ref mg_top_frame exp_list[$]);
+  int unsigned allowance = mg_pkg::BUFS_SEQ + 2;
+  int unsigned checked = 0;
+  if (seq_list.size() <= allowance) return;
+  foreach (exp_list[i]) begin
+    int unsigned earlier = 0;
+    if (exp_list[i].delivered == 0) continue;
+    foreach (seq_list[k]) begin
+      if (seq_list[k].delivered > 0 && seq_list[k].deliver_cycle < exp_list[i].deliver_cycle) earlier++;
+    end
+    checked++;
+    if (earlier > allowance) begin
+      fail($sformatf("%s arrived after %0d SEQ frames queued before it, at most %0d expected",
+                     exp_list[i].describe(), earlier, allowance));
+    end
+  end
+  if (exp_list.size() > 0 && checked == 0) fail("no EXP frame arrived, so its priority went unchecked");
+  else note($sformatf("EXP priority checked on %0d frames behind %0d SEQ frames", checked, seq_list.size()));
+endfunction
+
+// One phase at a pinned code rate, traffic both ways unless told otherwise
+task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned exp_frames,
+                         int unsigned drops, int unsigned sources = 3);
+  mg_top_frame seq_list[2][$];
+  mg_top_frame exp_list[2][$];
+  longint unsigned start = cycle;
+  progress($sformatf("phase at code rate %0d: %0d SEQ and %0d EXP frames, lengths %0d to %0d, %0d dropouts",
+                     rate, frames, exp_frames, lengths.min_length, lengths.max_length, drops));
+  for (int m = 0; m < 2; m++) begin
+    setup[m].code_rate = rate;
+    regs[m].wr(CFG_MODE, setup[m].mode());
+  end
+  traffic = 1'b1;
+  for (int m = 0; m < 2; m++) if (sources[m]) e2e_queue(m, frames, exp_frames, seq_list[m], exp_list[m]);
+  fork
+    dropouts(drops, arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_spacing", 150_000));
+  join_none
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  check_code_rate(rate);
+  for (int m = 0; m < 2; m++) if (sources[m]) check_exp_ahead(seq_list[m], exp_list[m]);
+  progress($sformatf("phase at code rate %0d done in %0d clocks", rate, cycle - start));
+endtask
+
+// Short frames, enough to fill the window when the round trip is long
+task automatic e2e_fill_phase(int unsigned rate);
+  int unsigned saved_min = lengths.min_length;
+  int unsigned saved_max = lengths.max_length;
+  int unsigned saved_edge = lengths.edge_percent;
+  int unsigned window = setup[0].window;
+  lengths.min_length = 1;
+  lengths.max_length = arg("fill_len", 60);
+  lengths.edge_percent = 0;
+  in_flight_max = '{0, 0};
+  e2e_phase(rate, mg_pkg::BUFS_SEQ + window + 4, arg("fill_exp", 2), 0);
+  for (int m = 0; m < 2; m++) begin
+    note($sformatf("%s: at most %0d SEQ frames in flight, window %0d", modem_name[m], in_flight_max[m],
+                   setup[m].window));
+    if (in_flight_max[m] < setup[m].window) begin
+      fail($sformatf("%s never filled its window of %0d (at most %0d in flight)", modem_name[m],
+                     setup[m].window, in_flight_max[m]));
+    end
+  end
+  lengths.min_length = saved_min;
+  lengths.max_length = saved_max;
+  lengths.edge_percent = saved_edge;
+endtask
+
+function automatic int unsigned counter_index(logic [15:0] addr);
+  return (addr - CNT_EXP_TX) / 4;
+endfunction
+
+// Final checks of the link model, then the counters and the scoreboard
+task automatic e2e_finish(bit expect_go_back);
+  arq_watching = 1'b0;
+  link_check.final_check();
+  progress($sformatf("test %s: traffic done", test_name));
+  modem_finish(expect_go_back);
+endtask
+
+// Full-duplex SEQ and EXP both ways at each code rate in +rates (bit 0
+// uncoded, 1 rate 1/2, 2 rate 2/3, 3 rate 4/5), then a phase that fills
+// the window
+task automatic e2e_duplex_test();
+  int unsigned rates = arg("rates", 15);
+  int unsigned rate_order[4] = '{RATE_UNCODED, RATE_1_2, RATE_2_3, RATE_4_5};
+  int unsigned drops = arg("drops", 1);
+  modem_setup();
+  e2e_bring_up();
+  if (arg("full_duplex", 1) && !((host[0].status & STATUS_FULL_DUPLEX) && (host[1].status & STATUS_FULL_DUPLEX))) begin
+    fail("session is not full duplex");
+  end
+  foreach (rate_order[i]) begin
+    if (rates[i]) e2e_phase(rate_order[i], arg("frames", 4), arg("exp_frames", 2), drops);
+  end
+  if (arg("fill", 1)) e2e_fill_phase(arg("fill_rate", RATE_UNCODED));
+  e2e_finish(drops > 0);
+endtask
+
+// Phase jumps and short dropouts until a control block has failed on a
+// receiver; the gaps they leave force go-back-n
+task automatic e2e_control_hits_test();
+  int unsigned values[2][NUM_COUNTERS];
+  int unsigned hits = 0;
+  int unsigned ctrl_bad = 0;
+  int unsigned go_backs = 0;
+  modem_setup();
+  e2e_bring_up();
+  fork
+    begin
+      int unsigned spacing = arg("hit_spacing", 40_000);
+      while (hits < arg("hits", 60)) begin
+        int unsigned m = $urandom_range(1);
+        int unsigned tally[2][NUM_COUNTERS];
+        repeat ($urandom_range(spacing, spacing / 2)) @(posedge clk);
+        if (!traffic) break;
+        if ($urandom_range(1)) begin
+          channel[m].channel.add_phase_jump(channel[m].outputs + 1, ($urandom_range(1) ? 1.0 : -1.0) * 3.14159265358979 / 2.0);
+        end else begin
+          channel[m].drop_now($urandom_range(arg("hit_max", 300), arg("hit_min", 40)));
+        end
+        hits++;
+        host[0].read_counters(tally[0]);
+        host[1].read_counters(tally[1]);
+        if (tally[0][counter_index(CNT_CTRL_BAD)] + tally[1][counter_index(CNT_CTRL_BAD)] >= arg("ctrl_target", 3)) break;
+      end
+      note($sformatf("%0d hits on the channels", hits));
+    end
+  join_none
+  e2e_phase(arg("rate", RATE_UNCODED), arg("frames", 20), arg("exp_frames", 4), 0);
+  host[0].read_counters(values[0]);
+  host[1].read_counters(values[1]);
+  for (int m = 0; m < 2; m++) begin
+    ctrl_bad += values[m][counter_index(CNT_CTRL_BAD)];
+    go_backs += values[m][counter_index(CNT_GO_BACK)] + values[m][counter_index(CNT_TIMEOUT)];
+  end
+  note($sformatf("%0d control blocks failed, %0d go-backs and timeouts", ctrl_bad, go_backs));
+  if (ctrl_bad == 0) fail($sformatf("%0d hits corrupted no control block", hits));
+  e2e_finish(1'b1);
+endtask
+
+// Receive descriptors given one at a time by a slow host, so received
+// frames wait in the modem
+task automatic e2e_rx_wait_test();
+  modem_setup();
+  for (int m = 0; m < 2; m++) begin
+    setup[m].rx_supply = arg("rx_supply", 1);
+    setup[m].poll_min = arg("poll_min", 20_000);
+    setup[m].poll_max = arg("poll_max", 60_000);
+  end
+  e2e_bring_up();
+  e2e_phase(arg("rate", RATE_UNCODED), arg("frames", 12), arg("exp_frames", 3), 0);
+  if (host[0].irq_counts[9] + host[1].irq_counts[9] == 0) fail("no received frame ever waited for a descriptor");
+  else note($sformatf("rx_waiting raised in %0d and %0d polls", host[0].irq_counts[9], host[1].irq_counts[9]));
+  e2e_finish(1'b0);
+endtask
+
+// Ramp at the start of every burst: the first samples stay well below the
+// level after the ramp
+int unsigned ramp_sample[2];
+real ramp_head[2];
+real ramp_body[2];
+int unsigned ramp_bursts[2];
+int unsigned ramp_flat[2];
+bit ramp_watch = 1'b0;
+int unsigned ramp_skip = 0;
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (ramp_watch && port_vif[m].dac_valid === 1'b1) begin
+      if (port_vif[m].tx_on === 1'b1) begin
+        automatic real size = $sqrt(real'(port_vif[m].dac.re) ** 2 + real'(port_vif[m].dac.im) ** 2);
+        if (ramp_sample[m] < 3) ramp_head[m] += size;
+        else if (ramp_sample[m] >= ramp_skip && ramp_sample[m] < ramp_skip + 64) ramp_body[m] += size;
+        ramp_sample[m]++;
+        if (ramp_sample[m] == ramp_skip + 64) begin
+          ramp_bursts[m]++;
+          if (ramp_head[m] / 3.0 > 0.2 * ramp_body[m] / 64.0) begin
+            ramp_flat[m]++;
+            fail($sformatf("%s burst starts at %0.0f of the level %0.0f after its ramp", modem_name[m],
+                           ramp_head[m] / 3.0, ramp_body[m] / 64.0));
+          end
+        end
+      end else begin
+        ramp_sample[m] = 0;
+        ramp_head[m] = 0.0;
+        ramp_body[m] = 0.0;
+      end
+    end
+  end
+end
+
+// Half-duplex session: both sides take turns, and every burst ramps up
+task automatic e2e_half_duplex_test();
+  int unsigned bursts_before[2];
+  real samples_per_symbol;
+  modem_setup();
+  for (int m = 0; m < 2; m++) setup[m].full_duplex = 1'b0;
+  samples_per_symbol = real'(SAMPLE_HZ) * real'(hail_div > session_div ? hail_div : session_div) /
+      real'(SYM_RATE_MAX_HZ);
+  ramp_skip = int'(real'(arg("ramp", 16)) * samples_per_symbol) + 64;
+  ramp_watch = 1'b1;
+  e2e_bring_up();
+  for (int m = 0; m < 2; m++) begin
+    if (host[m].status & STATUS_FULL_DUPLEX) fail($sformatf("%s: session is full duplex", modem_name[m]));
+    bursts_before[m] = burst_on[m].size();
+  end
+  e2e_phase(arg("rate", RATE_1_2), arg("frames", 8), arg("exp_frames", 2), 0);
+  for (int m = 0; m < 2; m++) begin
+    int unsigned turns = burst_on[m].size() - bursts_before[m];
+    note($sformatf("%s: %0d bursts in the session, %0d ramps checked", modem_name[m], turns, ramp_bursts[m]));
+    if (turns < 2) fail($sformatf("%s sent %0d bursts while traffic ran both ways", modem_name[m], turns));
+  end
+  ramp_watch = 1'b0;
+  e2e_finish(1'b0);
+endtask
+
+// PLCWs of B are lost while A sends, until A has filled its window; then
+// the return path comes back and every frame arrives once
+task automatic e2e_plcw_loss_test();
+  mg_top_frame seq_list[$];
+  mg_top_frame exp_list[$];
+  longint unsigned start;
+  int unsigned window;
+  modem_setup();
+  window = setup[0].window;
+  lengths.min_length = 1;
+  lengths.max_length = arg("fill_len", 60);
+  lengths.edge_percent = 0;
+  e2e_bring_up();
+  for (int m = 0; m < 2; m++) begin
+    setup[m].code_rate = arg("rate", RATE_UNCODED);
+    regs[m].wr(CFG_MODE, setup[m].mode());
+  end
+
+  traffic = 1'b1;
+  channel[1].cut = 1'b1;
+  note("return path from B cut");
+  e2e_queue(0, window + 8, 0, seq_list, exp_list);
+  start = cycle;
+  while (in_flight_max[0] < window) begin
+    @(posedge clk);
+    if (cycle - start > arg("fill_limit", 4_000_000)) begin
+      fail($sformatf("A filled %0d of its %0d window slots with the PLCWs lost", in_flight_max[0], window));
+      break;
+    end
+  end
+  progress($sformatf("A holds %0d frames unacknowledged after %0d clocks", in_flight_max[0], cycle - start));
+  repeat (arg("hold", 50_000)) @(posedge clk);
+  channel[1].cut = 1'b0;
+  note("return path from B restored");
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended while the PLCWs were lost");
+  e2e_finish(1'b0);
+endtask
+
+// A frame just before sequence wrap is lost, so the go-back resends frames
+// on both sides of the wrap
+task automatic e2e_seq_wrap_test();
+  mg_top_frame seq_list[$];
+  mg_top_frame exp_list[$];
+  int unsigned frames = arg("frames", 300);
+  logic [31:0] value;
+  logic [31:0] go_backs;
+  logic [31:0] go_backs_before;
+  bit spanned = 1'b0;
+  longint unsigned start;
+  modem_setup();
+  lengths.min_length = 1;
+  lengths.max_length = arg("fill_len", 60);
+  lengths.edge_percent = 0;
+  e2e_bring_up();
+  for (int m = 0; m < 2; m++) begin
+    setup[m].code_rate = arg("rate", RATE_UNCODED);
+    regs[m].wr(CFG_MODE, setup[m].mode());
+  end
+  traffic = 1'b1;
+  e2e_queue(0, frames, 0, seq_list, exp_list);
+
+  // Lose the frame on air while V(S) is 255
+  start = cycle;
+  do begin
+    repeat (200) @(posedge clk);
+    regs[0].rd(ARQ_STATE, value);
+    if (cycle - start > arg("wrap_limit", 60_000_000)) stall("V(S) of A never reached 255");
+  end while (value[7:0] != 8'd255);
+  regs[0].rd(CNT_GO_BACK, go_backs_before);
+  channel[0].drop_now(arg("wrap_drop", 1500));
+  note($sformatf("frame 254 dropped on air, ARQ_STATE 0x%08h", value));
+
+  // The go-back that follows must leave V(A) before the wrap and V(S) after it
+  start = cycle;
+  while (cycle - start < arg("go_back_wait", 2_000_000)) begin
+    repeat (200) @(posedge clk);
+    regs[0].rd(CNT_GO_BACK, go_backs);
+    if (go_backs != go_backs_before) begin
+      regs[0].rd(ARQ_STATE, value);
+      note($sformatf("go-back with ARQ_STATE 0x%08h: V(A) %0d, V(S) %0d", value, value[15:8], value[7:0]));
+      spanned = value[15:8] > value[7:0];
+      break;
+    end
+  end
+  if (go_backs == go_backs_before) fail("the frame lost before sequence wrap caused no go-back");
+  else if (!spanned) fail("the go-back after the loss did not span sequence wrap");
+  wait_idle(arg("phase_limit", 200_000_000));
+  traffic = 1'b0;
+  e2e_finish(1'b1);
+endtask
+
+// Maximum-length frames, whose last codeblock is shortened, at each code rate
+task automatic e2e_max_frame_test();
+  int unsigned rate_order[4] = '{RATE_UNCODED, RATE_1_2, RATE_2_3, RATE_4_5};
+  int unsigned rates = arg("rates", 15);
+  mg_link_model_pkg::link_frame model = new();
+  mg_link_model_pkg::link_block blocks[$];
+
+  // The transaction model gives the segmentation the test relies on
+  model.fill_random(PAYLOAD_BYTES_MAX);
+  model.to_blocks(mg_pkg::RATE_UNCODED, blocks);
+  if (blocks.size() != 17 || blocks[16].hdr.size != mg_pkg::SIZE_512) begin
+    fail($sformatf("a frame of %0d bytes makes %0d blocks in the link model, the last of size %0d",
+                   PAYLOAD_BYTES_MAX, blocks.size(), blocks[blocks.size()-1].hdr.size));
+  end
+  modem_setup();
+  lengths.min_length = PAYLOAD_BYTES_MAX;
+  lengths.max_length = PAYLOAD_BYTES_MAX;
+  e2e_bring_up();
+  foreach (rate_order[i]) begin
+    if (rates[i]) e2e_phase(rate_order[i], arg("frames", 3), arg("exp_frames", 1), 0);
+  end
+  for (int s = 0; s < 2; s++) begin
+    for (int service = 0; service < 2; service++) begin
+      mg_top_stream stream = board.streams[s][service];
+      foreach (stream.sent[k]) begin
+        if (stream.sent[k].length() != PAYLOAD_BYTES_MAX) fail("a frame below maximum length was sent");
+      end
+    end
+  end
+  e2e_finish(1'b0);
+endtask
+
+// Reference scenario: an image sent once by EXP and once by SEQ from each
+// modem, with the counter rows printed at the end
+task automatic e2e_scenario_test();
+  int unsigned image_bytes = arg("image_bytes", 77_800);
+  int unsigned frame_bytes = arg("frame_bytes", 2000);
+  int unsigned rate = arg("rate", RATE_UNCODED);
+  mg_top_frame seq_list[2][$];
+  mg_top_frame exp_list[2][$];
+  longint unsigned start;
+  modem_setup();
+  for (int m = 0; m < 2; m++) setup[m].code_rate = rate;
+  e2e_bring_up();
+  for (int m = 0; m < 2; m++) regs[m].wr(CFG_MODE, setup[m].mode());
+
+  // Each modem sends its own image in frames of frame_bytes
+  for (int m = 0; m < 2; m++) begin
+    byte unsigned image[] = new[image_bytes];
+    foreach (image[i]) image[i] = 8'($urandom);
+    for (int offset = 0; offset < image_bytes; offset += frame_bytes) begin
+      int unsigned length = image_bytes - offset < frame_bytes ? image_bytes - offset : frame_bytes;
+      for (int service = 1; service >= 0; service--) begin
+        mg_top_frame frame = new(service[0], m, length);
+        for (int i = 0; i < length; i++) frame.payload[i] = image[offset+i];
+        if (service == 1) begin
+          host[m].queue_exp(frame);
+          exp_list[m].push_back(frame);
+        end else begin
+          host[m].queue_seq(frame);
+          seq_list[m].push_back(frame);
+        end
+      end
+    end
+    host[m].kick = 1'b1;
+  end
+  progress($sformatf("scenario: %0d bytes in %0d frames by EXP and by SEQ from each modem, code rate %0d",
+                     image_bytes, seq_list[0].size(), rate));
+
+  traffic = 1'b1;
+  start = cycle;
+  wait_idle(arg("phase_limit", 300_000_000));
+  traffic = 1'b0;
+  progress($sformatf("scenario: transfer done in %0d clocks (%0.1f ms)", cycle - start,
+                     real'(cycle - start) / real'(CLOCKS_PER_US) / 1000.0));
+
+  // SEQ must deliver every frame exactly once; EXP losses are only counted
+  for (int m = 0; m < 2; m++) begin
+    int unsigned exp_arrived = 0;
+    int unsigned seq_once = 0;
+    foreach (seq_list[m][i]) begin
+      if (seq_list[m][i].delivered == 1) seq_once++;
+      else fail($sformatf("%s delivered %0d times", seq_list[m][i].describe(), seq_list[m][i].delivered));
+    end
+    foreach (exp_list[m][i]) if (exp_list[m][i].delivered > 0) exp_arrived++;
+    note($sformatf("%s to %s: %0d of %0d SEQ frames delivered once, %0d of %0d EXP frames arrived",
+                   modem_name[m], modem_name[1-m], seq_once, seq_list[m].size(), exp_arrived,
+                   exp_list[m].size()));
+  end
+  $display("Reference scenario counters, modulation %0d, code rate %0d, window %0d", arg("mod", MOD_QPSK),
+           rate, setup[0].window);
+  print_counters(host[0], host[1], NUM_SCENARIO_ROWS);
+  e2e_finish(1'b0);
+endtask
+
+`ifdef MG_TOP_E2E_MODEL
+// The link check on the host-side model must catch each planted fault
+task automatic e2e_model_fault_test();
+  string kind;
+  if (!$value$plusargs("fault=%s", kind)) kind = "duplicate";
+  modem_setup();
+  for (int m = 0; m < 2; m++) begin
+    setup[m].poll_min = 50;
+    setup[m].poll_max = 400;
+  end
+  e2e_bring_up();
+
+  // The model scoreboards print their own errors, which would fail the run
+  link_check.boards[0].printed = 1000;
+  link_check.boards[1].printed = 1000;
+  expect_errors = 1'b1;
+  case (kind)
+    "duplicate": mg_top_model_pkg::fault_duplicate = 1;
+    "corrupt": mg_top_model_pkg::fault_corrupt = 1;
+    "swap": mg_top_model_pkg::fault_swap = 1;
+    "ack_unsent": mg_top_model_pkg::fault_ack_unsent = 1;
+    default: $fatal(1, "no fault %s", kind);
+  endcase
+  traffic = 1'b1;
+  queue_traffic(8, 0);
+  wait_idle(5_000_000);
+  link_check.final_check();
+  expect_errors = 1'b0;
+  traffic = 1'b0;
+  arq_watching = 1'b0;
+  halt_hosts();
+  if (mg_top_model_pkg::faults_done != 1) fail($sformatf("fault '%s' was not planted", kind));
+  if (link_check.caught == 0) fail($sformatf("the link check missed the planted fault '%s'", kind));
+  else note($sformatf("planted fault '%s' caught %0d times by the link check", kind, link_check.caught));
+  if (errors != 0) $fatal(1, "%0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+endtask
+`endif
+
 task automatic e2e_group(string name, output bit found);
   found = 1'b1;
   case (name)
+    "e2e_duplex": e2e_duplex_test();
+    "e2e_control_hits": e2e_control_hits_test();
+    "e2e_rx_wait": e2e_rx_wait_test();
+    "e2e_half_duplex": e2e_half_duplex_test();
+    "e2e_plcw_loss": e2e_plcw_loss_test();
+    "e2e_seq_wrap": e2e_seq_wrap_test();
+    "e2e_max_frame": e2e_max_frame_test();
+    "scenario": e2e_scenario_test();
+`ifdef MG_TOP_E2E_MODEL
+    "e2e_model_fault": e2e_model_fault_test();
+`endif
     default: found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,14 @@
++incdir+dv/top
++define+MG_TOP_DUT=mg_top_model
++define+MG_TOP_E2E_MODEL
+rtl/mg_pkg.sv
+dv/phy/mg_channel.sv
+dv/link/mg_macro_backdoor.sv
+dv/top/mg_top_regs_pkg.sv
+dv/top/mg_top_pkg.sv
+dv/link/mg_link_model.sv
+dv/top/mg_top_check_pkg.sv
+dv/top/mg_top_link.sv
+dv/top/mg_top_if.sv
+dv/top/mg_top_model.sv
+dv/top/tb_mg_top.sv
