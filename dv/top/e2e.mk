@@ -2,11 +2,15 @@
 
 # Full-duplex traffic at the session rate of each build. The window phase
 # sends one-block frames over a one-way delay longer than half the window's
-# airtime, so the window fills.
+# airtime, so the window fills. The delay holds off the first block heard
+# after a switch, so the switch deadline, recovery time and sender timeout
+# are raised above the round trip, and the watchdog above three of each.
+# The first of two equal plusargs counts, so these go ahead of the shared ones.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
-E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60
-E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60
+E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000
+E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
+E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
 
 # The checks themselves, on the host-side model of the modem: clean traffic
@@ -30,14 +34,14 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=
 TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
-top_large_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                             $(E2E_LARGE_FILL) +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000
+top_large_e2e_duplex_ARGS := +test=e2e_duplex $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+                             +div=1 +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000
 
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
-top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                             $(E2E_SMALL_FILL) +rates=9 +frames=2 +exp_frames=1 +max_len=600 +drops=1 \
+top_small_e2e_duplex_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+                             +div=1 +rates=9 +frames=2 +exp_frames=1 +max_len=600 +drops=1 \
                              +drop_spacing=100000
 
 # PLCWs lost until the window is full, then restored
@@ -51,15 +55,15 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_LARGE_H
 LONG_TESTS += top_large_e2e_rates
 top_large_e2e_rates_TOP := tb_mg_top
 top_large_e2e_rates_FILES := $(E2E_LARGE)
-top_large_e2e_rates_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                            $(E2E_LARGE_FILL) +rates=15 +frames=12 +exp_frames=4 +drops=2 +drop_spacing=150000
+top_large_e2e_rates_ARGS := +test=e2e_duplex $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+                            +div=1 +rates=15 +frames=12 +exp_frames=4 +drops=2 +drop_spacing=150000
 top_large_e2e_rates_SEEDS := 1 2
 
 LONG_TESTS += top_small_e2e_rates
 top_small_e2e_rates_TOP := tb_mg_top
 top_small_e2e_rates_FILES := $(E2E_SMALL)
-top_small_e2e_rates_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                            $(E2E_SMALL_FILL) +rates=15 +frames=6 +exp_frames=2 +drops=2 +drop_spacing=400000
+top_small_e2e_rates_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+                            +div=1 +rates=15 +frames=6 +exp_frames=2 +drops=2 +drop_spacing=400000
 
 # Other modulations, uncoded and at rate 1/2
 E2E_MODULATIONS := bpsk dbpsk dqpsk
@@ -166,7 +170,7 @@ top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
 SCENARIO_TESTS := top_large_scenario_uncoded top_large_scenario_rate45
 SCENARIO_ARGS := +test=scenario +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
                  $(E2E_PROGRESS) +div=1 +mod=3 +window=5 +retx_limit=64 +image_bytes=77800 \
-                 +frame_bytes=2000 +stall_limit=40000000 +phase_limit=600000000 +cycle_limit=800000000
+                 +frame_bytes=2000 +stall_limit=40000000 +phase_limit=200000000 +cycle_limit=400000000
 LONG_TESTS += $(SCENARIO_TESTS)
 top_large_scenario_uncoded_TOP := tb_mg_top
 top_large_scenario_uncoded_FILES := $(E2E_LARGE)

@@ -36,7 +36,7 @@ package mg_top_check_pkg;
     endfunction
 
     // Take the session number from both sides once they are committed
-    function void attach(mg_top_scoreboard board);
+    function void attach(mg_top_scoreboard board, bit first_after_reset = 1'b1);
       int unsigned numbers[2];
       for (int m = 0; m < 2; m++) numbers[m] = status_session(hosts[m].status);
       if (numbers[0] != numbers[1] || numbers[0] == 0) begin
@@ -46,6 +46,9 @@ package mg_top_check_pkg;
       if (board.open_count() != 0 || board.streams[0][0].sent.size() + board.streams[1][0].sent.size() != 0) begin
         flag("frames were handed over before the session committed");
         return;
+      end
+      if (first_after_reset && numbers[0] != 1) begin
+        flag($sformatf("first session after reset numbered %0d, not 1", numbers[0]));
       end
       session_number = numbers[0];
       for (int s = 0; s < 2; s++) begin

@@ -56,6 +56,9 @@ make lint test elab     # the checks that run on every change
 make model              # protocol models (rumur)
 make synth              # synthesis at the slow corner
 make mutants            # the drawn RTL faults against their tests
+make e2e-long           # end-to-end traffic tests outside CI, both builds
+make e2e-hail           # the same after hailing at the default 1 Msym/s
+make scenario           # the reference scenario, uncoded and at rate 4/5
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`.
