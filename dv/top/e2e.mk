@@ -108,16 +108,17 @@ top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
                               +frames=6 +exp_frames=2 +max_len=600 +rx_supply=1 +poll_min=100000 \
                               +poll_max=300000
 
-# Half-duplex session with turns and ramps
+# Half-duplex session with turns, and ramps long enough to tell from the
+# filter's own rise
 LONG_TESTS += top_large_e2e_half_duplex top_small_e2e_half_duplex
 top_large_e2e_half_duplex_TOP := tb_mg_top
 top_large_e2e_half_duplex_FILES := $(E2E_LARGE)
 top_large_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
-                                  +div=1 +frames=8 +exp_frames=2 +burst_blocks=16 +full_duplex=0
+                                  +div=1 +frames=8 +exp_frames=2 +burst_blocks=16 +full_duplex=0 +ramp=64
 top_small_e2e_half_duplex_TOP := tb_mg_top
 top_small_e2e_half_duplex_FILES := $(E2E_SMALL)
 top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
-                                  +div=1 +frames=4 +exp_frames=1 +max_len=600 +burst_blocks=8 +full_duplex=0
+                                  +div=1 +frames=4 +exp_frames=1 +max_len=600 +burst_blocks=8 +full_duplex=0 +ramp=64
 
 # Corner cases: PLCWs lost until the window fills, a go-back across
 # sequence wrap, and maximum-length frames ending in a shortened block
@@ -147,7 +148,7 @@ top_small_e2e_max_frame_FILES := $(E2E_SMALL)
 top_small_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
                                 +frames=2 +exp_frames=1
 
-E2E_LONG := $(filter top_%_e2e_%,$(LONG_TESTS))
+E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test)))
 
 # Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail
 E2E_HAIL := top_large_e2e_hail top_small_e2e_hail

@@ -238,30 +238,37 @@ task automatic e2e_rx_wait_test();
   e2e_finish(1'b0);
 endtask
 
-// Ramp at the start of every burst: the first samples stay well below the
-// level after the ramp
+// Ramp at the start of every burst: a quarter of the way into the ramp the
+// envelope is still well below its level after the ramp. The ramp must be
+// several times longer than the filter span, or the filter's own rise
+// looks like a ramp.
 int unsigned ramp_sample[2];
 real ramp_head[2];
 real ramp_body[2];
 int unsigned ramp_bursts[2];
-int unsigned ramp_flat[2];
 bit ramp_watch = 1'b0;
-int unsigned ramp_skip = 0;
+int unsigned ramp_samples = 0;
 
 always @(posedge clk) begin
   for (int m = 0; m < 2; m++) begin
     if (ramp_watch && port_vif[m].dac_valid === 1'b1) begin
       if (port_vif[m].tx_on === 1'b1) begin
         automatic real size = $sqrt(real'(port_vif[m].dac.re) ** 2 + real'(port_vif[m].dac.im) ** 2);
-        if (ramp_sample[m] < 3) ramp_head[m] += size;
-        else if (ramp_sample[m] >= ramp_skip && ramp_sample[m] < ramp_skip + 64) ramp_body[m] += size;
+        automatic int unsigned head_first = ramp_samples / 4;
+        automatic int unsigned head_last = 2 * ramp_samples / 5;
+        automatic int unsigned body_first = ramp_samples + 64;
+        if (ramp_sample[m] >= head_first && ramp_sample[m] < head_last) ramp_head[m] += size;
+        else if (ramp_sample[m] >= body_first && ramp_sample[m] < body_first + 64) ramp_body[m] += size;
         ramp_sample[m]++;
-        if (ramp_sample[m] == ramp_skip + 64) begin
+        if (ramp_sample[m] == body_first + 64) begin
+          automatic real head = ramp_head[m] / real'(head_last - head_first);
+          automatic real body = ramp_body[m] / 64.0;
           ramp_bursts[m]++;
-          if (ramp_head[m] / 3.0 > 0.2 * ramp_body[m] / 64.0) begin
-            ramp_flat[m]++;
-            fail($sformatf("%s burst starts at %0.0f of the level %0.0f after its ramp", modem_name[m],
-                           ramp_head[m] / 3.0, ramp_body[m] / 64.0));
+          note($sformatf("%s burst ramp: %0.0f a quarter of the way in, %0.0f after it", modem_name[m], head,
+                         body));
+          if (head > 0.5 * body) begin
+            fail($sformatf("%s burst has no ramp: %0.0f a quarter of the way in, %0.0f after it",
+                           modem_name[m], head, body));
           end
         end
       end else begin
@@ -279,9 +286,9 @@ task automatic e2e_half_duplex_test();
   real samples_per_symbol;
   modem_setup();
   for (int m = 0; m < 2; m++) setup[m].full_duplex = 1'b0;
-  samples_per_symbol = real'(SAMPLE_HZ) * real'(hail_div > session_div ? hail_div : session_div) /
-      real'(SYM_RATE_MAX_HZ);
-  ramp_skip = int'(real'(arg("ramp", 16)) * samples_per_symbol) + 64;
+  if (hail_div != session_div) $fatal(1, "the ramp check needs one symbol rate for hailing and session");
+  samples_per_symbol = real'(SAMPLE_HZ) * real'(session_div) / real'(SYM_RATE_MAX_HZ);
+  ramp_samples = int'(real'(arg("ramp_check", arg("ramp", 16))) * samples_per_symbol);
   ramp_watch = 1'b1;
   e2e_bring_up();
   for (int m = 0; m < 2; m++) begin
