@@ -23,6 +23,11 @@ top_model_e2e_duplex_ARGS := +test=e2e_duplex +rates=1 +fill=0 +full_duplex=0 +f
                              +drops=0 +poll_min=50 +poll_max=400
 top_model_e2e_duplex_SEEDS := 1 2
 
+TESTS += top_model_scenario
+top_model_scenario_TOP := tb_mg_top
+top_model_scenario_FILES := $(E2E_MODEL)
+top_model_scenario_ARGS := +test=scenario +window=5 +rate=0 +mod=3 +poll_min=50 +poll_max=400
+
 E2E_FAULTS := duplicate corrupt swap ack_unsent
 TESTS += $(E2E_FAULTS:%=top_model_e2e_fault_%)
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_TOP := tb_mg_top))

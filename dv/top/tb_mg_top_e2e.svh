@@ -476,13 +476,15 @@ task automatic e2e_scenario_test();
 
   // SEQ must deliver every frame exactly once; EXP losses are only counted
   for (int m = 0; m < 2; m++) begin
+    mg_top_frame seq_frames[$] = seq_list[m];
+    mg_top_frame exp_frames[$] = exp_list[m];
     int unsigned exp_arrived = 0;
     int unsigned seq_once = 0;
-    foreach (seq_list[m][i]) begin
-      if (seq_list[m][i].delivered == 1) seq_once++;
-      else fail($sformatf("%s delivered %0d times", seq_list[m][i].describe(), seq_list[m][i].delivered));
+    foreach (seq_frames[i]) begin
+      if (seq_frames[i].delivered == 1) seq_once++;
+      else fail($sformatf("%s delivered %0d times", seq_frames[i].describe(), seq_frames[i].delivered));
     end
-    foreach (exp_list[m][i]) if (exp_list[m][i].delivered > 0) exp_arrived++;
+    foreach (exp_frames[i]) if (exp_frames[i].delivered > 0) exp_arrived++;
     note($sformatf("%s to %s: %0d of %0d SEQ frames delivered once, %0d of %0d EXP frames arrived",
                    modem_name[m], modem_name[1-m], seq_once, seq_list[m].size(), exp_arrived,
                    exp_list[m].size()));
