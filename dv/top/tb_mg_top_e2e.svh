@@ -155,8 +155,24 @@ endfunction
 
 // Final checks of the link model, then the counters and the scoreboard
 task automatic e2e_finish(bit expect_go_back);
+  int unsigned values[2][NUM_COUNTERS];
   arq_watching = 1'b0;
   link_check.final_check();
+
+  // Bad frames and blocks were dropped: every delivery matched a frame sent
+  host[0].read_counters(values[0]);
+  host[1].read_counters(values[1]);
+  for (int m = 0; m < 2; m++) begin
+    int unsigned exp_tx = values[m][counter_index(CNT_EXP_TX)];
+    int unsigned exp_rx = values[1-m][counter_index(CNT_EXP_RX_OK)];
+    note($sformatf("%s received %0d frames failing their CRC and %0d blocks failing their syndrome, none delivered",
+                   modem_name[m], values[m][counter_index(CNT_CRC_ERROR)],
+                   values[m][counter_index(CNT_BLK_UNCORRECTABLE)]));
+    if (exp_rx > exp_tx) fail($sformatf("%s counts %0d EXP frames received of %0d sent", modem_name[1-m], exp_rx, exp_tx));
+    if (exp_tx > board.streams[m][1].sent.size()) begin
+      fail($sformatf("%s sent %0d EXP frames of %0d handed over", modem_name[m], exp_tx, board.streams[m][1].sent.size()));
+    end
+  end
   progress($sformatf("test %s: traffic done", test_name));
   modem_finish(expect_go_back);
 endtask
