@@ -1,7 +1,7 @@
 # End-to-end traffic tests
 
-# Full-duplex traffic at the session rate of each build. The window phase
-# sends one-block frames over a one-way delay longer than half the window's
+# Full-duplex traffic at the session rate of each build. The window phase of
+# the long forms sends one-block frames over a one-way delay longer than half the window's
 # airtime, so the window fills. The delay holds off the first block heard
 # after a switch, so the switch deadline, recovery time and sender timeout
 # are raised above the round trip, and the watchdog above three of each.
@@ -35,19 +35,20 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_FILES := $(E2E
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=e2e_model_fault +fault=$(fault)))
 
 # Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and a
-# dropout, then the window phase
+# dropout. The window fills in the PLCW loss test; the long forms fill it
+# over a delayed channel.
 TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
-top_large_e2e_duplex_ARGS := +test=e2e_duplex $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
-                             +div=1 +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000
+top_large_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                             +window=64 +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000 +fill=0
 
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
-top_small_e2e_duplex_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
-                             +div=1 +rates=9 +frames=2 +exp_frames=1 +max_len=600 +drops=1 \
-                             +drop_spacing=100000
+top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                             +window=8 +rates=9 +frames=2 +exp_frames=1 +max_len=600 +drops=1 \
+                             +drop_spacing=100000 +fill=0
 
 # PLCWs lost until the window is full, then restored
 TESTS += top_large_e2e_plcw_loss
