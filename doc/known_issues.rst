@@ -24,7 +24,7 @@ Failing tests
      - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
    * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
      - No session comes up, as in ``top_large_session`` and ``top_small_session``, so each test stops at bring-up before its first frame.
-   * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, and ``top_small_e2e_plcw_loss``)
+   * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
      - No session comes up, so each stops at bring-up. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
      - No session comes up at the default hailing rate of 1 Msym/s either.

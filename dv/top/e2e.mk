@@ -154,6 +154,13 @@ top_small_e2e_max_frame_FILES := $(E2E_SMALL)
 top_small_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
                                 +frames=2 +exp_frames=1
 
+# One loss with many frames in flight causes one go-back (design review DR-1)
+LONG_TESTS += top_large_e2e_one_loss
+top_large_e2e_one_loss_TOP := tb_mg_top
+top_large_e2e_one_loss_FILES := $(E2E_LARGE)
+top_large_e2e_one_loss_ARGS := +test=e2e_one_loss $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
+                               $(E2E_PROGRESS) +div=1 +frames=100 +loss_in_flight=30
+
 E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test)))
 
 # Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail

@@ -361,6 +361,53 @@ task automatic e2e_plcw_loss_test();
   e2e_finish(1'b0);
 endtask
 
+// One loss with many frames in flight: the gaps behind it cause one go-back,
+// no timeout and no session end
+task automatic e2e_one_loss_test();
+  mg_top_frame seq_list[$];
+  mg_top_frame exp_list[$];
+  logic [31:0] go_backs[2];
+  logic [31:0] timeouts[2];
+  int unsigned in_flight = arg("loss_in_flight", 30);
+  longint unsigned start;
+  modem_setup();
+  lengths.min_length = 1;
+  lengths.max_length = arg("fill_len", 60);
+  lengths.edge_percent = 0;
+  e2e_bring_up();
+  for (int m = 0; m < 2; m++) begin
+    setup[m].code_rate = arg("rate", RATE_1_2);
+    regs[m].wr(CFG_MODE, setup[m].mode());
+  end
+  regs[0].rd(CNT_GO_BACK, go_backs[0]);
+  regs[0].rd(CNT_TIMEOUT, timeouts[0]);
+  traffic = 1'b1;
+  e2e_queue(0, arg("frames", 100), 0, seq_list, exp_list);
+
+  // Drop A's signal once enough frames are in flight
+  start = cycle;
+  while (in_flight_max[0] < in_flight) begin
+    @(posedge clk);
+    if (cycle - start > arg("fill_limit", 8_000_000)) begin
+      fail($sformatf("A never had %0d frames in flight (at most %0d)", in_flight, in_flight_max[0]));
+      break;
+    end
+  end
+  channel[0].drop_now(arg("loss_samples", 1500));
+  note($sformatf("one dropout from A with %0d frames in flight", in_flight_max[0]));
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+
+  regs[0].rd(CNT_GO_BACK, go_backs[1]);
+  regs[0].rd(CNT_TIMEOUT, timeouts[1]);
+  note($sformatf("A: %0d go-backs and %0d sender timeouts after the loss", go_backs[1] - go_backs[0],
+                 timeouts[1] - timeouts[0]));
+  if (go_backs[1] - go_backs[0] != 1) fail($sformatf("%0d go-backs after one loss", go_backs[1] - go_backs[0]));
+  if (timeouts[1] != timeouts[0]) fail("a sender timeout after one loss");
+  if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended after one loss");
+  e2e_finish(1'b1);
+endtask
+
 // A frame just before sequence wrap is lost, so the go-back resends frames
 // on both sides of the wrap
 task automatic e2e_seq_wrap_test();
@@ -560,6 +607,7 @@ task automatic e2e_group(string name, output bit found);
     "e2e_half_duplex": e2e_half_duplex_test();
     "e2e_plcw_loss": e2e_plcw_loss_test();
     "e2e_seq_wrap": e2e_seq_wrap_test();
+    "e2e_one_loss": e2e_one_loss_test();
     "e2e_max_frame": e2e_max_frame_test();
     "scenario": e2e_scenario_test();
 `ifdef MG_TOP_E2E_MODEL
