@@ -35,7 +35,8 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_FILES := $(E2E
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=e2e_model_fault +fault=$(fault)))
 
 # Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and a
-# dropout. The window fills in the PLCW loss test; the long forms fill it
+# dropout (rate 4/5 and up to 300 bytes in the small build, whose blocks take
+# six times longer). The window fills in the PLCW loss test; the long forms fill it
 # over a delayed channel.
 TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
@@ -47,7 +48,7 @@ TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
 top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +window=8 +rates=9 +frames=2 +exp_frames=1 +max_len=600 +drops=1 \
+                             +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=300 +drops=1 \
                              +drop_spacing=100000 +fill=0
 
 # PLCWs lost until the window is full, then restored
