@@ -70,42 +70,43 @@ function automatic mg_top_frame e2e_frame(bit exp, int unsigned m, int unsigned 
   return frame;
 endfunction
 
+// Frames of the current phase, SEQ and EXP, by source
+mg_top_frame queued_seq[2][$];
+mg_top_frame queued_exp[2][$];
+
 // SEQ frames first, then EXP frames, so the EXP frames must overtake
-task automatic e2e_queue(int unsigned m, int unsigned seq_frames, int unsigned exp_frames,
-                         ref mg_top_frame seq_list[$], ref mg_top_frame exp_list[$]);
-  for (int i = 0; i < seq_frames; i++) seq_list.push_back(e2e_frame(1'b0, m, lengths.pick()));
-  for (int i = 0; i < exp_frames; i++) exp_list.push_back(e2e_frame(1'b1, m, lengths.pick()));
+task automatic e2e_queue(int unsigned m, int unsigned seq_frames, int unsigned exp_frames);
+  for (int i = 0; i < seq_frames; i++) queued_seq[m].push_back(e2e_frame(1'b0, m, lengths.pick()));
+  for (int i = 0; i < exp_frames; i++) queued_exp[m].push_back(e2e_frame(1'b1, m, lengths.pick()));
   host[m].kick = 1'b1;
 endtask
 
 // An EXP frame goes ahead of SEQ frames not yet sent. Queued together, at
 // most the SEQ quota and the frame on air can be delivered before it.
-function automatic void check_exp_ahead(const ref mg_top_frame seq_list[$],
-                                        const ref mg_top_frame exp_list[$]);
+function automatic void check_exp_ahead(int unsigned m);
   int unsigned allowance = mg_pkg::BUFS_SEQ + 2;
   int unsigned checked = 0;
-  if (seq_list.size() <= allowance) return;
-  foreach (exp_list[i]) begin
+  if (queued_seq[m].size() <= allowance) return;
+  foreach (queued_exp[m][i]) begin
+    mg_top_frame frame = queued_exp[m][i];
     int unsigned earlier = 0;
-    if (exp_list[i].delivered == 0) continue;
-    foreach (seq_list[k]) begin
-      if (seq_list[k].delivered > 0 && seq_list[k].deliver_cycle < exp_list[i].deliver_cycle) earlier++;
+    if (frame.delivered == 0) continue;
+    foreach (queued_seq[m][k]) begin
+      if (queued_seq[m][k].delivered > 0 && queued_seq[m][k].deliver_cycle < frame.deliver_cycle) earlier++;
     end
     checked++;
     if (earlier > allowance) begin
       fail($sformatf("%s arrived after %0d SEQ frames queued before it, at most %0d expected",
-                     exp_list[i].describe(), earlier, allowance));
+                     frame.describe(), earlier, allowance));
     end
   end
-  if (exp_list.size() > 0 && checked == 0) fail("no EXP frame arrived, so its priority went unchecked");
-  else note($sformatf("EXP priority checked on %0d frames behind %0d SEQ frames", checked, seq_list.size()));
+  if (queued_exp[m].size() > 0 && checked == 0) fail("no EXP frame arrived, so its priority went unchecked");
+  else note($sformatf("EXP priority checked on %0d frames behind %0d SEQ frames", checked, queued_seq[m].size()));
 endfunction
 
 // One phase at a pinned code rate, traffic both ways unless told otherwise
 task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned exp_frames,
                          int unsigned drops, int unsigned sources = 3);
-  mg_top_frame seq_list[2][$];
-  mg_top_frame exp_list[2][$];
   longint unsigned start = cycle;
   progress($sformatf("phase at code rate %0d: %0d SEQ and %0d EXP frames, lengths %0d to %0d, %0d dropouts",
                      rate, frames, exp_frames, lengths.min_length, lengths.max_length, drops));
@@ -114,14 +115,18 @@ task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned ex
     regs[m].wr(CFG_MODE, setup[m].mode());
   end
   traffic = 1'b1;
-  for (int m = 0; m < 2; m++) if (sources[m]) e2e_queue(m, frames, exp_frames, seq_list[m], exp_list[m]);
+  for (int m = 0; m < 2; m++) begin
+    queued_seq[m].delete();
+    queued_exp[m].delete();
+    if (sources[m]) e2e_queue(m, frames, exp_frames);
+  end
   fork
     dropouts(drops, arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_spacing", 150_000));
   join_none
   wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
   check_code_rate(rate);
-  for (int m = 0; m < 2; m++) if (sources[m]) check_exp_ahead(seq_list[m], exp_list[m]);
+  for (int m = 0; m < 2; m++) if (sources[m]) check_exp_ahead(m);
   progress($sformatf("phase at code rate %0d done in %0d clocks", rate, cycle - start));
 endtask
 
@@ -324,8 +329,6 @@ endtask
 // PLCWs of B are lost while A sends, until A has filled its window; then
 // the return path comes back and every frame arrives once
 task automatic e2e_plcw_loss_test();
-  mg_top_frame seq_list[$];
-  mg_top_frame exp_list[$];
   longint unsigned start;
   int unsigned window;
   modem_setup();
@@ -342,7 +345,7 @@ task automatic e2e_plcw_loss_test();
   traffic = 1'b1;
   channel[1].cut = 1'b1;
   note("return path from B cut");
-  e2e_queue(0, window + 8, 0, seq_list, exp_list);
+  e2e_queue(0, window + 8, 0);
   start = cycle;
   while (in_flight_max[0] < window) begin
     @(posedge clk);
@@ -364,8 +367,6 @@ endtask
 // One loss with many frames in flight: the gaps behind it cause one go-back,
 // no timeout and no session end
 task automatic e2e_one_loss_test();
-  mg_top_frame seq_list[$];
-  mg_top_frame exp_list[$];
   logic [31:0] go_backs[2];
   logic [31:0] timeouts[2];
   int unsigned in_flight = arg("loss_in_flight", 30);
@@ -382,7 +383,7 @@ task automatic e2e_one_loss_test();
   regs[0].rd(CNT_GO_BACK, go_backs[0]);
   regs[0].rd(CNT_TIMEOUT, timeouts[0]);
   traffic = 1'b1;
-  e2e_queue(0, arg("frames", 100), 0, seq_list, exp_list);
+  e2e_queue(0, arg("frames", 100), 0);
 
   // Drop A's signal once enough frames are in flight
   start = cycle;
@@ -411,8 +412,6 @@ endtask
 // A frame just before sequence wrap is lost, so the go-back resends frames
 // on both sides of the wrap
 task automatic e2e_seq_wrap_test();
-  mg_top_frame seq_list[$];
-  mg_top_frame exp_list[$];
   int unsigned frames = arg("frames", 300);
   logic [31:0] value;
   logic [31:0] go_backs;
@@ -429,7 +428,7 @@ task automatic e2e_seq_wrap_test();
     regs[m].wr(CFG_MODE, setup[m].mode());
   end
   traffic = 1'b1;
-  e2e_queue(0, frames, 0, seq_list, exp_list);
+  e2e_queue(0, frames, 0);
 
   // Lose the frame on air while V(S) is 255
   start = cycle;
