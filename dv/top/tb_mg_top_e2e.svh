@@ -74,9 +74,13 @@ endfunction
 mg_top_frame queued_seq[2][$];
 mg_top_frame queued_exp[2][$];
 
-// SEQ frames first, then EXP frames, so the EXP frames must overtake
+// SEQ frames first, then EXP frames, so the EXP frames must overtake. The
+// first two SEQ frames take the shortest and longest lengths of the phase.
 task automatic e2e_queue(int unsigned m, int unsigned seq_frames, int unsigned exp_frames);
-  for (int i = 0; i < seq_frames; i++) queued_seq[m].push_back(e2e_frame(1'b0, m, lengths.pick()));
+  for (int i = 0; i < seq_frames; i++) begin
+    int unsigned length = i == 0 ? lengths.min_length : i == 1 ? lengths.max_length : lengths.pick();
+    queued_seq[m].push_back(e2e_frame(1'b0, m, length));
+  end
   for (int i = 0; i < exp_frames; i++) queued_exp[m].push_back(e2e_frame(1'b1, m, lengths.pick()));
   host[m].kick = 1'b1;
 endtask
