@@ -24,8 +24,8 @@ Failing tests
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
      - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
-   * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
-     - No session comes up, as in ``top_large_session`` and ``top_small_session``, so each test stops at bring-up before its first frame.
+   * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
+     - No session comes up in the small build, as in ``top_small_session``, so the test stops at bring-up before its first frame. The large test has not yet been run with a session.
    * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
      - No session comes up, so each stops at bring-up. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)

@@ -36,13 +36,15 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=
 
 # Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and a
 # dropout (rate 4/5 and up to 300 bytes in the small build, whose blocks take
-# six times longer). The window fills in the PLCW loss test; the long forms fill it
+# six times longer). The large build runs at Es/N0 15 dB, because at 12 dB
+# uncoded frames of 2 KB are lost often enough that sender timeouts of 1.6 ms
+# each take most of the run; the long forms keep 12 dB. The window fills in the PLCW loss test; the long forms fill it
 # over a delayed channel.
 TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
-top_large_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +window=64 +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000 +fill=0
+top_large_e2e_duplex_ARGS := +test=e2e_duplex +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+                             +div=1 +window=64 +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000 +fill=0
 
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
@@ -195,7 +197,7 @@ top_large_scenario_rate45_FILES := $(E2E_LARGE)
 top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
 
 # No session comes up between the two modems yet
-KNOWN_FAILING += top_large_e2e_duplex top_small_e2e_duplex top_large_e2e_plcw_loss $(E2E_LONG) \
+KNOWN_FAILING += top_small_e2e_duplex top_large_e2e_plcw_loss $(E2E_LONG) \
                  $(E2E_HAIL) $(SCENARIO_TESTS)
 
 .PHONY: e2e-long e2e-hail scenario
