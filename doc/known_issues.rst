@@ -24,6 +24,14 @@ Failing tests
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
      - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
+   * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
+     - No session comes up in the small build, as in ``top_small_session``, so the test stops at bring-up before its first frame. The large test has not yet been run with a session.
+   * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
+     - No session comes up, so each stops at bring-up. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
+   * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
+     - No session comes up at the default hailing rate of 1 Msym/s either.
+   * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
+     - No session comes up, so the reference scenario has not yet printed its counter rows.
 
 Timing
 ------
@@ -57,8 +65,11 @@ Link layer not yet built
 Verification not yet built
 --------------------------
 
-* The reference scenario (a 77.8 KB image by EXP and by SEQ, DQPSK uncoded and at rate 4/5) is not written.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once`` and the receiver properties without the receiver assumptions) reach 12 clocks from reset, and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). Clock 13 does not fit the 600 s limit of a task. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``, but that test has no receive traffic.
+* The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters (``EXP Tx`` equals the EXP descriptors completed as sent, and the peer's ``EXP Rx-ok`` stays below it) and through delivery at most once.
+* The channel cannot aim at control blocks. ``top_*_e2e_control_hits`` hits random blocks with phase jumps and short dropouts until a receiver counts a failed control block, and fails if none does.
+* The check that a SEQ frame is acknowledged only once it is in the peer's host memory is made when the sending host collects the completion, from the peer's receive ring in host memory.
+* The link model check is shown to catch duplicated, corrupted, swapped and unsent frames on the host-side model (``top_model_e2e_fault_*``). The checks of the window (frames in flight from ``ARQ_STATE``) and of EXP priority have not yet been seen to fail, because that model reports no go-back-n state and never holds an EXP frame back.
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The triplication check counts three flip-flops per voted bit in the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``make elab``), but the single-upset test has not been repeated on a netlist.
