@@ -1,1 +1,41 @@
 # Host periphery and error containment tests
+
+# Without a session: the link is off or only hails
+PERIPHERY_QUIET := scrub irq parity fetch_error reset_ports snapshot voted
+PERIPHERY_QUIET_ARGS := $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+PERIPHERY_QUIET_SMALL_ARGS := $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
+
+define periphery_test
+TESTS += top_$(1)_$(2)
+top_$(1)_$(2)_TOP := tb_mg_top
+top_$(1)_$(2)_FILES := rtl/mg_$(1).f $(TOP_TB)
+top_$(1)_$(2)_ARGS := +test=$(3) $(4)
+endef
+
+$(foreach test,$(PERIPHERY_QUIET),$(eval $(call periphery_test,large,$(test),$(test),$(PERIPHERY_QUIET_ARGS))))
+$(foreach test,scrub irq parity fetch_error reset_ports,$(eval $(call periphery_test,small,$(test),$(test),$(PERIPHERY_QUIET_SMALL_ARGS))))
+
+# Scrub from random contents of every register and macro
+$(eval $(call periphery_test,large,scrub_random_init,scrub,$(PERIPHERY_QUIET_ARGS) +random_macros=1 +codewords=0))
+top_large_scrub_random_init_RANDOM_INIT := mg_modem
+
+# In a session
+$(eval $(call periphery_test,large,irq_session,irq,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +rx_supply=2))
+$(eval $(call periphery_test,large,parity_session,parity,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +rounds=4))
+$(eval $(call periphery_test,large,counters,counters,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=6 +exp_frames=2 +max_len=400 +drops=2 +drop_spacing=60000))
+$(eval $(call periphery_test,small,counters,counters,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +window=8 +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000))
+$(eval $(call periphery_test,large,shadow_apply,shadow_apply,$(TOP_CHANNEL) $(TOP_LARGE_HAIL)))
+$(eval $(call periphery_test,large,errors,errors,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=6 +exp_frames=2 +max_len=600))
+$(eval $(call periphery_test,large,voted_session,voted,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +frames=8 +max_len=400))
+$(eval $(call periphery_test,large,adapt,adapt,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +max_len=400 +phase_clocks=2000000))
+$(eval $(call periphery_test,large,reset_each,reset_each,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300))
+$(eval $(call periphery_test,large,teardown_host,teardown,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=1 +max_len=400))
+$(eval $(call periphery_test,large,teardown_retx,teardown,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +max_len=400))
+$(eval $(call periphery_test,large,teardown_watchdog,teardown,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +recovery_us=100 +switch_deadline_us=200 +watchdog_us=2500 +max_len=400))
+$(eval $(call periphery_test,large,teardown_refetch,teardown,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +max_len=400))
+$(eval $(call periphery_test,small,teardown_host,teardown,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +window=8 +max_len=200))
+
+KNOWN_FAILING += top_large_irq_session top_large_parity_session top_large_counters top_small_counters \
+                 top_large_shadow_apply top_large_errors top_large_voted_session top_large_adapt \
+                 top_large_reset_each top_large_teardown_host top_large_teardown_retx \
+                 top_large_teardown_watchdog top_large_teardown_refetch top_small_teardown_host

@@ -1,8 +1,1754 @@
 // Host periphery and error containment tests
 
+import "DPI-C" \time = function longint periphery_time(input chandle t);
+
+longint periphery_wall_start = 0;
+
+function automatic void periphery_progress(string message);
+  if (periphery_wall_start == 0) periphery_wall_start = periphery_time(null);
+  $display("[%0d] %0d s: %s", cycle, periphery_time(null) - periphery_wall_start, message);
+endfunction
+
+function automatic mg_top_frame periphery_frame(bit exp, int unsigned source, int unsigned length);
+  mg_top_frame frame = new(exp, source, length);
+  return frame;
+endfunction
+
+function automatic string periphery_modem(int unsigned m);
+  return $sformatf("g_modem[%0d]", m);
+endfunction
+
+function automatic void periphery_pass();
+  periphery_progress("done");
+  if (errors != 0) $fatal(1, "%0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Cover points
+// ---------------------------------------------------------------------------
+
+int unsigned cover_irq_bit;
+bit cover_irq_enabled;
+int unsigned cover_parity_kind;
+bit cover_parity_pending;
+bit cover_parity_session;
+int unsigned cover_memory;
+int unsigned cover_error_bits;
+int unsigned cover_owner;
+int unsigned cover_ring_cause;
+int unsigned cover_ring;
+int unsigned cover_end_cause;
+int unsigned cover_rate_from;
+int unsigned cover_rate_to;
+int unsigned cover_reset_modem;
+bit cover_reset_busy;
+int unsigned cover_voted_unit;
+
+// Interrupt bits, each raised masked and unmasked and cleared
+covergroup periphery_irq_cover;
+  bit_index: coverpoint cover_irq_bit {bins bits[] = {[0 : 9]};}
+  enabled: coverpoint cover_irq_enabled;
+  bit_by_enable: cross bit_index, enabled;
+endgroup
+
+// Parity upsets: live or shadow, value or parity bit, with and without a pending write
+covergroup periphery_parity_cover;
+  kind: coverpoint cover_parity_kind {bins kinds[] = {[0 : 3]};}
+  pending: coverpoint cover_parity_pending;
+  session: coverpoint cover_parity_session;
+  kind_by_pending: cross kind, pending;
+endgroup
+
+// Memory upsets: 0 frame store, 1 decoder codeword buffer, 2 encoder codeword buffer;
+// owner 0 none, 1 queued SEQ, 2 queued EXP, 3 held SEQ, 4 receive
+covergroup periphery_memory_cover;
+  memory: coverpoint cover_memory {bins memories[] = {[0 : 2]};}
+  error_bits: coverpoint cover_error_bits {bins single = {1}; bins double = {2};}
+  owner: coverpoint cover_owner {bins owners[] = {[0 : 4]};}
+  memory_by_bits: cross memory, error_bits;
+endgroup
+
+covergroup periphery_ring_cover;
+  cause: coverpoint cover_ring_cause {bins causes[] = {[1 : 4]};}
+  ring: coverpoint cover_ring {bins rings[] = {[0 : 2]};}
+endgroup
+
+covergroup periphery_end_cover;
+  cause: coverpoint cover_end_cause {bins causes[] = {[1 : 6]};}
+endgroup
+
+covergroup periphery_rate_cover;
+  from_rate: coverpoint cover_rate_from {bins rates[] = {[0 : 3]};}
+  to_rate: coverpoint cover_rate_to {bins rates[] = {[0 : 3]};}
+  step: cross from_rate, to_rate;
+endgroup
+
+covergroup periphery_reset_cover;
+  modem: coverpoint cover_reset_modem {bins modems[] = {[0 : 1]};}
+  busy: coverpoint cover_reset_busy;
+endgroup
+
+covergroup periphery_voted_cover;
+  unit: coverpoint cover_voted_unit {bins arq = {0}; bins mac = {1};}
+endgroup
+
+periphery_irq_cover irq_cover = new();
+periphery_parity_cover parity_cover = new();
+periphery_memory_cover memory_cover = new();
+periphery_ring_cover ring_cover = new();
+periphery_end_cover end_cover = new();
+periphery_rate_cover rate_cover = new();
+periphery_reset_cover reset_cover = new();
+periphery_voted_cover voted_cover = new();
+
+function automatic void periphery_cover_memory(int unsigned memory, int unsigned error_bits,
+                                               int unsigned owner);
+  cover_memory = memory;
+  cover_error_bits = error_bits;
+  cover_owner = owner;
+  memory_cover.sample();
+endfunction
+
+// ---------------------------------------------------------------------------
+// Monitors
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned id;
+  longint unsigned addr;
+} periphery_read_t;
+
+bit periphery_watch_reads = 1'b0;
+periphery_read_t periphery_reads[2][$];
+
+always @(posedge clk) begin
+  if (periphery_watch_reads) begin
+    for (int m = 0; m < 2; m++) begin
+      if (axi_vif[m].arvalid === 1'b1 && axi_vif[m].arready === 1'b1) begin
+        periphery_reads[m].push_back('{cycle, int'(axi_vif[m].arid), longint'(axi_vif[m].araddr)});
+      end
+    end
+  end
+end
+
+// Bursts that start at a host address after a clock
+function automatic int unsigned periphery_reads_at(int unsigned m, longint unsigned addr,
+                                                   longint unsigned after = 0);
+  int unsigned count = 0;
+  for (int i = 0; i < periphery_reads[m].size(); i++) begin
+    if (periphery_reads[m][i].addr == addr && periphery_reads[m][i].cycle > after) count++;
+  end
+  return count;
+endfunction
+
+// Ports of a modem in reset and until the internal release must stay quiet
+bit periphery_quiet[2] = '{1'b0, 1'b0};
+int unsigned periphery_quiet_clocks[2];
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (periphery_quiet[m]) begin
+      periphery_quiet_clocks[m]++;
+      if (axi_vif[m].arvalid !== 1'b0 || axi_vif[m].awvalid !== 1'b0 || axi_vif[m].wvalid !== 1'b0 ||
+          axi_vif[m].rready !== 1'b0 || axi_vif[m].bready !== 1'b0) begin
+        fail($sformatf("%s: AXI manager valid or ready high in reset (AR %b AW %b W %b R %b B %b)",
+                       modem_name[m], axi_vif[m].arvalid, axi_vif[m].awvalid, axi_vif[m].wvalid,
+                       axi_vif[m].rready, axi_vif[m].bready));
+      end
+      if (axil_vif[m].awready !== 1'b0 || axil_vif[m].wready !== 1'b0 || axil_vif[m].arready !== 1'b0 ||
+          axil_vif[m].bvalid !== 1'b0 || axil_vif[m].rvalid !== 1'b0) begin
+        fail($sformatf("%s: register port ready or valid high in reset", modem_name[m]));
+      end
+      if (port_vif[m].dac_valid !== 1'b0 || port_vif[m].tx_on !== 1'b0 || port_vif[m].dac !== '0) begin
+        fail($sformatf("%s: converter output active in reset (valid %b, on %b, sample 0x%06h)",
+                       modem_name[m], port_vif[m].dac_valid, port_vif[m].tx_on, port_vif[m].dac));
+      end
+      if (port_vif[m].irq !== 1'b0) fail($sformatf("%s: irq_o high in reset", modem_name[m]));
+    end
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Register and interrupt helpers
+// ---------------------------------------------------------------------------
+
+task automatic periphery_counter(int unsigned m, logic [15:0] addr, output int unsigned value);
+  logic [31:0] word;
+  regs[m].rd(addr, word);
+  value = word;
+endtask
+
+task automatic periphery_wait_status(int unsigned m, logic [31:0] mask, longint unsigned limit,
+                                     output bit seen);
+  logic [31:0] value;
+  longint unsigned start = cycle;
+  seen = 1'b0;
+  while (cycle - start < limit) begin
+    regs[m].rd(STATUS, value);
+    if ((value & mask) == mask) begin
+      seen = 1'b1;
+      return;
+    end
+    repeat (64) @(posedge clk);
+  end
+endtask
+
+task automatic periphery_wait_irq(int unsigned m, logic [31:0] mask, longint unsigned limit,
+                                  output bit seen);
+  logic [31:0] value;
+  longint unsigned start = cycle;
+  seen = 1'b0;
+  while (cycle - start < limit) begin
+    regs[m].rd(IRQ_STATUS, value);
+    if (value & mask) begin
+      seen = 1'b1;
+      return;
+    end
+    repeat (64) @(posedge clk);
+  end
+endtask
+
+// irq_o is registered one clock after the status and enable bits
+task automatic periphery_check_line(int unsigned m, string when);
+  logic [31:0] pending;
+  logic [31:0] enabled;
+  logic [31:0] again;
+  regs[m].rd(IRQ_ENABLE, enabled);
+  regs[m].rd(IRQ_STATUS, pending);
+  repeat (3) @(posedge clk);
+  regs[m].rd(IRQ_STATUS, again);
+  if (again == pending && port_vif[m].irq !== ((pending & enabled) != 0)) begin
+    fail($sformatf("%s %s: irq_o %b with IRQ_STATUS 0x%03h and IRQ_ENABLE 0x%03h", modem_name[m],
+                   when, port_vif[m].irq, pending, enabled));
+  end
+endtask
+
+// A raised status bit: the mask decides irq_o, other bits and wrong byte
+// strobes leave it, and writing one clears it
+task automatic periphery_check_irq_bit(int unsigned m, int unsigned index);
+  logic [31:0] bit_mask = 32'h1 << index;
+  logic [31:0] value;
+  logic [3:0] wrong_lane = index < 8 ? 4'b1110 : 4'b1101;
+  logic [3:0] right_lane = index < 8 ? 4'b0001 : 4'b0010;
+  bit ok;
+
+  regs[m].rd(IRQ_STATUS, value);
+  if (!(value & bit_mask)) begin
+    fail($sformatf("%s: IRQ_STATUS bit %0d not set after its event", modem_name[m], index));
+    return;
+  end
+
+  // Masked, then enabled
+  regs[m].wr(IRQ_ENABLE, IRQ_ALL & ~bit_mask & 32'($urandom));
+  periphery_check_line(m, $sformatf("bit %0d masked", index));
+  cover_irq_bit = index;
+  cover_irq_enabled = 1'b0;
+  irq_cover.sample();
+  regs[m].wr(IRQ_ENABLE, bit_mask);
+  repeat (3) @(posedge clk);
+  if (port_vif[m].irq !== 1'b1) fail($sformatf("%s: irq_o low with bit %0d set and enabled", modem_name[m], index));
+  cover_irq_enabled = 1'b1;
+  irq_cover.sample();
+
+  // Writes that must not clear it
+  regs[m].wr(IRQ_STATUS, IRQ_ALL & ~bit_mask);
+  regs[m].write(IRQ_STATUS, bit_mask, wrong_lane, ok);
+  regs[m].rd(IRQ_STATUS, value);
+  if (!(value & bit_mask)) fail($sformatf("%s: bit %0d cleared by a write of other bits or byte lanes", modem_name[m], index));
+
+  // Write one to clear
+  regs[m].write(IRQ_STATUS, bit_mask, right_lane, ok);
+  repeat (3) @(posedge clk);
+  regs[m].rd(IRQ_STATUS, value);
+  if (value & bit_mask) begin
+    note($sformatf("%s: bit %0d set again after clearing (its event recurred)", modem_name[m], index));
+  end else if (port_vif[m].irq !== 1'b0) begin
+    fail($sformatf("%s: irq_o high after bit %0d was cleared with only it enabled", modem_name[m], index));
+  end
+  regs[m].wr(IRQ_ENABLE, 0);
+  periphery_progress($sformatf("%s: interrupt bit %0d checked with its mask and clear", modem_name[m], index));
+endtask
+
+// ---------------------------------------------------------------------------
+// Host-side helpers for tests without the host loop
+// ---------------------------------------------------------------------------
+
+// Configure, leave the link disabled and set up the rings
+task automatic periphery_quiet_start(int unsigned m, logic [31:0] mode);
+  host[m].configure();
+  regs[m].wr(CFG_MODE, mode);
+  host[m].setup_rings();
+endtask
+
+task automatic periphery_wait_buffers(int unsigned m);
+  bit seen;
+  periphery_wait_status(m, STATUS_BUF_READY, 4096, seen);
+  if (!seen) fail($sformatf("%s: STATUS.buf_ready not set 4,096 clocks after reset", modem_name[m]));
+endtask
+
+// Post one transmit frame. Error 1 makes its first payload word answer
+// with an error, 2 its descriptor, 3 leaves the owner bit clear, 4 posts a
+// length above the limit.
+task automatic periphery_post(int unsigned m, mg_top_ring ring, mg_top_frame frame,
+                              int unsigned error = 0, output longint unsigned buffer);
+  int unsigned slot = ring.head;
+  logic [31:0] ctrl = DESC_OWN | frame.length();
+  buffer = host[m].tx_slots.pop_front() + 8 * $urandom_range(768);
+  memory[m].write_bytes(buffer, frame.payload);
+  memory[m].allow_read(buffer, frame.length() == 0 ? 8 : frame.length());
+  if (error == 1) memory[m].add_error(buffer, 8, 1'b0);
+  if (error == 2) memory[m].add_error(ring.desc(slot), DESC_BYTES, 1'b0);
+  if (error == 3) ctrl = frame.length();
+  if (error == 4) ctrl = DESC_OWN | 2041;
+  host[m].write_desc(ring, slot, buffer, ctrl);
+  ring.frames[slot] = frame;
+  ring.buffers[slot] = buffer;
+  board.submit(frame);
+  ring.head = (ring.head + 1) % ring.size();
+  ring.handed++;
+  regs[m].wr(ring.regs + RING_HEAD, ring.head);
+endtask
+
+// ---------------------------------------------------------------------------
+// Frame store and codeword buffer access
+// ---------------------------------------------------------------------------
+
+typedef mg_macro_backdoor_pkg::macro_handle periphery_macro_t;
+
+typedef struct {
+  periphery_macro_t macro;
+  int unsigned addr;
+  logic [63:0] original;
+  longint unsigned cycle;
+} periphery_upset_t;
+
+function automatic void periphery_macros(int unsigned m, int unsigned depth, int unsigned width,
+                                         string part, output periphery_macro_t found[$]);
+  periphery_macro_t all[$];
+  mg_macro_backdoor_pkg::find_macros(depth, width, all);
+  found.delete();
+  foreach (all[i]) begin
+    if (has_text(all[i].path, periphery_modem(m)) && has_text(all[i].path, part)) found.push_back(all[i]);
+  end
+endfunction
+
+// Every macro shape of one modem, once per run
+function automatic void periphery_inventory(int unsigned m);
+  int unsigned counts[string];
+  string examples[string];
+  foreach (mg_macro_backdoor_pkg::macros[i]) begin
+    periphery_macro_t macro = mg_macro_backdoor_pkg::macros[i];
+    string shape = $sformatf("%0dx%0d", macro.depth, macro.width);
+    if (!has_text(macro.path, periphery_modem(m))) continue;
+    if (!counts.exists(shape)) begin
+      counts[shape] = 0;
+      examples[shape] = macro.path;
+    end
+    counts[shape]++;
+  end
+  foreach (counts[shape]) note($sformatf("%s macros %s: %0d, such as %s", modem_name[m], shape, counts[shape], examples[shape]));
+endfunction
+
+function automatic void periphery_record(periphery_macro_t list[$], bit on);
+  foreach (list[i]) begin
+    list[i].record_accesses = on;
+    if (on) list[i].accesses.delete();
+  end
+endfunction
+
+// Macros written since a clock
+function automatic void periphery_written(periphery_macro_t list[$], longint unsigned since,
+                                          output periphery_macro_t found[$]);
+  found.delete();
+  foreach (list[i]) begin
+    foreach (list[i].accesses[k]) begin
+      if (list[i].accesses[k].write && list[i].accesses[k].cycle >= since) begin
+        found.push_back(list[i]);
+        break;
+      end
+    end
+  end
+endfunction
+
+function automatic bit periphery_was_written(periphery_macro_t macro, int unsigned addr,
+                                             longint unsigned since);
+  foreach (macro.accesses[k]) begin
+    if (macro.accesses[k].write && macro.accesses[k].addr == addr && macro.accesses[k].cycle >= since) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Last access to every address, as +1 for a write and -1 for a read
+function automatic void periphery_last_access(periphery_macro_t macro, output int last[int unsigned]);
+  last.delete();
+  foreach (macro.accesses[k]) last[macro.accesses[k].addr] = macro.accesses[k].write ? 1 : -1;
+endfunction
+
+// First access to an address after a clock: 1 write, -1 read, 0 none
+function automatic int periphery_next_access(periphery_macro_t macro, int unsigned addr,
+                                             longint unsigned after);
+  foreach (macro.accesses[k]) begin
+    if (macro.accesses[k].addr == addr && macro.accesses[k].cycle > after) return macro.accesses[k].write ? 1 : -1;
+  end
+  return 0;
+endfunction
+
+function automatic periphery_upset_t periphery_flip(periphery_macro_t macro, int unsigned addr,
+                                                   int unsigned bits);
+  periphery_upset_t upset;
+  int unsigned first = $urandom_range(macro.width - 1);
+  upset.macro = macro;
+  upset.addr = addr;
+  upset.original = macro.peek(addr);
+  upset.cycle = cycle;
+  macro.flip(addr, first);
+  if (bits > 1) macro.flip(addr, (first + $urandom_range(macro.width - 1, 1)) % macro.width);
+  return upset;
+endfunction
+
+// Buffer b, word w in its macro pair
+function automatic int unsigned periphery_store_addr(int unsigned buffer, int unsigned word);
+  return 256 * (buffer % 8) + word;
+endfunction
+
+// Scrub pass over the buffers and the words below, with margin
+function automatic longint unsigned periphery_scrub_pass(int unsigned words);
+  return 64 * (longint'(NUM_BUFS) + words) + 4096;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Snapshot
+// ---------------------------------------------------------------------------
+
+task automatic periphery_read_snapshot(int unsigned m, output logic [31:0] scalars[10],
+                                       output logic [31:0] symbols[64]);
+  for (int k = 0; k < 5; k++) regs[m].rd(SNAP_AGC + 16'(4 * k), scalars[k]);
+  for (int k = 0; k < 5; k++) regs[m].rd(16'(snap_tap(k)), scalars[5+k]);
+  for (int k = 0; k < 64; k++) regs[m].rd(16'(snap_sym(k)), symbols[k]);
+endtask
+
+// Capture during reception, check the freeze and the frequency against the
+// channel, report the rest, then release
+task automatic periphery_snapshot(int unsigned m, real rs, bit qpsk);
+  logic [31:0] first[10];
+  logic [31:0] second[10];
+  logic [31:0] symbols[64];
+  logic [31:0] symbols_again[64];
+  logic [31:0] status;
+  logic [31:0] command;
+  real nco_hz, carrier_hz, offset_hz, modulus, error_power;
+  int signed carrier;
+  int unsigned differ = 0;
+
+  regs[m].rd(STATUS, status);
+  command = $urandom_range(1) ? CMD_CAPTURE : (CMD_CAPTURE | CMD_RELEASE);
+  regs[m].wr(CMD, command);
+  periphery_read_snapshot(m, first, symbols);
+  repeat ($urandom_range(3000, 500)) @(posedge clk);
+  periphery_read_snapshot(m, second, symbols_again);
+  foreach (first[k]) if (first[k] !== second[k]) fail($sformatf("%s: snapshot scalar %0d moved while captured", modem_name[m], k));
+  foreach (symbols[k]) if (symbols[k] !== symbols_again[k]) fail($sformatf("%s: SNAP_SYM[%0d] moved while captured", modem_name[m], k));
+
+  if (first[0] > 4095) fail($sformatf("%s: AGC gain code %0d above 4,095", modem_name[m], first[0]));
+  nco_hz = real'($signed(first[1])) * real'(SAMPLE_HZ) / 4294967296.0;
+  carrier = int'({{8{first[4][23]}}, first[4][23:0]});
+  carrier_hz = real'(carrier) * rs / 16777216.0;
+  offset_hz = channel[1-m].channel.cfo_hz;
+  modulus = 0.0;
+  error_power = 0.0;
+  foreach (symbols[k]) begin
+    real re = real'($signed(symbols[k][15:0]));
+    real im = real'($signed(symbols[k][31:16]));
+    real ideal_re = qpsk ? (re < 0 ? -2048.0 : 2048.0) : (re < 0 ? -2896.0 : 2896.0);
+    real ideal_im = qpsk ? (im < 0 ? -2048.0 : 2048.0) : 0.0;
+    modulus += $sqrt(re * re + im * im) / 64.0;
+    error_power += ((re - ideal_re) ** 2 + (im - ideal_im) ** 2) / 64.0;
+  end
+  periphery_progress($sformatf("%s snapshot: AGC %0d, NCO %0.0f Hz, carrier loop %0.0f Hz, channel %0.0f Hz, timing mu %0d, timing frequency %0d, taps %08h %08h %08h %08h %08h, mean modulus %0.0f, EVM %0.1f dB%s",
+                               modem_name[m], first[0], nco_hz, carrier_hz, offset_hz, first[2][15:0],
+                               $signed(first[3][23:0]), first[5], first[6], first[7], first[8], first[9],
+                               modulus, 10.0 * $log10(error_power / 8388608.0 + 1.0e-12),
+                               status & STATUS_TRK_LOCK ? ", locked" : ", not locked"));
+
+  // In lock the tracking loops have pulled in the hand-off error of up to 0.1 Rs
+  if (status & STATUS_TRK_LOCK) begin
+    if ((nco_hz + carrier_hz - offset_hz) > 0.1 * rs || (offset_hz - nco_hz - carrier_hz) > 0.1 * rs) begin
+      fail($sformatf("%s: frequency estimate %0.0f Hz in lock, channel offset %0.0f Hz, more than 0.1 Rs apart",
+                     modem_name[m], nco_hz + carrier_hz, offset_hz));
+    end
+  end
+
+  // Released, the symbols follow the modem again
+  regs[m].wr(CMD, CMD_RELEASE);
+  repeat (3000) @(posedge clk);
+  for (int k = 0; k < 64; k++) begin
+    regs[m].rd(16'(snap_sym(k)), symbols_again[k]);
+    if (symbols_again[k] !== symbols[k]) differ++;
+  end
+  regs[m].rd(STATUS, status);
+  if ((status & STATUS_TRK_LOCK) && differ == 0) fail($sformatf("%s: symbols did not move after release in lock", modem_name[m]));
+endtask
+
+// ---------------------------------------------------------------------------
+// Interrupt sources, masks and clearing
+// ---------------------------------------------------------------------------
+
+task automatic periphery_irq_test();
+  mg_top_probe_pkg::cfg_handle cfg;
+  periphery_macro_t store[$];
+  periphery_macro_t pair[$];
+  mg_top_frame frame;
+  longint unsigned buffer;
+  longint unsigned mark;
+  bit seen;
+  int unsigned m = $urandom_range(1);
+
+  periphery_progress("interrupt sources without a session");
+  modem_setup();
+  reset_both(10);
+  periphery_quiet_start(m, MODE_SCRUB);
+  periphery_wait_buffers(m);
+  regs[m].wr(IRQ_STATUS, IRQ_ALL);
+  regs[m].wr(IRQ_ENABLE, 0);
+  cfg = mg_top_probe_pkg::find_cfg(periphery_modem(m));
+  if (cfg == null) begin
+    fail("no configuration probe in mg_host");
+    periphery_pass();
+  end
+
+  // live_parity and shadow_parity
+  @(negedge clk);
+  cfg.upset(0, 2, $urandom_range(31));
+  periphery_wait_irq(m, IRQ_LIVE_PARITY, 200, seen);
+  periphery_check_irq_bit(m, 6);
+  @(negedge clk);
+  cfg.upset(1, 2, $urandom_range(31));
+  periphery_wait_irq(m, IRQ_SHADOW_PARITY, 200, seen);
+  periphery_check_irq_bit(m, 7);
+  regs[m].wr(CFG_FWD_FREQ, setup[m].fwd_freq);
+
+  // dma_error from a descriptor the host does not own
+  frame = new(1'b1, m, 64);
+  periphery_post(m, host[m].exp_ring, frame, 3, buffer);
+  periphery_wait_irq(m, IRQ_DMA_ERROR, 20000, seen);
+  periphery_check_irq_bit(m, 5);
+
+  // double_error from a queued SEQ frame
+  store.delete();
+  periphery_macros(m, 2048, 39, "", store);
+  mark = cycle;
+  periphery_record(store, 1'b1);
+  frame = new(1'b0, m, 200);
+  periphery_post(m, host[m].seq_ring, frame, 0, buffer);
+  repeat (20000) @(posedge clk);
+  periphery_written(store, mark, pair);
+  if (pair.size() == 0) begin
+    fail("no frame store write seen for a posted frame");
+  end else begin
+    void'(periphery_flip(pair[0], periphery_store_addr(0, 1), 2));
+    periphery_cover_memory(0, 2, 1);
+    periphery_wait_irq(m, IRQ_DOUBLE_ERROR, periphery_scrub_pass(32), seen);
+    periphery_check_irq_bit(m, 8);
+  end
+  periphery_record(store, 1'b0);
+
+  // The other six need a session
+  if (arg("session", 0)) begin
+    periphery_progress("interrupt sources of a session");
+    setup[1].rx_supply = 2;
+    bring_up();
+    traffic = 1'b1;
+    halt_hosts();
+    for (int k = 0; k < 2; k++) regs[k].wr(IRQ_STATUS, IRQ_ALL);
+    begin
+      mg_top_frame seq_frame = new(1'b0, 0, 100);
+      mg_top_frame exp_frame = new(1'b1, 0, 100);
+      host[0].queue_seq(seq_frame);
+      host[0].queue_exp(exp_frame);
+      for (int k = 0; k < 3; k++) host[0].queue_seq(periphery_frame(1'b0, 0, 100));
+      host[0].feed(host[0].seq_ring, host[0].seq_pending);
+      host[0].feed(host[0].exp_ring, host[0].exp_pending);
+    end
+    periphery_wait_irq(0, IRQ_SEQ_DONE, 4_000_000, seen);
+    periphery_check_irq_bit(0, 0);
+    periphery_wait_irq(0, IRQ_EXP_DONE, 4_000_000, seen);
+    periphery_check_irq_bit(0, 1);
+    periphery_wait_irq(1, IRQ_RX_DONE, 4_000_000, seen);
+    periphery_check_irq_bit(1, 2);
+    periphery_wait_irq(1, IRQ_RX_WAITING, 4_000_000, seen);
+    periphery_check_irq_bit(1, 9);
+    start_hosts();
+    wait_idle(arg("phase_limit", 20_000_000));
+    halt_hosts();
+    regs[0].wr(IRQ_STATUS, IRQ_ALL);
+    regs[1].wr(IRQ_STATUS, IRQ_ALL);
+    regs[0].wr(CMD, CMD_TEARDOWN);
+    periphery_wait_irq(0, IRQ_SESSION_END, 4_000_000, seen);
+    periphery_check_irq_bit(0, 4);
+    begin
+      logic [31:0] value;
+      regs[0].rd(END_CAUSE, value);
+      if (value[2:0] != END_HOST) fail($sformatf("A: END_CAUSE %0d after the teardown command", value[2:0]));
+    end
+    regs[0].wr(CFG_MODE, setup[0].mode() | MODE_AUTO_REHAIL);
+    periphery_wait_irq(0, IRQ_SESSION_UP, arg("session_limit", 4_000_000) * 2, seen);
+    periphery_check_irq_bit(0, 3);
+    traffic = 1'b0;
+  end
+  periphery_pass();
+endtask
+
+// ---------------------------------------------------------------------------
+// Configuration parity
+// ---------------------------------------------------------------------------
+
+// Live upsets reload from the shadow, shadow upsets keep the live value
+// until the register is written, and a pending write wins over the reload
+task automatic periphery_parity_test();
+  mg_top_probe_pkg::cfg_handle cfg[2];
+  reg_reset_t resets[$];
+  int unsigned rounds = arg("rounds", 8);
+  bit session = arg("session", 0);
+
+  periphery_progress($sformatf("parity upsets, %s", session ? "in a session" : "no session"));
+  modem_setup();
+  cfg_resets(IS_SMALL, resets);
+  if (session) begin
+    setup[0].code_rate = RATE_UNCODED;
+    setup[1].code_rate = RATE_UNCODED;
+    bring_up();
+    traffic = 1'b1;
+    halt_hosts();
+  end else begin
+    reset_both(10);
+    for (int m = 0; m < 2; m++) periphery_quiet_start(m, MODE_SCRUB);
+  end
+  for (int m = 0; m < 2; m++) begin
+    cfg[m] = mg_top_probe_pkg::find_cfg(periphery_modem(m));
+    if (cfg[m] == null) begin
+      fail("no configuration probe in mg_host");
+      periphery_pass();
+    end
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned m = $urandom_range(1);
+    int unsigned kind = round % 4;
+    int unsigned index;
+    int unsigned bit_index;
+    int unsigned count_before, count_after;
+    logic [31:0] shadow_before, live_before, value, irq;
+    logic [15:0] addr;
+
+    // Timer registers only in a session, so the link carries on
+    do index = session ? $urandom_range(13, 9) : $urandom_range(23, 2); while (index == 1);
+    addr = CFG_FIRST + 16'(4 * index);
+    do bit_index = $urandom_range(31); while (!resets[index].mask[bit_index]);
+
+    regs[m].wr(IRQ_STATUS, IRQ_ALL);
+    periphery_counter(m, CNT_PARITY, count_before);
+    shadow_before = cfg[m].shadow(index);
+    live_before = cfg[m].live(index);
+    @(negedge clk);
+    cfg[m].upset(kind, index, bit_index);
+    cover_parity_kind = kind;
+    cover_parity_pending = 1'b0;
+    cover_parity_session = session;
+    parity_cover.sample();
+    repeat (20) @(posedge clk);
+    regs[m].rd(IRQ_STATUS, irq);
+    periphery_counter(m, CNT_PARITY, count_after);
+    if (count_after != count_before + 1) begin
+      fail($sformatf("%s: PARITY moved from %0d to %0d on one upset of 0x%03h", modem_name[m], count_before,
+                     count_after, addr));
+    end
+    regs[m].rd(16'(live(addr)), value);
+    if (kind == 0 || kind == 2) begin
+      if (!(irq & IRQ_LIVE_PARITY) || (irq & IRQ_SHADOW_PARITY)) begin
+        fail($sformatf("%s: live upset of 0x%03h gave IRQ_STATUS 0x%03h", modem_name[m], addr, irq));
+      end
+      if (value !== shadow_before) begin
+        fail($sformatf("%s: live copy of 0x%03h reads 0x%08h after an upset, shadow 0x%08h", modem_name[m],
+                       addr, value, shadow_before));
+      end
+    end else begin
+      logic [31:0] shadow_value;
+      logic [31:0] written = $urandom & resets[index].mask;
+      if (!(irq & IRQ_SHADOW_PARITY) || (irq & IRQ_LIVE_PARITY)) begin
+        fail($sformatf("%s: shadow upset of 0x%03h gave IRQ_STATUS 0x%03h", modem_name[m], addr, irq));
+      end
+      if (value !== live_before) begin
+        fail($sformatf("%s: live copy of 0x%03h changed to 0x%08h from a failed shadow", modem_name[m], addr,
+                       value));
+      end
+      regs[m].rd(addr, shadow_value);
+      if (shadow_value !== (kind == 1 ? shadow_before ^ (32'h1 << bit_index) : shadow_before)) begin
+        fail($sformatf("%s: shadow of 0x%03h reads 0x%08h after the upset", modem_name[m], addr, shadow_value));
+      end
+
+      // Stays in error, counted once, until written
+      regs[m].wr(IRQ_STATUS, IRQ_ALL);
+      repeat (2000) @(posedge clk);
+      regs[m].rd(IRQ_STATUS, irq);
+      periphery_counter(m, CNT_PARITY, count_after);
+      regs[m].rd(16'(live(addr)), value);
+      if (irq & IRQ_SHADOW_PARITY) fail($sformatf("%s: shadow parity raised again while in error", modem_name[m]));
+      if (count_after != count_before + 1) fail($sformatf("%s: PARITY counted the shadow error again", modem_name[m]));
+      if (value !== live_before) fail($sformatf("%s: live copy of 0x%03h left its value while the shadow failed", modem_name[m], addr));
+      if (session) written = shadow_before;
+      regs[m].wr(addr, written);
+      if (!session) begin
+        repeat (8) @(posedge clk);
+        regs[m].rd(16'(live(addr)), value);
+        if (value !== written) fail($sformatf("%s: live copy of 0x%03h reads 0x%08h after the shadow was written with 0x%08h", modem_name[m], addr, value, written));
+      end
+    end
+    periphery_progress($sformatf("%s: %s upset of 0x%03h bit %0d handled", modem_name[m],
+                                 kind == 0 ? "live value" : kind == 1 ? "shadow value" : kind == 2 ? "live parity" : "shadow parity",
+                                 addr, bit_index));
+  end
+
+  // In a session a write waits for a frame boundary, and a live upset keeps
+  // its faulty value until the pending value is applied there
+  if (session) begin
+    int unsigned index = 11;
+    logic [15:0] addr = CFG_FIRST + 16'(4 * index);
+    logic [31:0] value;
+    logic [31:0] shadow_value;
+    mg_top_frame frame;
+    longint unsigned start;
+    regs[0].rd(addr, shadow_value);
+    regs[0].wr(addr, shadow_value);
+    repeat (20) @(posedge clk);
+    if (!cfg[0].pending(index)) fail("a write in an idle session is not pending");
+    @(negedge clk);
+    cfg[0].upset(0, index, 0);
+    cover_parity_kind = 0;
+    cover_parity_pending = 1'b1;
+    cover_parity_session = 1'b1;
+    parity_cover.sample();
+    repeat (20000) @(posedge clk);
+    regs[0].rd(16'(live(addr)), value);
+    if (value !== (shadow_value ^ 32'h1)) begin
+      fail($sformatf("A: live copy with a pending write reads 0x%08h, expected the upset value 0x%08h", value,
+                     shadow_value ^ 32'h1));
+    end
+    frame = new(1'b0, 0, 100);
+    host[0].queue_seq(frame);
+    start_hosts();
+    start = cycle;
+    do begin
+      repeat (500) @(posedge clk);
+      regs[0].rd(16'(live(addr)), value);
+    end while (value !== shadow_value && cycle - start < 4_000_000);
+    if (value !== shadow_value) fail("A: the pending value was not applied at the next frame boundary");
+    else periphery_progress($sformatf("A: pending write applied %0d clocks after the frame was queued", cycle - start));
+    wait_idle(arg("phase_limit", 20_000_000));
+    traffic = 1'b0;
+    halt_hosts();
+  end
+  periphery_pass();
+endtask
+
+// ---------------------------------------------------------------------------
+// Frame store scrub and codeword buffers
+// ---------------------------------------------------------------------------
+
+task automatic periphery_scrub_test();
+  periphery_macro_t store[$];
+  periphery_macro_t pair[$];
+  periphery_upset_t upsets[$];
+  mg_top_frame frames[$];
+  longint unsigned addresses[$];
+  int unsigned buffers[$];
+  int unsigned seq_frames = arg("seq_frames", 5);
+  int unsigned exp_frames = IS_SMALL ? 1 : 2;
+  int unsigned words = 0;
+  int unsigned sec_before, sec_after, ded_before, ded_after;
+  longint unsigned mark;
+  longint unsigned pass;
+  bit seen;
+  int unsigned m = 0;
+
+  periphery_progress("frame store scrub with frames queued and the link off");
+  modem_setup();
+  if (arg("random_macros", 0)) begin
+    foreach (mg_macro_backdoor_pkg::macros[i]) mg_macro_backdoor_pkg::macros[i].randomize_contents();
+    periphery_progress("every macro filled with random data in reset");
+  end
+  reset_both(10);
+  periphery_inventory(0);
+  for (int k = 0; k < 2; k++) periphery_quiet_start(k, MODE_SCRUB);
+  periphery_wait_buffers(m);
+  periphery_macros(m, 2048, 39, "", store);
+  periphery_record(store, 1'b1);
+  periphery_watch_reads = 1'b1;
+  mark = cycle;
+
+  // SEQ frames first, then EXP, so buffers go out in free-list order
+  for (int k = 0; k < seq_frames + exp_frames; k++) begin
+    mg_top_frame frame = new(k >= seq_frames, m, $urandom_range(600, 9));
+    longint unsigned buffer;
+    if (k == seq_frames) repeat (20000) @(posedge clk);
+    periphery_post(m, k < seq_frames ? host[m].seq_ring : host[m].exp_ring, frame, 0, buffer);
+    frames.push_back(frame);
+    addresses.push_back(buffer);
+    buffers.push_back(k);
+    words += frame.words() + 1;
+  end
+  repeat (20000) @(posedge clk);
+  pass = periphery_scrub_pass(words);
+
+  // Layout of the frame store chapter: buffer k of pair 0, words 0 on
+  periphery_written(store, mark, pair);
+  if (pair.size() != 2) begin
+    fail($sformatf("%0d frame store macros written for %0d frames in the first pair, expected 2", pair.size(),
+                   frames.size()));
+    periphery_pass();
+  end
+  foreach (frames[k]) begin
+    for (int w = 0; w <= frames[k].words(); w++) begin
+      if (!periphery_was_written(pair[0], periphery_store_addr(buffers[k], w), mark) ||
+          !periphery_was_written(pair[1], periphery_store_addr(buffers[k], w), mark)) begin
+        fail($sformatf("frame %0d: word %0d of buffer %0d not written", k, w, buffers[k]));
+        break;
+      end
+    end
+    if (periphery_reads_at(m, addresses[k]) != 1) begin
+      fail($sformatf("frame %0d: payload read %0d times", k, periphery_reads_at(m, addresses[k])));
+    end
+  end
+
+  // Clean store: two passes find nothing
+  periphery_counter(m, CNT_SEC, sec_before);
+  periphery_counter(m, CNT_DED, ded_before);
+  regs[m].wr(IRQ_STATUS, IRQ_ALL);
+  repeat (2 * pass) @(posedge clk);
+  periphery_counter(m, CNT_SEC, sec_after);
+  periphery_counter(m, CNT_DED, ded_after);
+  if (sec_after != sec_before || ded_after != ded_before) begin
+    fail($sformatf("scrub of a clean store counted %0d single and %0d double errors", sec_after - sec_before,
+                   ded_after - ded_before));
+  end
+  periphery_progress($sformatf("two scrub passes over a clean store: SEC %0d, DED %0d", sec_after, ded_after));
+
+  // Single flips, one per word, corrected and written back
+  sec_before = sec_after;
+  ded_before = ded_after;
+  upsets.delete();
+  for (int k = 0; k < arg("single_flips", 8); k++) begin
+    int unsigned frame_index = $urandom_range(frames.size() - 1);
+    int unsigned addr = periphery_store_addr(buffers[frame_index], $urandom_range(frames[frame_index].words()));
+    bit taken = 1'b0;
+    foreach (upsets[u]) if (upsets[u].addr == addr) taken = 1'b1;
+    if (taken) continue;
+    upsets.push_back(periphery_flip(pair[$urandom_range(1)], addr, 1));
+    periphery_cover_memory(0, 1, frames[frame_index].exp ? 2 : 1);
+  end
+  repeat (2 * pass) @(posedge clk);
+  periphery_counter(m, CNT_SEC, sec_after);
+  periphery_counter(m, CNT_DED, ded_after);
+  if (sec_after - sec_before != upsets.size()) begin
+    fail($sformatf("%0d single flips in queued frames, SEC moved by %0d", upsets.size(), sec_after - sec_before));
+  end
+  if (ded_after != ded_before) fail("single flips counted as double errors");
+  foreach (upsets[u]) begin
+    if (upsets[u].macro.peek(upsets[u].addr) !== upsets[u].original) begin
+      fail($sformatf("word %0d not written back by the scrub", upsets[u].addr));
+    end
+  end
+  regs[m].rd(IRQ_STATUS, mark);
+  if (mark & IRQ_DOUBLE_ERROR) fail("double_error raised by single flips");
+  periphery_progress($sformatf("%0d single flips corrected and written back, SEC %0d", upsets.size(), sec_after));
+
+  // Double error in a queued SEQ frame: fetched again from host memory
+  begin
+    int unsigned target = $urandom_range(seq_frames - 1);
+    int unsigned addr = periphery_store_addr(buffers[target], $urandom_range(frames[target].words(), 1));
+    periphery_upset_t upset = periphery_flip(pair[$urandom_range(1)], addr, 2);
+    periphery_cover_memory(0, 2, 1);
+    regs[m].wr(IRQ_STATUS, IRQ_ALL);
+    ded_before = ded_after;
+    periphery_wait_irq(m, IRQ_DOUBLE_ERROR, 2 * pass, seen);
+    if (!seen) fail("double error in a queued SEQ frame raised no double_error");
+    repeat (pass) @(posedge clk);
+    periphery_counter(m, CNT_DED, ded_after);
+    if (ded_after != ded_before + 1) fail($sformatf("DED moved by %0d on one double error", ded_after - ded_before));
+    if (periphery_reads_at(m, addresses[target], upset.cycle) != 1) begin
+      fail($sformatf("SEQ frame with a double error read %0d times from host memory", periphery_reads_at(m, addresses[target], upset.cycle)));
+    end
+    foreach (frames[k]) begin
+      if (k != target && periphery_reads_at(m, addresses[k], upset.cycle) != 0) fail($sformatf("frame %0d read again", k));
+    end
+    if (upset.macro.peek(addr) !== upset.original) fail("word with the double error not restored by fetching again");
+    periphery_progress("double error in a queued SEQ frame: fetched again and restored");
+  end
+
+  // Double error in a queued EXP frame: reported once, never fetched again
+  begin
+    int unsigned target = seq_frames + $urandom_range(exp_frames - 1);
+    int unsigned addr = periphery_store_addr(buffers[target], $urandom_range(frames[target].words(), 1));
+    periphery_upset_t upset = periphery_flip(pair[$urandom_range(1)], addr, 2);
+    periphery_cover_memory(0, 2, 2);
+    regs[m].wr(IRQ_STATUS, IRQ_ALL);
+    ded_before = ded_after;
+    periphery_wait_irq(m, IRQ_DOUBLE_ERROR, 2 * pass, seen);
+    if (!seen) fail("double error in a queued EXP frame raised no double_error");
+    repeat (2 * pass) @(posedge clk);
+    periphery_counter(m, CNT_DED, ded_after);
+    if (ded_after != ded_before + 1) fail($sformatf("DED moved by %0d on one double error in an EXP frame", ded_after - ded_before));
+    if (periphery_reads_at(m, addresses[target], upset.cycle) != 0) fail("EXP frame with a double error fetched again");
+    periphery_progress("double error in a queued EXP frame: reported once and not fetched again");
+  end
+  periphery_record(store, 1'b0);
+
+  // Decoder codeword buffers of both modems while they hail. The encoder
+  // buffers are flip-flops with no name in the transmit chapter, so they
+  // are not upset here.
+  if (arg("codewords", 1)) begin
+    periphery_macro_t decoder[2][$];
+    int unsigned flips = arg("codeword_flips", 12);
+    int unsigned read_after[2] = '{0, 0};
+    int unsigned made[2] = '{0, 0};
+    periphery_upset_t cw_upsets[$];
+    int unsigned owners[$];
+    int unsigned sec_start[2], sec_end[2], ded_start[2], ded_end[2], bad_start[2], bad_end[2];
+
+    for (int k = 0; k < 2; k++) begin
+      periphery_macros(k, 64, 28, mg_top_probe_pkg::DECODER_CODEWORDS, decoder[k]);
+      if (decoder[k].size() == 0) begin
+        fail($sformatf("%s: no decoder codeword buffer macros found", modem_name[k]));
+        periphery_pass();
+      end
+      periphery_counter(k, CNT_SEC, sec_start[k]);
+      periphery_counter(k, CNT_DED, ded_start[k]);
+      periphery_counter(k, CNT_BLK_UNCORRECTABLE, bad_start[k]);
+      periphery_record(decoder[k], 1'b1);
+    end
+    periphery_progress($sformatf("decoder codeword buffers: %0d macros each, hailing on", decoder[0].size()));
+    for (int k = 0; k < 2; k++) begin
+      regs[k].wr(CFG_MODE, setup[k].mode());
+      regs[k].wr(CMD, CMD_CONNECT);
+    end
+
+    // Flip a word written and not yet read again
+    for (int k = 0; k < flips; k++) begin
+      int unsigned victim = k % 2;
+      longint unsigned start = cycle;
+      bit done = 1'b0;
+      while (!done && cycle - start < 2_000_000) begin
+        repeat ($urandom_range(3000, 300)) @(posedge clk);
+        @(negedge clk);
+        foreach (decoder[victim][i]) begin
+          int last[int unsigned];
+          int unsigned candidates[$];
+          periphery_last_access(decoder[victim][i], last);
+          foreach (last[addr]) if (last[addr] == 1) candidates.push_back(addr);
+          if (candidates.size() > 0) begin
+            cw_upsets.push_back(periphery_flip(decoder[victim][i], candidates[$urandom_range(candidates.size() - 1)], 1));
+            owners.push_back(victim);
+            made[victim]++;
+            periphery_cover_memory(1, 1, 0);
+            done = 1'b1;
+            break;
+          end
+        end
+      end
+      if (!done) fail($sformatf("%s: no written decoder codeword word to flip in 2 M clocks", modem_name[victim]));
+    end
+    repeat (200_000) @(posedge clk);
+    foreach (cw_upsets[u]) begin
+      if (periphery_next_access(cw_upsets[u].macro, cw_upsets[u].addr, cw_upsets[u].cycle) < 0) read_after[owners[u]]++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      periphery_counter(k, CNT_SEC, sec_end[k]);
+      periphery_counter(k, CNT_DED, ded_end[k]);
+      periphery_counter(k, CNT_BLK_UNCORRECTABLE, bad_end[k]);
+      periphery_progress($sformatf("%s: %0d decoder codeword flips, %0d read before being overwritten, SEC moved by %0d, %0d uncorrectable blocks meanwhile",
+                                   modem_name[k], made[k], read_after[k], sec_end[k] - sec_start[k], bad_end[k] - bad_start[k]));
+      if (ded_end[k] != ded_start[k]) fail($sformatf("%s: single flips in codeword buffers counted as double errors", modem_name[k]));
+      if (sec_end[k] - sec_start[k] < read_after[k]) begin
+        fail($sformatf("%s: %0d flipped codeword words read, SEC moved by %0d", modem_name[k], read_after[k], sec_end[k] - sec_start[k]));
+      end
+      periphery_record(decoder[k], 1'b0);
+    end
+    if (read_after[0] + read_after[1] == 0) fail("no flipped codeword word was read, so correction went untested");
+  end
+  periphery_watch_reads = 1'b0;
+  periphery_pass();
+endtask
+
+// ---------------------------------------------------------------------------
+// DMA read errors and refused descriptors
+// ---------------------------------------------------------------------------
+
+task automatic periphery_fetch_error_test();
+  int unsigned m = $urandom_range(1);
+  mg_top_frame frames[$];
+  longint unsigned addresses[$];
+  longint unsigned stopped_at;
+  logic [31:0] value;
+  bit seen;
+
+  periphery_progress("DMA fetch errors with the link off");
+  modem_setup();
+  reset_both(10);
+  periphery_quiet_start(m, 0);
+  periphery_wait_buffers(m);
+  periphery_watch_reads = 1'b1;
+
+  for (int error = 1; error <= 4; error++) begin
+    mg_top_ring ring = error % 2 ? host[m].seq_ring : host[m].exp_ring;
+    int unsigned count = error == 1 ? 3 : 1;
+    int unsigned bad = error == 1 ? 1 : 0;
+    longint unsigned restart;
+    frames.delete();
+    addresses.delete();
+    regs[m].wr(IRQ_STATUS, IRQ_ALL);
+    for (int k = 0; k < count; k++) begin
+      mg_top_frame frame = new(ring == host[m].exp_ring, m, $urandom_range(300, 16));
+      longint unsigned buffer;
+      periphery_post(m, ring, frame, k == bad ? error : 0, buffer);
+      frames.push_back(frame);
+      addresses.push_back(buffer);
+    end
+
+    // Stop with the cause of the interface document
+    stopped_at = cycle;
+    do begin
+      repeat (50) @(posedge clk);
+      regs[m].rd(ring.regs + RING_CTRL, value);
+    end while (!(value & RING_STOPPED) && cycle - stopped_at < 200_000);
+    if (!(value & RING_STOPPED)) begin
+      fail($sformatf("%s did not stop on error %0d", ring.name, error));
+      continue;
+    end
+    if (ring_cause(value) != error) fail($sformatf("%s stopped with cause %0d, expected %0d", ring.name, ring_cause(value), error));
+    cover_ring_cause = error;
+    cover_ring = ring == host[m].seq_ring ? 0 : 1;
+    ring_cover.sample();
+    regs[m].rd(IRQ_STATUS, value);
+    if (!(value & IRQ_DMA_ERROR)) fail($sformatf("no dma_error for %s stopping with cause %0d", ring.name, error));
+    repeat (2000) @(posedge clk);
+    stopped_at = cycle;
+    if (error != 1 && periphery_reads_at(m, addresses[bad]) != 0) fail($sformatf("payload read behind a refused descriptor (cause %0d)", error));
+
+    // Repair and enable again: the failed descriptor comes first
+    memory[m].clear_errors();
+    if (error == 3 || error == 4) host[m].write_desc(ring, (ring.head + ring.size() - 1) % ring.size(), addresses[bad], DESC_OWN | frames[bad].length());
+    regs[m].wr(ring.regs + RING_CTRL, 0);
+    regs[m].wr(ring.regs + RING_CTRL, RING_ENABLE);
+    regs[m].rd(ring.regs + RING_CTRL, value);
+    if (value & (RING_STOPPED | (32'h7 << 9))) fail($sformatf("%s CTRL 0x%08h after enabling again", ring.name, value));
+    restart = cycle;
+    repeat (20000) @(posedge clk);
+    foreach (frames[k]) begin
+      int unsigned earlier = periphery_reads_at(m, addresses[k]) - periphery_reads_at(m, addresses[k], stopped_at);
+      int unsigned later = periphery_reads_at(m, addresses[k], restart);
+      if (k < bad && later != 0) fail($sformatf("frame %0d ahead of the failed one fetched again", k));
+      if (k >= bad && later != 1) fail($sformatf("frame %0d read %0d times after the ring was enabled again", k, later));
+      if (k < bad && earlier != 1) fail($sformatf("frame %0d ahead of the failed one read %0d times", k, earlier));
+    end
+    periphery_progress($sformatf("%s: cause %0d stopped it at the failed descriptor, enabling fetched it again", ring.name, error));
+  end
+  periphery_watch_reads = 1'b0;
+  periphery_pass();
+endtask
+
+// ---------------------------------------------------------------------------
+// Resets
+// ---------------------------------------------------------------------------
+
+// Reset one modem; every port stays quiet until the internal release, and
+// the register port takes a read and a write offered for the fourth rising
+// edge after rst_ni rises
+task automatic periphery_reset_one(int unsigned m);
+  virtual mg_top_axil_if vif = axil_vif[m];
+  logic [31:0] pattern = $urandom;
+  logic [31:0] value;
+
+  rst_n[m] = 1'b0;
+  regs[m].drive_idle();
+  periphery_quiet[m] = 1'b1;
+  repeat ($urandom_range(40, 3)) @(posedge clk);
+  #(PERIOD / 3);
+  rst_n[m] = 1'b1;
+  @(posedge clk);
+  @(posedge clk);
+  periphery_quiet[m] = 1'b0;
+  @(posedge clk);
+  if (vif.awready !== 1'b0 || vif.arready !== 1'b0) fail($sformatf("%s: register port ready at the third edge", modem_name[m]));
+  vif.arvalid <= 1'b1;
+  vif.araddr <= ID;
+  vif.awvalid <= 1'b1;
+  vif.awaddr <= CFG_ADDR;
+  vif.wvalid <= 1'b1;
+  vif.wdata <= pattern;
+  vif.wstrb <= 4'hF;
+  vif.rready <= 1'b1;
+  vif.bready <= 1'b1;
+  @(posedge clk);
+  if (vif.arready !== 1'b1 || vif.awready !== 1'b1 || vif.wready !== 1'b1) begin
+    fail($sformatf("%s: access at the fourth edge after reset not taken (AR %b AW %b W %b)", modem_name[m],
+                   vif.arready, vif.awready, vif.wready));
+  end
+  fork
+    begin
+      while (vif.arready !== 1'b1) @(posedge clk);
+      vif.arvalid <= 1'b0;
+      do @(posedge clk); while (vif.rvalid !== 1'b1);
+      if (vif.rdata !== ID_VALUE) fail($sformatf("%s: ID 0x%08h in the first read after reset", modem_name[m], vif.rdata));
+      vif.rready <= 1'b0;
+    end
+    begin
+      bit aw_done = vif.awready === 1'b1;
+      bit w_done = vif.wready === 1'b1;
+      while (!(aw_done && w_done)) begin
+        if (aw_done) vif.awvalid <= 1'b0;
+        if (w_done) vif.wvalid <= 1'b0;
+        @(posedge clk);
+        aw_done |= vif.awready === 1'b1;
+        w_done |= vif.wready === 1'b1;
+      end
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      do @(posedge clk); while (vif.bvalid !== 1'b1);
+      vif.bready <= 1'b0;
+    end
+  join
+  regs[m].drive_idle();
+  @(posedge clk);
+  regs[m].rd(CFG_ADDR, value);
+  if (value !== pattern) fail($sformatf("%s: CFG_ADDR reads 0x%08h after the first write 0x%08h", modem_name[m], value, pattern));
+  regs[m].rd(CFG_MODE, value);
+  if (value !== 0) fail($sformatf("%s: CFG_MODE 0x%08h after reset", modem_name[m], value));
+endtask
+
+// Each modem reset alone while its DMA fetches; the other carries on
+task automatic periphery_reset_ports_test();
+  periphery_progress("each modem reset alone with its DMA busy");
+  modem_setup();
+  reset_both(10);
+  for (int m = 0; m < 2; m++) begin
+    host[m].start();
+  end
+  periphery_wait_buffers(0);
+  periphery_watch_reads = 1'b1;
+
+  for (int round = 0; round < 2; round++) begin
+    int unsigned m = round == 0 ? $urandom_range(1) : 1 - cover_reset_modem;
+    int unsigned other = 1 - m;
+    logic [31:0] other_addr;
+    logic [31:0] value;
+    longint unsigned start;
+    int unsigned fetched = 0;
+    mg_top_frame posted[$];
+    longint unsigned buffers[$];
+
+    regs[other].rd(CFG_ADDR, other_addr);
+    for (int k = 0; k < 4; k++) begin
+      mg_top_frame frame = new(1'b0, m, $urandom_range(2000, 200));
+      longint unsigned buffer;
+      periphery_post(m, host[m].seq_ring, frame, 0, buffer);
+      posted.push_back(frame);
+      buffers.push_back(buffer);
+    end
+    repeat ($urandom_range(400, 40)) @(posedge clk);
+    cover_reset_modem = m;
+    cover_reset_busy = periphery_reads[m].size() > 0 && cycle - periphery_reads[m][$].cycle < 400;
+    reset_cover.sample();
+    periphery_progress($sformatf("resetting %s", modem_name[m]));
+    periphery_reset_one(m);
+    host[m].forget();
+
+    // The other modem kept its registers and its frame store
+    regs[other].rd(CFG_ADDR, value);
+    if (value !== other_addr) fail($sformatf("%s: CFG_ADDR changed by the reset of %s", modem_name[other], modem_name[m]));
+    regs[other].rd(STATUS, value);
+    if (!(value & STATUS_BUF_READY)) fail($sformatf("%s: frame store not ready after the reset of %s", modem_name[other], modem_name[m]));
+
+    // Program again, wait for the store, and fetch the frames anew
+    start = cycle;
+    host[m].start();
+    periphery_wait_buffers(m);
+    if (cycle - start > 2048 + 600) note($sformatf("%s: frame store ready %0d clocks after programming started", modem_name[m], cycle - start));
+    host[m].feed(host[m].seq_ring, host[m].seq_pending);
+    repeat (30000) @(posedge clk);
+    foreach (host[m].seq_ring.buffers[slot]) begin
+      if (periphery_reads_at(m, host[m].seq_ring.buffers[slot], start) > 0) fetched++;
+    end
+    if (fetched != host[m].seq_ring.handed) fail($sformatf("%s: %0d of %0d frames fetched after the reset", modem_name[m], fetched, host[m].seq_ring.handed));
+    periphery_progress($sformatf("%s: reset alone, first access checked, %0d frames fetched again", modem_name[m], fetched));
+  end
+  periphery_watch_reads = 1'b0;
+  periphery_pass();
+endtask
+
+// Each modem reset in mid-traffic of a session, then a new session that
+// delivers everything once
+task automatic periphery_reset_each_test();
+  int unsigned frames = arg("frames", 8);
+  modem_setup();
+  setup[0].code_rate = RATE_UNCODED;
+  setup[1].code_rate = RATE_UNCODED;
+  bring_up();
+  counters_exact = 1'b0;
+  traffic = 1'b1;
+
+  for (int round = 0; round < 2; round++) begin
+    int unsigned victim = round == 0 ? $urandom_range(1) : 1 - cover_reset_modem;
+    int unsigned other = 1 - victim;
+    int unsigned ups_before = host[other].session_ups;
+    int unsigned acked_before = board.streams[0][0].acked + board.streams[1][0].acked;
+    longint unsigned start;
+    queue_traffic(frames, arg("exp_frames", 2));
+    while (board.streams[0][0].acked + board.streams[1][0].acked < acked_before + frames / 2) begin
+      @(posedge clk);
+      if (!traffic) return;
+    end
+    periphery_progress($sformatf("resetting %s with %0d frames open", modem_name[victim], board.open_count()));
+    host[victim].halt();
+    cover_reset_modem = victim;
+    cover_reset_busy = 1'b1;
+    reset_cover.sample();
+    periphery_reset_one(victim);
+    host[victim].forget();
+    host[victim].start();
+    fork
+      host[victim].run();
+    join_none
+    start = cycle;
+    while (!(host[victim].session_ups >= 1 + round && host[other].session_ups > ups_before &&
+             (host[victim].status & STATUS_COMMITTED) && (host[other].status & STATUS_COMMITTED))) begin
+      @(posedge clk);
+      if (cycle - start > arg("session_limit", 40_000_000)) stall("no new session after the reset");
+    end
+    periphery_progress($sformatf("new session %0d clocks after the reset of %s", cycle - start, modem_name[victim]));
+    wait_idle(arg("phase_limit", 100_000_000));
+  end
+  modem_finish(1'b0);
+endtask
+
+// ---------------------------------------------------------------------------
+// Counters and snapshot in a session
+// ---------------------------------------------------------------------------
+
+task automatic periphery_counters_test();
+  int unsigned values[2][NUM_COUNTERS];
+  int unsigned seq_posted[2];
+  modem_setup();
+  setup[0].code_rate = arg("rate", RATE_1_2);
+  setup[1].code_rate = setup[0].code_rate;
+  bring_up();
+  periphery_progress("session up, clearing the counters");
+
+  // Clear, then the frame rows read zero
+  halt_hosts();
+  for (int m = 0; m < 2; m++) begin
+    regs[m].wr(CMD, CMD_CLEAR_COUNTERS);
+    host[m].read_counters(values[m]);
+    for (int k = 0; k < 9; k++) begin
+      if (values[m][k] != 0) fail($sformatf("%s: %s reads %0d after clear_counters with no frames", modem_name[m], COUNTER_NAMES[k], values[m][k]));
+    end
+    seq_posted[m] = board.streams[m][0].sent.size();
+  end
+  start_hosts();
+
+  // Clean phase: every row exact
+  traffic = 1'b1;
+  queue_traffic(arg("frames", 6), arg("exp_frames", 2));
+  for (int m = 0; m < 2; m++) begin
+    fork
+      begin
+        repeat (arg("snapshot_wait", 200_000)) @(posedge clk);
+      end
+    join
+    periphery_snapshot(m, real'(SYM_RATE_MAX_HZ) / real'(session_div), arg("mod", MOD_QPSK) != MOD_BPSK);
+  end
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  halt_hosts();
+  for (int m = 0; m < 2; m++) host[m].read_counters(values[m]);
+  for (int m = 0; m < 2; m++) begin
+    int unsigned p = 1 - m;
+    int unsigned seq_new = board.streams[m][0].sent.size() - seq_posted[m];
+    if (values[m][1] != seq_new) fail($sformatf("%s: SEQ Tx %0d, %0d SEQ frames posted and acknowledged", modem_name[m], values[m][1], seq_new));
+    if (values[m][0] != board.streams[m][1].sent_ok) fail($sformatf("%s: EXP Tx %0d, %0d reported sent", modem_name[m], values[m][0], board.streams[m][1].sent_ok));
+    if (values[m][3] != values[m][0] + values[m][1] + values[m][2]) fail($sformatf("%s: Total Tx is not the sum of its rows", modem_name[m]));
+    if (values[p][5] != board.streams[m][0].delivered) fail($sformatf("%s: SEQ Rx-ok %0d, host received %0d", modem_name[p], values[p][5], board.streams[m][0].delivered));
+    if (values[p][4] != board.streams[m][1].delivered) fail($sformatf("%s: EXP Rx-ok %0d, host received %0d", modem_name[p], values[p][4], board.streams[m][1].delivered));
+    if (values[p][6] + values[p][7] > values[m][2] + values[m][1]) fail($sformatf("%s: gaps and repeats above the frames sent", modem_name[p]));
+    if (values[p][8] != values[p][4] + values[p][5] + values[p][6] + values[p][7]) begin
+      fail($sformatf("%s: Total Rx %0d is not EXP Rx-ok + SEQ Rx-ok + Gap + Rep = %0d", modem_name[p], values[p][8],
+                     values[p][4] + values[p][5] + values[p][6] + values[p][7]));
+    end
+    if (values[p][8] > values[m][3]) fail($sformatf("%s: Total Rx %0d above the peer's Total Tx %0d", modem_name[p], values[p][8], values[m][3]));
+    if (values[p][10] > values[m][9]) fail($sformatf("%s: PLCW Rx above the peer's PLCW Tx", modem_name[p]));
+    if (values[m][9] == 0) fail($sformatf("%s: no PLCW sent while frames were acknowledged", modem_name[m]));
+    for (int k = 21; k <= 23; k++) if (values[m][k] != 0) fail($sformatf("%s: %s %0d with no upset", modem_name[m], COUNTER_NAMES[k], values[m][k]));
+    if (values[m][27] != 0) fail($sformatf("%s: Parity %0d with no upset", modem_name[m], values[m][27]));
+  end
+  periphery_progress("counter rows match the scoreboard after the clean phase");
+  start_hosts();
+
+  // Dropouts: go-backs and retransmissions counted
+  traffic_phase(setup[0].code_rate, arg("frames", 6), arg("exp_frames", 2), arg("drops", 2));
+  modem_finish(arg("drops", 2) > 0);
+endtask
+
+// Snapshot while one modem hails the other, no session needed
+task automatic periphery_snapshot_test();
+  bit seen;
+  periphery_progress("snapshot while the caller hails");
+  modem_setup();
+  reset_both(10);
+  for (int m = 0; m < 2; m++) host[m].start();
+  periphery_wait_status(1, STATUS_TRK_LOCK, arg("lock_limit", 3_000_000), seen);
+  if (!seen) fail("B never locked to the hails of A");
+  periphery_snapshot(1, real'(SYM_RATE_MAX_HZ) / real'(hail_div), 1'b0);
+  periphery_pass();
+endtask
+
+// ---------------------------------------------------------------------------
+// Shadowed configuration applied at frame boundaries
+// ---------------------------------------------------------------------------
+
+task automatic periphery_shadow_apply_test();
+  logic [31:0] gain;
+  logic [31:0] value;
+  longint unsigned first_apply, second_apply, airtime;
+  int unsigned symbols_per_frame;
+  mg_top_frame frame;
+  modem_setup();
+  setup[0].code_rate = RATE_UNCODED;
+  setup[1].code_rate = RATE_UNCODED;
+  bring_up();
+  halt_hosts();
+  regs[0].rd(16'(live(CFG_TX1)), gain);
+
+  // No frame, no boundary: the write waits
+  regs[0].wr(CFG_TX1, gain - 16);
+  repeat (arg("idle_clocks", 200_000)) @(posedge clk);
+  regs[0].rd(16'(live(CFG_TX1)), value);
+  if (value !== gain) fail($sformatf("A: CFG_TX1 applied in a session with no frame sent (live 0x%03h)", value));
+
+  // Two maximum frames back to back; the write made as the first ends waits for the second
+  traffic = 1'b1;
+  for (int k = 0; k < 2; k++) begin
+    frame = new(1'b0, 0, PAYLOAD_BYTES_MAX);
+    host[0].queue_seq(frame);
+  end
+  host[0].feed(host[0].seq_ring, host[0].seq_pending);
+  do begin
+    regs[0].rd(16'(live(CFG_TX1)), value);
+  end while (value === gain);
+  first_apply = cycle;
+  regs[0].wr(CFG_TX1, gain + 16);
+  do begin
+    regs[0].rd(16'(live(CFG_TX1)), value);
+  end while (value === gain - 16 && cycle - first_apply < 4_000_000);
+  second_apply = cycle;
+  symbols_per_frame = 16 * (96 + 1024) / 2 + (96 + 512) / 2;
+  airtime = longint'(real'(symbols_per_frame) * real'(CLK_HZ) * real'(session_div) / real'(SYM_RATE_MAX_HZ));
+  periphery_progress($sformatf("A: applied at %0d and %0d, one frame takes %0d clocks", first_apply, second_apply, airtime));
+  if (value !== gain + 16) fail("A: second write never applied");
+  else if (second_apply - first_apply < airtime) fail($sformatf("A: write applied %0d clocks after the previous boundary, inside a frame of %0d clocks", second_apply - first_apply, airtime));
+  regs[0].wr(CFG_TX1, gain);
+  start_hosts();
+  wait_idle(arg("phase_limit", 40_000_000));
+  modem_finish(1'b0);
+endtask
+
+// ---------------------------------------------------------------------------
+// Upsets under traffic: frame store, double errors and voted registers
+// ---------------------------------------------------------------------------
+
+task automatic periphery_errors_test();
+  periphery_macro_t store[2][$];
+  periphery_macro_t written[$];
+  int unsigned ded_before[2], ded_after[2], sec_before[2], sec_after[2];
+  int unsigned flips = 0;
+  longint unsigned mark;
+  bit seen;
+  modem_setup();
+  setup[0].code_rate = RATE_UNCODED;
+  setup[1].code_rate = RATE_UNCODED;
+  bring_up();
+  counters_exact = 1'b0;
+  for (int m = 0; m < 2; m++) begin
+    periphery_macros(m, 2048, 39, "", store[m]);
+    periphery_counter(m, CNT_DED, ded_before[m]);
+    periphery_counter(m, CNT_SEC, sec_before[m]);
+  end
+
+  // Single flips in written words while frames flow both ways
+  traffic = 1'b1;
+  queue_traffic(arg("frames", 8), arg("exp_frames", 2));
+  for (int m = 0; m < 2; m++) periphery_record(store[m], 1'b1);
+  mark = cycle;
+  for (int k = 0; k < arg("single_flips", 10); k++) begin
+    int unsigned m = k % 2;
+    repeat ($urandom_range(20000, 5000)) @(posedge clk);
+    @(negedge clk);
+    for (int i = 0; i < store[m].size(); i++) begin
+      int last[int unsigned];
+      int unsigned candidates[$];
+      periphery_last_access(store[m][i], last);
+      foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+      if (candidates.size() > 0) begin
+        void'(periphery_flip(store[m][i], candidates[$urandom_range(candidates.size() - 1)], 1));
+        periphery_cover_memory(0, 1, 0);
+        flips++;
+        break;
+      end
+    end
+    for (int i = 0; i < store[m].size(); i++) store[m][i].accesses.delete();
+  end
+  wait_idle(arg("phase_limit", 100_000_000));
+  for (int m = 0; m < 2; m++) begin
+    periphery_counter(m, CNT_SEC, sec_after[m]);
+    periphery_counter(m, CNT_DED, ded_after[m]);
+    if (ded_after[m] != ded_before[m]) fail($sformatf("%s: single flips counted as double errors", modem_name[m]));
+  end
+  if (sec_after[0] + sec_after[1] - sec_before[0] - sec_before[1] > flips) fail("SEC counted more single errors than were made");
+  periphery_progress($sformatf("%0d single flips under traffic, SEC moved by %0d", flips, sec_after[0] + sec_after[1] - sec_before[0] - sec_before[1]));
+
+  // Double error in a frame B has received and not yet delivered
+  begin
+    int unsigned tries = 0;
+    ded_before[1] = ded_after[1];
+    halt_hosts();
+    traffic = 1'b1;
+    for (int k = 0; k < 3; k++) host[0].queue_seq(periphery_frame(1'b0, 0, $urandom_range(1500, 400)));
+    host[0].feed(host[0].seq_ring, host[0].seq_pending);
+    periphery_record(store[1], 1'b1);
+    mark = cycle;
+    repeat (arg("receive_wait", 300_000)) @(posedge clk);
+    periphery_written(store[1], mark, written);
+    if (written.size() > 0) begin
+      int last[int unsigned];
+      int unsigned candidates[$];
+      periphery_last_access(written[0], last);
+      foreach (last[addr]) if (addr % 256 != 0) candidates.push_back(addr);
+      if (candidates.size() > 0) begin
+        @(negedge clk);
+        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
+        periphery_cover_memory(0, 2, 4);
+      end
+    end
+    periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
+    if (!seen) fail("B: double error in a frame awaiting delivery raised no double_error");
+    periphery_record(store[1], 1'b0);
+    start_hosts();
+    wait_idle(arg("phase_limit", 100_000_000));
+    periphery_counter(1, CNT_DED, ded_after[1]);
+    if (ded_after[1] != ded_before[1] + 1) fail($sformatf("B: DED moved by %0d on one double error", ded_after[1] - ded_before[1]));
+    periphery_progress("double error in a received frame: dropped, counted and sent again");
+  end
+
+  // Double error in a held SEQ frame of A, acknowledgments cut
+  begin
+    mg_top_frame target = new(1'b0, 0, PAYLOAD_BYTES_MAX - 8);
+    ded_before[0] = ded_after[0];
+    periphery_record(store[0], 1'b1);
+    mark = cycle;
+    host[0].queue_seq(target);
+    host[0].kick = 1'b1;
+    while (target.submit_cycle == 0) @(posedge clk);
+    channel[1].cut = 1'b1;
+    repeat (arg("hold_wait", 400_000)) @(posedge clk);
+    periphery_written(store[0], mark, written);
+    if (written.size() > 0) begin
+      int last[int unsigned];
+      int unsigned candidates[$];
+      periphery_last_access(written[0], last);
+      foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+      if (candidates.size() > 0) begin
+        @(negedge clk);
+        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
+        periphery_cover_memory(0, 2, 3);
+      end
+    end
+    periphery_record(store[0], 1'b0);
+    repeat (arg("hold_wait", 400_000)) @(posedge clk);
+    channel[1].cut = 1'b0;
+    wait_idle(arg("phase_limit", 100_000_000));
+    periphery_counter(0, CNT_DED, ded_after[0]);
+    if (ded_after[0] == ded_before[0]) fail("A: no double error counted in the held frame");
+    if (target.delivered != 1) fail($sformatf("%s delivered %0d times", target.describe(), target.delivered));
+    periphery_progress("double error in a held SEQ frame: fetched again and delivered once");
+  end
+
+  // Double error in a queued EXP frame behind a maximum SEQ frame
+  begin
+    mg_top_frame blocker = new(1'b0, 0, PAYLOAD_BYTES_MAX);
+    mg_top_frame target = new(1'b1, 0, 1000);
+    halt_hosts();
+    host[0].queue_seq(blocker);
+    host[0].feed(host[0].seq_ring, host[0].seq_pending);
+    repeat (20000) @(posedge clk);
+    periphery_record(store[0], 1'b1);
+    mark = cycle;
+    host[0].queue_exp(target);
+    host[0].feed(host[0].exp_ring, host[0].exp_pending);
+    repeat (10000) @(posedge clk);
+    periphery_written(store[0], mark, written);
+    if (written.size() > 0) begin
+      int last[int unsigned];
+      int unsigned candidates[$];
+      periphery_last_access(written[0], last);
+      foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+      if (candidates.size() > 0) begin
+        @(negedge clk);
+        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
+        periphery_cover_memory(0, 2, 2);
+      end
+    end
+    periphery_record(store[0], 1'b0);
+    start_hosts();
+    wait_idle(arg("phase_limit", 100_000_000));
+    if (target.status != TXS_DROPPED) fail($sformatf("%s completed with status %0d, expected dropped", target.describe(), target.status));
+    if (target.delivered != 0) fail($sformatf("%s delivered after a double error", target.describe()));
+    periphery_progress("double error in a queued EXP frame: dropped and reported");
+  end
+  modem_finish(1'b0);
+endtask
+
+// One copy of a voted register upset at a time, with and without traffic
+task automatic periphery_voted_test();
+  mg_top_probe_pkg::tmr_handle units[2][2][$];
+  int unsigned upsets = arg("upsets", 40);
+  bit session = arg("session", 0);
+  modem_setup();
+  setup[0].code_rate = RATE_UNCODED;
+  setup[1].code_rate = RATE_UNCODED;
+  for (int m = 0; m < 2; m++) begin
+    mg_top_probe_pkg::find_voted(periphery_modem(m), mg_top_probe_pkg::ARQ_UNIT, units[m][0]);
+    mg_top_probe_pkg::find_voted(periphery_modem(m), mg_top_probe_pkg::MAC_UNIT, units[m][1]);
+    if (units[m][0].size() == 0 || units[m][1].size() == 0) begin
+      fail($sformatf("%s: %0d voted registers in mg_arq and %0d in mg_mac", modem_name[m], units[m][0].size(), units[m][1].size()));
+      periphery_pass();
+    end
+  end
+  periphery_progress($sformatf("%0d and %0d voted registers in mg_arq and mg_mac of A", units[0][0].size(), units[0][1].size()));
+  if (session) begin
+    bring_up();
+    counters_exact = 1'b0;
+    traffic = 1'b1;
+    queue_traffic(arg("frames", 12), arg("exp_frames", 4));
+  end else begin
+    reset_both(10);
+    for (int m = 0; m < 2; m++) host[m].start();
+  end
+
+  for (int k = 0; k < upsets; k++) begin
+    int unsigned m = $urandom_range(1);
+    int unsigned unit = $urandom_range(1);
+    mg_top_probe_pkg::tmr_handle register = units[m][unit][$urandom_range(units[m][unit].size() - 1)];
+    int unsigned copy = $urandom_range(2);
+    logic [63:0] mask = 64'h1 << $urandom_range(register.width - 1);
+    repeat ($urandom_range(20000, 2000)) @(posedge clk);
+    register.upset(copy, mask);
+    cover_voted_unit = unit;
+    voted_cover.sample();
+    @(negedge clk);
+    if (register.copy(0) !== register.copy(1) || register.copy(1) !== register.copy(2)) begin
+      fail($sformatf("%s: copy %0d of %s not repaired one clock after its upset", modem_name[m], copy, register.path));
+    end
+  end
+  periphery_progress($sformatf("%0d upsets outvoted and repaired", upsets));
+  if (session) begin
+    wait_idle(arg("phase_limit", 100_000_000));
+    if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended under voted-register upsets");
+    modem_finish(1'b0);
+  end
+  periphery_pass();
+endtask
+
+// ---------------------------------------------------------------------------
+// Adaptation
+// ---------------------------------------------------------------------------
+
+// Robustness order of the code rates: 1/2, 2/3, 4/5, uncoded
+function automatic int periphery_rate_rank(logic [31:0] rate);
+  case (rate)
+    RATE_1_2: return 0;
+    RATE_2_3: return 1;
+    RATE_4_5: return 2;
+    default: return 3;
+  endcase
+endfunction
+
+task automatic periphery_adapt_test();
+  real levels[$];
+  logic [31:0] adapt;
+  int unsigned up_code, down_code;
+  logic [31:0] rate[2];
+  modem_setup();
+  for (int m = 0; m < 2; m++) setup[m].pin_code_rate = 1'b0;
+  adapt = setup[0].adapt;
+  up_code = adapt[7:0];
+  down_code = adapt[15:8];
+  levels = '{real'(arg("high_tenths", 160)) / 10.0, real'(arg("low_tenths", 25)) / 10.0,
+             real'(arg("middle_tenths", 60)) / 10.0, real'(arg("high_tenths", 160)) / 10.0};
+  bring_up();
+  counters_exact = 1'b0;
+  traffic = 1'b1;
+  for (int m = 0; m < 2; m++) begin
+    regs[m].rd(STATUS, rate[m]);
+    rate[m] = status_code_rate(rate[m]);
+  end
+
+  foreach (levels[phase]) begin
+    real level = levels[phase];
+    int unsigned code = int'(4.0 * (level + 8.0));
+    longint unsigned start = cycle;
+    logic [31:0] entry[2] = rate;
+    periphery_progress($sformatf("phase %0d: Es/N0 %0.1f dB both ways (code %0d, up at %0d, down below %0d)", phase, level, code, up_code, down_code));
+    for (int m = 0; m < 2; m++) channel[m].set_noise(level, channel[m].power);
+    queue_traffic(arg("frames", 16), arg("exp_frames", 2));
+    while (cycle - start < arg("phase_clocks", 3_000_000)) begin
+      repeat (2000) @(posedge clk);
+      for (int m = 0; m < 2; m++) begin
+        logic [31:0] value;
+        logic [31:0] now;
+        regs[m].rd(STATUS, value);
+        now = status_code_rate(value);
+        if (now != rate[m]) begin
+          int step = periphery_rate_rank(now) - periphery_rate_rank(rate[m]);
+          cover_rate_from = rate[m];
+          cover_rate_to = now;
+          rate_cover.sample();
+          note($sformatf("%s: transmit code rate %0d to %0d", modem_name[m], rate[m], now));
+          if (step != 1 && step != -1) fail($sformatf("%s: code rate jumped from %0d to %0d", modem_name[m], rate[m], now));
+          if (code >= up_code && step < 0) fail($sformatf("%s: code rate stepped down at Es/N0 %0.1f dB", modem_name[m], level));
+          if (code < down_code && step > 0) fail($sformatf("%s: code rate stepped up at Es/N0 %0.1f dB", modem_name[m], level));
+          if (code < up_code && code >= down_code) fail($sformatf("%s: code rate changed inside the hysteresis band", modem_name[m]));
+          rate[m] = now;
+        end
+      end
+      if (host[0].idle() && host[1].idle()) queue_traffic(arg("frames", 16), 0);
+    end
+    for (int m = 0; m < 2; m++) begin
+      if (code >= up_code + 8 && rate[m] != RATE_UNCODED) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
+      if (code + 8 < down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
+    end
+  end
+  wait_idle(arg("phase_limit", 100_000_000));
+  for (int m = 0; m < 2; m++) begin
+    if (board.streams[m][0].skipped != 0) fail($sformatf("%s: SEQ frames lost across rate changes", modem_name[m]));
+  end
+  modem_finish(1'b0);
+endtask
+
+// ---------------------------------------------------------------------------
+// Teardown
+// ---------------------------------------------------------------------------
+
+task automatic periphery_teardown_test();
+  int unsigned cause = arg("cause", END_HOST);
+  logic [31:0] value;
+  longint unsigned start;
+  int unsigned ends_before;
+  modem_setup();
+  setup[0].code_rate = RATE_UNCODED;
+  setup[1].code_rate = RATE_UNCODED;
+  setup[0].auto_rehail = 1'b1;
+  bring_up();
+  counters_exact = 1'b0;
+  stall_limit = arg("stall_limit", 40_000_000);
+
+  // A has SEQ frames outstanding whose acknowledgments are cut
+  traffic = 1'b1;
+  for (int k = 0; k < arg("frames", 6); k++) host[0].queue_seq(periphery_frame(1'b0, 0, lengths.pick()));
+  host[0].kick = 1'b1;
+  repeat (arg("lead_clocks", 100_000)) @(posedge clk);
+  channel[1].cut = 1'b1;
+  if (cause == END_WATCHDOG) channel[0].cut = 1'b1;
+  repeat (arg("hold_clocks", 200_000)) @(posedge clk);
+  ends_before = host[0].session_ends;
+  periphery_progress($sformatf("provoking a session end with cause %0d", cause));
+
+  case (cause)
+    END_HOST: regs[0].wr(CMD, CMD_TEARDOWN);
+    END_REFETCH_ERROR: begin
+      periphery_macro_t store[$];
+      periphery_macro_t written[$];
+      foreach (host[0].seq_ring.buffers[slot]) memory[0].add_error(host[0].seq_ring.buffers[slot], PAYLOAD_BYTES_MAX, 1'b0);
+      periphery_macros(0, 2048, 39, "", store);
+      foreach (store[i]) begin
+        int unsigned addr = 256 * $urandom_range(7) + 1;
+        @(negedge clk);
+        void'(periphery_flip(store[i], addr, 2));
+      end
+      periphery_cover_memory(0, 2, 3);
+    end
+    default: ;
+  endcase
+
+  start = cycle;
+  while (host[0].session_ends == ends_before && cycle - start < arg("end_limit", 20_000_000)) begin
+    @(posedge clk);
+    if (cycle % 100_000 == 0) host[0].kick = 1'b1;
+  end
+  if (host[0].session_ends == ends_before) stall($sformatf("no session end with cause %0d", cause));
+  regs[0].rd(END_CAUSE, value);
+  cover_end_cause = value[2:0];
+  end_cover.sample();
+  if (value[2:0] != cause) fail($sformatf("A: END_CAUSE %0d, expected %0d", value[2:0], cause));
+  periphery_progress($sformatf("A ended its session with cause %0d after %0d clocks", value[2:0], cycle - start));
+  if (cause == END_REFETCH_ERROR) begin
+    regs[0].rd(SEQ_RING + RING_CTRL, value);
+    if (value & RING_STOPPED) fail("A: SEQ ring stopped by a read error while fetching again");
+    if (host[0].dma_errors != 0) fail("A: dma_error raised by a read error while fetching again");
+    memory[0].clear_errors();
+  end
+
+  // Every outstanding SEQ descriptor completes as unconfirmed
+  start = cycle;
+  while (host[0].seq_ring.handed != 0 && cycle - start < 2_000_000) begin
+    repeat (1000) @(posedge clk);
+    host[0].kick = 1'b1;
+  end
+  if (host[0].seq_ring.handed != 0) fail($sformatf("A: %0d SEQ descriptors still open after the session end", host[0].seq_ring.handed));
+  if (board.streams[0][0].unconfirmed == 0) fail("A: no SEQ frame completed as unconfirmed");
+
+  // Hailing again, then a new session carries the resent frames
+  channel[0].cut = 1'b0;
+  channel[1].cut = 1'b0;
+  foreach (host[0].state_seen[s]) host[0].state_seen[s] = 0;
+  start = cycle;
+  while (host[0].state_seen[2] == 0 && cycle - start < arg("session_limit", 40_000_000)) @(posedge clk);
+  if (host[0].state_seen[2] == 0) fail("A did not hail again after the session end");
+  wait_session(arg("session_limit", 40_000_000), 2);
+  wait_idle(arg("phase_limit", 100_000_000));
+  modem_finish(1'b0);
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatch
+// ---------------------------------------------------------------------------
+
 task automatic periphery_group(string name, output bit found);
   found = 1'b1;
+  periphery_progress($sformatf("test %s", name));
   case (name)
+    "irq": periphery_irq_test();
+    "parity": periphery_parity_test();
+    "scrub": periphery_scrub_test();
+    "fetch_error": periphery_fetch_error_test();
+    "reset_ports": periphery_reset_ports_test();
+    "reset_each": periphery_reset_each_test();
+    "counters": periphery_counters_test();
+    "snapshot": periphery_snapshot_test();
+    "shadow_apply": periphery_shadow_apply_test();
+    "errors": periphery_errors_test();
+    "voted": periphery_voted_test();
+    "adapt": periphery_adapt_test();
+    "teardown": periphery_teardown_test();
     default: found = 1'b0;
   endcase
 endtask

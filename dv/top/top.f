@@ -1,6 +1,7 @@
 +incdir+dv/top
 dv/phy/mg_channel.sv
 dv/link/mg_macro_backdoor.sv
+dv/top/mg_top_probe.sv
 dv/top/mg_top_regs_pkg.sv
 dv/top/mg_top_pkg.sv
 dv/top/mg_top_link.sv

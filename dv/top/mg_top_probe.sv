@@ -1,0 +1,194 @@
+// Design probes for the top-level tests
+
+package mg_top_probe_pkg;
+
+  localparam int unsigned NUM_CFG = 24;
+
+  // Parts of the instance paths that select memories and voted registers
+  localparam string DECODER_CODEWORDS = "g_cw[";
+  localparam string ARQ_UNIT = "u_arq";
+  localparam string MAC_UNIT = "u_mac";
+
+  // Configuration copies of one mg_host
+  virtual class cfg_handle;
+    string path;
+
+    pure virtual function logic [31:0] shadow(int unsigned index);
+    pure virtual function logic [31:0] live(int unsigned index);
+    pure virtual function bit pending(int unsigned index);
+
+    // Kind 0 flips live bit, 1 shadow bit, 2 live parity, 3 shadow parity
+    pure virtual function void upset(int unsigned kind, int unsigned index, int unsigned bit_index);
+  endclass
+
+  // One voted register
+  virtual class tmr_handle;
+    string path;
+    int unsigned width;
+
+    pure virtual function logic [63:0] copy(int unsigned index);
+    pure virtual function bit mismatch();
+    pure virtual task upset(int unsigned index, logic [63:0] mask);
+  endclass
+
+  cfg_handle cfgs[$];
+  tmr_handle voted[$];
+
+  function automatic bit has_part(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Handles of one modem instance, by its path in the testbench
+  function automatic cfg_handle find_cfg(string modem);
+    foreach (cfgs[i]) if (has_part(cfgs[i].path, modem)) return cfgs[i];
+    return null;
+  endfunction
+
+  function automatic void find_voted(string modem, string unit, ref tmr_handle found[$]);
+    found.delete();
+    foreach (voted[i]) begin
+      if (has_part(voted[i].path, modem) && has_part(voted[i].path, unit)) found.push_back(voted[i]);
+    end
+  endfunction
+
+endpackage
+
+// Bound into mg_host; names from the host chapter, section Backdoor
+module mg_top_cfg_probe;
+  import mg_top_probe_pkg::*;
+
+  logic [31:0] shadow_value[NUM_CFG];
+  logic [31:0] live_value[NUM_CFG];
+  bit pending_value[NUM_CFG];
+
+  int unsigned request_kind;
+  int unsigned request_index;
+  int unsigned request_bit;
+  event request;
+
+  for (genvar i = 0; i < NUM_CFG; i++) begin : g_tap
+    logic [31:0] forced;
+    logic forced_bit;
+
+    assign shadow_value[i] = u_cfg.g_reg[i].shadow_q;
+    assign live_value[i] = u_cfg.g_reg[i].live_q;
+    assign pending_value[i] = u_cfg.g_reg[i].pending_q;
+
+    // Force and release in one step, so the variable keeps the upset value
+    always @(request) begin
+      if (request_index == i) begin
+        case (request_kind)
+          0: begin
+            forced = u_cfg.g_reg[i].live_q ^ (32'h1 << request_bit);
+            force u_cfg.g_reg[i].live_q = forced;
+            release u_cfg.g_reg[i].live_q;
+          end
+          1: begin
+            forced = u_cfg.g_reg[i].shadow_q ^ (32'h1 << request_bit);
+            force u_cfg.g_reg[i].shadow_q = forced;
+            release u_cfg.g_reg[i].shadow_q;
+          end
+          2: begin
+            forced_bit = !u_cfg.g_reg[i].live_par_q;
+            force u_cfg.g_reg[i].live_par_q = forced_bit;
+            release u_cfg.g_reg[i].live_par_q;
+          end
+          default: begin
+            forced_bit = !u_cfg.g_reg[i].shadow_par_q;
+            force u_cfg.g_reg[i].shadow_par_q = forced_bit;
+            release u_cfg.g_reg[i].shadow_par_q;
+          end
+        endcase
+      end
+    end
+  end
+
+  class access extends cfg_handle;
+    function logic [31:0] shadow(int unsigned index);
+      return shadow_value[index];
+    endfunction
+
+    function logic [31:0] live(int unsigned index);
+      return live_value[index];
+    endfunction
+
+    function bit pending(int unsigned index);
+      return pending_value[index];
+    endfunction
+
+    function void upset(int unsigned kind, int unsigned index, int unsigned bit_index);
+      request_kind = kind;
+      request_index = index;
+      request_bit = bit_index;
+      ->request;
+    endfunction
+  endclass
+
+  initial begin
+    static access handle = new();
+    handle.path = $sformatf("%m");
+    cfgs.push_back(handle);
+  end
+endmodule
+
+// Bound into mg_tmr_reg; upset_mask flips a copy at the next rising edge
+module mg_top_tmr_probe #(
+    parameter int unsigned WIDTH = 8
+) (
+    input logic             clk_i,
+    input logic [WIDTH-1:0] copy0_i,
+    input logic [WIDTH-1:0] copy1_i,
+    input logic [WIDTH-1:0] copy2_i,
+    input logic             mismatch_i
+);
+  import mg_top_probe_pkg::*;
+
+  class access extends tmr_handle;
+    function logic [63:0] copy(int unsigned index);
+      case (index)
+        0: return 64'(copy0_i);
+        1: return 64'(copy1_i);
+        default: return 64'(copy2_i);
+      endcase
+    endfunction
+
+    function bit mismatch();
+      return mismatch_i;
+    endfunction
+
+    task upset(int unsigned index, logic [63:0] mask);
+      @(negedge clk_i);
+      case (index)
+        0: g_copy[0].u_copy.upset_mask = WIDTH'(mask);
+        1: g_copy[1].u_copy.upset_mask = WIDTH'(mask);
+        default: g_copy[2].u_copy.upset_mask = WIDTH'(mask);
+      endcase
+      @(negedge clk_i);
+      g_copy[0].u_copy.upset_mask = '0;
+      g_copy[1].u_copy.upset_mask = '0;
+      g_copy[2].u_copy.upset_mask = '0;
+    endtask
+  endclass
+
+  initial begin
+    static access handle = new();
+    handle.path = $sformatf("%m");
+    handle.width = WIDTH;
+    voted.push_back(handle);
+  end
+endmodule
+
+bind mg_host mg_top_cfg_probe u_cfg_probe ();
+
+bind mg_tmr_reg mg_top_tmr_probe #(
+    .WIDTH(WIDTH)
+) u_tmr_probe (
+    .clk_i     (clk_i),
+    .copy0_i   (copy_value[0]),
+    .copy1_i   (copy_value[1]),
+    .copy2_i   (copy_value[2]),
+    .mismatch_i(mismatch_o)
+);
