@@ -6,7 +6,7 @@ PERIPHERY_QUIET_ARGS := $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 PERIPHERY_QUIET_SMALL_ARGS := $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
 
 define periphery_test
-TESTS += top_$(1)_$(2)
+PERIPHERY_TESTS += top_$(1)_$(2)
 top_$(1)_$(2)_TOP := tb_mg_top
 top_$(1)_$(2)_FILES := rtl/mg_$(1).f $(TOP_TB)
 top_$(1)_$(2)_ARGS := +test=$(3) $(4)
@@ -39,3 +39,11 @@ KNOWN_FAILING += top_large_irq_session top_large_parity_session top_large_counte
                  top_large_shadow_apply top_large_errors top_large_voted_session top_large_adapt \
                  top_large_reset_each top_large_teardown_host top_large_teardown_retx \
                  top_large_teardown_watchdog top_large_teardown_refetch top_small_teardown_host
+
+# A few in CI, the rest by name or with make periphery
+TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports \
+         top_large_counters top_large_errors top_large_teardown_host
+
+.PHONY: periphery
+periphery:
+	@$(MAKE) --no-print-directory test T="$(PERIPHERY_TESTS)"

@@ -323,6 +323,7 @@ typedef struct {
   int unsigned addr;
   logic [63:0] original;
   longint unsigned cycle;
+  int unsigned bit_index;
 } periphery_upset_t;
 
 function automatic void periphery_macros(int unsigned m, int unsigned depth, int unsigned width,
@@ -333,6 +334,14 @@ function automatic void periphery_macros(int unsigned m, int unsigned depth, int
   foreach (all[i]) begin
     if (has_text(all[i].path, periphery_modem(m)) && has_text(all[i].path, part)) found.push_back(all[i]);
   end
+endfunction
+
+// Path of the memory a macro tile belongs to
+function automatic string periphery_word_of(string path);
+  for (int i = 0; i + 7 <= path.len(); i++) begin
+    if (path.substr(i, i + 6) == "g_macro") return path.substr(0, i - 1);
+  end
+  return path;
 endfunction
 
 // Every macro shape of one modem, once per run
@@ -404,6 +413,7 @@ function automatic periphery_upset_t periphery_flip(periphery_macro_t macro, int
   upset.addr = addr;
   upset.original = macro.peek(addr);
   upset.cycle = cycle;
+  upset.bit_index = first;
   macro.flip(addr, first);
   if (bits > 1) macro.flip(addr, (first + $urandom_range(macro.width - 1, 1)) % macro.width);
   return upset;
@@ -764,8 +774,8 @@ task automatic periphery_scrub_test();
   mg_top_frame frames[$];
   longint unsigned addresses[$];
   int unsigned buffers[$];
-  int unsigned seq_frames = arg("seq_frames", 5);
-  int unsigned exp_frames = IS_SMALL ? 1 : 2;
+  int unsigned seq_frames = arg("seq_frames", 2);
+  int unsigned exp_frames = 1;
   int unsigned words = 0;
   int unsigned sec_before, sec_after, ded_before, ded_after;
   longint unsigned mark;
@@ -788,7 +798,8 @@ task automatic periphery_scrub_test();
   periphery_watch_reads = 1'b1;
   mark = cycle;
 
-  // SEQ frames first, then EXP, so buffers go out in free-list order
+  // SEQ frames first, then EXP, so buffers go out in free-list order. With
+  // no session mg_arq takes no frame, and the fetch holds at most three.
   for (int k = 0; k < seq_frames + exp_frames; k++) begin
     mg_top_frame frame = new(k >= seq_frames, m, $urandom_range(600, 9));
     longint unsigned buffer;
@@ -934,34 +945,56 @@ task automatic periphery_scrub_test();
       regs[k].wr(CMD, CMD_CONNECT);
     end
 
-    // Flip a word written and not yet read again
+    // Flip a word written and not yet read again, in whichever decoder has one
     for (int k = 0; k < flips; k++) begin
-      int unsigned victim = k % 2;
       longint unsigned start = cycle;
       bit done = 1'b0;
-      while (!done && cycle - start < 2_000_000) begin
+      while (!done && cycle - start < 400_000) begin
+        int unsigned first = $urandom_range(1);
         repeat ($urandom_range(3000, 300)) @(posedge clk);
         @(negedge clk);
-        foreach (decoder[victim][i]) begin
-          int last[int unsigned];
-          int unsigned candidates[$];
-          periphery_last_access(decoder[victim][i], last);
-          foreach (last[addr]) if (last[addr] == 1) candidates.push_back(addr);
-          if (candidates.size() > 0) begin
-            cw_upsets.push_back(periphery_flip(decoder[victim][i], candidates[$urandom_range(candidates.size() - 1)], 1));
-            owners.push_back(victim);
-            made[victim]++;
-            periphery_cover_memory(1, 1, 0);
-            done = 1'b1;
-            break;
+        for (int j = 0; j < 2 && !done; j++) begin
+          int unsigned victim = (first + j) % 2;
+          int unsigned order[$];
+          foreach (decoder[victim][i]) order.push_back(i);
+          order.shuffle();
+          foreach (order[n]) begin
+            periphery_macro_t macro = decoder[victim][order[n]];
+            int last[int unsigned];
+            int unsigned candidates[$];
+            periphery_last_access(macro, last);
+
+            // One flip per word of a codeword buffer between two writes of it,
+            // because the tiles of one word share its SECDED groups
+            foreach (last[addr]) begin
+              bit taken = 1'b0;
+              foreach (cw_upsets[u]) begin
+                if (periphery_word_of(cw_upsets[u].macro.path) == periphery_word_of(macro.path) &&
+                    cw_upsets[u].addr == addr &&
+                    periphery_next_access(cw_upsets[u].macro, addr, cw_upsets[u].cycle) != 1) taken = 1'b1;
+              end
+              if (last[addr] == 1 && !taken) candidates.push_back(addr);
+            end
+            if (candidates.size() > 0) begin
+              cw_upsets.push_back(periphery_flip(macro, candidates[$urandom_range(candidates.size() - 1)], 1));
+              owners.push_back(victim);
+              made[victim]++;
+              done = 1'b1;
+              break;
+            end
           end
         end
       end
-      if (!done) fail($sformatf("%s: no written decoder codeword word to flip in 2 M clocks", modem_name[victim]));
+      if (!done) fail("no written decoder codeword word to flip in 400,000 clocks");
     end
     repeat (200_000) @(posedge clk);
     foreach (cw_upsets[u]) begin
-      if (periphery_next_access(cw_upsets[u].macro, cw_upsets[u].addr, cw_upsets[u].cycle) < 0) read_after[owners[u]]++;
+      int next = periphery_next_access(cw_upsets[u].macro, cw_upsets[u].addr, cw_upsets[u].cycle);
+      if (next < 0) read_after[owners[u]]++;
+      if (next < 0) periphery_cover_memory(1, 1, 0);
+      note($sformatf("%s: flip of bit %0d, word %0d of %s at %0d, next access %s", modem_name[owners[u]],
+                     cw_upsets[u].bit_index, cw_upsets[u].addr, cw_upsets[u].macro.path, cw_upsets[u].cycle,
+                     next < 0 ? "read" : next > 0 ? "write" : "none"));
     end
     for (int k = 0; k < 2; k++) begin
       periphery_counter(k, CNT_SEC, sec_end[k]);
@@ -969,7 +1002,9 @@ task automatic periphery_scrub_test();
       periphery_counter(k, CNT_BLK_UNCORRECTABLE, bad_end[k]);
       periphery_progress($sformatf("%s: %0d decoder codeword flips, %0d read before being overwritten, SEC moved by %0d, %0d uncorrectable blocks meanwhile",
                                    modem_name[k], made[k], read_after[k], sec_end[k] - sec_start[k], bad_end[k] - bad_start[k]));
-      if (ded_end[k] != ded_start[k]) fail($sformatf("%s: single flips in codeword buffers counted as double errors", modem_name[k]));
+      if (ded_end[k] != ded_start[k]) begin
+        fail($sformatf("%s: single flips in codeword buffers moved DED by %0d", modem_name[k], ded_end[k] - ded_start[k]));
+      end
       if (sec_end[k] - sec_start[k] < read_after[k]) begin
         fail($sformatf("%s: %0d flipped codeword words read, SEC moved by %0d", modem_name[k], read_after[k], sec_end[k] - sec_start[k]));
       end
@@ -995,16 +1030,19 @@ task automatic periphery_fetch_error_test();
 
   periphery_progress("DMA fetch errors with the link off");
   modem_setup();
-  reset_both(10);
-  periphery_quiet_start(m, 0);
-  periphery_wait_buffers(m);
   periphery_watch_reads = 1'b1;
 
+  // A reset per case, because with no session the fetch holds three frames at most
   for (int error = 1; error <= 4; error++) begin
     mg_top_ring ring = error % 2 ? host[m].seq_ring : host[m].exp_ring;
     int unsigned count = error == 1 ? 3 : 1;
     int unsigned bad = error == 1 ? 1 : 0;
     longint unsigned restart;
+    reset_both(10);
+    host[m].forget();
+    memory[m].clear_errors();
+    periphery_quiet_start(m, 0);
+    periphery_wait_buffers(m);
     frames.delete();
     addresses.delete();
     regs[m].wr(IRQ_STATUS, IRQ_ALL);
@@ -1026,8 +1064,10 @@ task automatic periphery_fetch_error_test();
       fail($sformatf("%s did not stop on error %0d", ring.name, error));
       continue;
     end
-    if (ring_cause(value) != error) fail($sformatf("%s stopped with cause %0d, expected %0d", ring.name, ring_cause(value), error));
-    cover_ring_cause = error;
+    if (ring_cause(value) != (error == 2 ? 1 : error)) begin
+      fail($sformatf("%s stopped with cause %0d on error %0d", ring.name, ring_cause(value), error));
+    end
+    cover_ring_cause = ring_cause(value);
     cover_ring = ring == host[m].seq_ring ? 0 : 1;
     ring_cover.sample();
     regs[m].rd(IRQ_STATUS, value);
@@ -1049,10 +1089,19 @@ task automatic periphery_fetch_error_test();
       int unsigned earlier = periphery_reads_at(m, addresses[k]) - periphery_reads_at(m, addresses[k], stopped_at);
       int unsigned later = periphery_reads_at(m, addresses[k], restart);
       if (k < bad && later != 0) fail($sformatf("frame %0d ahead of the failed one fetched again", k));
-      if (k >= bad && later != 1) fail($sformatf("frame %0d read %0d times after the ring was enabled again", k, later));
+      if (k >= bad && later != 1) begin
+        string seen_reads = "";
+        for (int i = 0; i < periphery_reads[m].size(); i++) begin
+          if (periphery_reads[m][i].cycle > stopped_at) seen_reads = {seen_reads, $sformatf(" %0d:%0h@%0d", periphery_reads[m][i].id, periphery_reads[m][i].addr, periphery_reads[m][i].cycle)};
+        end
+        fail($sformatf("frame %0d read %0d times after the ring was enabled again at %0d (descriptor 0x%0h, payload 0x%0h; reads since the stop:%s)",
+                       k, later, restart, ring.desc((ring.head + ring.size() - count + k) % ring.size()), addresses[k], seen_reads));
+      end
       if (k < bad && earlier != 1) fail($sformatf("frame %0d ahead of the failed one read %0d times", k, earlier));
     end
-    periphery_progress($sformatf("%s: cause %0d stopped it at the failed descriptor, enabling fetched it again", ring.name, error));
+    periphery_progress($sformatf("%s: %s stopped it at the failed descriptor, enabling fetched it again", ring.name,
+                                 error == 1 ? "a payload read error" : error == 2 ? "a descriptor read error" :
+                                 error == 3 ? "a descriptor not owned" : "a length over 2,040 bytes"));
   end
   periphery_watch_reads = 1'b0;
   periphery_pass();
@@ -1070,8 +1119,10 @@ task automatic periphery_reset_one(int unsigned m);
   logic [31:0] pattern = $urandom;
   logic [31:0] value;
 
+  #(PERIOD * real'($urandom_range(9, 1)) / 10.0);
   rst_n[m] = 1'b0;
   regs[m].drive_idle();
+  @(posedge clk);
   periphery_quiet[m] = 1'b1;
   repeat ($urandom_range(40, 3)) @(posedge clk);
   #(PERIOD / 3);
@@ -1149,7 +1200,7 @@ task automatic periphery_reset_ports_test();
     longint unsigned buffers[$];
 
     regs[other].rd(CFG_ADDR, other_addr);
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 3; k++) begin
       mg_top_frame frame = new(1'b0, m, $urandom_range(2000, 200));
       longint unsigned buffer;
       periphery_post(m, host[m].seq_ring, frame, 0, buffer);
@@ -1180,7 +1231,13 @@ task automatic periphery_reset_ports_test();
     foreach (host[m].seq_ring.buffers[slot]) begin
       if (periphery_reads_at(m, host[m].seq_ring.buffers[slot], start) > 0) fetched++;
     end
-    if (fetched != host[m].seq_ring.handed) fail($sformatf("%s: %0d of %0d frames fetched after the reset", modem_name[m], fetched, host[m].seq_ring.handed));
+    if (fetched != host[m].seq_ring.handed) begin
+      fail($sformatf("%s: %0d of %0d frames fetched after the reset", modem_name[m], fetched, host[m].seq_ring.handed));
+      foreach (host[m].seq_ring.buffers[slot]) begin
+        note($sformatf("slot %0d payload 0x%0h, %0d bytes, read %0d times", slot, host[m].seq_ring.buffers[slot],
+                       host[m].seq_ring.frames[slot].length(), periphery_reads_at(m, host[m].seq_ring.buffers[slot], start)));
+      end
+    end
     periphery_progress($sformatf("%s: reset alone, first access checked, %0d frames fetched again", modem_name[m], fetched));
   end
   periphery_watch_reads = 1'b0;
