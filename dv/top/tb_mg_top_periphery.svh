@@ -569,6 +569,7 @@ task automatic periphery_irq_test();
   if (arg("session", 0)) begin
     periphery_progress("interrupt sources of a session");
     setup[1].rx_supply = 2;
+    setup[0].auto_rehail = 1'b1;
     bring_up();
     traffic = 1'b1;
     halt_hosts();
@@ -590,6 +591,13 @@ task automatic periphery_irq_test();
     periphery_check_irq_bit(1, 2);
     periphery_wait_irq(1, IRQ_RX_WAITING, 4_000_000, seen);
     periphery_check_irq_bit(1, 9);
+
+    // The bits were cleared here, not by the host model, so tell it they were seen
+    for (int k = 0; k < 2; k++) begin
+      host[k].seq_ring.irq_seen = 1'b1;
+      host[k].exp_ring.irq_seen = 1'b1;
+      host[k].rx_ring.irq_seen = 1'b1;
+    end
     start_hosts();
     wait_idle(arg("phase_limit", 20_000_000));
     halt_hosts();
@@ -603,7 +611,6 @@ task automatic periphery_irq_test();
       regs[0].rd(END_CAUSE, value);
       if (value[2:0] != END_HOST) fail($sformatf("A: END_CAUSE %0d after the teardown command", value[2:0]));
     end
-    regs[0].wr(CFG_MODE, setup[0].mode() | MODE_AUTO_REHAIL);
     periphery_wait_irq(0, IRQ_SESSION_UP, arg("session_limit", 4_000_000) * 2, seen);
     periphery_check_irq_bit(0, 3);
     traffic = 1'b0;
@@ -1259,6 +1266,7 @@ task automatic periphery_reset_each_test();
     int unsigned victim = round == 0 ? $urandom_range(1) : 1 - cover_reset_modem;
     int unsigned other = 1 - victim;
     int unsigned ups_before = host[other].session_ups;
+    int unsigned victim_ups = host[victim].session_ups;
     int unsigned acked_before = board.streams[0][0].acked + board.streams[1][0].acked;
     longint unsigned start;
     queue_traffic(frames, arg("exp_frames", 2));
@@ -1278,7 +1286,7 @@ task automatic periphery_reset_each_test();
       host[victim].run();
     join_none
     start = cycle;
-    while (!(host[victim].session_ups >= 1 + round && host[other].session_ups > ups_before &&
+    while (!(host[victim].session_ups > victim_ups && host[other].session_ups > ups_before &&
              (host[victim].status & STATUS_COMMITTED) && (host[other].status & STATUS_COMMITTED))) begin
       @(posedge clk);
       if (cycle - start > arg("session_limit", 40_000_000)) stall("no new session after the reset");
@@ -1318,11 +1326,7 @@ task automatic periphery_counters_test();
   traffic = 1'b1;
   queue_traffic(arg("frames", 6), arg("exp_frames", 2));
   for (int m = 0; m < 2; m++) begin
-    fork
-      begin
-        repeat (arg("snapshot_wait", 200_000)) @(posedge clk);
-      end
-    join
+    repeat (arg("snapshot_wait", 200_000)) @(posedge clk);
     periphery_snapshot(m, real'(SYM_RATE_MAX_HZ) / real'(session_div), arg("mod", MOD_QPSK) != MOD_BPSK);
   end
   wait_idle(arg("phase_limit", 100_000_000));
@@ -1399,9 +1403,11 @@ task automatic periphery_shadow_apply_test();
     host[0].queue_seq(frame);
   end
   host[0].feed(host[0].seq_ring, host[0].seq_pending);
+  first_apply = cycle;
   do begin
     regs[0].rd(16'(live(CFG_TX1)), value);
-  end while (value === gain);
+  end while (value === gain && cycle - first_apply < 4_000_000);
+  if (value === gain) stall("the first shadow write was never applied");
   first_apply = cycle;
   regs[0].wr(CFG_TX1, gain + 16);
   do begin
@@ -1479,6 +1485,9 @@ task automatic periphery_errors_test();
     ded_before[1] = ded_after[1];
     halt_hosts();
     traffic = 1'b1;
+
+    // With the receive ring disabled the frames wait in the store for delivery
+    regs[1].wr(RX_RING + RING_CTRL, 0);
     for (int k = 0; k < 3; k++) host[0].queue_seq(periphery_frame(1'b0, 0, $urandom_range(1500, 400)));
     host[0].feed(host[0].seq_ring, host[0].seq_pending);
     periphery_record(store[1], 1'b1);
@@ -1499,6 +1508,7 @@ task automatic periphery_errors_test();
     periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
     if (!seen) fail("B: double error in a frame awaiting delivery raised no double_error");
     periphery_record(store[1], 1'b0);
+    regs[1].wr(RX_RING + RING_CTRL, RING_ENABLE);
     start_hosts();
     wait_idle(arg("phase_limit", 100_000_000));
     periphery_counter(1, CNT_DED, ded_after[1]);
@@ -1681,6 +1691,12 @@ task automatic periphery_adapt_test();
           rate_cover.sample();
           note($sformatf("%s: transmit code rate %0d to %0d", modem_name[m], rate[m], now));
           if (step != 1 && step != -1) fail($sformatf("%s: code rate jumped from %0d to %0d", modem_name[m], rate[m], now));
+
+          // Reports of the previous level still arrive for a while
+          if (cycle - start < arg("settle_clocks", 300_000)) begin
+            rate[m] = now;
+            continue;
+          end
           if (code >= up_code && step < 0) fail($sformatf("%s: code rate stepped down at Es/N0 %0.1f dB", modem_name[m], level));
           if (code < down_code && step > 0) fail($sformatf("%s: code rate stepped up at Es/N0 %0.1f dB", modem_name[m], level));
           if (code < up_code && code >= down_code) fail($sformatf("%s: code rate changed inside the hysteresis band", modem_name[m]));
@@ -1707,6 +1723,8 @@ endtask
 
 task automatic periphery_teardown_test();
   int unsigned cause = arg("cause", END_HOST);
+  periphery_macro_t store[$];
+  longint unsigned mark;
   logic [31:0] value;
   longint unsigned start;
   int unsigned ends_before;
@@ -1719,12 +1737,14 @@ task automatic periphery_teardown_test();
   stall_limit = arg("stall_limit", 40_000_000);
 
   // A has SEQ frames outstanding whose acknowledgments are cut
+  periphery_macros(0, 2048, 39, "", store);
+  channel[1].cut = 1'b1;
+  if (cause == END_WATCHDOG) channel[0].cut = 1'b1;
+  periphery_record(store, 1'b1);
+  mark = cycle;
   traffic = 1'b1;
   for (int k = 0; k < arg("frames", 6); k++) host[0].queue_seq(periphery_frame(1'b0, 0, lengths.pick()));
   host[0].kick = 1'b1;
-  repeat (arg("lead_clocks", 100_000)) @(posedge clk);
-  channel[1].cut = 1'b1;
-  if (cause == END_WATCHDOG) channel[0].cut = 1'b1;
   repeat (arg("hold_clocks", 200_000)) @(posedge clk);
   ends_before = host[0].session_ends;
   periphery_progress($sformatf("provoking a session end with cause %0d", cause));
@@ -1732,16 +1752,20 @@ task automatic periphery_teardown_test();
   case (cause)
     END_HOST: regs[0].wr(CMD, CMD_TEARDOWN);
     END_REFETCH_ERROR: begin
-      periphery_macro_t store[$];
       periphery_macro_t written[$];
       foreach (host[0].seq_ring.buffers[slot]) memory[0].add_error(host[0].seq_ring.buffers[slot], PAYLOAD_BYTES_MAX, 1'b0);
-      periphery_macros(0, 2048, 39, "", store);
-      foreach (store[i]) begin
-        int unsigned addr = 256 * $urandom_range(7) + 1;
+      periphery_written(store, mark, written);
+      if (written.size() == 0) stall("no frame store word written for the held frames");
+      begin
+        int last[int unsigned];
+        int unsigned candidates[$];
+        periphery_last_access(written[0], last);
+        foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+        if (candidates.size() == 0) stall("no payload word of a held frame to upset");
         @(negedge clk);
-        void'(periphery_flip(store[i], addr, 2));
+        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
+        periphery_cover_memory(0, 2, 3);
       end
-      periphery_cover_memory(0, 2, 3);
     end
     default: ;
   endcase
@@ -1756,6 +1780,7 @@ task automatic periphery_teardown_test();
   cover_end_cause = value[2:0];
   end_cover.sample();
   if (value[2:0] != cause) fail($sformatf("A: END_CAUSE %0d, expected %0d", value[2:0], cause));
+  periphery_record(store, 1'b0);
   periphery_progress($sformatf("A ended its session with cause %0d after %0d clocks", value[2:0], cycle - start));
   if (cause == END_REFETCH_ERROR) begin
     regs[0].rd(SEQ_RING + RING_CTRL, value);
