@@ -18,6 +18,8 @@ $(foreach test,scrub irq parity fetch_error reset_ports,$(eval $(call periphery_
 # Scrub from random contents of every register and macro
 $(eval $(call periphery_test,large,scrub_random_init,scrub,$(PERIPHERY_QUIET_ARGS) +random_macros=1 +codewords=0))
 top_large_scrub_random_init_RANDOM_INIT := mg_modem
+$(eval $(call periphery_test,small,reset_ports_random_init,reset_ports,$(PERIPHERY_QUIET_SMALL_ARGS)))
+top_small_reset_ports_random_init_RANDOM_INIT := mg_modem
 
 # In a session
 $(eval $(call periphery_test,large,irq_session,irq,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +rx_supply=2))

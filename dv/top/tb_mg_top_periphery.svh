@@ -1370,6 +1370,16 @@ task automatic periphery_snapshot_test();
   periphery_wait_status(1, STATUS_TRK_LOCK, arg("lock_limit", 3_000_000), seen);
   if (!seen) fail("B never locked to the hails of A");
   periphery_snapshot(1, real'(SYM_RATE_MAX_HZ) / real'(hail_div), 1'b0);
+
+  // Hails are control blocks, so no frame row moves without a session
+  for (int m = 0; m < 2; m++) begin
+    int unsigned values[NUM_COUNTERS];
+    host[m].read_counters(values);
+    for (int k = 0; k < NUM_SCENARIO_ROWS; k++) begin
+      if (values[k] != 0) fail($sformatf("%s: %s reads %0d with no session", modem_name[m], COUNTER_NAMES[k], values[k]));
+    end
+  end
+  print_counters(host[0], host[1]);
   periphery_pass();
 endtask
 
