@@ -5,7 +5,10 @@ package mg_top_probe_pkg;
   localparam int unsigned NUM_CFG = 24;
 
   // Parts of the instance paths that select memories and voted registers
-  localparam string DECODER_CODEWORDS = "g_cw[";
+  localparam string DECODER_CODEWORDS = "u_ldd.u_cw.";
+  localparam int unsigned DECODER_CODEWORD_DEPTH = 64;
+  localparam int unsigned DECODER_CODEWORD_WIDTH = 256;
+  localparam int unsigned DECODER_CODEWORD_BITS = 715;
   localparam string ARQ_UNIT = "u_arq";
   localparam string MAC_UNIT = "u_mac";
 

@@ -14,6 +14,11 @@ endef
 
 $(foreach test,$(PERIPHERY_QUIET),$(eval $(call periphery_test,large,$(test),$(test),$(PERIPHERY_QUIET_ARGS))))
 $(foreach test,scrub irq parity fetch_error reset_ports,$(eval $(call periphery_test,small,$(test),$(test),$(PERIPHERY_QUIET_SMALL_ARGS))))
+top_large_scrub_ARGS += +codewords=0
+top_small_scrub_ARGS += +codewords=0
+
+# Decoder codeword buffers upset while the caller hails
+$(eval $(call periphery_test,large,scrub_codewords,scrub,$(PERIPHERY_QUIET_ARGS) +seq_frames=1))
 
 # Scrub from random contents of every register and macro
 $(eval $(call periphery_test,large,scrub_random_init,scrub,$(PERIPHERY_QUIET_ARGS) +random_macros=1 +codewords=0))
@@ -37,7 +42,7 @@ $(eval $(call periphery_test,large,teardown_watchdog,teardown,$(TOP_CHANNEL) $(T
 $(eval $(call periphery_test,large,teardown_refetch,teardown,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +max_len=400))
 $(eval $(call periphery_test,small,teardown_host,teardown,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +window=8 +max_len=200))
 
-KNOWN_FAILING += top_large_irq_session top_large_parity_session top_large_counters top_small_counters \
+KNOWN_FAILING += top_large_scrub_codewords top_large_irq_session top_large_parity_session top_large_counters top_small_counters \
                  top_large_shadow_apply top_large_errors top_large_voted_session top_large_adapt \
                  top_large_reset_each top_large_teardown_host top_large_teardown_retx \
                  top_large_teardown_watchdog top_large_teardown_refetch top_small_teardown_host

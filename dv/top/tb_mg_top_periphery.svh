@@ -144,29 +144,34 @@ function automatic int unsigned periphery_reads_at(int unsigned m, longint unsig
   return count;
 endfunction
 
-// Ports of a modem in reset and until the internal release must stay quiet
+// Ports of a modem in reset and until the internal release at the second
+// rising edge stay quiet, and the DMA manager for one clock more
 bit periphery_quiet[2] = '{1'b0, 1'b0};
-int unsigned periphery_quiet_clocks[2];
+int unsigned periphery_since_release[2];
 
 always @(posedge clk) begin
   for (int m = 0; m < 2; m++) begin
+    if (rst_n[m] !== 1'b1) periphery_since_release[m] = 0;
+    else periphery_since_release[m]++;
     if (periphery_quiet[m]) begin
-      periphery_quiet_clocks[m]++;
       if (axi_vif[m].arvalid !== 1'b0 || axi_vif[m].awvalid !== 1'b0 || axi_vif[m].wvalid !== 1'b0 ||
           axi_vif[m].rready !== 1'b0 || axi_vif[m].bready !== 1'b0) begin
-        fail($sformatf("%s: AXI manager valid or ready high in reset (AR %b AW %b W %b R %b B %b)",
-                       modem_name[m], axi_vif[m].arvalid, axi_vif[m].awvalid, axi_vif[m].wvalid,
-                       axi_vif[m].rready, axi_vif[m].bready));
+        fail($sformatf("%s: AXI manager valid or ready high at edge %0d after reset (AR %b AW %b W %b R %b B %b)",
+                       modem_name[m], periphery_since_release[m], axi_vif[m].arvalid, axi_vif[m].awvalid,
+                       axi_vif[m].wvalid, axi_vif[m].rready, axi_vif[m].bready));
       end
-      if (axil_vif[m].awready !== 1'b0 || axil_vif[m].wready !== 1'b0 || axil_vif[m].arready !== 1'b0 ||
-          axil_vif[m].bvalid !== 1'b0 || axil_vif[m].rvalid !== 1'b0) begin
-        fail($sformatf("%s: register port ready or valid high in reset", modem_name[m]));
+      if (periphery_since_release[m] <= 2) begin
+        if (axil_vif[m].awready !== 1'b0 || axil_vif[m].wready !== 1'b0 || axil_vif[m].arready !== 1'b0 ||
+            axil_vif[m].bvalid !== 1'b0 || axil_vif[m].rvalid !== 1'b0) begin
+          fail($sformatf("%s: register port ready or valid high in reset", modem_name[m]));
+        end
+        if (port_vif[m].dac_valid !== 1'b0 || port_vif[m].tx_on !== 1'b0 || port_vif[m].dac !== '0) begin
+          fail($sformatf("%s: converter output active in reset (valid %b, on %b, sample 0x%06h)",
+                         modem_name[m], port_vif[m].dac_valid, port_vif[m].tx_on, port_vif[m].dac));
+        end
+        if (port_vif[m].irq !== 1'b0) fail($sformatf("%s: irq_o high in reset", modem_name[m]));
       end
-      if (port_vif[m].dac_valid !== 1'b0 || port_vif[m].tx_on !== 1'b0 || port_vif[m].dac !== '0) begin
-        fail($sformatf("%s: converter output active in reset (valid %b, on %b, sample 0x%06h)",
-                       modem_name[m], port_vif[m].dac_valid, port_vif[m].tx_on, port_vif[m].dac));
-      end
-      if (port_vif[m].irq !== 1'b0) fail($sformatf("%s: irq_o high in reset", modem_name[m]));
+      if (periphery_since_release[m] >= 3) periphery_quiet[m] = 1'b0;
     end
   end
 end
@@ -336,6 +341,19 @@ function automatic void periphery_macros(int unsigned m, int unsigned depth, int
   end
 endfunction
 
+// Bits of a decoder codeword tile that hold word bits, from its column index
+function automatic int unsigned periphery_used_bits(periphery_macro_t macro);
+  string path = macro.path;
+  for (int i = 0; i + 6 <= path.len(); i++) begin
+    if (path.substr(i, i + 5) == "g_col[") begin
+      int unsigned column = path.substr(i + 6, i + 6).atoi();
+      int unsigned left = mg_top_probe_pkg::DECODER_CODEWORD_BITS - macro.width * column;
+      return left < macro.width ? left : macro.width;
+    end
+  end
+  return macro.width;
+endfunction
+
 // Path of the memory a macro tile belongs to
 function automatic string periphery_word_of(string path);
   for (int i = 0; i + 7 <= path.len(); i++) begin
@@ -406,9 +424,9 @@ function automatic int periphery_next_access(periphery_macro_t macro, int unsign
 endfunction
 
 function automatic periphery_upset_t periphery_flip(periphery_macro_t macro, int unsigned addr,
-                                                   int unsigned bits);
+                                                   int unsigned bits, int unsigned used = 0);
   periphery_upset_t upset;
-  int unsigned first = $urandom_range(macro.width - 1);
+  int unsigned first = $urandom_range((used == 0 ? macro.width : used) - 1);
   upset.macro = macro;
   upset.addr = addr;
   upset.original = macro.peek(addr);
@@ -934,9 +952,11 @@ task automatic periphery_scrub_test();
     periphery_upset_t cw_upsets[$];
     int unsigned owners[$];
     int unsigned sec_start[2], sec_end[2], ded_start[2], ded_end[2], bad_start[2], bad_end[2];
+    logic [31:0] link_status[2] = '{32'h0, 32'h0};
 
     for (int k = 0; k < 2; k++) begin
-      periphery_macros(k, 64, 28, mg_top_probe_pkg::DECODER_CODEWORDS, decoder[k]);
+      periphery_macros(k, mg_top_probe_pkg::DECODER_CODEWORD_DEPTH, mg_top_probe_pkg::DECODER_CODEWORD_WIDTH,
+                       mg_top_probe_pkg::DECODER_CODEWORDS, decoder[k]);
       if (decoder[k].size() == 0) begin
         fail($sformatf("%s: no decoder codeword buffer macros found", modem_name[k]));
         periphery_pass();
@@ -959,6 +979,14 @@ task automatic periphery_scrub_test();
       while (!done && cycle - start < 400_000) begin
         int unsigned first = $urandom_range(1);
         repeat ($urandom_range(3000, 300)) @(posedge clk);
+        for (int k = 0; k < 2; k++) begin
+          logic [31:0] value;
+          regs[k].rd(STATUS, value);
+          if (value[23:0] != link_status[k][23:0]) begin
+            note($sformatf("%s STATUS 0x%08h: state %0d, acquisition %0d", modem_name[k], value, status_state(value), status_acq(value)));
+          end
+          link_status[k] = value;
+        end
         @(negedge clk);
         for (int j = 0; j < 2 && !done; j++) begin
           int unsigned victim = (first + j) % 2;
@@ -983,7 +1011,8 @@ task automatic periphery_scrub_test();
               if (last[addr] == 1 && !taken) candidates.push_back(addr);
             end
             if (candidates.size() > 0) begin
-              cw_upsets.push_back(periphery_flip(macro, candidates[$urandom_range(candidates.size() - 1)], 1));
+              cw_upsets.push_back(periphery_flip(macro, candidates[$urandom_range(candidates.size() - 1)], 1,
+                                                 periphery_used_bits(macro)));
               owners.push_back(victim);
               made[victim]++;
               done = 1'b1;
@@ -1119,7 +1148,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Reset one modem; every port stays quiet until the internal release, and
-// the register port takes a read and a write offered for the fourth rising
+// the register port takes a read and a write offered for the third rising
 // edge after rst_ni rises
 task automatic periphery_reset_one(int unsigned m);
   virtual mg_top_axil_if vif = axil_vif[m];
@@ -1136,9 +1165,6 @@ task automatic periphery_reset_one(int unsigned m);
   rst_n[m] = 1'b1;
   @(posedge clk);
   @(posedge clk);
-  periphery_quiet[m] = 1'b0;
-  @(posedge clk);
-  if (vif.awready !== 1'b0 || vif.arready !== 1'b0) fail($sformatf("%s: register port ready at the third edge", modem_name[m]));
   vif.arvalid <= 1'b1;
   vif.araddr <= ID;
   vif.awvalid <= 1'b1;
@@ -1150,7 +1176,7 @@ task automatic periphery_reset_one(int unsigned m);
   vif.bready <= 1'b1;
   @(posedge clk);
   if (vif.arready !== 1'b1 || vif.awready !== 1'b1 || vif.wready !== 1'b1) begin
-    fail($sformatf("%s: access at the fourth edge after reset not taken (AR %b AW %b W %b)", modem_name[m],
+    fail($sformatf("%s: access at the third edge after reset not taken (AR %b AW %b W %b)", modem_name[m],
                    vif.arready, vif.awready, vif.wready));
   end
   fork
