@@ -34,8 +34,28 @@ package mg_top_probe_pkg;
     pure virtual task upset(int unsigned index, logic [63:0] mask);
   endclass
 
+  // Memory macro wider than the 64 bits of the shared backdoor's peek and poke
+  virtual class wide_handle;
+    string path;
+    pure virtual function void flip(int unsigned addr, int unsigned bit_index);
+  endclass
+
   cfg_handle cfgs[$];
   tmr_handle voted[$];
+  wide_handle wides[$];
+
+  // The wide handle of the macro model that holds a backdoor instance
+  function automatic wide_handle find_wide(string backdoor_path);
+    string parent = backdoor_path;
+    for (int i = backdoor_path.len() - 1; i >= 0; i--) begin
+      if (backdoor_path[i] == ".") begin
+        parent = backdoor_path.substr(0, i - 1);
+        break;
+      end
+    end
+    foreach (wides[i]) if (wides[i].path == {parent, ".u_wide_probe"}) return wides[i];
+    return null;
+  endfunction
 
   function automatic bit has_part(string text, string part);
     for (int i = 0; i + part.len() <= text.len(); i++) begin
@@ -184,7 +204,38 @@ module mg_top_tmr_probe #(
   end
 endmodule
 
+// Bound into every macro model; registers only those wider than 64 bits
+module mg_top_wide_probe #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32
+) (
+    ref logic [WIDTH-1:0] mem[DEPTH]
+);
+  import mg_top_probe_pkg::*;
+
+  class access extends wide_handle;
+    function void flip(int unsigned addr, int unsigned bit_index);
+      mem[addr][bit_index] = ~mem[addr][bit_index];
+    endfunction
+  endclass
+
+  initial begin
+    if (WIDTH > 64) begin
+      static access handle = new();
+      handle.path = $sformatf("%m");
+      wides.push_back(handle);
+    end
+  end
+endmodule
+
 bind mg_host mg_top_cfg_probe u_cfg_probe ();
+
+bind mg_fakeram_model mg_top_wide_probe #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_wide_probe (
+    .mem(mem)
+);
 
 bind mg_tmr_reg mg_top_tmr_probe #(
     .WIDTH(WIDTH)

@@ -13,7 +13,7 @@ top_$(1)_$(2)_ARGS := +test=$(3) $(4)
 endef
 
 $(foreach test,$(PERIPHERY_QUIET),$(eval $(call periphery_test,large,$(test),$(test),$(PERIPHERY_QUIET_ARGS))))
-$(foreach test,scrub irq parity fetch_error reset_ports,$(eval $(call periphery_test,small,$(test),$(test),$(PERIPHERY_QUIET_SMALL_ARGS))))
+$(foreach test,scrub irq parity fetch_error reset_ports snapshot voted,$(eval $(call periphery_test,small,$(test),$(test),$(PERIPHERY_QUIET_SMALL_ARGS))))
 top_large_scrub_ARGS += +codewords=0
 top_small_scrub_ARGS += +codewords=0
 

@@ -432,6 +432,18 @@ function automatic periphery_upset_t periphery_flip(periphery_macro_t macro, int
   upset.original = macro.peek(addr);
   upset.cycle = cycle;
   upset.bit_index = first;
+
+  // The shared backdoor peeks and pokes 64 bits, so wider words go through the wide probe
+  if (macro.width > 64) begin
+    mg_top_probe_pkg::wide_handle wide = mg_top_probe_pkg::find_wide(macro.path);
+    if (wide == null) begin
+      fail($sformatf("no wide probe for %s", macro.path));
+      return upset;
+    end
+    wide.flip(addr, first);
+    if (bits > 1) wide.flip(addr, (first + $urandom_range(macro.width - 1, 1)) % macro.width);
+    return upset;
+  end
   macro.flip(addr, first);
   if (bits > 1) macro.flip(addr, (first + $urandom_range(macro.width - 1, 1)) % macro.width);
   return upset;
