@@ -1753,9 +1753,10 @@ task automatic periphery_adapt_test();
       end
       if (host[0].idle() && host[1].idle()) queue_traffic(arg("frames", 16), 0);
     end
+    // Clear of a threshold by 1 dB, the rate ends at its end of the ladder
     for (int m = 0; m < 2; m++) begin
-      if (code >= up_code + 8 && rate[m] != RATE_UNCODED) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
-      if (code + 8 < down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
+      if (code >= up_code + 4 && rate[m] != RATE_UNCODED) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
+      if (code + 4 < down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
     end
   end
   wait_idle(arg("phase_limit", 100_000_000));
@@ -1780,6 +1781,9 @@ task automatic periphery_teardown_test();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
   setup[0].auto_rehail = 1'b1;
+
+  // Unconfirmed frames are not posted again, so the ring empties at the end
+  setup[0].resend_unconfirmed = 1'b0;
   bring_up();
   counters_exact = 1'b0;
   stall_limit = arg("stall_limit", 40_000_000);
@@ -1854,6 +1858,7 @@ task automatic periphery_teardown_test();
   while (host[0].state_seen[2] == 0 && cycle - start < arg("session_limit", 40_000_000)) @(posedge clk);
   if (host[0].state_seen[2] == 0) fail("A did not hail again after the session end");
   wait_session(arg("session_limit", 40_000_000), 2);
+  queue_traffic(arg("frames_after", 3), 1);
   wait_idle(arg("phase_limit", 100_000_000));
   modem_finish(1'b0);
 endtask
