@@ -18,12 +18,6 @@ function automatic string periphery_modem(int unsigned m);
   return $sformatf("g_modem[%0d]", m);
 endfunction
 
-function automatic void periphery_pass();
-  periphery_progress("done");
-  if (errors != 0) $fatal(1, "%0d errors", errors);
-  $display("TEST PASSED");
-  $finish;
-endfunction
 
 // ---------------------------------------------------------------------------
 // Cover points
@@ -102,6 +96,18 @@ periphery_end_cover end_cover = new();
 periphery_rate_cover rate_cover = new();
 periphery_reset_cover reset_cover = new();
 periphery_voted_cover voted_cover = new();
+
+function automatic void periphery_pass();
+  periphery_progress($sformatf("cover: interrupts %0.0f%%, parity %0.0f%%, memories %0.0f%%, rings %0.0f%%, ends %0.0f%%, rates %0.0f%%, resets %0.0f%%, voted %0.0f%%",
+                               irq_cover.get_inst_coverage(), parity_cover.get_inst_coverage(),
+                               memory_cover.get_inst_coverage(), ring_cover.get_inst_coverage(),
+                               end_cover.get_inst_coverage(), rate_cover.get_inst_coverage(),
+                               reset_cover.get_inst_coverage(), voted_cover.get_inst_coverage()));
+  periphery_progress("done");
+  if (errors != 0) $fatal(1, "%0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+endfunction
 
 function automatic void periphery_cover_memory(int unsigned memory, int unsigned error_bits,
                                                int unsigned owner);

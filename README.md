@@ -54,6 +54,7 @@ ports and registers. `include/mg_regs.h` is the register header for software.
 ```
 make lint test elab     # the checks that run on every change
 make model              # protocol models (rumur)
+make periphery          # every top-level host periphery and error containment test
 make synth              # synthesis at the slow corner
 make mutants            # the drawn RTL faults against their tests
 ```
