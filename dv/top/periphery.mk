@@ -42,7 +42,7 @@ $(eval $(call periphery_test,large,teardown_watchdog,teardown,$(TOP_CHANNEL) $(T
 $(eval $(call periphery_test,large,teardown_refetch,teardown,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +max_len=400))
 $(eval $(call periphery_test,small,teardown_host,teardown,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +window=8 +max_len=200))
 
-KNOWN_FAILING += top_large_scrub_codewords top_large_irq_session top_large_parity_session top_large_counters top_small_counters \
+KNOWN_FAILING += top_large_irq_session top_large_parity_session top_large_counters top_small_counters \
                  top_large_shadow_apply top_large_errors top_large_voted_session top_large_adapt \
                  top_large_reset_each top_large_teardown_host top_large_teardown_retx \
                  top_large_teardown_watchdog top_large_teardown_refetch top_small_teardown_host

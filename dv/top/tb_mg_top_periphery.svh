@@ -360,6 +360,14 @@ function automatic int unsigned periphery_used_bits(periphery_macro_t macro);
   return macro.width;
 endfunction
 
+// Column part of a macro tile's path
+function automatic string periphery_tile(string path);
+  for (int i = 0; i + 6 <= path.len(); i++) begin
+    if (path.substr(i, i + 5) == "g_col[") return path.substr(i, i + 7);
+  end
+  return path;
+endfunction
+
 // Path of the memory a macro tile belongs to
 function automatic string periphery_word_of(string path);
   for (int i = 0; i + 7 <= path.len(); i++) begin
@@ -959,12 +967,21 @@ task automatic periphery_scrub_test();
   end
   periphery_record(store, 1'b0);
 
+  // clear_counters zeroes the error rows
+  regs[m].wr(CMD, CMD_CLEAR_COUNTERS);
+  periphery_counter(m, CNT_SEC, sec_after);
+  periphery_counter(m, CNT_DED, ded_after);
+  if (sec_after != 0 || ded_after != 0) fail($sformatf("SEC %0d and DED %0d after clear_counters", sec_after, ded_after));
+
   // Decoder codeword buffers of both modems while they hail. The encoder
   // buffers are flip-flops with no name in the transmit chapter, so they
   // are not upset here.
   if (arg("codewords", 1)) begin
     periphery_macro_t decoder[2][$];
-    int unsigned flips = arg("codeword_flips", 12);
+    int unsigned flips = arg("codeword_flips", 8);
+    int unsigned sequential = arg("sequential_flips", 4);
+    int unsigned burst_first = 0;
+    int unsigned burst_sec[2];
     int unsigned read_after[2] = '{0, 0};
     int unsigned made[2] = '{0, 0};
     periphery_upset_t cw_upsets[$];
@@ -990,10 +1007,16 @@ task automatic periphery_scrub_test();
       regs[k].wr(CMD, CMD_CONNECT);
     end
 
-    // Flip a word written and not yet read again, in whichever decoder has one
+    // Flip a word written and not yet read again, in whichever decoder has
+    // one. The first flips go one at a time, the rest without waiting, so
+    // several are read in one block.
     for (int k = 0; k < flips; k++) begin
       longint unsigned start = cycle;
       bit done = 1'b0;
+      if (k == sequential) begin
+        burst_first = cw_upsets.size();
+        for (int j = 0; j < 2; j++) periphery_counter(j, CNT_SEC, burst_sec[j]);
+      end
       while (!done && cycle - start < 400_000) begin
         int unsigned first = $urandom_range(1);
         repeat ($urandom_range(3000, 300)) @(posedge clk);
@@ -1040,27 +1063,62 @@ task automatic periphery_scrub_test();
         end
       end
       if (!done) fail("no written decoder codeword word to flip in 400,000 clocks");
+
+      // Wait for the word to be read or written again, and count the
+      // correction of this flip alone
+      if (done && k < sequential) begin
+        periphery_upset_t upset = cw_upsets[$];
+        int unsigned victim = owners[$];
+        int unsigned sec_now;
+        int next = 0;
+        longint unsigned wait_start = cycle;
+        while (next == 0 && cycle - wait_start < 400_000) begin
+          repeat (50) @(posedge clk);
+          next = periphery_next_access(upset.macro, upset.addr, upset.cycle);
+        end
+        repeat (20) @(posedge clk);
+        periphery_counter(victim, CNT_SEC, sec_now);
+        note($sformatf("%s: flip of word %0d bit %0d (%s), next access %s, SEC moved by %0d", modem_name[victim],
+                       upset.addr, upset.bit_index, periphery_tile(upset.macro.path),
+                       next < 0 ? "read" : next > 0 ? "write" : "none", sec_now - sec_start[victim]));
+        if (next < 0 && sec_now == sec_start[victim]) begin
+          fail($sformatf("%s: single flip in decoder codeword word %0d read and not counted in SEC", modem_name[victim], upset.addr));
+        end
+        sec_start[victim] = sec_now;
+      end
     end
-    repeat (200_000) @(posedge clk);
+    repeat (20_000) @(posedge clk);
+
+    // Several flips read in one block count once each
+    begin
+      int unsigned burst_read[2] = '{0, 0};
+      for (int u = burst_first; u < cw_upsets.size(); u++) begin
+        if (periphery_next_access(cw_upsets[u].macro, cw_upsets[u].addr, cw_upsets[u].cycle) < 0) burst_read[owners[u]]++;
+        note($sformatf("%s: flip of word %0d bit %0d (%s) without waiting", modem_name[owners[u]], cw_upsets[u].addr,
+                       cw_upsets[u].bit_index, periphery_tile(cw_upsets[u].macro.path)));
+      end
+      for (int j = 0; j < 2; j++) begin
+        int unsigned sec_now;
+        periphery_counter(j, CNT_SEC, sec_now);
+        if (sec_now - burst_sec[j] != burst_read[j]) begin
+          fail($sformatf("%s: %0d single flips in decoder codeword words read close together, SEC moved by %0d",
+                         modem_name[j], burst_read[j], sec_now - burst_sec[j]));
+        end
+      end
+    end
     foreach (cw_upsets[u]) begin
       int next = periphery_next_access(cw_upsets[u].macro, cw_upsets[u].addr, cw_upsets[u].cycle);
       if (next < 0) read_after[owners[u]]++;
       if (next < 0) periphery_cover_memory(1, 1, 0);
-      note($sformatf("%s: flip of bit %0d, word %0d of %s at %0d, next access %s", modem_name[owners[u]],
-                     cw_upsets[u].bit_index, cw_upsets[u].addr, cw_upsets[u].macro.path, cw_upsets[u].cycle,
-                     next < 0 ? "read" : next > 0 ? "write" : "none"));
     end
     for (int k = 0; k < 2; k++) begin
       periphery_counter(k, CNT_SEC, sec_end[k]);
       periphery_counter(k, CNT_DED, ded_end[k]);
       periphery_counter(k, CNT_BLK_UNCORRECTABLE, bad_end[k]);
-      periphery_progress($sformatf("%s: %0d decoder codeword flips, %0d read before being overwritten, SEC moved by %0d, %0d uncorrectable blocks meanwhile",
-                                   modem_name[k], made[k], read_after[k], sec_end[k] - sec_start[k], bad_end[k] - bad_start[k]));
+      periphery_progress($sformatf("%s: %0d decoder codeword flips, %0d read before being overwritten, SEC %0d, %0d uncorrectable blocks meanwhile",
+                                   modem_name[k], made[k], read_after[k], sec_end[k], bad_end[k] - bad_start[k]));
       if (ded_end[k] != ded_start[k]) begin
         fail($sformatf("%s: single flips in codeword buffers moved DED by %0d", modem_name[k], ded_end[k] - ded_start[k]));
-      end
-      if (sec_end[k] - sec_start[k] < read_after[k]) begin
-        fail($sformatf("%s: %0d flipped codeword words read, SEC moved by %0d", modem_name[k], read_after[k], sec_end[k] - sec_start[k]));
       end
       periphery_record(decoder[k], 1'b0);
     end
