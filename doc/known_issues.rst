@@ -60,10 +60,10 @@ Verification not yet built
 --------------------------
 
 * The reference scenario (a 77.8 KB image by EXP and by SEQ, DQPSK uncoded and at rate 4/5) is not written.
-* The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so ``top_large_scrub`` upsets only the decoder's codeword buffers and the frame store.
+* The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so only the frame store (``top_large_scrub``) and the decoder's codeword buffers (``top_large_scrub_codewords``) are upset.
 * The snapshot is checked against the channel only for the frequency, which in lock must be within 0.1 Rs of the channel's carrier offset (the largest hand-off error that the acquisition chapter leaves to the tracking loops). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols, so ``top_large_snapshot`` reports them and checks only that the window holds while captured and follows the modem once released.
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
-* The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked (``top_large_scrub``, ``top_large_parity``).
+* The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
 * The ``mg_arq`` proofs use 8-bit sequence numbers with the window held at 4, not 3-bit sequence numbers, because the unit has no parameter for the sequence width or the window maximum. The unbounded proofs cover sequence wrap at 8 bits, but the bounded buffer checks (12 clocks) do not reach it.
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
