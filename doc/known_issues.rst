@@ -15,13 +15,25 @@ Failing tests
    * - Test
      - Reason
    * - ``phy_rx_acquisition_short``
-     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
-   * - ``top_large_registers``, ``top_small_registers``
-     - The register port takes a request offered in the first clock after the two-clock release one clock late. The host unit holds its readies low for one clock after its own reset, on top of the two synchronizer clocks, so the interface document and the host chapter disagree.
+     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
+   * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
+     - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
-     - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
+     - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
+   * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
+     - No session comes up in the small build, as in ``top_small_session``, so the test stops at bring-up before its first frame. The large test has not yet been run with a session.
+   * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
+     - No session comes up, so each stops at bring-up. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
+   * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
+     - No session comes up at the default hailing rate of 1 Msym/s either.
+   * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
+     - No session comes up, so the reference scenario has not yet printed its counter rows.
+   * - ``top_large_irq_session``, ``top_large_parity_session``, ``top_large_counters``, ``top_small_counters``, ``top_large_shadow_apply``, ``top_large_errors``, ``top_large_voted_session``, ``top_large_adapt``, ``top_large_reset_each``
+     - No session comes up (see ``top_large_session``), so the interrupt bits of a session, parity upsets with a pending write, the counter rows against the scoreboard, the apply of a shadow write at a transmit frame boundary, double errors in received, held and queued EXP frames, voted-register upsets under traffic, code-rate adaptation and the reset of each modem in a session are not reached.
+   * - ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_small_teardown_host``
+     - No session comes up, so no teardown by the host, the retransmission limit, the session watchdog or a read error while fetching again can be provoked.
 
 Timing
 ------
@@ -33,16 +45,16 @@ the CRC byte selection into the CRC register; registering the frame's layout
 when the frame is taken should remove it. The named worst path moves between
 units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
 register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
-the clock (``make synth-unit U=<unit>``). Only ``mg_cs`` and ``mg_buf`` have
-been placed and routed. The equivalence check of routed netlists has not been
-run. A synthesized netlist has been simulated only for ``mg_arq`` and
-``mg_mac`` alone, in their single-upset tests.
+the clock (``make synth-unit U=<unit>``). Only ``mg_cs``, ``mg_buf`` and ``mg_ldd``
+have been placed and routed (large build). The equivalence check of routed
+netlists has not been run. A synthesized netlist has been simulated only for
+``mg_arq`` and ``mg_mac`` alone, in their single-upset tests.
 
 Targets
 -------
 
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first, and the receive chain loses no block of 2,000 at 3.85 dB, measured with ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``). The figure holds for steady state only, because the receiver rarely acquires a burst with 1 MHz of offset at that Es/N0 (see the acquisition target).
-* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``). The model of the specified loops locks in 14 of 200.
+* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``), because its RTL still has the first design. The model of the revised acquisition meets the target at both 25 and 1 Msym/s (``make phy-model``, see the physical-layer README).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: not measured, because no two-modem session comes up yet.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met, see the decoder chapter (``make test T=ldd_unit_cycles``).
 
@@ -56,8 +68,15 @@ Link layer not yet built
 Verification not yet built
 --------------------------
 
-* The reference scenario (a 77.8 KB image by EXP and by SEQ, DQPSK uncoded and at rate 4/5) is not written.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once`` and the receiver properties without the receiver assumptions) reach 12 clocks from reset, and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). Clock 13 does not fit the 600 s limit of a task. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``, but that test has no receive traffic.
+* The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters (``EXP Tx`` equals the EXP descriptors completed as sent, and the peer's ``EXP Rx-ok`` stays below it) and through delivery at most once.
+* The channel cannot aim at control blocks. ``top_*_e2e_control_hits`` hits random blocks with phase jumps and short dropouts until a receiver counts a failed control block, and fails if none does.
+* The check that a SEQ frame is acknowledged only once it is in the peer's host memory is made when the sending host collects the completion, from the peer's receive ring in host memory.
+* The link model check is shown to catch duplicated, corrupted, swapped and unsent frames on the host-side model (``top_model_e2e_fault_*``). The checks of the window (frames in flight from ``ARQ_STATE``) and of EXP priority have not yet been seen to fail, because that model reports no go-back-n state and never holds an EXP frame back.
+* The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so only the frame store (``top_large_scrub``) and the decoder's codeword buffers (``top_large_scrub_codewords``) are upset.
+* The snapshot is checked against the channel only for the frequency, which in lock must be within 0.1 Rs of the channel's carrier offset (the largest hand-off error that the acquisition chapter leaves to the tracking loops). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols, so ``top_large_snapshot`` reports them and checks only that the window holds while captured and follows the modem once released.
+* The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
+* The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
