@@ -161,11 +161,14 @@ when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
 An EXP frame is completed with status sent (1) at its ``frame_done``, or
 dropped (3) when ``frame_done`` reports it aborted, and its buffer is then
 freed. A double error reported in a queued EXP frame drops it the same way,
-without sending it. An aborted SEQ frame is requested again at once, because
-the frame never left complete. This is not a go-back. N(S) is set back to
-the aborted frame if it lies beyond it, ``go_back`` does not pulse, and the
-request pulses ``seq_retx`` like any resend. A go-back that is pending then
-ends at the request for the aborted frame.
+without sending it. ``mg_arq`` registers the report, so the frame is passed
+over from the second clock after the report, and a request for it that is
+already offered, or chosen in between, still goes. An aborted SEQ frame is
+requested again at once, because the frame never left complete. This is not a
+go-back. N(S) is set back to the aborted frame if it lies beyond it,
+``go_back`` does not pulse, and the request pulses ``seq_retx`` like any
+resend. A go-back that is pending then ends at the request for the aborted
+frame.
 
 Acknowledgments and go-back
 ---------------------------
