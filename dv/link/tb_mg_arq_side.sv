@@ -603,13 +603,15 @@ module tb_mg_arq_side #(
   // previous clock first, then the hand-over, frame_done and the PLCW of this
   // clock. A request first offered in this clock was chosen in the previous
   // one, from the pointers after every event before it.
-  bit                   offer_open;
-  link_frame            last_choice;
-  bit                   last_timer_runs;
-  bit                   plcw_due;
-  logic      [CW_W-1:0] plcw_word;
-  link_frame            model_sending;
-  bit                   flag_back_due;
+  bit                    offer_open;
+  link_frame             last_choice;
+  bit                    last_timer_runs;
+  bit                    plcw_due;
+  logic       [CW_W-1:0] plcw_word;
+  link_frame             model_sending;
+  bit                    flag_back_due;
+  bit                    exp_drop_due;
+  mg_buf_id_t            exp_drop_buf;
 
   function automatic bit offer_agrees(link_frame want);
     return want != null && frame_req.ftype == want.ftype && frame_req.len == want.len
@@ -624,6 +626,7 @@ module tb_mg_arq_side #(
       plcw_due = 1'b0;
       model_sending = null;
       flag_back_due = 1'b0;
+      exp_drop_due = 1'b0;
     end else begin
       // Timer expiry of the previous clock
       if (evt.timeout) begin
@@ -643,19 +646,14 @@ module tb_mg_arq_side #(
       if (retx_limit) limits++;
 
       // A request first offered now names the choice of the previous clock
-      if (frame_req_valid && !offer_open) begin
-        automatic bit dropped_exp_offer = 1'b0;
-        foreach (sender.exp_dropped[index])
-        if (offer_agrees(sender.exp_dropped[index])) dropped_exp_offer = 1'b1;
-        if (!offer_agrees(last_choice) && !dropped_exp_offer) begin
-          fail($sformatf(
-               "sender offers %s seq %0d len %0d, the model chooses %s",
-               frame_req.ftype == FRAME_EXP ? "EXP" : "SEQ",
-               frame_req.seq,
-               frame_req.len,
-               last_choice == null ? "nothing" : last_choice.describe()
-               ));
-        end
+      if (frame_req_valid && !offer_open && !offer_agrees(last_choice)) begin
+        fail($sformatf(
+             "sender offers %s seq %0d len %0d, the model chooses %s",
+             frame_req.ftype == FRAME_EXP ? "EXP" : "SEQ",
+             frame_req.seq,
+             frame_req.len,
+             last_choice == null ? "nothing" : last_choice.describe()
+             ));
       end
       offer_open = frame_req_valid && !frame_req_ready;
 
@@ -699,7 +697,12 @@ module tb_mg_arq_side #(
 
       // Frames taken from the host in this clock count from the next
       if (txq_valid && txq_ready) sender.queue(contents[txq.buf_id]);
-      if (ded_valid && ded.owner == OWN_EXP_QUEUE) sender.drop_exp(contents[ded.buf_id]);
+
+      // The unit registers a double-error report, so a queued EXP frame is
+      // passed over from the second clock after it
+      if (exp_drop_due) sender.drop_exp(contents[exp_drop_buf]);
+      exp_drop_due = ded_valid && ded.owner == OWN_EXP_QUEUE;
+      exp_drop_buf = ded.buf_id;
     end
   end
 
