@@ -78,6 +78,7 @@ Verification not yet built
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
 * The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
+* ``link_arq`` and ``link_arq_upset`` build under the coverage simulator, and every phase up to the reset in mid-traffic passes there with its checks, but after that reset the run stalls (B holds V(S) 64 with V(A) 0 until the stall bound) (``make coverage T=link_arq``). The same runs pass in the simulator of ``make test``. The cause has not been found. The testbench kills its framing and delivery workers at the reset and starts new ones, which is where the two simulators may differ.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
 * The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.

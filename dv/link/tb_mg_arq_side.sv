@@ -911,8 +911,9 @@ module tb_mg_arq_side #(
       // The word on plcw_o was captured one or two clocks before it shows
       if (plcw_valid && !plcw_offered) begin
         automatic mg_plcw_t word = plcw;
-        if (!(word.nr inside {history_nr[0], history_nr[1], history_nr[2]})
-            || !(word.vr inside {history_vr[0], history_vr[1], history_vr[2]})) begin
+        if (!(word.nr == history_nr[0] || word.nr == history_nr[1] || word.nr == history_nr[2])
+            || !(word.vr == history_vr[0] || word.vr == history_vr[1] || word.vr == history_vr[2]))
+        begin
           fail($sformatf(
                "PLCW N(R) %0d V(R) %0d, the model held N(R) %0d/%0d/%0d V(R) %0d/%0d/%0d",
                word.nr,
