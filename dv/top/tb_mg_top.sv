@@ -262,13 +262,25 @@ module tb_mg_top;
     repeat (setup[0].poll_max) @(posedge clk);
   endtask
 
+  // Progress line with simulated time and wall time
+  import "DPI-C" function longint mg_wall_seconds();
+
+  longint wall_start;
+
+  initial wall_start = mg_wall_seconds();
+
+  function automatic void progress(string message);
+    $display("[%0d] %s (%0.1f us simulated, %0d s wall)", cycle, message,
+             real'(cycle) / real'(CLOCKS_PER_US), mg_wall_seconds() - wall_start);
+  endfunction
+
   // Progress marks for long runs
   longint unsigned heartbeat = 0;
 
   initial void'($value$plusargs("heartbeat=%d", heartbeat));
 
   always @(posedge clk) begin
-    if (heartbeat != 0 && cycle % heartbeat == 0) note("heartbeat");
+    if (heartbeat != 0 && cycle % heartbeat == 0) progress("heartbeat");
   end
 
   // Stall watchdog while frames are outstanding

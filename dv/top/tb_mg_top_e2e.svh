@@ -5,11 +5,6 @@ int unsigned in_flight_max[2];
 logic [31:0] arq_seen[2];
 bit arq_watching = 1'b0;
 
-// Progress line with the wall clock
-function automatic void progress(string text);
-  void'($system($sformatf("echo '[%0d] %s, wall '$(date -u +%%T)", cycle, text)));
-endfunction
-
 task automatic e2e_progress(longint unsigned period);
   fork
     forever begin

@@ -1,14 +1,5 @@
 // Host periphery and error containment tests
 
-import "DPI-C" \time = function longint periphery_time(input chandle t);
-
-longint periphery_wall_start = 0;
-
-function automatic void periphery_progress(string message);
-  if (periphery_wall_start == 0) periphery_wall_start = periphery_time(null);
-  $display("[%0d] %0d s: %s", cycle, periphery_time(null) - periphery_wall_start, message);
-endfunction
-
 function automatic mg_top_frame periphery_frame(bit exp, int unsigned source, int unsigned length);
   mg_top_frame frame = new(exp, source, length);
   return frame;
@@ -98,12 +89,12 @@ periphery_reset_cover reset_cover = new();
 periphery_voted_cover voted_cover = new();
 
 function automatic void periphery_pass();
-  periphery_progress($sformatf("cover: interrupts %0.0f%%, parity %0.0f%%, memories %0.0f%%, rings %0.0f%%, ends %0.0f%%, rates %0.0f%%, resets %0.0f%%, voted %0.0f%%",
+  progress($sformatf("cover: interrupts %0.0f%%, parity %0.0f%%, memories %0.0f%%, rings %0.0f%%, ends %0.0f%%, rates %0.0f%%, resets %0.0f%%, voted %0.0f%%",
                                irq_cover.get_inst_coverage(), parity_cover.get_inst_coverage(),
                                memory_cover.get_inst_coverage(), ring_cover.get_inst_coverage(),
                                end_cover.get_inst_coverage(), rate_cover.get_inst_coverage(),
                                reset_cover.get_inst_coverage(), voted_cover.get_inst_coverage()));
-  periphery_progress("done");
+  progress("done");
   if (errors != 0) $fatal(1, "%0d errors", errors);
   $display("TEST PASSED");
   $finish;
@@ -280,7 +271,7 @@ task automatic periphery_check_irq_bit(int unsigned m, int unsigned index);
     fail($sformatf("%s: irq_o high after bit %0d was cleared with only it enabled", modem_name[m], index));
   end
   regs[m].wr(IRQ_ENABLE, 0);
-  periphery_progress($sformatf("%s: interrupt bit %0d checked with its mask and clear", modem_name[m], index));
+  progress($sformatf("%s: interrupt bit %0d checked with its mask and clear", modem_name[m], index));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -521,7 +512,7 @@ task automatic periphery_snapshot(int unsigned m, real rs, bit qpsk);
     modulus += $sqrt(re * re + im * im) / 64.0;
     error_power += ((re - ideal_re) ** 2 + (im - ideal_im) ** 2) / 64.0;
   end
-  periphery_progress($sformatf("%s snapshot: AGC %0d, NCO %0.0f Hz, carrier loop %0.0f Hz, channel %0.0f Hz, timing mu %0d, timing frequency %0d, taps %08h %08h %08h %08h %08h, mean modulus %0.0f, EVM %0.1f dB%s",
+  progress($sformatf("%s snapshot: AGC %0d, NCO %0.0f Hz, carrier loop %0.0f Hz, channel %0.0f Hz, timing mu %0d, timing frequency %0d, taps %08h %08h %08h %08h %08h, mean modulus %0.0f, EVM %0.1f dB%s",
                                modem_name[m], first[0], nco_hz, carrier_hz, offset_hz, first[2][15:0],
                                $signed(first[3][23:0]), first[5], first[6], first[7], first[8], first[9],
                                modulus, 10.0 * $log10(error_power / 8388608.0 + 1.0e-12),
@@ -560,7 +551,7 @@ task automatic periphery_irq_test();
   bit seen;
   int unsigned m = $urandom_range(1);
 
-  periphery_progress("interrupt sources without a session");
+  progress("interrupt sources without a session");
   modem_setup();
   reset_both(10);
   periphery_quiet_start(m, MODE_SCRUB);
@@ -611,7 +602,7 @@ task automatic periphery_irq_test();
 
   // The other six need a session
   if (arg("session", 0)) begin
-    periphery_progress("interrupt sources of a session");
+    progress("interrupt sources of a session");
     setup[1].rx_supply = 2;
     setup[0].auto_rehail = 1'b1;
     bring_up();
@@ -674,7 +665,7 @@ task automatic periphery_parity_test();
   int unsigned rounds = arg("rounds", 8);
   bit session = arg("session", 0);
 
-  periphery_progress($sformatf("parity upsets, %s", session ? "in a session" : "no session"));
+  progress($sformatf("parity upsets, %s", session ? "in a session" : "no session"));
   modem_setup();
   cfg_resets(IS_SMALL, resets);
   if (session) begin
@@ -767,7 +758,7 @@ task automatic periphery_parity_test();
         if (value !== written) fail($sformatf("%s: live copy of 0x%03h reads 0x%08h after the shadow was written with 0x%08h", modem_name[m], addr, value, written));
       end
     end
-    periphery_progress($sformatf("%s: %s upset of 0x%03h bit %0d handled", modem_name[m],
+    progress($sformatf("%s: %s upset of 0x%03h bit %0d handled", modem_name[m],
                                  kind == 0 ? "live value" : kind == 1 ? "shadow value" : kind == 2 ? "live parity" : "shadow parity",
                                  addr, bit_index));
   end
@@ -806,7 +797,7 @@ task automatic periphery_parity_test();
       regs[0].rd(16'(live(addr)), value);
     end while (value !== shadow_value && cycle - start < 4_000_000);
     if (value !== shadow_value) fail("A: the pending value was not applied at the next frame boundary");
-    else periphery_progress($sformatf("A: pending write applied %0d clocks after the frame was queued", cycle - start));
+    else progress($sformatf("A: pending write applied %0d clocks after the frame was queued", cycle - start));
     wait_idle(arg("phase_limit", 20_000_000));
     traffic = 1'b0;
     halt_hosts();
@@ -834,11 +825,11 @@ task automatic periphery_scrub_test();
   bit seen;
   int unsigned m = 0;
 
-  periphery_progress("frame store scrub with frames queued and the link off");
+  progress("frame store scrub with frames queued and the link off");
   modem_setup();
   if (arg("random_macros", 0)) begin
     foreach (mg_macro_backdoor_pkg::macros[i]) mg_macro_backdoor_pkg::macros[i].randomize_contents();
-    periphery_progress("every macro filled with random data in reset");
+    progress("every macro filled with random data in reset");
   end
   reset_both(10);
   periphery_inventory(0);
@@ -895,7 +886,7 @@ task automatic periphery_scrub_test();
     fail($sformatf("scrub of a clean store counted %0d single and %0d double errors", sec_after - sec_before,
                    ded_after - ded_before));
   end
-  periphery_progress($sformatf("two scrub passes over a clean store: SEC %0d, DED %0d", sec_after, ded_after));
+  progress($sformatf("two scrub passes over a clean store: SEC %0d, DED %0d", sec_after, ded_after));
 
   // Single flips, one per word, corrected and written back
   sec_before = sec_after;
@@ -924,7 +915,7 @@ task automatic periphery_scrub_test();
   end
   regs[m].rd(IRQ_STATUS, mark);
   if (mark & IRQ_DOUBLE_ERROR) fail("double_error raised by single flips");
-  periphery_progress($sformatf("%0d single flips corrected and written back, SEC %0d", upsets.size(), sec_after));
+  progress($sformatf("%0d single flips corrected and written back, SEC %0d", upsets.size(), sec_after));
 
   // Double error in a queued SEQ frame: fetched again from host memory
   begin
@@ -946,7 +937,7 @@ task automatic periphery_scrub_test();
       if (k != target && periphery_reads_at(m, addresses[k], upset.cycle) != 0) fail($sformatf("frame %0d read again", k));
     end
     if (upset.macro.peek(addr) !== upset.original) fail("word with the double error not restored by fetching again");
-    periphery_progress("double error in a queued SEQ frame: fetched again and restored");
+    progress("double error in a queued SEQ frame: fetched again and restored");
   end
 
   // Double error in a queued EXP frame: reported once, never fetched again
@@ -963,7 +954,7 @@ task automatic periphery_scrub_test();
     periphery_counter(m, CNT_DED, ded_after);
     if (ded_after != ded_before + 1) fail($sformatf("DED moved by %0d on one double error in an EXP frame", ded_after - ded_before));
     if (periphery_reads_at(m, addresses[target], upset.cycle) != 0) fail("EXP frame with a double error fetched again");
-    periphery_progress("double error in a queued EXP frame: reported once and not fetched again");
+    progress("double error in a queued EXP frame: reported once and not fetched again");
   end
   periphery_record(store, 1'b0);
 
@@ -1001,7 +992,7 @@ task automatic periphery_scrub_test();
       periphery_counter(k, CNT_BLK_UNCORRECTABLE, bad_start[k]);
       periphery_record(decoder[k], 1'b1);
     end
-    periphery_progress($sformatf("decoder codeword buffers: %0d macros each, hailing on", decoder[0].size()));
+    progress($sformatf("decoder codeword buffers: %0d macros each, hailing on", decoder[0].size()));
     for (int k = 0; k < 2; k++) begin
       regs[k].wr(CFG_MODE, setup[k].mode());
       regs[k].wr(CMD, CMD_CONNECT);
@@ -1115,7 +1106,7 @@ task automatic periphery_scrub_test();
       periphery_counter(k, CNT_SEC, sec_end[k]);
       periphery_counter(k, CNT_DED, ded_end[k]);
       periphery_counter(k, CNT_BLK_UNCORRECTABLE, bad_end[k]);
-      periphery_progress($sformatf("%s: %0d decoder codeword flips, %0d read before being overwritten, SEC %0d, %0d uncorrectable blocks meanwhile",
+      progress($sformatf("%s: %0d decoder codeword flips, %0d read before being overwritten, SEC %0d, %0d uncorrectable blocks meanwhile",
                                    modem_name[k], made[k], read_after[k], sec_end[k], bad_end[k] - bad_start[k]));
       if (ded_end[k] != ded_start[k]) begin
         fail($sformatf("%s: single flips in codeword buffers moved DED by %0d", modem_name[k], ded_end[k] - ded_start[k]));
@@ -1140,7 +1131,7 @@ task automatic periphery_fetch_error_test();
   logic [31:0] value;
   bit seen;
 
-  periphery_progress("DMA fetch errors with the link off");
+  progress("DMA fetch errors with the link off");
   modem_setup();
   periphery_watch_reads = 1'b1;
 
@@ -1211,7 +1202,7 @@ task automatic periphery_fetch_error_test();
       end
       if (k < bad && earlier != 1) fail($sformatf("frame %0d ahead of the failed one read %0d times", k, earlier));
     end
-    periphery_progress($sformatf("%s: %s stopped it at the failed descriptor, enabling fetched it again", ring.name,
+    progress($sformatf("%s: %s stopped it at the failed descriptor, enabling fetched it again", ring.name,
                                  error == 1 ? "a payload read error" : error == 2 ? "a descriptor read error" :
                                  error == 3 ? "a descriptor not owned" : "a length over 2,040 bytes"));
   end
@@ -1289,7 +1280,7 @@ endtask
 
 // Each modem reset alone while its DMA fetches; the other carries on
 task automatic periphery_reset_ports_test();
-  periphery_progress("each modem reset alone with its DMA busy");
+  progress("each modem reset alone with its DMA busy");
   modem_setup();
   reset_both(10);
   for (int m = 0; m < 2; m++) begin
@@ -1320,7 +1311,7 @@ task automatic periphery_reset_ports_test();
     cover_reset_modem = m;
     cover_reset_busy = periphery_reads[m].size() > 0 && cycle - periphery_reads[m][$].cycle < 400;
     reset_cover.sample();
-    periphery_progress($sformatf("resetting %s", modem_name[m]));
+    progress($sformatf("resetting %s", modem_name[m]));
     periphery_reset_one(m);
     host[m].forget();
 
@@ -1347,7 +1338,7 @@ task automatic periphery_reset_ports_test();
                        host[m].seq_ring.frames[slot].length(), periphery_reads_at(m, host[m].seq_ring.buffers[slot], start)));
       end
     end
-    periphery_progress($sformatf("%s: reset alone, first access checked, %0d frames fetched again", modem_name[m], fetched));
+    progress($sformatf("%s: reset alone, first access checked, %0d frames fetched again", modem_name[m], fetched));
   end
   periphery_watch_reads = 1'b0;
   periphery_pass();
@@ -1376,7 +1367,7 @@ task automatic periphery_reset_each_test();
       @(posedge clk);
       if (!traffic) return;
     end
-    periphery_progress($sformatf("resetting %s with %0d frames open", modem_name[victim], board.open_count()));
+    progress($sformatf("resetting %s with %0d frames open", modem_name[victim], board.open_count()));
     host[victim].halt();
     cover_reset_modem = victim;
     cover_reset_busy = 1'b1;
@@ -1393,7 +1384,7 @@ task automatic periphery_reset_each_test();
       @(posedge clk);
       if (cycle - start > arg("session_limit", 40_000_000)) stall("no new session after the reset");
     end
-    periphery_progress($sformatf("new session %0d clocks after the reset of %s", cycle - start, modem_name[victim]));
+    progress($sformatf("new session %0d clocks after the reset of %s", cycle - start, modem_name[victim]));
     wait_idle(arg("phase_limit", 100_000_000));
   end
   modem_finish(1'b0);
@@ -1410,7 +1401,7 @@ task automatic periphery_counters_test();
   setup[0].code_rate = arg("rate", RATE_1_2);
   setup[1].code_rate = setup[0].code_rate;
   bring_up();
-  periphery_progress("session up, clearing the counters");
+  progress("session up, clearing the counters");
 
   // Clear, then the frame rows read zero
   halt_hosts();
@@ -1454,7 +1445,7 @@ task automatic periphery_counters_test();
     for (int k = 21; k <= 23; k++) if (values[m][k] != 0) fail($sformatf("%s: %s %0d with no upset", modem_name[m], COUNTER_NAMES[k], values[m][k]));
     if (values[m][27] != 0) fail($sformatf("%s: Parity %0d with no upset", modem_name[m], values[m][27]));
   end
-  periphery_progress("counter rows match the scoreboard after the clean phase");
+  progress("counter rows match the scoreboard after the clean phase");
   start_hosts();
 
   // Dropouts: go-backs and retransmissions counted
@@ -1465,7 +1456,7 @@ endtask
 // Snapshot while one modem hails the other, no session needed
 task automatic periphery_snapshot_test();
   bit seen;
-  periphery_progress("snapshot while the caller hails");
+  progress("snapshot while the caller hails");
   modem_setup();
   reset_both(10);
   for (int m = 0; m < 2; m++) host[m].start();
@@ -1528,7 +1519,7 @@ task automatic periphery_shadow_apply_test();
   second_apply = cycle;
   symbols_per_frame = 16 * (96 + 1024) / 2 + (96 + 512) / 2;
   airtime = longint'(real'(symbols_per_frame) * real'(CLK_HZ) * real'(session_div) / real'(SYM_RATE_MAX_HZ));
-  periphery_progress($sformatf("A: applied at %0d and %0d, one frame takes %0d clocks", first_apply, second_apply, airtime));
+  progress($sformatf("A: applied at %0d and %0d, one frame takes %0d clocks", first_apply, second_apply, airtime));
   if (value !== gain + 16) fail("A: second write never applied");
   else if (second_apply - first_apply < airtime) fail($sformatf("A: write applied %0d clocks after the previous boundary, inside a frame of %0d clocks", second_apply - first_apply, airtime));
   regs[0].wr(CFG_TX1, gain);
@@ -1589,7 +1580,7 @@ task automatic periphery_errors_test();
     if (ded_after[m] != ded_before[m]) fail($sformatf("%s: single flips counted as double errors", modem_name[m]));
   end
   if (sec_after[0] + sec_after[1] - sec_before[0] - sec_before[1] > flips) fail("SEC counted more single errors than were made");
-  periphery_progress($sformatf("%0d single flips under traffic, SEC moved by %0d", flips, sec_after[0] + sec_after[1] - sec_before[0] - sec_before[1]));
+  progress($sformatf("%0d single flips under traffic, SEC moved by %0d", flips, sec_after[0] + sec_after[1] - sec_before[0] - sec_before[1]));
 
   // Double error in a frame B has received and not yet delivered
   begin
@@ -1625,7 +1616,7 @@ task automatic periphery_errors_test();
     wait_idle(arg("phase_limit", 100_000_000));
     periphery_counter(1, CNT_DED, ded_after[1]);
     if (ded_after[1] != ded_before[1] + 1) fail($sformatf("B: DED moved by %0d on one double error", ded_after[1] - ded_before[1]));
-    periphery_progress("double error in a received frame: dropped, counted and sent again");
+    progress("double error in a received frame: dropped, counted and sent again");
   end
 
   // Double error in a held SEQ frame of A, acknowledgments cut
@@ -1658,7 +1649,7 @@ task automatic periphery_errors_test();
     periphery_counter(0, CNT_DED, ded_after[0]);
     if (ded_after[0] == ded_before[0]) fail("A: no double error counted in the held frame");
     if (target.delivered != 1) fail($sformatf("%s delivered %0d times", target.describe(), target.delivered));
-    periphery_progress("double error in a held SEQ frame: fetched again and delivered once");
+    progress("double error in a held SEQ frame: fetched again and delivered once");
   end
 
   // Double error in a queued EXP frame behind a maximum SEQ frame
@@ -1691,7 +1682,7 @@ task automatic periphery_errors_test();
     wait_idle(arg("phase_limit", 100_000_000));
     if (target.status != TXS_DROPPED) fail($sformatf("%s completed with status %0d, expected dropped", target.describe(), target.status));
     if (target.delivered != 0) fail($sformatf("%s delivered after a double error", target.describe()));
-    periphery_progress("double error in a queued EXP frame: dropped and reported");
+    progress("double error in a queued EXP frame: dropped and reported");
   end
   modem_finish(1'b0);
 endtask
@@ -1712,7 +1703,7 @@ task automatic periphery_voted_test();
       periphery_pass();
     end
   end
-  periphery_progress($sformatf("%0d and %0d voted registers in mg_arq and mg_mac of A", units[0][0].size(), units[0][1].size()));
+  progress($sformatf("%0d and %0d voted registers in mg_arq and mg_mac of A", units[0][0].size(), units[0][1].size()));
   if (session) begin
     bring_up();
     counters_exact = 1'b0;
@@ -1738,7 +1729,7 @@ task automatic periphery_voted_test();
       fail($sformatf("%s: copy %0d of %s not repaired one clock after its upset", modem_name[m], copy, register.path));
     end
   end
-  periphery_progress($sformatf("%0d upsets outvoted and repaired", upsets));
+  progress($sformatf("%0d upsets outvoted and repaired", upsets));
   if (session) begin
     wait_idle(arg("phase_limit", 100_000_000));
     if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended under voted-register upsets");
@@ -1786,7 +1777,7 @@ task automatic periphery_adapt_test();
     int unsigned code = int'(4.0 * (level + 8.0));
     longint unsigned start = cycle;
     logic [31:0] entry[2] = rate;
-    periphery_progress($sformatf("phase %0d: Es/N0 %0.1f dB both ways (code %0d, up at %0d, down below %0d)", phase, level, code, up_code, down_code));
+    progress($sformatf("phase %0d: Es/N0 %0.1f dB both ways (code %0d, up at %0d, down below %0d)", phase, level, code, up_code, down_code));
     for (int m = 0; m < 2; m++) channel[m].set_noise(level, channel[m].power);
     queue_traffic(arg("frames", 16), arg("exp_frames", 2));
     while (cycle - start < arg("phase_clocks", 3_000_000)) begin
@@ -1863,7 +1854,7 @@ task automatic periphery_teardown_test();
   host[0].kick = 1'b1;
   repeat (arg("hold_clocks", 200_000)) @(posedge clk);
   ends_before = host[0].session_ends;
-  periphery_progress($sformatf("provoking a session end with cause %0d", cause));
+  progress($sformatf("provoking a session end with cause %0d", cause));
 
   case (cause)
     END_HOST: regs[0].wr(CMD, CMD_TEARDOWN);
@@ -1897,7 +1888,7 @@ task automatic periphery_teardown_test();
   end_cover.sample();
   if (value[2:0] != cause) fail($sformatf("A: END_CAUSE %0d, expected %0d", value[2:0], cause));
   periphery_record(store, 1'b0);
-  periphery_progress($sformatf("A ended its session with cause %0d after %0d clocks", value[2:0], cycle - start));
+  progress($sformatf("A ended its session with cause %0d after %0d clocks", value[2:0], cycle - start));
   if (cause == END_REFETCH_ERROR) begin
     regs[0].rd(SEQ_RING + RING_CTRL, value);
     if (value & RING_STOPPED) fail("A: SEQ ring stopped by a read error while fetching again");
@@ -1933,7 +1924,7 @@ endtask
 
 task automatic periphery_group(string name, output bit found);
   found = 1'b1;
-  periphery_progress($sformatf("test %s", name));
+  progress($sformatf("test %s", name));
   case (name)
     "irq": periphery_irq_test();
     "parity": periphery_parity_test();

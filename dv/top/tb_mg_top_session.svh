@@ -1,21 +1,5 @@
 // Session bring-up tests
 
-// Progress line with simulated clocks and wall time. The shell keeps the start
-// time in a file named after the simulator's process, so parallel runs do not
-// share it.
-task automatic progress(string message);
-  int code;
-  $write("[%0d] %s (%0.1f us simulated, wall ", cycle, message, real'(cycle) / real'(CLOCKS_PER_US));
-  $fflush();
-  code = $system({"f=/tmp/mg_top_wall.$PPID; [ -f $f ] || date +%s > $f; ",
-                  "printf '%d s)\\n' $(( $(date +%s) - $(cat $f) ))"});
-endtask
-
-task automatic progress_done();
-  int code;
-  code = $system("rm -f /tmp/mg_top_wall.$PPID");
-endtask
-
 // Events inside each modem, by clock
 longint unsigned mac_enter[2][16][$];
 longint unsigned rx_restarts[2][$];
@@ -155,7 +139,6 @@ task automatic accept_heard_test();
     progress($sformatf("longest acquisition at the hailing parameters: %0.0f symbols, lead-in %0d symbols",
                        worst, leadin));
   end
-  progress_done();
   modem_finish(1'b0);
 endtask
 
@@ -229,7 +212,6 @@ task automatic quiet_before_hail_test();
   end
   if (host[1].end_cause != 5) fail($sformatf("responder ended with cause %0d, expected 5", host[1].end_cause));
   if (host[0].end_cause != 1) fail($sformatf("caller ended with cause %0d, expected 1", host[0].end_cause));
-  progress_done();
   modem_finish(1'b0);
 endtask
 
@@ -282,7 +264,6 @@ task automatic hail_watchdog_test();
   if (burst_on[1].size() != 0) fail("the responder transmitted while off");
   progress($sformatf("%0d hail bursts, watchdog end %0.1f us after hailing began, off %0.1f us later",
                      hails, to_us(ending - hail_start), off > ending ? to_us(off - ending) : 0.0));
-  progress_done();
   host[0].halt();
   finish_test();
 endtask
@@ -355,7 +336,6 @@ task automatic recovery_test();
 
   wait_idle(arg("phase_limit", 100_000_000));
   progress("every frame delivered");
-  progress_done();
   modem_finish(1'b0);
 endtask
 

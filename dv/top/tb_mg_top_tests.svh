@@ -101,9 +101,11 @@ endtask
 `include "tb_mg_top_selftest.svh"
 `else
 `include "tb_mg_top_modem.svh"
-`include "tb_mg_top_session.svh"
 `include "tb_mg_top_e2e.svh"
+`ifndef MG_TOP_E2E_MODEL
+`include "tb_mg_top_session.svh"
 `include "tb_mg_top_periphery.svh"
+`endif
 `endif
 
 task automatic run_test(string name);
@@ -125,9 +127,11 @@ task automatic run_test(string name);
     default: begin
       bit found = 1'b0;
 `ifndef MG_TOP_SELFTEST
-      session_group(name, found);
-      if (!found) e2e_group(name, found);
+      e2e_group(name, found);
+`ifndef MG_TOP_E2E_MODEL
+      if (!found) session_group(name, found);
       if (!found) periphery_group(name, found);
+`endif
 `endif
       if (!found) $fatal(1, "no test %s", name);
     end

@@ -1,4 +1,5 @@
 +incdir+dv/top
+dv/phy/mg_wall_clock.c
 dv/phy/mg_channel.sv
 dv/link/mg_macro_backdoor.sv
 dv/top/mg_top_probe.sv
