@@ -98,6 +98,7 @@ module mg_cs_tx
   logic                            offered_q;
   mg_rate_e                        block_rate;
   logic          [      AIR_W-1:0] air_word_q;
+  logic                            hdr_beat_q;
   logic          [BLK_BEATS_W-1:0] beat_q;
   logic          [BLK_BEATS_W-1:0] block_beats;
   mg_blk_size_e                    block_size;
@@ -316,14 +317,15 @@ module mg_cs_tx
 
   assign tail_shift = {crc_offset_q, 3'b000};
 
-  // Build the beat for the current air word
+  // Build the beat for the current air word. The header beat has a flag of
+  // its own, so that the CRC input does not wait for a compare of air_word_q.
   always_comb begin
     data_beat       = '0;
     data_beat_ready = 1'b1;
     data_feed_word  = 1'b0;
     if (aborted_q) begin
       data_beat = '0;
-    end else if (air_word_q == '0) begin
+    end else if (hdr_beat_q) begin
       data_beat       = hdr_word;
       data_beat_ready = crc_ready;
       data_feed_word  = 1'b1;
@@ -373,7 +375,7 @@ module mg_cs_tx
   always_comb begin
     crc_start = 1'b0;
     crc_valid = 1'b0;
-    crc_data  = (air_word_q == '0) ? hdr_word : pf_data;
+    crc_data  = hdr_beat_q ? hdr_word : pf_data;
     crc_bytes = 4'd8;
     if (state_q == TX_DATA && !aborted_q) begin
       if (air_word_q == crc_word_q && crc_offset_q != '0 && !tail_fed_q) begin
@@ -393,7 +395,7 @@ module mg_cs_tx
   assign ctrl_crc_bytes = (ctrl_fed_q == 4'd7) ? 4'd4 : 4'd8;
 
   assign pf_pop = state_q == TX_DATA && !aborted_q
-      && ((air_word_q < crc_word_q && air_word_q != '0 && beat_fire)
+      && ((air_word_q < crc_word_q && !hdr_beat_q && beat_fire)
           || (air_word_q == crc_word_q && crc_offset_q != '0 && !tail_fed_q && pf_valid && !pf_ded
               && crc_ready));
   assign pf_flush = state_q == TX_FLUSH;
@@ -441,6 +443,7 @@ module mg_cs_tx
       aborted_q          <= 1'b0;
       block_q            <= '0;
       air_word_q         <= '0;
+      hdr_beat_q         <= 1'b1;
       beat_q             <= '0;
       pf_next_q          <= '0;
       tail_fed_q         <= 1'b0;
@@ -493,6 +496,7 @@ module mg_cs_tx
             frame_q    <= frame_req_i;
             block_q    <= '0;
             air_word_q <= '0;
+            hdr_beat_q <= 1'b1;
             pf_next_q  <= AIR_W'(1);
             tail_fed_q <= 1'b0;
             aborted_q  <= 1'b0;
@@ -547,7 +551,7 @@ module mg_cs_tx
 
         // One block of the frame
         TX_DATA: begin
-          if (!aborted_q && pf_valid && pf_ded && air_word_q != '0 && air_word_q <= crc_word_q) begin
+          if (!aborted_q && pf_valid && pf_ded && !hdr_beat_q && air_word_q <= crc_word_q) begin
             aborted_q <= 1'b1;
           end
           if (air_word_q == crc_word_q && crc_offset_q != '0 && !tail_fed_q && pf_valid && !pf_ded
@@ -558,6 +562,7 @@ module mg_cs_tx
           if (beat_fire) begin
             beat_q     <= beat_q + 1'b1;
             air_word_q <= air_word_q + 1'b1;
+            hdr_beat_q <= 1'b0;
             if (txb_o.last) begin
               block_q <= block_q + 1'b1;
               state_q <= (last_block || aborted_q) ? TX_END : TX_IDLE;
@@ -599,6 +604,7 @@ module mg_cs_tx
 
   `MG_ASSERT(txb_stable, txb_valid_o && !txb_ready_i |=> txb_valid_o && $stable(txb_o), clk_i,
              rst_ni)
+  `MG_ASSERT(hdr_beat_known, hdr_beat_q == (air_word_q == '0), clk_i, rst_ni)
   `MG_ASSERT(layout_current, state_q == TX_DATA || mem_req_valid_o |-> $stable(frame_q), clk_i,
              rst_ni)
   `MG_ASSERT(prefetch_bound, pf_count_q + pf_pending_q <= PF_W'(PREFETCH), clk_i, rst_ni)
