@@ -56,7 +56,6 @@ module mg_trk_carrier
   logic signed [INC_W-1:0] inc_q;
   logic signed [INC_W:0] freq_sum;
   logic signed [PHASE_W-1:0] freq_prop_q;
-  logic signed [PHASE_W-1:0] phase_prop_q;
   logic signed [PHASE_W-1:0] dev_q;
   logic signed [PHASE_W-1:0] freq_old_q;
   logic signed [PHASE_W-1:0] correction_q;
@@ -122,9 +121,8 @@ module mg_trk_carrier
       end
     end
     if (pipe_q[0]) begin
-      freq_prop_q  <= freq_q + prop_q;
-      phase_prop_q <= phase_q + prop_q;
-      freq_old_q   <= freq_q;
+      freq_prop_q <= freq_q + prop_q;
+      freq_old_q  <= freq_q;
     end
   end
 
@@ -251,10 +249,27 @@ module mg_trk_carrier
   assign half_step = bpsk_i ? (PHASE_W'(1) <<< 30) : (PHASE_W'(1) <<< 29);
   assign slip = pipe_q[2] && lock_o && (dev_q > half_step || dev_q < -half_step);
 
-  // Deviation of theta(k+1) from r + f, and the correction of r
+  // Deviation of theta(k+1) from r + f, and the correction of r. The
+  // deviation is formed from theta + p - r in two halves, the low one beside
+  // theta + p and the high one a clock later.
+  localparam int unsigned DEV_LO_W = PHASE_W / 2;
+  logic [DEV_LO_W-1:0] dev_low_q;
+  logic signed [1:0] dev_carry_q;
+
   always_ff @(posedge clk_i) begin
+    if (pipe_q[0]) begin
+      logic signed [DEV_LO_W+1:0] low_sum;
+      low_sum = $signed((DEV_LO_W + 2)'(phase_q[DEV_LO_W-1:0])) + $signed(
+          (DEV_LO_W + 2)'(prop_q[DEV_LO_W-1:0])) - $signed((DEV_LO_W + 2)'(ref_q[DEV_LO_W-1:0]));
+      dev_low_q   <= low_sum[DEV_LO_W-1:0];
+      dev_carry_q <= low_sum[DEV_LO_W+1:DEV_LO_W];
+    end
     if (pipe_q[1]) begin
-      dev_q <= phase_prop_q - ref_q;
+      dev_q <= {
+        phase_q[PHASE_W-1:DEV_LO_W] + prop_q[PHASE_W-1:DEV_LO_W] - ref_q[PHASE_W-1:DEV_LO_W]
+            + (PHASE_W - DEV_LO_W)'(dev_carry_q),
+        dev_low_q
+      };
     end
     if (pipe_q[2]) begin
       track_q <= lock_o;
