@@ -23,7 +23,7 @@ First review
      - One lost SEQ frame with about 30 frames in flight makes every later frame a gap. Each gap sends a flagged PLCW, the sender goes back about 30 times and the retransmission limit ends the session.
      - serious
      - Retransmit flag set once per gap episode and repeated only on the PLCW timer. The sender acts once per resume point, and one go-back is one retransmission.
-     - ``make model`` (session model); ``arq_unit`` and ``link_arq``, one lost frame with many in flight
+     - ``make model`` (session model); ``arq_unit`` and ``link_arq``, one lost frame with many in flight; ``top_large_e2e_one_loss`` at the top level (known failing until a session comes up)
    * - DR-2
      - Without a lead-in the first block of every burst is lost while the receiver acquires, so a one-block hail reply or turn pass is never heard.
      - serious
@@ -57,8 +57,8 @@ First review
    * - DR-8
      - A posterior memory in single-port macros needs a load pass and too many accesses, so 30 iterations miss the two-buffer deadline.
      - serious
-     - Posterior and check-message memories are banked register arrays, and the first iteration reads the codeword buffer. Deadline restated as 6,759 clocks.
-     - ``ldd_unit_budget``, ``ldpc_ldd_throughput`` (rate 1/2 K' = 1024 at 30 iterations, then uncoded K' = 512 at 25 Msym/s timing, no drop) and ``ldd_unit_cycles`` (clocks per rate and size class)
+     - Posterior and check-message memories are banked register arrays, and the first iteration reads the codeword buffer. Deadline restated as 6,759 clocks. The two codeword buffers share one single-port array, where a column write holds a codeword read for one clock.
+     - ``ldd_unit_budget``, ``ldpc_ldd_throughput`` (rate 1/2 K' = 1024 at 30 iterations, then uncoded K' = 512 at 25 Msym/s timing, no drop), ``ldd_unit_cycles`` (clocks per rate and size class) and ``ldd_unit_port_share`` (column writes at one LLR per clock during codeword reads)
    * - DR-9
      - A FER of 1e-2 through two full modems needs hours per point.
      - serious
@@ -73,7 +73,7 @@ First review
      - The reference scenario could exceed the half-hour set, and differentially coherent detection at 12 dB would lose most uncoded frames.
      - serious
      - SNR is Es/N0 at the receiver input. Detection is coherent with differential decoding, and the scenario runs at 25 Msym/s as parallel jobs.
-     - reference scenario run (not built yet, see the known-issues list)
+     - ``make scenario`` (``top_large_scenario_uncoded`` and ``top_large_scenario_rate45``), known failing until a session comes up
    * - DR-12
      - After renegotiation from 25 to 1 Msym/s one frame lasts longer than the sender timeout, so every frame is resent until the limit.
      - serious

@@ -5,7 +5,9 @@
 module mg_arq_rx
   import mg_pkg::*;
   import mg_arq_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_BITS = SEQ_W
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            us_tick_i,
@@ -41,8 +43,8 @@ module mg_arq_rx
     input  logic                            moved_valid_i,
     input  mg_buf_id_t                      moved_buf_i,
     // status
-    output mg_seq_t                         vr_o,
-    output mg_seq_t                         nr_o,
+    output logic             [SEQ_BITS-1:0] vr_o,
+    output logic             [SEQ_BITS-1:0] nr_o,
     output logic                            evt_seq_rx_ok_o,
     output logic                            evt_seq_rx_gap_o,
     output logic                            evt_seq_rx_rep_o,
@@ -53,6 +55,14 @@ module mg_arq_rx
   localparam int unsigned EXP_PTR_W = $clog2(RX_EXP_SLOTS);
   localparam int unsigned EXP_CNT_W = $clog2(RX_EXP_SLOTS + 1);
   localparam int unsigned SLOT_W = $clog2(NUM_BUFS);
+  localparam int unsigned HALF = 1 << (SEQ_BITS - 1);
+
+  typedef logic [SEQ_BITS-1:0] seq_t;
+
+  // sequence distance b - a modulo the sequence space
+  function automatic seq_t seq_diff(seq_t b, seq_t a);
+    return b - a;
+  endfunction
 
   typedef enum logic [1:0] {
     DLV_IDLE    = 2'd0,
@@ -62,8 +72,8 @@ module mg_arq_rx
 
   // protocol state, voted
   typedef struct packed {
-    mg_seq_t              vr;
-    mg_seq_t              nr;
+    seq_t                 vr;
+    seq_t                 nr;
     logic                 gap_open;
     logic                 flag;
     logic                 request;
@@ -86,15 +96,23 @@ module mg_arq_rx
   logic state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rx_entry_t rx_table_q[RX_SLOTS];
-  // Sized to a power of two so that every index is in range
-  exp_entry_t exp_table_q[1<<EXP_PTR_W];
+  // frame tables, voted like the protocol state
+  rx_entry_t [RX_SLOTS-1:0] rx_table_q;
+  rx_entry_t [RX_SLOTS-1:0] rx_table_d;
+  exp_entry_t [RX_EXP_SLOTS-1:0] exp_table_q;
+  exp_entry_t [RX_EXP_SLOTS-1:0] exp_table_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rx_table_mismatch;
+  logic exp_table_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic record_take;
   logic answer;
   logic rewind;
-  mg_seq_t rewind_to;
-  mg_seq_t count;
+  seq_t rewind_to;
+  seq_t count;
+  logic [RX_SLOT_W:0] queued;
+  logic [RX_SLOT_W-1:0] bad_offset;
   logic [RX_SLOTS-1:0] held;
   logic [RX_SLOTS-1:0][RX_SLOT_W-1:0] offset;
   logic [RX_SLOTS-1:0] rel_rx;
@@ -102,11 +120,11 @@ module mg_arq_rx
   logic rel_dlv;
   logic [RX_SLOT_W-1:0] rewind_offset;
   logic [RX_SLOTS-1:0] match;
-  mg_seq_t bad_seq;
+  seq_t bad_seq;
   logic [RX_SLOTS-1:0] drop_slot;
   logic head_busy;
   logic accept;
-  mg_seq_t ahead;
+  seq_t ahead;
   logic set_flag;
   logic set_request;
   logic capture;
@@ -119,7 +137,7 @@ module mg_arq_rx
 
   // The table uses the low bits of the sequence number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RX_SLOT_W-1:0] rx_slot(mg_seq_t s);
+  function automatic logic [RX_SLOT_W-1:0] rx_slot(seq_t s);
     return s[RX_SLOT_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -142,6 +160,10 @@ module mg_arq_rx
 
   assign ending = session_end_i || session_reset_i;
   assign count = seq_diff(state_q.vr, state_q.nr);
+
+  // The queue never holds more than its slots, so the low bits of V(R) and
+  // N(R) give its length with a short subtraction
+  assign queued = state_q.vr[RX_SLOT_W:0] - state_q.nr[RX_SLOT_W:0];
   assign exp_tail = wrap(32'(state_q.exp_head) + 32'(state_q.exp_count));
   assign plcw_period = (plcw_timer_us_i == '0) ? TIMER_W'(1) : plcw_timer_us_i;
 
@@ -151,12 +173,16 @@ module mg_arq_rx
   // Match a double error in every held slot but the head being delivered
   always_comb begin
     bad_seq = '0;
+    bad_offset = '0;
     for (int k = 0; k < RX_SLOTS; k++) begin
       offset[k] = RX_SLOT_W'(k) - state_q.nr[RX_SLOT_W-1:0];
-      held[k] = mg_seq_t'(offset[k]) < count;
+      held[k] = {1'b0, offset[k]} < queued;
       match[k] = held[k] && ded_valid_i && rx_table_q[k].buf_id == ded_buf_i
               && !(offset[k] == '0 && head_busy);
-      if (match[k]) bad_seq = bad_seq | slot_seq(RX_SLOT_W'(k));
+      if (match[k]) begin
+        bad_seq = bad_seq | slot_seq(RX_SLOT_W'(k));
+        bad_offset = bad_offset | offset[k];
+      end
     end
   end
 
@@ -168,7 +194,7 @@ module mg_arq_rx
 
   assign answer = rx_delivered_valid_i && state_q.dlv == DLV_HANDED;
   assign record_take = rx_frame_valid_i && rx_frame_ready_o;
-  assign ahead = seq_diff(rx_frame_i.seq, state_q.vr);
+  assign ahead = seq_diff(seq_t'(rx_frame_i.seq), state_q.vr);
   assign capture = state_q.request && !state_q.offer && active_i && !ending;
   assign exp_head_moved = exp_table_q[state_q.exp_head].bad || exp_table_q[state_q.exp_head].moved;
   assign seq_head_moved = rx_table_q[rx_slot(state_q.nr)].moved;
@@ -204,6 +230,7 @@ module mg_arq_rx
         end else begin
           rewind = 1'b1;
           rewind_to = state_q.nr;
+          rewind_offset = '0;
         end
       end
     end
@@ -212,11 +239,11 @@ module mg_arq_rx
     if (match != '0 && !rewind) begin
       rewind = 1'b1;
       rewind_to = bad_seq;
+      rewind_offset = bad_offset;
     end
 
     // Drop the bad frame and every later accepted one, and free them
     if (rewind) begin
-      rewind_offset = rewind_to[RX_SLOT_W-1:0] - state_q.nr[RX_SLOT_W-1:0];
       for (int k = 0; k < RX_SLOTS; k++) begin
         if (held[k] && offset[k] >= rewind_offset) drop_slot[k] = 1'b1;
       end
@@ -247,7 +274,7 @@ module mg_arq_rx
           state_d.gap_open = 1'b0;
           set_request = 1'b1;
         end
-      end else if (ahead < 8'd128) begin
+      end else if (ahead < seq_t'(HALF)) begin
         xfer_op_o = XOP_DROP;
         evt_seq_rx_gap_o = 1'b1;
         if (!state_q.gap_open && !rewind) begin
@@ -288,7 +315,7 @@ module mg_arq_rx
         state_d.dlv_item = '{
             buf_id: rx_table_q[rx_slot(state_q.nr)].buf_id,
             ftype: FRAME_SEQ,
-            seq: state_q.nr,
+            seq: mg_seq_t'(state_q.nr),
             len: rx_table_q[rx_slot(state_q.nr)].len
         };
       end
@@ -312,7 +339,12 @@ module mg_arq_rx
     if (capture) begin
       state_d.offer = 1'b1;
       state_d.word = {
-        CW_PLCW, session_i, state_q.nr, state_q.vr, state_q.flag, esn0_report(esn0_i)
+        CW_PLCW,
+        session_i,
+        mg_seq_t'(state_q.nr),
+        mg_seq_t'(state_q.vr),
+        state_q.flag,
+        esn0_report(esn0_i)
       };
       state_d.request = 1'b0;
       state_d.flag = 1'b0;
@@ -346,9 +378,9 @@ module mg_arq_rx
   end
 
   // Sequence number of the frame a slot holds, taken from N(R) without an adder
-  function automatic mg_seq_t slot_seq(logic [RX_SLOT_W-1:0] slot);
-    if (slot < state_q.nr[RX_SLOT_W-1:0]) return {state_q.nr[7:RX_SLOT_W] + 1'b1, slot};
-    return {state_q.nr[7:RX_SLOT_W], slot};
+  function automatic seq_t slot_seq(logic [RX_SLOT_W-1:0] slot);
+    if (slot < state_q.nr[RX_SLOT_W-1:0]) return {state_q.nr[SEQ_BITS-1:RX_SLOT_W] + 1'b1, slot};
+    return {state_q.nr[SEQ_BITS-1:RX_SLOT_W], slot};
   endfunction
 
   localparam logic [6:0] ESN0_REPORT_MAX = 7'd127;
@@ -370,6 +402,21 @@ module mg_arq_rx
 
   // Register the buffers to free with their numbers, and decode them into the
   // release mask one clock later, so the rewind search ends at a register
+  typedef struct packed {
+    logic [RX_SLOTS-1:0]                   rx;
+    logic [RX_SLOTS-1:0][BUF_ID_W-1:0]     rx_buf;
+    logic [RX_EXP_SLOTS-1:0]               exp;
+    logic [RX_EXP_SLOTS-1:0][BUF_ID_W-1:0] exp_buf;
+    logic                                  dlv;
+    mg_buf_id_t                            dlv_buf;
+  } release_t;
+
+  release_t release_q;
+  release_t release_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic release_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [RX_SLOTS-1:0] rel_rx_q;
   logic [RX_SLOTS-1:0][BUF_ID_W-1:0] rel_rx_buf_q;
   logic [RX_EXP_SLOTS-1:0] rel_exp_q;
@@ -377,23 +424,32 @@ module mg_arq_rx
   logic rel_dlv_q;
   mg_buf_id_t rel_dlv_buf_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_rx_q      <= '0;
-      rel_rx_buf_q  <= '0;
-      rel_exp_q     <= '0;
-      rel_exp_buf_q <= '0;
-      rel_dlv_q     <= 1'b0;
-      rel_dlv_buf_q <= '0;
-    end else begin
-      rel_rx_q      <= rel_rx;
-      rel_exp_q     <= rel_exp;
-      rel_dlv_q     <= rel_dlv;
-      rel_dlv_buf_q <= state_q.dlv_item.buf_id;
-      for (int k = 0; k < RX_SLOTS; k++) rel_rx_buf_q[k] <= rx_table_q[k].buf_id;
-      for (int e = 0; e < RX_EXP_SLOTS; e++) rel_exp_buf_q[e] <= exp_table_q[e].buf_id;
-    end
+  always_comb begin
+    release_d.rx = rel_rx;
+    release_d.exp = rel_exp;
+    release_d.dlv = rel_dlv;
+    release_d.dlv_buf = state_q.dlv_item.buf_id;
+    for (int k = 0; k < RX_SLOTS; k++) release_d.rx_buf[k] = rx_table_q[k].buf_id;
+    for (int e = 0; e < RX_EXP_SLOTS; e++) release_d.exp_buf[e] = exp_table_q[e].buf_id;
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(release_t))
+  ) u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (release_d),
+      .q_o       (release_q),
+      .mismatch_o(release_mismatch)
+  );
+
+  assign rel_rx_q = release_q.rx;
+  assign rel_rx_buf_q = release_q.rx_buf;
+  assign rel_exp_q = release_q.exp;
+  assign rel_exp_buf_q = release_q.exp_buf;
+  assign rel_dlv_q = release_q.dlv;
+  assign rel_dlv_buf_q = release_q.dlv_buf;
 
   always_comb begin
     release_o = '0;
@@ -407,40 +463,63 @@ module mg_arq_rx
   end
 
   // Tables of frames waiting for delivery. A frame is marked moved when the
-  // frame store answers its move to OWN_RX_DELIVERY.
-  always_ff @(posedge clk_i) begin
+  // frame store answers its move to OWN_RX_DELIVERY. The mark is set in any
+  // slot that names the buffer, held or not, to keep N(R) off this path. A
+  // slot that is not held is written afresh when it takes a frame.
+  always_comb begin
+    rx_table_d = rx_table_q;
     for (int k = 0; k < RX_SLOTS; k++) begin
-      if (moved_valid_i && held[k] && rx_table_q[k].buf_id == moved_buf_i)
-        rx_table_q[k].moved <= 1'b1;
+      if (moved_valid_i && rx_table_q[k].buf_id == moved_buf_i) begin
+        rx_table_d[k].moved = 1'b1;
+      end
     end
     if (accept) begin
-      rx_table_q[rx_slot(state_q.vr)] <=
-          '{buf_id: rx_frame_i.buf_id, len: rx_frame_i.len, moved: 1'b0};
+      rx_table_d[rx_slot(state_q.vr)] = '{buf_id: rx_frame_i.buf_id, len: rx_frame_i.len,
+                                          moved: 1'b0};
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < (1 << EXP_PTR_W); e++) exp_table_q[e] <= '0;
-    end else begin
-      for (int e = 0; e < RX_EXP_SLOTS; e++) begin
-        if (ded_valid_i && exp_held[e] && exp_table_q[e].buf_id == ded_buf_i) begin
-          exp_table_q[e].bad <= 1'b1;
-        end
-        if (moved_valid_i && exp_held[e] && exp_table_q[e].buf_id == moved_buf_i) begin
-          exp_table_q[e].moved <= 1'b1;
-        end
+  mg_tmr_reg #(
+      .WIDTH($bits(rx_table_q))
+  ) u_rx_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (rx_table_d),
+      .q_o       (rx_table_q),
+      .mismatch_o(rx_table_mismatch)
+  );
+
+  always_comb begin
+    exp_table_d = exp_table_q;
+    for (int e = 0; e < RX_EXP_SLOTS; e++) begin
+      if (ded_valid_i && exp_held[e] && exp_table_q[e].buf_id == ded_buf_i) begin
+        exp_table_d[e].bad = 1'b1;
       end
-      if (record_take && xfer_op_o == XOP_ACCEPT && rx_frame_i.ftype == FRAME_EXP) begin
-        exp_table_q[exp_tail] <= '{
-            buf_id: rx_frame_i.buf_id,
-            len: rx_frame_i.len,
-            moved: 1'b0,
-            bad: 1'b0
-        };
+      if (moved_valid_i && exp_held[e] && exp_table_q[e].buf_id == moved_buf_i) begin
+        exp_table_d[e].moved = 1'b1;
       end
     end
+    if (record_take && xfer_op_o == XOP_ACCEPT && rx_frame_i.ftype == FRAME_EXP) begin
+      exp_table_d[exp_tail] = '{
+          buf_id: rx_frame_i.buf_id,
+          len: rx_frame_i.len,
+          moved: 1'b0,
+          bad: 1'b0
+      };
+    end
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(exp_table_q))
+  ) u_exp_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (exp_table_d),
+      .q_o       (exp_table_q),
+      .mismatch_o(exp_table_mismatch)
+  );
 
   assign rx_frame_ready_o = 1'b1;
   assign rxq_valid_o = state_q.dlv == DLV_OFFERED;
@@ -459,6 +538,8 @@ module mg_arq_rx
   `MG_ASSERT_NEVER(answer_other_buffer, answer && rx_delivered_i.buf_id != state_q.dlv_item.buf_id,
                    clk_i, rst_ni)
   `MG_ASSERT(queue_bound, 32'(count) <= BUFS_RX, clk_i, rst_ni)
+  `MG_ASSERT_INIT(slots_in_sequence, RX_SLOT_W < SEQ_BITS && BUFS_RX <= RX_SLOTS)
+  `MG_ASSERT(queue_length, 32'(queued) == 32'(count), clk_i, rst_ni)
   `MG_ASSERT_NEVER(accept_full, accept && 32'(count) >= RX_SLOTS, clk_i, rst_ni)
   `MG_ASSERT_NEVER(
       exp_full,
@@ -466,7 +547,8 @@ module mg_arq_rx
       clk_i, rst_ni)
   // A buffer sits in one slot at most, so the matches merge into bad_seq by OR
   `MG_ASSERT(one_bad_slot, $onehot0(match), clk_i, rst_ni)
-  `MG_ASSERT(ack_after_delivery, !head_busy || state_q.dlv_item.seq == state_q.nr, clk_i, rst_ni)
+  `MG_ASSERT(ack_after_delivery, !head_busy || seq_t'(state_q.dlv_item.seq) == state_q.nr, clk_i,
+             rst_ni)
   `MG_ASSERT(
       offer_moved,
       state_q.dlv == DLV_OFFERED && state_q.dlv_current |-> state_q.dlv_exp || seq_head_moved,
