@@ -573,8 +573,9 @@ module mg_acq
               blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
             end
             if (trk_freq_valid_i && !carry_timeout) begin
-              if (tracked > (NCO_W + 1)'(32'sh7fff_ffff)) freq_q <= 32'sh7fff_ffff;
-              else if (tracked < -(NCO_W + 1)'(33'sh8000_0000)) freq_q <= 32'sh8000_0000;
+              // Saturate where the two top bits of the sum differ
+              if (tracked[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
+              else if (tracked[NCO_W:NCO_W-1] == 2'b10) freq_q <= 32'sh8000_0000;
               else freq_q <= NCO_W'(tracked);
             end
           end
