@@ -40,16 +40,24 @@ Failing tests
 Timing
 ------
 
-``make synth`` misses the 2,083 ps clock on the full design by 132 ps in the
-large build and 41 ps in the small build (slow corner, layout estimate). The
-worst path in both runs the frame length of ``mg_cs``'s transmit half through
-the CRC byte selection into the CRC register; registering the frame's layout
-when the frame is taken should remove it. The named worst path moves between
-units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
-register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
-the clock (``make synth-unit U=<unit>``). Only ``mg_cs``, ``mg_buf`` and ``mg_ldd``
-have been placed and routed (large build). The equivalence check of routed netlists and the
-simulation of a synthesized netlist have not been run.
+``make synth`` meets the 2,083 ps clock on the full design at the slow corner
+by the layout estimate, with 41 ps to spare in the large build and 186 ps in
+the small build (``doc/timing.rst``). The latest path moves between units by
+up to about 100 ps when the RTL changes elsewhere, so a later change can miss
+the clock again without touching the named path. Two paths that came close
+in the runs lie in the decoder and were left unchanged:
+
+* ``u_ldd.u_front.s5_desc_q`` to ``u_ldd.u_front.pass_mag_o`` missed by 18 ps
+  in one small-build run of ``make synth``, before it passed at 186 ps with
+  no change to the decoder.
+* ``u_ldd.u_ctrl.pos_q`` to the chip enables of the codeword buffer macros is
+  the worst endpoint of the netlist timing in earlier runs (down to -703 ps
+  in the large build), a wide net that waits for its buffers. Only layout
+  shows whether it closes.
+
+Only ``mg_cs``, ``mg_buf`` and ``mg_ldd`` have been placed and routed (large
+build). The full design has not been laid out, and the equivalence check of
+routed netlists and the simulation of a synthesized netlist have not been run.
 
 Targets
 -------

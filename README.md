@@ -48,6 +48,7 @@ so the block has not yet carried a frame from host to host (see "Status").
 
 The chapters in `doc/` specify each unit, and `doc/interface.rst` specifies the
 ports and registers. `include/mg_regs.h` is the register header for software.
+`doc/timing.rst` gives the synthesis results and the worst paths of each build.
 
 ## Using the repository
 
@@ -79,7 +80,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm | marker lock within 1,500 symbols in 95% of 200 bursts | 11 of 200 (5.5%), not met | `make phy-long` (`phy_rx_acquisition`) |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
-| Full design, worst setup slack | 0 ps or more | large -132 ps, small -41 ps, not met | `make synth` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +41 ps, small +186 ps, met | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +140 and +192 ps, hold +22 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
 
@@ -93,7 +94,8 @@ burst at 3 dB (see the acquisition row).
 
 The two-modem tests hail and answer, but the caller does not hear the
 responder's accept, so no session forms and no end-to-end traffic has run.
-Acquisition at 3 dB and the timing of the full design miss their targets.
+Acquisition at 3 dB misses its target. The full design meets the clock in
+synthesis (`doc/timing.rst`).
 `doc/known_issues.rst` lists every failing test, unmet target and missing
 feature. `doc/design_review.rst` keeps the findings of the design review and
 the tests that cover them.
