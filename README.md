@@ -81,7 +81,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +41 ps, small +186 ps, met | `make synth` |
-| `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +140 and +192 ps, hold +22 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
+| `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
 
 The decoder cycle table for every rate and size class is in
