@@ -128,6 +128,17 @@ class mg_top_stream;
     return sent.size() - oldest_open;
   endfunction
 
+  // A frame that a sender reset lost is sent again as a copy, and the receiver
+  // delivers either one, so a delivery of the payload counts for the copy too
+  function bit delivered_before(int index);
+    for (int i = 0; i < index; i++) begin
+      if (sent[i].lost_by_reset && sent[i].delivered > 0 && sent[i].same_payload(sent[index].payload)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void final_check(bit allow_open);
     int unsigned exp_missing = 0;
     foreach (sent[i]) begin
@@ -135,7 +146,7 @@ class mg_top_stream;
       if (frame.status == -1 && !allow_open) begin
         fail($sformatf("%s: %s never completed", name, frame.describe()));
       end
-      if (!exp && frame.status == TXS_ACKED && frame.delivered == 0) begin
+      if (!exp && frame.status == TXS_ACKED && frame.delivered == 0 && !delivered_before(i)) begin
         fail($sformatf("%s: %s acknowledged but never delivered", name, frame.describe()));
       end
       if (exp && frame.status == TXS_SENT && frame.delivered == 0) exp_missing++;

@@ -5,6 +5,7 @@ int unsigned session_div;
 int unsigned leadin;
 real hail_clocks_per_symbol;
 bit counters_exact = 1'b1;
+bit counters_restarted = 1'b0;
 
 // Mean power of the shaped transmit signal per converter sample. A lone pulse
 // peaks at half the transmit gain, and the pulse has unit energy, so the mean
@@ -120,20 +121,22 @@ task automatic check_counters(bit expect_go_back);
       fail($sformatf("%s: Total Tx %0d is not EXP Tx + SEQ Tx + SEQ Re-Tx = %0d", modem_name[m],
                      values[m][3], sent));
     end
-    if (values[m][8] > values[p][3]) begin
+    // A reset clears one side's counters, so only the other side's own
+    // totals stay comparable
+    if (values[m][8] > values[p][3] && !counters_restarted) begin
       fail($sformatf("%s: Total Rx %0d above the peer's Total Tx %0d", modem_name[m], values[m][8],
                      values[p][3]));
     end
-    if (values[m][10] > values[p][9]) begin
+    if (values[m][10] > values[p][9] && !counters_restarted) begin
       fail($sformatf("%s: PLCW Rx %0d above the peer's PLCW Tx %0d", modem_name[m],
                      values[m][10], values[p][9]));
     end
-    if (values[m][5] + values[m][6] + values[m][7] > values[p][1] + values[p][2]) begin
+    if (values[m][5] + values[m][6] + values[m][7] > values[p][1] + values[p][2] && !counters_restarted) begin
       fail($sformatf("%s: %0d SEQ frames received in order, gap or repeat, peer sent %0d",
                      modem_name[m], values[m][5] + values[m][6] + values[m][7],
                      values[p][1] + values[p][2]));
     end
-    if (values[m][1] < seq_out.acked || values[m][1] > seq_out.sent.size()) begin
+    if (values[m][1] < seq_out.acked && !counters_restarted || values[m][1] > seq_out.sent.size()) begin
       fail($sformatf("%s: SEQ Tx %0d with %0d acknowledged of %0d posted", modem_name[m],
                      values[m][1], seq_out.acked, seq_out.sent.size()));
     end
@@ -292,6 +295,7 @@ task automatic reset_test();
   // Reset at a random point of the clock, with the DMA busy
   note($sformatf("resetting %s with %0d frames open", modem_name[victim], board.open_count()));
   host[victim].halt();
+  counters_restarted = 1'b1;
   ups_before = host[other].session_ups;
   repeat ($urandom_range(20)) #100ps;
   first_access(victim);
