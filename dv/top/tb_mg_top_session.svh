@@ -213,8 +213,9 @@ task automatic quiet_before_hail_test();
                      to_us(burst_on[0][i] - quiet_start)));
     end
   end
-  if (count_between(burst_on[0], 0, quiet_start) != count_between(burst_off[0], 0, quiet_start)) begin
-    fail("the caller was still transmitting when its silent time began");
+  // The last block's pad symbols and ramp may reach into the silent time
+  if (count_between(burst_on[0], 0, quiet_start) != count_between(burst_off[0], 0, quiet_start + 1000)) begin
+    fail("the caller was still transmitting 1,000 clocks into its silent time");
   end
   progress($sformatf("ended %0.1f us after the teardown command, silent for %0.1f us, hailing again",
                      to_us(quiet_start - ending), to_us(rehail - quiet_start)));

@@ -129,6 +129,7 @@ module mg_mac
   logic                                     word_sent;
   logic                                     word_on_air;
   logic                                     responder_pause;
+  logic                                     ending_send;
   logic          [                     1:0] blocks_after;
   logic                                     caller;
   logic          [                     3:0] rx_type;
@@ -624,6 +625,10 @@ module mg_mac
     end
     if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
 
+    // Hold no turn while off or silent before hailing. The parameters of an
+    // ended full-duplex session are still in use in the clock that leaves it.
+    if (state_d.state inside {MAC_OFF, MAC_QUIET}) state_d.turn = TURN_NONE;
+
     // A caller that switches holds the turn first on the new parameters, but
     // keeps silent before it hails
     if (restart && caller && state_d.state != MAC_QUIET) begin
@@ -708,15 +713,16 @@ module mg_mac
   assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
   // A responder stops transmitting at the end of the block that carries its
   // accept, and after the switch stays off until it hears the caller on the
-  // new parameters. The caller's receiver then restarts on silence and detects
+  // new parameters. An ending side stops at the end of the block that carries
+  // its teardown word. The caller's receiver then restarts on silence and detects
   // the responder's lead-in as the start of a burst. The enable falls while
   // that block is on air, because the transmitter samples it at boundaries.
   assign responder_pause = !caller && (state_q.switch_after_send && word_on_air
                                        || state_q.state == MAC_SWITCH && !state_q.heard);
+  assign ending_send = state_q.state == MAC_ENDING && !(fifo_empty && (word_sent || word_on_air));
   assign tx_enable_o = !responder_pause
-                       && (state_q.in_use.full_duplex ? in_session || state_q.state == MAC_ENDING
-                           : state_q.turn != TURN_NONE
-                             || state_q.state == MAC_ENDING && !(fifo_empty && word_sent));
+                       && (state_q.in_use.full_duplex ? in_session || ending_send
+                           : state_q.turn != TURN_NONE && state_q.state != MAC_ENDING || ending_send);
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
 
