@@ -287,14 +287,15 @@ Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection, or the blind timeout, then moves search
 straight to track with FR at E (which is G after a restart or a loss of
-lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor ``marker_lock_i`` is high 2,048
-symbols (two windows of the default lock detector) after this carried
-hand-off, the FLL starts in the pull
-state when the burst is detected at the end of a power block, and otherwise
-the search starts again at E. The carrier offset between two fixed modems
-changes little from burst to burst, so G is far closer than the FLL's
-estimate, whose bias on the idle blocks alone is about 0.011 Rs. A
-``leadin_symbols`` of 0 turns the carried hand-off off.
+lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor
+``marker_lock_i`` is high 2,048 symbols (two windows of the default lock
+detector) after this carried hand-off, the FLL starts in the pull state when
+the burst is detected at the end of a power block, and otherwise the search
+starts again at E. The carrier offset between two fixed modems changes
+little from burst to burst, so G is usually closer than a new FLL estimate.
+G lags the carrier loop, though, because ``mg_trk`` moves its frequency to
+the NCO by one quantum per 16 symbols at most. A ``leadin_symbols`` of 0
+turns the carried hand-off off.
 
 Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
 through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``

@@ -598,9 +598,8 @@ which must last at least the receiver's acquisition time, or the block after
 it is lost. After a switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
 hold two acquisition times at the session parameters. The receive chain
-falls well short of the acquisition target at present, because the frequency
-loop settles off the carrier on the spectral line of the idle blocks (see
-the known issues). The two-modem tests of the large build therefore program
+falls well short of the acquisition target at present, because its
+acquisition RTL still has its first design (see the known issues). The two-modem tests of the large build therefore program
 a lead-in of 5,000 symbols and a recovery time of 600 us at 25 Msym/s.
 ``make test T=top_large_accept_heard`` prints the symbols from the start of
 every burst at the hailing parameters to marker lock. Its longest was 751
@@ -673,7 +672,8 @@ Teardown
 
 A side that ends a session pulses ``session_end_o`` with the cause, sends a
 teardown word with its cause (cause 5 and 6 excepted) and keeps transmitting
-until the word has left, for at most one recovery time. A caller then hails again after the silent recovery
+until the word has left, for at most one recovery time, and stops at the end
+of the block that carries it. A caller then hails again after the silent recovery
 time when ``CFG_MODE`` bit 2 is set, and a responder listens again. A
 responder that ends its session for a marked hail (cause 6) enters the new
 session at once.

@@ -79,11 +79,15 @@ top_large_hail_reply_TOP := tb_mg_top
 top_large_hail_reply_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_hail_reply_ARGS := +test=hail_reply $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
-# Reset of one modem in mid-traffic and an access in the first clock after
+# Reset of one modem in mid-traffic and an access in the first clock after.
+# After a responder reset the caller hears silence for a recovery time, is
+# rejected, keeps silent for another and hails again, so the new session needs
+# a longer limit (plusargs take their first value).
 TESTS += top_large_reset
 top_large_reset_TOP := tb_mg_top
 top_large_reset_FILES := rtl/mg_large.f $(TOP_TB)
-top_large_reset_ARGS := +test=reset $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300
+top_large_reset_ARGS := +test=reset +session_limit=3500000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 \
+                        +max_len=300
 top_large_reset_SEEDS := 1 2
 
 # AXI read and write errors stop the rings, and enabling them again loses no frame
@@ -143,6 +147,5 @@ top_small_speed_one_TOP := tb_mg_top
 top_small_speed_one_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_speed_one_ARGS := +test=speed +modems=1 +clocks=1000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
 
-# The top level does not elaborate until every unit is in RTL
-KNOWN_FAILING += top_large_session top_small_session \
-                 top_large_hail_reply top_large_reset top_large_dma_error top_large_random_init
+# The small build forms no session yet (doc/known_issues.rst)
+KNOWN_FAILING += top_small_session

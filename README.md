@@ -20,9 +20,10 @@ and small (32 MS/s, up to 4 Msym/s, 16 lanes, an 8-frame window), both on one
 
 ## Features
 
-Every unit below is in RTL and passes its own tests in both builds. The two
-modems of the top-level testbench do not yet bring up a session between them,
-so the block has not yet carried a frame from host to host (see "Status").
+Every unit below is in RTL and passes its own tests in both builds. In the
+large build the two modems of the top-level testbench bring up a full-duplex
+session and carry SEQ and EXP frames both ways. The small build does not yet
+form a session (see "Status").
 
 - BPSK, QPSK, DBPSK and DQPSK at 25/R Msym/s (large) or 4/R Msym/s (small).
 - Receive chain: 32-bit NCO, DC removal, CIC with run-time ratio, droop-compensating
@@ -73,6 +74,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
 | Implementation loss, QPSK rate 1/2, 1 MHz, 200 ppm | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.35 dB, RTL 0 of 2,000 blocks lost at 3.85 dB | `make phy-long` (`phy_rx_implementation_loss`) |
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm | marker lock within 1,500 symbols in 95% of 200 bursts | 11 of 200 (5.5%), not met | `make phy-long` (`phy_rx_acquisition`) |
+| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 513 us, 0.32 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack | 0 ps or more | large -132 ps, small -41 ps, not met | `make synth` |
@@ -87,8 +89,11 @@ burst at 3 dB (see the acquisition row).
 
 ## Status
 
-The two-modem tests hail and answer, but the caller does not hear the
-responder's accept, so no session forms and no end-to-end traffic has run.
+In the large build two modems hail, negotiate, commit a full-duplex session
+at 25 Msym/s and carry SEQ and EXP traffic both ways under the scoreboard,
+through dropouts, a reset of one modem and DMA errors. The tests hail at the
+session rate with a lead-in of 5,000 symbols, because acquisition is still
+slower than its target. The small build does not yet form a session.
 Acquisition at 3 dB and the timing of the full design miss their targets.
 `doc/known_issues.rst` lists every failing test, unmet target and missing
 feature. `doc/design_review.rst` keeps the findings of the design review and
