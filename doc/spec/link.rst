@@ -503,9 +503,8 @@ transmitter stops at the end of the block that carries the accept and stays
 off until it hears the caller, so the caller's receiver, restarted when it
 decoded the accept, sees the responder's lead-in rise from silence. The
 transmitter samples its enable at block boundaries, so ``mg_mac`` lowers it
-while that block is on air. In a
-half-duplex session the caller holds the turn first, so the rule changes
-nothing there.
+while that block is on air. In a half-duplex session the caller holds the
+turn first, so the rule changes nothing there.
 
 After a reset, and after the end of a session, a caller waits one recovery
 time in silence, with its transmitter off, before it hails, so no word of the
@@ -520,18 +519,18 @@ A side that has not committed when its switch deadline passes reverts to the
 parameters it had before the switch: a committed parameter set, or the
 hailing parameters within the session. A side that hears no readable block
 header for the recovery time moves to the hailing parameters within the
-session, without touching ``mg_arq``. The recovery time is counted from the
-last readable header or the last restart of the receiver, whichever is
-later, so a switch leaves a whole recovery time to acquire the peer's
-lead-in. In half duplex it stands still while the side holds the turn and
-adds up over the peer's turns, because the turn timeout starts again at
-every pass. A committed half-duplex session whose peer has gone therefore
-also reaches the hailing parameters, and from there the watchdog. A responder there repeats an unmarked
+session, without touching ``mg_arq``. A responder there repeats an unmarked
 hail reply in every control block, and a caller there proposes again. A
 caller that hears an unmarked hail reply while committed also proposes
 again, because its peer has lost the session parameters. Silence drives both
 sides to the hailing parameters, so the two ends never settle on different
-sets.
+sets. The recovery time is counted from the last readable header or the last
+restart of the receiver, whichever is later, so a switch leaves a whole
+recovery time to acquire the peer's lead-in. In half duplex it stands still
+while the side holds the turn and adds up over the peer's turns, because the
+turn timeout starts again at every pass. A committed half-duplex session
+whose peer has gone therefore also reaches the hailing parameters, and from
+there the watchdog.
 
 After a failed switch (a revert), or a loss of contact on parameters other
 than the hailing ones, the caller's next proposal is one step more robust. A
