@@ -94,16 +94,28 @@ module mg_mac
     mg_end_cause_e      cause;
   } state_t;
 
-  // Registered configuration. The code rate logic reads the port, so its fields go unused here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // registered outputs, voted
+  typedef struct packed {
+    logic          tx_restart;
+    logic          rx_restart;
+    logic          session_reset;
+    logic          session_end;
+    logic          session_start;
+    mg_end_cause_e end_cause;
+  } outputs_t;
+
   mg_mac_cfg_t                              cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  mg_mac_cfg_t                              cfg_d;
   state_t                                   state_q;
   state_t                                   state_d;
+  outputs_t                                 outputs_q;
+  outputs_t                                 outputs_d;
 
   // An upset copy is outvoted and written back by the register itself
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     state_mismatch;
+  logic                                     cfg_mismatch;
+  logic                                     outputs_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                     push;
@@ -201,7 +213,7 @@ module mg_mac
   );
 
   // Words to send, and when the last word followed has left on air
-  mg_fifo #(
+  mg_mac_queue #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(CW_W)
   ) u_words_out (
@@ -350,7 +362,7 @@ module mg_mac
           state_d.committed = state_q.in_use;
           state_d.confirming = 1'b1;
           state_d.watchdog = '0;
-          state_d.rate = cfg_i.pin_code_rate ? cfg_i.pinned_code_rate : RATE_1_2;
+          state_d.rate = cfg_q.pin_code_rate ? cfg_q.pinned_code_rate : RATE_1_2;
           state_d.rate_count = '0;
           start_pulse = 1'b1;
           if (!state_q.heard) state_d.heard = 1'b1;
@@ -519,17 +531,17 @@ module mg_mac
 
     // Step the transmit code rate from the peer's Es/N0 report
     if (adapt_now) begin
-      if (cfg_i.pin_code_rate) begin
-        state_d.rate = cfg_i.pinned_code_rate;
-      end else if (peer_esn0_i < cfg_i.adapt_down_esn0) begin
+      if (cfg_q.pin_code_rate) begin
+        state_d.rate = cfg_q.pinned_code_rate;
+      end else if (peer_esn0_i < cfg_q.adapt_down_esn0) begin
         state_d.rate_count = '0;
         unique case (state_q.rate)
           RATE_UNCODED: state_d.rate = RATE_4_5;
           RATE_4_5: state_d.rate = RATE_2_3;
           default: state_d.rate = RATE_1_2;
         endcase
-      end else if (peer_esn0_i >= cfg_i.adapt_up_esn0) begin
-        if (state_q.rate_count + 1'b1 >= cfg_i.adapt_hold_blocks) begin
+      end else if (peer_esn0_i >= cfg_q.adapt_up_esn0) begin
+        if (state_q.rate_count + 1'b1 >= cfg_q.adapt_hold_blocks) begin
           state_d.rate_count = '0;
           unique case (state_q.rate)
             RATE_1_2: state_d.rate = RATE_2_3;
@@ -682,32 +694,61 @@ module mg_mac
       .mismatch_o(state_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else begin
-      cfg_q <= cfg_i;
+  // Take the session parameters only outside a session. The enable and the
+  // code rate controls stay live, because the host may use them at any time.
+  always_comb begin
+    cfg_d = cfg_i;
+    if (in_session || state_q.state == MAC_ENDING) begin
+      cfg_d = cfg_q;
+      cfg_d.enable = cfg_i.enable;
+      cfg_d.auto_rehail = cfg_i.auto_rehail;
+      cfg_d.pin_code_rate = cfg_i.pin_code_rate;
+      cfg_d.pinned_code_rate = cfg_i.pinned_code_rate;
+      cfg_d.adapt_up_esn0 = cfg_i.adapt_up_esn0;
+      cfg_d.adapt_down_esn0 = cfg_i.adapt_down_esn0;
+      cfg_d.adapt_hold_blocks = cfg_i.adapt_hold_blocks;
     end
   end
 
-  // Pulses and outputs, registered
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_restart_o    <= 1'b0;
-      rx_restart_o    <= 1'b0;
-      session_reset_o <= 1'b0;
-      session_end_o   <= 1'b0;
-      session_start_o <= 1'b0;
-      end_cause_o     <= END_NONE;
-    end else begin
-      tx_restart_o    <= restart;
-      rx_restart_o    <= restart;
-      session_reset_o <= reset_pulse;
-      session_end_o   <= end_now && (in_session || state_q.state == MAC_HAIL);
-      session_start_o <= start_pulse;
-      if (end_now && (in_session || state_q.state == MAC_HAIL)) end_cause_o <= end_cause;
-    end
+  mg_tmr_reg #(
+      .WIDTH($bits(mg_mac_cfg_t))
+  ) u_cfg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (cfg_d),
+      .q_o       (cfg_q),
+      .mismatch_o(cfg_mismatch)
+  );
+
+  // Register the pulses and the end cause
+  always_comb begin
+    outputs_d = outputs_q;
+    outputs_d.tx_restart = restart;
+    outputs_d.rx_restart = restart;
+    outputs_d.session_reset = reset_pulse;
+    outputs_d.session_end = end_now && (in_session || state_q.state == MAC_HAIL);
+    outputs_d.session_start = start_pulse;
+    if (outputs_d.session_end) outputs_d.end_cause = end_cause;
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(outputs_t))
+  ) u_outputs (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (outputs_d),
+      .q_o       (outputs_q),
+      .mismatch_o(outputs_mismatch)
+  );
+
+  assign tx_restart_o = outputs_q.tx_restart;
+  assign rx_restart_o = outputs_q.rx_restart;
+  assign session_reset_o = outputs_q.session_reset;
+  assign session_end_o = outputs_q.session_end;
+  assign session_start_o = outputs_q.session_start;
+  assign end_cause_o = outputs_q.end_cause;
 
   assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
   assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;

@@ -21,6 +21,27 @@ module mg_mac_words
 
   localparam int unsigned PARTS = 6;
 
+  typedef struct packed {
+    logic [2:0]       part;
+    logic [1:0]       tag;
+    mg_session_t      session;
+    logic [4:0][15:0] data;
+  } collect_t;
+
+  typedef struct packed {
+    logic [13:0] tx_factor;
+    logic [13:0] rx_factor;
+    logic [7:0]  tx_rate;
+    logic [7:0]  rx_rate;
+    logic [21:0] tx_product;
+    logic [21:0] rx_product;
+    logic [23:0] airtime_us;
+  } airtime_t;
+
+  collect_t                 collect_q;
+  collect_t                 collect_d;
+  airtime_t                 airtime_q;
+  airtime_t                 airtime_d;
   logic        [ 2:0]       part_q;
   logic        [ 1:0]       tag_q;
   mg_session_t              session_q;
@@ -34,36 +55,52 @@ module mg_mac_words
   logic                     rev_ok;
   logic        [ 7:0]       fwd_rate;
   logic        [ 7:0]       rev_rate;
-  logic        [21:0]       tx_product_q;
-  logic        [21:0]       rx_product_q;
   logic        [22:0]       sum;
+
+  // An upset copy is outvoted and written back by the register itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     collect_mismatch;
+  logic                     airtime_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag  = rx_cw_i[23:22];
   assign part = rx_cw_i[21:19];
   assign data = rx_cw_i[15:0];
 
   // Collect the six parts of a proposal in order; other words may fall between
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_q    <= '0;
-      tag_q     <= '0;
-      session_q <= '0;
-      data_q    <= '0;
-    end else if (rx_cw_valid_i && rx_cw_i[31:28] == CW_PROPOSAL) begin
+  always_comb begin
+    collect_d = collect_q;
+    if (rx_cw_valid_i && rx_cw_i[31:28] == CW_PROPOSAL) begin
       if (part == 3'd0) begin
-        part_q    <= 3'd1;
-        tag_q     <= tag;
-        session_q <= rx_cw_i[27:24];
-        data_q[0] <= data;
+        collect_d.part    = 3'd1;
+        collect_d.tag     = tag;
+        collect_d.session = rx_cw_i[27:24];
+        collect_d.data[0] = data;
       end else if (part == part_q && tag == tag_q && rx_cw_i[27:24] == session_q
                    && part < 3'(PARTS)) begin
-        part_q <= (part == 3'(PARTS - 1)) ? 3'd0 : part_q + 1'b1;
-        if (part < 3'(PARTS - 1)) data_q[part] <= data;
+        collect_d.part = (part == 3'(PARTS - 1)) ? 3'd0 : part_q + 1'b1;
+        if (part < 3'(PARTS - 1)) collect_d.data[part] = data;
       end else begin
-        part_q <= '0;
+        collect_d.part = '0;
       end
     end
   end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(collect_t))
+  ) u_collect (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (collect_d),
+      .q_o       (collect_q),
+      .mismatch_o(collect_mismatch)
+  );
+
+  assign part_q    = collect_q.part;
+  assign tag_q     = collect_q.tag;
+  assign session_q = collect_q.session;
+  assign data_q    = collect_q.data;
 
   assign assembled = rx_cw_valid_i && rx_cw_i[31:28] == CW_PROPOSAL
                   && part == 3'(PARTS - 1) && part_q == 3'(PARTS - 1) && tag == tag_q
@@ -113,37 +150,35 @@ module mg_mac_words
   assign proposal_valid_o = assembled;
 
   // Airtime terms of the sender timeout, three clocks after a change
-  logic [13:0] tx_factor_q;
-  logic [13:0] rx_factor_q;
-  logic [ 7:0] tx_rate_q;
-  logic [ 7:0] rx_rate_q;
-
   function automatic logic [13:0] airtime(mg_mod_e modulation);
     return (modulation == MOD_BPSK || modulation == MOD_DBPSK) ? 14'(AIRTIME_BPSK)
                                                                : 14'(AIRTIME_QPSK);
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_factor_q  <= '0;
-      rx_factor_q  <= '0;
-      tx_rate_q    <= '0;
-      rx_rate_q    <= '0;
-      tx_product_q <= '0;
-      rx_product_q <= '0;
-      airtime_us_o <= '0;
-    end else begin
-      tx_factor_q  <= airtime(tx_phy_i.modulation);
-      rx_factor_q  <= airtime(rx_phy_i.modulation);
-      tx_rate_q    <= tx_phy_i.rate_div;
-      rx_rate_q    <= rx_phy_i.rate_div;
-      tx_product_q <= tx_factor_q * tx_rate_q;
-      rx_product_q <= rx_factor_q * rx_rate_q;
-      // the largest sum, 2 x 8,856 x 255, fits in 23 bits
-      airtime_us_o <= 24'(sum);
-    end
+  always_comb begin
+    airtime_d.tx_factor  = airtime(tx_phy_i.modulation);
+    airtime_d.rx_factor  = airtime(rx_phy_i.modulation);
+    airtime_d.tx_rate    = tx_phy_i.rate_div;
+    airtime_d.rx_rate    = rx_phy_i.rate_div;
+    airtime_d.tx_product = airtime_q.tx_factor * airtime_q.tx_rate;
+    airtime_d.rx_product = airtime_q.rx_factor * airtime_q.rx_rate;
+    // the largest sum, 2 x 8,856 x 255, fits in 23 bits
+    airtime_d.airtime_us = 24'(sum);
   end
-  assign sum = {1'b0, tx_product_q} + {1'b0, rx_product_q};
+  assign sum = {1'b0, airtime_q.tx_product} + {1'b0, airtime_q.rx_product};
+
+  mg_tmr_reg #(
+      .WIDTH($bits(airtime_t))
+  ) u_airtime (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (airtime_d),
+      .q_o       (airtime_q),
+      .mismatch_o(airtime_mismatch)
+  );
+
+  assign airtime_us_o = airtime_q.airtime_us;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
