@@ -328,7 +328,9 @@ module mg_mac
           state_d.state = MAC_PROPOSE;
           state_d.revert_run = 1'b0;
           state_d.tag = state_q.tag + 1'b1;
-          state_d.prop_left = 3'd6;
+          // Send the proposal in the next burst. Words queued without the turn
+          // would wait in the framer and delay the confirm after a switch.
+          if (holding) state_d.prop_left = 3'd6;
         end
       end
 
@@ -525,7 +527,6 @@ module mg_mac
       state_d.revert_run = 1'b0;
       state_d.confirming = 1'b0;
       state_d.tag = state_q.tag + 1'b1;
-      state_d.prop_left = 3'd6;
       take_turn = 1'b1;
     end
 
