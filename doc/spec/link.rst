@@ -735,6 +735,61 @@ session at once.
    * - 8
      - ending, the teardown word still to leave
 
+Voted state of mg_mac
+---------------------
+
+Every flip-flop of ``mg_mac`` sits in a triplicated register, as in
+``mg_arq``. The parameters in use (``in_use``, ``committed`` and ``target``)
+are part of the session state. The unit keeps its own voted copy of the
+configuration, which follows ``CFG_*`` only while no session is held (states
+0 to 3). From the start of a session to the end of its teardown the copy
+holds the values it had, so a write, or a parity upset of a configuration
+register, never changes a parameter in use. The enable, ``CFG_MODE`` bit 2
+(hail again after an end) and the code rate controls (``CFG_MODE`` bit 5 and
+the pinned rate, ``CFG_ADAPT``) are the exception. They follow the
+configuration registers in a session too, because the host may pin the code
+rate or change the adaptation thresholds at any time (see Code rate).
+
+.. list-table:: Voted registers of ``mg_mac``
+   :header-rows: 1
+
+   * - Instance
+     - Holds
+     - Bits
+   * - ``u_state``
+     - the session state, session numbers, proposal tag and step, the
+       parameters in use, committed and proposed, the timers, the turn,
+       the answer to send and the transmit code rate
+     - 421
+   * - ``u_cfg``
+     - the configuration copy described above
+     - 304
+   * - ``u_words_out.u_state``
+     - the 16 words waiting for ``mg_cs``, the head and the count
+     - 522
+   * - ``u_track.u_state``
+     - the position of the word followed to the air, and the blocks counted
+       since it left
+     - 13
+   * - ``u_words.u_collect``
+     - the parts of a received proposal collected so far
+     - 89
+   * - ``u_words.u_airtime``
+     - the airtime terms of the sender timeout in force
+     - 112
+   * - ``u_outputs``
+     - the restart, session start, end and reset pulses and the end cause
+     - 8
+
+``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
+that each of the 1,469 voted bits is held by three flip-flops of its own
+(4,407 in all), that each register above is present, and that no other
+flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
+corner, with 118 ps of slack in the netlist and 337 ps by the layout
+estimate (``make synth-unit U=mac``). ``mac_unit_upset`` flips bits of
+``u_state`` only. ``mac_unit_netlist`` draws its upsets from the flip-flops
+of all the registers above.
+
 Protocol models
 ---------------
 

@@ -542,27 +542,38 @@ module tb_mg_mac_unit;
     reports(64, 3, "case 6 run before a fall");
     reports(40, 1, "case 6 fall within a run");
     reports(64, 4, "case 6 run after a fall");
-    // holds of 1 and 0 step at every report, longer holds count on
+    // Holds of 1 and 0 step at every report, longer holds count on. The unit
+    // takes the configuration a clock after it is written, so wait before the
+    // next report.
     cfg[0].adapt_hold_blocks = 4'd1;
+    clocks(2);
     reports(80, 2, "case 6 hold 1");
     cfg[0].adapt_hold_blocks = 4'd0;
+    clocks(2);
     reports(0, 2, "case 6 hold 0 fall");
     reports(80, 2, "case 6 hold 0");
     cfg[0].adapt_hold_blocks = 4'd15;
+    clocks(2);
     reports(0, 3, "case 6 hold 15 fall");
     reports(90, 14, "case 6 hold 15 run");
     reports(90, 1, "case 6 hold 15 step");
     // a pinned rate follows the register at each report
     cfg[0].pin_code_rate = 1'b1;
     cfg[0].pinned_code_rate = RATE_4_5;
+    clocks(2);
     reports(0, 2, "case 6 pinned");
     cfg[0].pin_code_rate = 1'b0;
+    clocks(2);
     // random reports and holds
     for (int i = 0; i < 300; i++) begin
-      if (i % 50 == 0) cfg[0].adapt_hold_blocks = 4'($urandom_range(6));
+      if (i % 50 == 0) begin
+        cfg[0].adapt_hold_blocks = 4'($urandom_range(6));
+        clocks(2);
+      end
       report_esn0($urandom_range(40, 72), "case 6 random");
     end
     cfg[0].adapt_hold_blocks = 4'd4;
+    clocks(2);
     // every commit starts again at 1/2
     reports(64, 4, "case 6 before the new session");
     teardown[0] <= 1'b1;
