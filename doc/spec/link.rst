@@ -611,7 +611,9 @@ proposes from the hailing parameters, but not while it keeps silent before
 hailing. A holder sends its lead-in, then the words of its burst, and after
 at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
 [31:16] blocks) a turn word, once the words before it have left. It stops
-transmitting two blocks after the block that carries the turn word. A side
+transmitting two blocks after the block that carries the turn word. A
+caller that hears a hail reply queues its proposal when it next takes the
+turn, so it queues no word while it does not hold the turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
@@ -640,6 +642,21 @@ symbols at Es/N0 12 dB with 100 kHz and 50 ppm in the run recorded here.
 Before the carried hand-off of the acquisition chapter, runs of the same
 test with other channel draws took up to 4,304 symbols, where the first FLL
 pull landed 0.028 Rs off the carrier, and the lead-in keeps that margin.
+
+In the small build the caller reaches marker lock about 1,240 symbols into
+a burst at 4 Msym/s, so a lead-in of one BPSK block (600 symbols) ends
+before the receiver can read the block after it. The small-build two-modem
+tests therefore program a lead-in of 1,500 symbols, a turn timeout of
+1,500 us and a recovery time of 1,000 us. The testbench sets the blind-pull
+time of ``mg_acq`` from the same lead-in value. A responder whose search
+starts while a hail is already on air pulls in only after that hail, and
+answers the next one. The switch deadline must also cover the blocks that
+``mg_tx`` already holds when the first confirm is queued (three blocks,
+about 420 us at 4 Msym/s), so these tests program 3,000 us. With these
+settings both sides commit after about 4.3 M clocks
+(``make test T=top_small_session``). The bring-up time of the small build
+depends on the acquisition time of the receive chain, and it becomes shorter
+when acquisition meets its target.
 
 .. list-table:: Words of a burst
    :header-rows: 1

@@ -51,10 +51,15 @@ top_small_registers_ARGS := +test=registers
 # to about 4,300 symbols. Its turn timeout is a few bursts at the hailing rate,
 # so a burst that is not heard is repeated within the session limit, and its
 # recovery time holds two acquisitions, because after a switch the responder
-# waits to hear the caller before its own lead-in.
+# waits to hear the caller before its own lead-in. The small build takes
+# about 1,250 symbols to marker lock at 4 Msym/s, so its lead-in is 1,500
+# symbols, and its switch deadline also holds the three blocks that the
+# transmitter queues ahead of the first confirm. Its bring-up needs about
+# 4.3 M clocks, so the stall limit, which counts from the start, is raised.
 TOP_CHANNEL := +esn0_tenths=120 +cfo_hz=100000 +ppm_tenths=500 +heartbeat=1000000
 TOP_LARGE_HAIL := +hail_div=1 +leadin=5000 +turn_10us=60 +recovery_us=600 +session_limit=1500000
-TOP_SMALL_HAIL := +hail_div=1 +leadin=600 +session_limit=4000000
+TOP_SMALL_HAIL := +hail_div=1 +leadin=1500 +turn_10us=150 +recovery_us=1000 +switch_deadline_us=3000 \
+                  +session_limit=8000000 +stall_limit=8000000
 
 # Hailing to a full-duplex session at 25 Msym/s QPSK, then SEQ and EXP both
 # ways, uncoded and at rate 1/2, with dropouts forcing go-back-n
