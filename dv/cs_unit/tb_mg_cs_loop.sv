@@ -202,9 +202,25 @@ module tb_mg_cs_loop;
 
   semaphore host_mem_lock = new(1);
 
+  // The sender and the receiver both release buffers on the link-layer port.
+  // A port carries one request at a time, so each caller takes the port's lock
+  // first. Without it a second caller overwrites the first request in the same
+  // clock, both see ready and one release is lost.
+  semaphore xfer_lock[XFER_CLIENTS];
+  int unsigned xfer_users[XFER_CLIENTS];
+
+  initial begin
+    for (int client = 0; client < XFER_CLIENTS; client++) begin
+      xfer_lock[client] = new(1);
+      xfer_users[client] = 0;
+    end
+  end
+
   task automatic xfer(input int client, input mg_buf_xfer_req_t request,
-                      output mg_buf_xfer_rsp_t response);
-    @(negedge clk);
+                      output mg_buf_xfer_rsp_t response, input bit this_clock = 1'b0);
+    xfer_lock[client].get(1);
+    xfer_users[client]++;
+    if (!this_clock) @(negedge clk);
     xfer_req_valid[client] = 1'b1;
     xfer_req[client] = request;
     #0.1;
@@ -215,11 +231,30 @@ module tb_mg_cs_loop;
     @(negedge clk);
     xfer_req_valid[client] = 1'b0;
     response = xfer_rsp[client];
+    xfer_users[client]--;
+    xfer_lock[client].put(1);
     if (!xfer_rsp_valid[client]) begin
       $error("no ownership answer on port %0d", client);
       errors++;
     end
+    if (request.op != BUF_OP_ALLOC && response.buf_id != request.buf_id) begin
+      $error("port %0d: request on buffer %0d answered for buffer %0d", client, request.buf_id,
+             response.buf_id);
+      errors++;
+    end
   endtask
+
+  // Check that no two callers share a port in one clock
+  for (genvar client = 0; client < XFER_CLIENTS; client++) begin : g_port_use
+    if (client != XFER_CS) begin : g_tb_port
+      port_one_caller :
+      assert property (@(posedge clk) disable iff (!rst_n) xfer_users[client] <= 1)
+      else begin
+        $error("port %0d: %0d callers at once", client, xfer_users[client]);
+        errors++;
+      end
+    end
+  end
 
   task automatic host_access(input mg_buf_mem_req_t request, output logic [63:0] rdata);
     host_mem_lock.get(1);
@@ -289,12 +324,57 @@ module tb_mg_cs_loop;
   endtask
 
   int frames_done;
+  mg_frame_done_t done_queue[$];
+
+  // Keep every frame completion, the sender may be busy when it pulses
+  always @(posedge clk) begin
+    if (rst_n && frame_done_valid) done_queue.push_back(frame_done);
+  end
+
+  // Clock of each taken end of send and each taken release, per buffer
+  longint unsigned cycle;
+  longint unsigned send_end_cycle[NUM_BUFS];
+  longint unsigned release_cycle[NUM_BUFS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (xfer_req_valid[XFER_CS] && xfer_req_ready[XFER_CS]
+          && xfer_req[XFER_CS].op == BUF_OP_SEND_END) begin
+        send_end_cycle[xfer_req[XFER_CS].buf_id] = cycle;
+      end
+      if (xfer_req_valid[XFER_ARQ] && xfer_req_ready[XFER_ARQ]
+          && xfer_req[XFER_ARQ].op == BUF_OP_TRANSFER && xfer_req[XFER_ARQ].to_owner == OWN_FREE) begin
+        release_cycle[xfer_req[XFER_ARQ].buf_id] = cycle;
+      end
+    end
+  end
+
+  // With +collide, every other frame is released while it is being sent, in
+  // the clock mg_cs asks to end the send or one clock later
+  bit collide;
+  int releases_first;
+  int send_ends_first;
 
   task automatic sender();
     while (frames_done < frames.size()) begin
-      mg_frame_req_t request;
+      mg_frame_req_t    request;
+      mg_buf_xfer_req_t release_request;
+      mg_buf_xfer_rsp_t response;
+      mg_frame_done_t   done;
+      bit               early;
       wait (pending.size() > 0);
       request = pending.pop_front();
+      early = collide && frames_done % 2 == 0;
+      release_request = '0;
+      release_request.op = BUF_OP_TRANSFER;
+      release_request.buf_id = request.buf_id;
+      release_request.from_owner = request.ftype == FRAME_EXP ? OWN_EXP_QUEUE : OWN_SEQ_QUEUE;
+      release_request.to_owner = OWN_FREE;
+
+      // Offer the frame
       @(negedge clk);
       frame_req_valid = 1'b1;
       frame_req = request;
@@ -305,20 +385,34 @@ module tb_mg_cs_loop;
       end
       @(negedge clk);
       frame_req_valid = 1'b0;
-      wait (frame_done_valid);
-      if (frame_done.aborted || frame_done.buf_id != request.buf_id) begin
-        $error("frame %0d done with aborted %0b on buffer %0d", frames_done, frame_done.aborted,
-               frame_done.buf_id);
+
+      // Release it against the end of its send
+      if (early) begin
+        while (!(xfer_req_valid[XFER_CS] && xfer_req[XFER_CS].op == BUF_OP_SEND_END
+                 && xfer_req[XFER_CS].buf_id == request.buf_id)) begin
+          @(negedge clk);
+        end
+        repeat ((frames_done / 2) % 2) @(negedge clk);
+        xfer(XFER_ARQ, release_request, response, 1'b1);
+        if (!response.ok) begin
+          $error("release during the send refused for buffer %0d", request.buf_id);
+          errors++;
+        end
+      end
+
+      // Wait for the completion
+      wait (done_queue.size() > 0);
+      done = done_queue.pop_front();
+      if (done.aborted || done.buf_id != request.buf_id) begin
+        $error("frame %0d done with aborted %0b on buffer %0d", frames_done, done.aborted,
+               done.buf_id);
         errors++;
       end
-      begin
-        mg_buf_xfer_req_t release_request;
-        mg_buf_xfer_rsp_t response;
-        release_request = '0;
-        release_request.op = BUF_OP_TRANSFER;
-        release_request.buf_id = request.buf_id;
-        release_request.from_owner = request.ftype == FRAME_EXP ? OWN_EXP_QUEUE : OWN_SEQ_QUEUE;
-        release_request.to_owner = OWN_FREE;
+
+      if (early) begin
+        if (release_cycle[request.buf_id] < send_end_cycle[request.buf_id]) releases_first++;
+        else send_ends_first++;
+      end else begin
         xfer(XFER_ARQ, release_request, response);
         if (!response.ok) begin
           $error("release refused for buffer %0d", request.buf_id);
@@ -327,6 +421,72 @@ module tb_mg_cs_loop;
       end
       frames_done++;
     end
+  endtask
+
+  // Release a queued and a receive buffer on one port from the same clock
+  task automatic same_clock_releases();
+    mg_buf_xfer_req_t request;
+    mg_buf_xfer_rsp_t response;
+    mg_buf_xfer_rsp_t first;
+    mg_buf_xfer_rsp_t second;
+    mg_buf_id_t       queued;
+    mg_buf_id_t       received;
+
+    // Take a queued buffer and a receive buffer
+    request = '0;
+    request.op = BUF_OP_ALLOC;
+    request.bclass = CLASS_SEQ;
+    request.to_owner = OWN_HOST_FILL;
+    xfer(XFER_HOST, request, response);
+    queued = response.buf_id;
+    if (!response.ok) begin
+      $error("allocation of a send buffer refused");
+      errors++;
+    end
+    request = '0;
+    request.op = BUF_OP_TRANSFER;
+    request.buf_id = queued;
+    request.from_owner = OWN_HOST_FILL;
+    request.to_owner = OWN_SEQ_QUEUE;
+    xfer(XFER_HOST, request, response);
+    request = '0;
+    request.op = BUF_OP_ALLOC;
+    request.bclass = CLASS_RX;
+    request.to_owner = OWN_RX_ASSEMBLY;
+    xfer(XFER_HOST, request, response);
+    received = response.buf_id;
+    if (!response.ok) begin
+      $error("allocation of a receive buffer refused");
+      errors++;
+    end
+
+    // Release both from one clock
+    @(negedge clk);
+    fork
+      begin
+        mg_buf_xfer_req_t release_request;
+        release_request = '0;
+        release_request.op = BUF_OP_TRANSFER;
+        release_request.buf_id = queued;
+        release_request.from_owner = OWN_SEQ_QUEUE;
+        release_request.to_owner = OWN_FREE;
+        xfer(XFER_ARQ, release_request, first, 1'b1);
+      end
+      begin
+        mg_buf_xfer_req_t release_request;
+        release_request = '0;
+        release_request.op = BUF_OP_TRANSFER;
+        release_request.buf_id = received;
+        release_request.from_owner = OWN_RX_ASSEMBLY;
+        release_request.to_owner = OWN_FREE;
+        xfer(XFER_ARQ, release_request, second, 1'b1);
+      end
+    join
+    if (!first.ok || !second.ok) begin
+      $error("releases from one clock answered %0b and %0b", first.ok, second.ok);
+      errors++;
+    end
+    $display("tb_mg_cs_loop: buffers %0d and %0d released from one clock", queued, received);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -489,6 +649,9 @@ module tb_mg_cs_loop;
     rx_frame_ready = 1'b0;
     session = '0;
     session.tx_code_rate = RATE_1_2;
+    collide = $test$plusargs("collide");
+    releases_first = 0;
+    send_ends_first = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     wait (buf_init_done);
@@ -499,6 +662,15 @@ module tb_mg_cs_loop;
       receiver();
     join
     wait (words_received == mac_words.size());
+    if (collide) begin
+      $display("tb_mg_cs_loop: %0d releases taken before the end of the send, %0d after",
+               releases_first, send_ends_first);
+      if (releases_first == 0 || send_ends_first == 0) begin
+        $error("releases during a send did not meet the end of the send in both orders");
+        errors++;
+      end
+      same_clock_releases();
+    end
     repeat (20) @(negedge clk);
     if (block_index != blocks.size()) begin
       $error("%0d blocks on air, expected %0d", block_index, blocks.size());
@@ -507,6 +679,13 @@ module tb_mg_cs_loop;
     if (u_buf.free_count != NUM_BUFS) begin
       $error("%0d buffers free at the end, expected %0d", u_buf.free_count, NUM_BUFS);
       errors++;
+      for (int index = 0; index < NUM_BUFS; index++) begin
+        if (u_buf.owner_q[index] != OWN_FREE) begin
+          $display("tb_mg_cs_loop: buffer %0d left with owner %s, sending %0b, release pending %0b",
+                   index, u_buf.owner_q[index].name(), u_buf.sending_q[index],
+                   u_buf.release_q[index]);
+        end
+      end
     end
     if (cs_evt.rx_crc_error) errors++;
     if (errors == 0) begin

@@ -5,5 +5,14 @@ cs_loop_TOP := tb_mg_cs_loop
 cs_loop_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/buf/buf.f rtl/cs/cs.f dv/cs_unit/tb_mg_cs_loop.sv
 cs_loop_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs_loop --seed 1
 cs_loop_ARGS := +vectors=$(BUILD)/cs_loop
-cs_loop_SEEDS := 1 2
+cs_loop_SEEDS := 1 2 4
 cs_loop_RANDOM_INIT := mg_buf mg_cs_tx mg_cs_rx
+
+# Releases that meet the end of a send, and two releases on one port in one clock
+TESTS += cs_loop_collide
+cs_loop_collide_TOP := tb_mg_cs_loop
+cs_loop_collide_FILES := $(cs_loop_FILES)
+cs_loop_collide_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs_loop_collide --seed 1
+cs_loop_collide_ARGS := +vectors=$(BUILD)/cs_loop_collide +collide
+cs_loop_collide_SEEDS := 1 2
+cs_loop_collide_RANDOM_INIT := $(cs_loop_RANDOM_INIT)
