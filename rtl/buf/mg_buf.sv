@@ -755,6 +755,17 @@ module mg_buf
                    xfer_req_valid_i[client] && $stable(xfer_req_i[client]),
                clk_i, rst_ni)
   end
+
+  // Releases and buffer count
+  `MG_ASSERT(release_taken_or_deferred,
+             op_ok && op.op == BUF_OP_TRANSFER && op.to_owner == OWN_FREE |-> op_free || op_defer,
+             clk_i, rst_ni)
+  `MG_ASSERT(send_end_frees_pending,
+             op_send_end && release_q[slot(op.buf_id)] |-> op_free, clk_i, rst_ni)
+  `MG_ASSERT(buffers_counted,
+             !init_q |-> 32'(free_count) + 32'(class_count_q[CLASS_SEQ])
+                 + 32'(class_count_q[CLASS_EXP]) + 32'(class_count_q[CLASS_RX]) == NUM_BUFS,
+             clk_i, rst_ni)
 `endif
 
 endmodule

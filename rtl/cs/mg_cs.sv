@@ -161,4 +161,12 @@ module mg_cs
 
   `MG_ASSERT_NEVER(rx_write_answered, rxm_rsp_valid_i, clk_i, rst_ni)
 
+  // Shared ownership port
+  `MG_ASSERT(rx_xfer_held, rx_xfer_valid && !rx_xfer_ready |=> rx_xfer_valid && $stable(rx_xfer_req),
+             clk_i, rst_ni)
+  `MG_ASSERT(tx_xfer_held, tx_xfer_valid && !tx_xfer_ready |=> tx_xfer_valid && $stable(tx_xfer_req),
+             clk_i, rst_ni)
+  `MG_ASSERT(xfer_answer_taken, xfer_rsp_valid_i |-> $past(xfer_req_valid_o && xfer_req_ready_i),
+             clk_i, rst_ni)
+
 endmodule
