@@ -161,11 +161,14 @@ when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
 An EXP frame is completed with status sent (1) at its ``frame_done``, or
 dropped (3) when ``frame_done`` reports it aborted, and its buffer is then
 freed. A double error reported in a queued EXP frame drops it the same way,
-without sending it. An aborted SEQ frame is requested again at once, because
-the frame never left complete. This is not a go-back. N(S) is set back to
-the aborted frame if it lies beyond it, ``go_back`` does not pulse, and the
-request pulses ``seq_retx`` like any resend. A go-back that is pending then
-ends at the request for the aborted frame.
+without sending it. ``mg_arq`` registers the report, so the frame is passed
+over from the second clock after the report, and a request for it that is
+already offered, or chosen in between, still goes. An aborted SEQ frame is
+requested again at once, because the frame never left complete. This is not a
+go-back. N(S) is set back to the aborted frame if it lies beyond it,
+``go_back`` does not pulse, and the request pulses ``seq_retx`` like any
+resend. A go-back that is pending then ends at the request for the aborted
+frame.
 
 Acknowledgments and go-back
 ---------------------------
@@ -456,6 +459,11 @@ out from the vote.
      - the transfer on the ``mg_buf`` port and the scan position
      - 27
 
+The triplicated unit has 14,268 flip-flops and about 88,000 cells in the
+large build, and meets the 2,083 ps clock alone at the slow corner, with
+215 ps of slack by the layout estimate and 49 ps in the netlist
+(``make synth-unit U=arq``).
+
 ``make elab`` synthesizes the unit alone and checks that each of the 4,756
 voted bits is held by three flip-flops of its own (14,268 in all), that each
 register above is present, and that no other flip-flop is left. The test
@@ -464,7 +472,12 @@ one copy of a random register about every 300 clocks, choosing entries that
 hold frames where there are any. It checks that the vote hides every upset,
 that the copy is written back one clock later, and that both directions
 still deliver every SEQ frame exactly once and in order against the
-transaction model.
+transaction model. ``link_arq_netlist`` repeats the upsets on the synthesized
+netlist of the unit with the ASAP7 cell models, started from X. There the
+output of one flip-flop of a voted copy is forced to the opposite value up to
+the next clock edge, which is the same as a flipped bit, because every copy
+is written again in every clock. ``mac_unit_upset`` and ``mac_unit_netlist``
+do the same for the voted state of ``mg_mac`` under the session unit test.
 
 Proofs of mg_arq
 ----------------
