@@ -53,12 +53,6 @@ in the runs lie in the decoder and were left unchanged:
   in the large build), a wide net that waits for its buffers. Only layout
   shows whether it closes.
 
-An input register in ``mg_crc32``, which delays the CRC by one clock while
-every user waits for ``busy_o`` to fall, made ``cs_loop`` seed 1 end with 79 of
-80 buffers free (``make test T=cs_loop``). The change was not kept, and the
-cause was not found. It points to a frame-store release in ``mg_cs`` or
-``mg_buf`` that depends on the exact clock in which a CRC completes.
-
 Only ``mg_cs``, ``mg_buf`` and ``mg_ldd`` have been placed and routed (large
 build). The full design has not been laid out, and the equivalence check of
 routed netlists has not been run. A synthesized netlist has been simulated

@@ -78,6 +78,17 @@ the next clock on the port that made the request. Requests of different ports
 are applied in the order the arbiter takes them, one per clock, so two
 requests on one buffer never meet in one clock.
 
+Each port carries one request at a time, and the request stays on the port
+unchanged until it is taken. A client with more than one source of requests
+merges them in front of its port (``mg_cs`` its transmit and receive halves,
+``mg_arq`` its sender and receiver, and a testbench every task that drives a
+port). The merge must hold a waiting request until it is taken, even when
+another source asks, and must route the response to the source whose request
+was taken. The frame store never sees a request that is replaced before it is
+taken, so a release lost that way leaves its buffer owned and raises no event.
+Because the response names the buffer, you can check it against the request
+for every operation except ``BUF_OP_ALLOC``.
+
 .. list-table::
    :header-rows: 1
 
@@ -112,6 +123,14 @@ requests on one buffer never meet in one clock.
 
 Every other request is refused with ``ok`` low and changes nothing. A freed
 buffer joins the tail of the free list and leaves its class count.
+
+A release and the ``BUF_OP_SEND_END`` of the same buffer can be offered in
+one clock on different ports. The arbiter takes them one after the other. If
+the release is taken first, it is accepted with the release pending and the
+end of the send frees the buffer. If the end of the send is taken first, the
+release frees the buffer at once. In both orders the release is answered with
+``ok`` high, the end of the send is answered with ``ok`` high, and the buffer
+joins the free list once.
 
 Memory access
 -------------
@@ -160,6 +179,10 @@ Checks in the RTL
 -----------------
 
 * The number of buffers owned by ``OWN_FREE`` equals the free-list count.
+* After initialization the free-list count and the three class counts add up
+  to the number of buffers.
+* An accepted release to ``OWN_FREE`` frees the buffer or leaves its release
+  pending, and the end of a send frees a buffer whose release is pending.
 * An allocation takes only a free buffer.
 * No class exceeds its quota.
 * No client write reaches the memory while a scrub read waits for its check.

@@ -4,7 +4,9 @@ Framing (mg_cs)
 ``mg_cs`` turns frames and control words into blocks for the transmitter, and
 decoded blocks back into frames and control words. Its transmit and receive
 halves are independent and share only the ownership port of the frame store,
-where a receive request goes first when both ask in the same clock.
+where a receive request goes first when both ask in the same clock. A request
+that is already waiting on the port keeps it until it is taken, and each
+response goes to the half whose request was taken.
 
 Frames on air
 -------------
