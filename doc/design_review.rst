@@ -157,3 +157,56 @@ Second review
      - serious
      - Link timers count microseconds, a repeated SEQ frame also requests a PLCW, and the sender timeout in force covers the airtime of a maximum-length frame in each direction.
      - ``link_arq`` (unequal rates with a lost PLCW); ``mac_unit`` case 1 (airtime terms)
+
+Review of the revised acquisition
+---------------------------------
+
+The section on acquisition at low Es/N0 was reviewed again after the first
+design missed its target. The reviewer worked the cases with small numerical
+models of its own. The receive-chain RTL follows the revised rules only where
+the known-issues list says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AQ-1
+     - At Es/N0 3 dB even an ideal band-edge estimate over 700 symbols spreads about 0.012 Rs, so a hand-off within ±0.01 Rs in 99% of bursts holds in only about 58%.
+     - serious
+     - The FLL gives a coarse estimate only (±0.05 Rs in 99%), and the fine estimate is data-aided over known symbols.
+     - ``make phy-model`` (hand-off error per burst at 25 and 1 Msym/s); ``phy_rx_acquisition`` in ``make phy-long``
+   * - AQ-2
+     - Without a lead-in (a loss of lock in mid-transfer, or a lead-in cut by a dropout) the decision-directed loop must pull in from the FLL's residual, which fails in 20% to 68% of attempts at 3 dB.
+     - serious
+     - The carrier loop is loaded from a data-aided estimate over each marker, and re-entry starts from the last good frequency without the FLL.
+     - ``phy_rx_lock_loss``, ``phy_rx_leadin_cut_tracking``, ``phy_rx_leadin_cut_pull``; ``top_large_recovery``
+   * - AQ-3
+     - Differential marker correlation over 32 QPSK symbols finds about 89% of markers at 3 dB at a false-lock rate of 1% per lead-in, and a fixed threshold only about 26%.
+     - serious
+     - Coherent correlation over segments of eight symbols, segment magnitudes summed and compared with the window's own power, on symbols before differential decoding in every modulation.
+     - ``make phy-model`` (per-marker detection and false alarms on lead-ins and noise)
+   * - AQ-4
+     - With hand-off at about 700 symbols, short QPSK blocks leave one or two markers before 1,500 symbols, so 97% per burst fails the 200-burst gate about one time in five.
+     - serious
+     - Timing recovery and the marker search start at burst detection when the raw offset is within the search tolerance (R = 1 in the large build), and at least 99.5% of markers are found.
+     - ``make phy-model`` (symbol of lock per burst); ``phy_rx_acquisition`` in ``make phy-long``
+   * - AQ-5
+     - An idle pattern balanced for QPSK at one roll-off still biases DQPSK and the other roll-offs by up to 0.008 Rs, and its correlation with the marker can false-lock at one offset in every burst.
+     - minor
+     - The idle payload is chosen against QPSK and DQPSK at every roll-off, with a cap on the marker-search metric at every offset.
+     - ``python3 rtl/tx/gen_idle_payload.py --check`` (run by ``make phy-model``)
+   * - AQ-6
+     - The on-air format still said idle blocks carry the scrambled zero pattern, so a transmitter built from it sends the wrong known symbols.
+     - minor
+     - The on-air format and the transmitter chapter name the fixed idle payload.
+     - ``tx_symbols``, ``tx_symbols_small`` (idle codeblock against the model)
+   * - AQ-7
+     - After a loss of lock the framer stays in its flywheel and searches again only after several missed markers.
+     - minor
+     - A loss of lock also restarts the marker search.
+     - ``phy_rx_lock_loss`` (framer back to search within 64 clocks of the loss)
