@@ -18,10 +18,8 @@ Failing tests
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
-   * - ``top_small_session``
-     - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
    * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
-     - No session comes up in the small build, as in ``top_small_session``, so the test stops at bring-up before its first frame. The large test has not yet been run with a session.
+     - The small test stopped at bring-up before its first frame with a lead-in of 600 symbols. The small-build settings now give a lead-in of 1,500 symbols, with which ``top_small_session`` forms a session, but ``top_small_e2e_duplex`` has not been run with them. The large test has not yet been run with a session.
    * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
      - No session comes up, so each stops at bring-up. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
@@ -88,5 +86,6 @@ Verification not yet built
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
 * The large-build two-modem tests program a lead-in of 5,000 symbols, well above the 1,500 symbols of the acquisition target, and a recovery time of 600 us, because the receive chain's acquisition RTL still has its first design. During bring-up, marker lock at Es/N0 12 dB came up to 4,304 symbols into a hailing burst where the first FLL pull landed 0.028 Rs off the carrier (``make test T=top_large_accept_heard`` prints the figure per burst). With the specified lead-in the first exchange of a session is not reliably heard, and the protocol then depends on repeated bursts.
+* The small-build two-modem tests program a lead-in of 1,500 symbols, a recovery time of 1,000 us and a switch deadline of 3,000 us, and ``top_small_session`` commits only after 4.3 M clocks (9 ms), because the caller reaches marker lock about 1,240 symbols into a burst at 4 Msym/s and the bring-up takes several bursts. The test also raises the testbench's stall limit to 8 M clocks, because that limit counts from the start of the test, not from the commit. Only seed 1 was run.
 * The session bring-up tests run seed 1 only, so their margins against the channel draws are not known. ``top_large_session`` passed in 188 s to 297 s and the other bring-up tests in 90 s to 240 s of wall time on a loaded machine, against the budget of two to three minutes.
 * The last good frequency of ``mg_acq`` lags the carrier loop, because ``mg_trk`` moves its frequency to the NCO by one quantum per 16 symbols at most. A carried hand-off from a last good frequency taken soon after the first lock can therefore fail, and then costs 2,048 symbols before the FLL runs.

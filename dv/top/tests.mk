@@ -151,6 +151,3 @@ top_small_speed_ARGS := +test=speed +modems=2 +clocks=1000000 $(TOP_CHANNEL) $(T
 top_small_speed_one_TOP := tb_mg_top
 top_small_speed_one_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_speed_one_ARGS := +test=speed +modems=1 +clocks=1000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
-
-# The small build forms no session yet (doc/known_issues.rst)
-KNOWN_FAILING += top_small_session
