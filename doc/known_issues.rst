@@ -66,7 +66,7 @@ Link layer not yet built
 ------------------------
 
 * ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch.
-* Every flip-flop of ``mg_mac`` is voted, but the enable, ``CFG_MODE`` bit 2 and the code rate controls still follow the configuration registers during a session (link chapter, Voted state of mg_mac). ``mac_unit_upset`` flips bits of the session state register only. The other voted registers are upset only in ``mac_unit_netlist``, which is run by name.
+* Every flip-flop of ``mg_mac`` is voted, but the enable, ``CFG_MODE`` bit 2 and the code rate controls still follow the configuration registers during a session (link chapter, Voted state of mg_mac).
 * Bursts, turns and lead-ins of ``mg_mac`` have run against ``mg_tx`` and ``mg_acq`` at the top level only up to a full-duplex session of the large build, hailing at 25 Msym/s, and of the small build, hailing at 4 Msym/s (``top_small_session``). Half-duplex sessions, renegotiation within a session, a switch to another symbol rate and hailing at 1 Msym/s have not run at the top level. The waits that the session unit now bounds (a half-duplex session whose peer is gone, an ending state whose teardown word cannot leave) are covered by reasoning and by the unit test only, not by a top-level test.
 
 Verification not yet built

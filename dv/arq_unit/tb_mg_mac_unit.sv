@@ -368,58 +368,85 @@ module tb_mg_mac_unit;
 
 `else
 
-  `define TB_MAC_UPSET(side) \
+  // Flip one bit of one copy of a voted register for one clock edge, check
+  // that the vote hides it, and that the copy is written back on the next edge
+  `define TB_MAC_FLIP(side, path, flip) \
   case (copy) \
-    0: g_side[side].dut.u_state.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
-    1: g_side[side].dut.u_state.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
-    default: g_side[side].dut.u_state.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
+    0: g_side[side].dut.path.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
+    1: g_side[side].dut.path.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
+    default: g_side[side].dut.path.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
   endcase
 
-  function automatic void set_upset(int unsigned side, int unsigned copy, int unsigned bit_index,
-                                    bit flip);
-    if (side == 0) `TB_MAC_UPSET(0)
-    else `TB_MAC_UPSET(1)
-  endfunction
+  `define TB_MAC_UPSET(side, path) \
+  begin \
+    bit_index = $urandom_range($bits(g_side[side].dut.path.q_o) - 1); \
+    `TB_MAC_FLIP(side, path, 1'b1) \
+    @(negedge clk); \
+    `TB_MAC_FLIP(side, path, 1'b0) \
+    for (int index = 0; index < 3; index++) begin \
+      copies[index] = g_side[side].dut.path.copy_value[index][bit_index]; \
+    end \
+    voted = g_side[side].dut.path.q_o[bit_index]; \
+    @(negedge clk); \
+    mismatch = g_side[side].dut.path.mismatch_o; \
+  end
 
-  `undef TB_MAC_UPSET
+  `define TB_MAC_UPSET_SIDE(side) \
+  case (register) \
+    0: `TB_MAC_UPSET(side, u_state) \
+    1: `TB_MAC_UPSET(side, u_cfg) \
+    2: `TB_MAC_UPSET(side, u_outputs) \
+    3: `TB_MAC_UPSET(side, u_words_out.u_state) \
+    4: `TB_MAC_UPSET(side, u_track.u_state) \
+    5: `TB_MAC_UPSET(side, u_words.u_collect) \
+    default: `TB_MAC_UPSET(side, u_words.u_airtime) \
+  endcase
 
-  // Flip one bit of one copy for one clock edge, check that the vote hides
-  // it, and that the copy is written back on the next edge
+  localparam string REGISTER_NAMES[7] = '{
+      "u_state",
+      "u_cfg",
+      "u_outputs",
+      "u_words_out.u_state",
+      "u_track.u_state",
+      "u_words.u_collect",
+      "u_words.u_airtime"
+  };
+
   task automatic upset_one();
     int unsigned side = $urandom_range(1);
     int unsigned copy = $urandom_range(2);
-    int unsigned bit_index = $urandom_range($bits(g_side[0].dut.state_q) - 1);
+    int unsigned register = $urandom_range(6);
+    int unsigned bit_index;
     logic [2:0] copies;
     logic voted;
+    logic mismatch;
     @(negedge clk);
     if (!rst_n[0] || !rst_n[1]) return;
-    set_upset(side, copy, bit_index, 1'b1);
-    @(negedge clk);
-    set_upset(side, copy, bit_index, 1'b0);
+    if (side == 0) `TB_MAC_UPSET_SIDE(0)
+    else `TB_MAC_UPSET_SIDE(1)
     if (!rst_n[0] || !rst_n[1]) return;
-    for (int index = 0; index < 3; index++) begin
-      copies[index] = side == 0 ? g_side[0].dut.u_state.copy_value[index][bit_index]
-                                : g_side[1].dut.u_state.copy_value[index][bit_index];
-    end
-    voted = side == 0 ? g_side[0].dut.state_q[bit_index] : g_side[1].dut.state_q[bit_index];
     if (copies[copy] === copies[(copy+1)%3] || copies[(copy+1)%3] !== copies[(copy+2)%3]
         || voted !== copies[(copy+1)%3]) begin
       fail($sformatf(
-           "upset of side %0d bit %0d copy %0d: copies %b, vote %b",
+           "upset of side %0d %s bit %0d copy %0d: copies %b, vote %b",
            side,
+           REGISTER_NAMES[register],
            bit_index,
            copy,
            copies,
            voted
            ));
     end
-    @(negedge clk);
-    if (!rst_n[0] || !rst_n[1]) return;
-    if (side == 0 ? g_side[0].dut.u_state.mismatch_o : g_side[1].dut.u_state.mismatch_o) begin
-      fail($sformatf("side %0d copy %0d not written back after its upset", side, copy));
+    if (mismatch) begin
+      fail($sformatf("side %0d %s copy %0d not written back after its upset", side,
+                     REGISTER_NAMES[register], copy));
     end
     upsets++;
   endtask
+
+  `undef TB_MAC_UPSET_SIDE
+  `undef TB_MAC_UPSET
+  `undef TB_MAC_FLIP
 
 `endif
 
