@@ -55,11 +55,11 @@ top_small_registers_ARGS := +test=registers
 # about 1,250 symbols to marker lock at 4 Msym/s, so its lead-in is 1,500
 # symbols, and its switch deadline also holds the three blocks that the
 # transmitter queues ahead of the first confirm. Its bring-up needs about
-# 4.3 M clocks, so the stall limit, which counts from the start, is raised.
+# 4.3 M clocks.
 TOP_CHANNEL := +esn0_tenths=120 +cfo_hz=100000 +ppm_tenths=500 +heartbeat=1000000
 TOP_LARGE_HAIL := +hail_div=1 +leadin=5000 +turn_10us=60 +recovery_us=600 +session_limit=1500000
 TOP_SMALL_HAIL := +hail_div=1 +leadin=1500 +turn_10us=150 +recovery_us=1000 +switch_deadline_us=3000 \
-                  +session_limit=8000000 +stall_limit=8000000
+                  +session_limit=8000000
 
 # Hailing to a full-duplex session at 25 Msym/s QPSK, then SEQ and EXP both
 # ways, uncoded and at rate 1/2, with dropouts forcing go-back-n
@@ -70,11 +70,12 @@ top_large_session_ARGS := +test=session $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +div=1 
                           +frames=6 +exp_frames=2 +max_len=400 +drops=1 +drop_spacing=60000
 
 # The same at 4 Msym/s with a window of 8, with two receive descriptors so
-# received frames also wait for the host
+# received frames also wait for the host. The stall limit counts from the
+# start of the test, so it must hold the bring-up.
 TESTS += top_small_session
 top_small_session_TOP := tb_mg_top
 top_small_session_FILES := rtl/mg_small.f $(TOP_TB)
-top_small_session_ARGS := +test=session $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +div=1 +window=8 \
+top_small_session_ARGS := +test=session +stall_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +div=1 +window=8 \
                           +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000 \
                           +rx_supply=2
 
