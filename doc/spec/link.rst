@@ -802,7 +802,7 @@ rate or change the adaptation thresholds at any time (see Code rate).
 that each of the 1,469 voted bits is held by three flip-flops of its own
 (4,407 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 118 ps of slack in the netlist and 337 ps by the layout
+corner, with 153 ps of slack in the netlist and 341 ps by the layout
 estimate (``make synth-unit U=mac``). ``mac_unit_upset`` flips one bit of
 one copy of a register above, drawn at random on either side, and
 ``mac_unit_netlist`` draws its upsets from the flip-flops of all of them.
