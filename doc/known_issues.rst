@@ -18,6 +18,10 @@ Failing tests
      - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The floating-point model of the specified loops does as badly, so the loops of the acquisition and tracking chapters fall short rather than the RTL. The FLL hands over about 0.03 Rs off, and the QPSK carrier loop at its specified gains pulls in only about 0.005 Rs within 5,000 symbols at 3 dB.
+   * - ``phy_rx_leadin_cut_pull`` (and its long form)
+     - When a dropout blanks the lead-in while the FLL pulls (symbols 100 to 1,100 at 1 Msym/s), the FLL settles on the noise and hands over about 0.036 Rs off. The carrier loop never locks, so ``mg_trk`` never reports a loss, and after a hand-off by the FLL the track state of ``mg_acq`` has no other exit. No block of the burst decodes. The floating-point model does the same, so the acquisition chapter rather than the RTL lacks a way out, such as the lock timeout that it already gives the carried hand-off.
+   * - ``phy_rx_leadin_cut_tracking_long`` (outside ``make test``)
+     - One burst of 20 (seed 203) never decodes a block, and it fails the same way without the dropout. At Es/N0 14 dB and +100 kHz at 1 Msym/s the FLL hands over 0.025 Rs off, the carrier loop does not pull in within the burst of 8,000 symbols, and ``mg_acq`` stays in track for the reason above. The model does the same on this burst. The other 19 bursts decode every block from 1,500 symbols after the dropout on.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
