@@ -28,6 +28,16 @@ phy_rx_bpsk_1m_FILES := dv/phy/rxchain_large.f
 phy_rx_bpsk_1m_PRE := $(PHY_STREAM) --ratio 25 --modulation bpsk $(PHY_SHORT) --out $(BUILD)/phy_rx_bpsk_1m/stream
 phy_rx_bpsk_1m_ARGS := +stream=$(BUILD)/phy_rx_bpsk_1m/stream
 
+# Small build at 4 Msym/s, QPSK after a lead-in, Es/N0 12 dB, 100 kHz and 50 ppm as
+# in the top-level tests
+PHY_SMALL := --build small --ratio 1 --esn0 12 --cfo 100e3 --ppm 50
+
+TESTS += phy_rx_qpsk_4m_small
+phy_rx_qpsk_4m_small_TOP := tb_mg_rxchain
+phy_rx_qpsk_4m_small_FILES := dv/phy/rxchain_small.f
+phy_rx_qpsk_4m_small_PRE := $(PHY_STREAM) $(PHY_SMALL) --modulation qpsk --rates 0,1 --blocks 4 --out $(BUILD)/phy_rx_qpsk_4m_small/stream
+phy_rx_qpsk_4m_small_ARGS := +stream=$(BUILD)/phy_rx_qpsk_4m_small/stream
+
 # Differential modulations at 25 Msym/s, every block decodes as in the tests above
 TESTS += phy_rx_dbpsk_25m
 phy_rx_dbpsk_25m_TOP := tb_mg_rxchain
@@ -118,6 +128,19 @@ phy_rx_acquisition_short_ARGS := +stream=$(BUILD)/phy_rx_acquisition_short/strea
 # The acquisition target is not met, see the known issues
 KNOWN_FAILING += phy_rx_acquisition_short
 
+# The first design's FLL at R = 1 hands over too far off on the fixed idle payload, see the
+# known issues
+KNOWN_FAILING += phy_rx_qpsk_25m phy_rx_implementation_loss_short phy_rx_implementation_loss
+
+# Hail replies in the small build: BPSK lead-ins at 4 Msym/s through the channel
+# class under the rule of the acquisition target, marker lock within 1,500
+# symbols in 6 of 8 bursts
+TESTS += phy_rx_hail_4m_small
+phy_rx_hail_4m_small_TOP := tb_mg_rxchain
+phy_rx_hail_4m_small_FILES := dv/phy/rxchain_small.f
+phy_rx_hail_4m_small_PRE := $(PHY_STREAM) --transmit-only $(PHY_SMALL) --modulation bpsk --blocks 0 --bursts 8 --out $(BUILD)/phy_rx_hail_4m_small/stream
+phy_rx_hail_4m_small_ARGS := +stream=$(BUILD)/phy_rx_hail_4m_small/stream $(PHY_ACQ_ARGS) +lock_fraction=0.75
+
 # Implementation loss at 25 Msym/s, QPSK rate 1/2, 1 MHz and 200 ppm. Each burst
 # acquires at Es/N0 14 dB, and the noise steps up to the test level 1,500 symbols before
 # the data. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB
@@ -146,6 +169,20 @@ phy_rx_implementation_loss_FILES := dv/phy/rxchain_large.f
 phy_rx_implementation_loss_PRE := python3 dv/phy/phy_fer.py --long --out $(BUILD)/phy_rx_implementation_loss/model_esn0.txt && $(PHY_LOSS_STREAM) --esn0-file $(BUILD)/phy_rx_implementation_loss/model_esn0.txt --esn0-offset 0.5 --blocks 250 --bursts 8 --out $(BUILD)/phy_rx_implementation_loss/stream
 phy_rx_implementation_loss_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss/stream +fer_max=0.01
 
+# Acquisition of the floating-point model at Es/N0 3 dB, 1 MHz and 200 ppm, QPSK, large
+# build, 200 bursts at 25 and at 1 Msym/s: marker lock, then the search that never stops
+# for the per-marker rates, and the idle-payload check. It runs in the model alone, so it
+# is a make target of its own rather than a simulator test, and takes about ten minutes.
+PHY_MODEL := PYTHONPATH=dv/phy OMP_NUM_THREADS=1 python3 dv/phy/phy_acq.py --bursts 200
+
+.PHONY: phy-model
+phy-model:
+	python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv
+	$(PHY_MODEL) --ratio 1
+	$(PHY_MODEL) --ratio 25
+	$(PHY_MODEL) --ratio 1 --survey
+	$(PHY_MODEL) --ratio 25 --survey --noise
+
 # Recovery after the dropouts above over 20 seeded bursts each
 LONG_TESTS += phy_rx_lock_loss_long
 phy_rx_lock_loss_long_TOP := tb_mg_rxchain
@@ -166,5 +203,5 @@ phy_rx_leadin_cut_pull_long_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --bursts 
 phy_rx_leadin_cut_pull_long_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull_long/stream +events
 
 .PHONY: phy-long
-phy-long:
+phy-long: phy-model
 	TEST_TIMEOUT=28800 $(MAKE) --no-print-directory test T="$(filter phy_%,$(LONG_TESTS))"
