@@ -21,9 +21,9 @@ Failing tests
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
    * - ``phy_rx_leadin_cut_pull`` (and its long form)
-     - When a dropout blanks the lead-in while the FLL pulls (symbols 100 to 1,100 at 1 Msym/s), the FLL settles on the noise and hands over about 0.036 Rs off. The carrier loop never locks, so ``mg_trk`` never reports a loss, and after a hand-off by the FLL the track state of ``mg_acq`` has no other exit. No block of the burst decodes. The floating-point model does the same, so the acquisition chapter rather than the RTL lacks a way out, such as the lock timeout that it already gives the carried hand-off.
+     - When a dropout blanks the lead-in while the FLL pulls (symbols 100 to 1,100 at 1 Msym/s), the FLL settles on the noise and hands over about 0.036 Rs off. The carrier loop never locks, so ``mg_trk`` never reports a loss, and the RTL of ``mg_acq`` then stays in track for the rest of the burst, so no block decodes. The section on acquisition at low Es/N0 of the acquisition chapter keeps the FLL running after the start until ``mg_dmp`` finds a marker and ends the pull after eight power blocks without detection. The floating-point model of that section decodes every block of this burst. The RTL does not follow that section yet.
    * - ``phy_rx_leadin_cut_tracking_long`` (outside ``make test``)
-     - One burst of 20 (seed 203) never decodes a block, and it fails the same way without the dropout. At Es/N0 14 dB and +100 kHz at 1 Msym/s the FLL hands over 0.025 Rs off, the carrier loop does not pull in within the burst of 8,000 symbols, and ``mg_acq`` stays in track for the reason above. The model does the same on this burst. The other 19 bursts decode every block from 1,500 symbols after the dropout on.
+     - One burst of 20 (seed 203) never decodes a block, with or without the dropout. At Es/N0 14 dB and +100 kHz at 1 Msym/s the FLL of the RTL hands over 0.025 Rs off, the carrier loop does not pull in within the burst of 8,000 symbols, and ``mg_acq`` stays in track as above. The model of the revised acquisition decodes every block of this burst. The other 19 bursts decode every block from 1,500 symbols after the dropout on.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
