@@ -14,8 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``link_arq_long`` (seed 13, outside ``make test``)
-     - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
@@ -24,8 +22,6 @@ Failing tests
      - When a dropout blanks the lead-in while the FLL pulls (symbols 100 to 1,100 at 1 Msym/s), the FLL settles on the noise and hands over about 0.036 Rs off. The carrier loop never locks, so ``mg_trk`` never reports a loss, and the RTL of ``mg_acq`` then stays in track for the rest of the burst, so no block decodes. The section on acquisition at low Es/N0 of the acquisition chapter keeps the FLL running after the start until ``mg_dmp`` finds a marker and ends the pull after eight power blocks without detection. The floating-point model of that section decodes every block of this burst. The RTL does not follow that section yet.
    * - ``phy_rx_leadin_cut_tracking_long`` (outside ``make test``)
      - One burst of 20 (seed 203) never decodes a block, with or without the dropout. At Es/N0 14 dB and +100 kHz at 1 Msym/s the FLL of the RTL hands over 0.025 Rs off, the carrier loop does not pull in within the burst of 8,000 symbols, and ``mg_acq`` stays in track as above. The model of the revised acquisition decodes every block of this burst. The other 19 bursts decode every block from 1,500 symbols after the dropout on.
-   * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
-     - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
      - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
    * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
@@ -59,22 +55,17 @@ in the runs lie in the decoder and were left unchanged:
   in the large build), a wide net that waits for its buffers. Only layout
   shows whether it closes.
 
-An input register in ``mg_crc32``, which delays the CRC by one clock while
-every user waits for ``busy_o`` to fall, made ``cs_loop`` seed 1 end with 79 of
-80 buffers free (``make test T=cs_loop``). The change was not kept, and the
-cause was not found. It points to a frame-store release in ``mg_cs`` or
-``mg_buf`` that depends on the exact clock in which a CRC completes.
-
 Only ``mg_cs``, ``mg_buf`` and ``mg_ldd`` have been placed and routed (large
 build). The full design has not been laid out, and the equivalence check of
-routed netlists and the simulation of a synthesized netlist have not been run.
+routed netlists has not been run. A synthesized netlist has been simulated
+only for ``mg_arq`` and ``mg_mac`` alone, in their single-upset tests.
 
 Targets
 -------
 
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first, and the receive chain loses no block of 2,000 at 3.85 dB, measured with ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``). The figure holds for steady state only, because the receiver rarely acquires a burst with 1 MHz of offset at that Es/N0 (see the acquisition target).
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``), because its RTL still has the first design. The model of the revised acquisition meets the target at both 25 and 1 Msym/s (``make phy-model``, see the physical-layer README).
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: not measured, because no two-modem session comes up yet.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build. A dropout of 16,000 samples from A in mid-transfer takes B out of lock, B has marker lock again 30 us later, and the next SEQ frame reaches B's host 513 us after that, 0.32 sender timeouts of 1,618 us, measured with ``make test T=top_large_recovery`` (seed 1, Es/N0 12 dB, 100 kHz, 50 ppm, QPSK uncoded at 25 Msym/s). The small build has not been measured.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met, see the decoder chapter (``make test T=ldd_unit_cycles``).
 
 Link layer not yet built
@@ -82,7 +73,7 @@ Link layer not yet built
 
 * ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch.
 * Only the protocol state of ``mg_mac`` is triplicated. Its configuration copy, the word unit's registers and its output pulses (943 flip-flops in the large build, counted by ``make elab``) are plain flip-flops, so an upset there can change a parameter in use or end a session. Every flip-flop of ``mg_arq`` is voted.
-* Bursts, turns and lead-ins of ``mg_mac`` have run only against the channel model of its unit test, not against ``mg_tx`` and ``mg_acq``.
+* Bursts, turns and lead-ins of ``mg_mac`` have run against ``mg_tx`` and ``mg_acq`` at the top level only up to a full-duplex session of the large build, hailing at 25 Msym/s. Half-duplex sessions, renegotiation within a session, a switch to another symbol rate and hailing at 1 Msym/s have not run at the top level. The waits that the session unit now bounds (a half-duplex session whose peer is gone, an ending state whose teardown word cannot leave) are covered by reasoning and by the unit test only, not by a top-level test.
 
 Verification not yet built
 --------------------------
@@ -97,6 +88,9 @@ Verification not yet built
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
 * The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
+* ``link_arq`` and ``link_arq_upset`` build under the coverage simulator, and every phase up to the reset in mid-traffic passes there with its checks, but after that reset the run stalls (B holds V(S) 64 with V(A) 0 until the stall bound) (``make coverage T=link_arq``). The same runs pass in the simulator of ``make test``. The cause has not been found. The testbench kills its framing and delivery workers at the reset and starts new ones, which is where the two simulators may differ.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
-* The triplication check counts three flip-flops per voted bit in the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``make elab``), but the single-upset test has not been repeated on a netlist.
-* The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.
+* The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
+* The large-build two-modem tests program a lead-in of 5,000 symbols, well above the 1,500 symbols of the acquisition target, and a recovery time of 600 us, because the receive chain's acquisition RTL still has its first design. During bring-up, marker lock at Es/N0 12 dB came up to 4,304 symbols into a hailing burst where the first FLL pull landed 0.028 Rs off the carrier (``make test T=top_large_accept_heard`` prints the figure per burst). With the specified lead-in the first exchange of a session is not reliably heard, and the protocol then depends on repeated bursts.
+* The session bring-up tests run seed 1 only, so their margins against the channel draws are not known. ``top_large_session`` passed in 188 s to 297 s and the other bring-up tests in 90 s to 240 s of wall time on a loaded machine, against the budget of two to three minutes.
+* The last good frequency of ``mg_acq`` lags the carrier loop, because ``mg_trk`` moves its frequency to the NCO by one quantum per 16 symbols at most. A carried hand-off from a last good frequency taken soon after the first lock can therefore fail, and then costs 2,048 symbols before the FLL runs.
