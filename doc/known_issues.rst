@@ -18,6 +18,10 @@ Failing tests
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
+   * - ``phy_rx_leadin_cut_pull`` (and its long form)
+     - When a dropout blanks the lead-in while the FLL pulls (symbols 100 to 1,100 at 1 Msym/s), the FLL settles on the noise and hands over about 0.036 Rs off. The carrier loop never locks, so ``mg_trk`` never reports a loss, and the RTL of ``mg_acq`` then stays in track for the rest of the burst, so no block decodes. The section on acquisition at low Es/N0 of the acquisition chapter keeps the FLL running after the start until ``mg_dmp`` finds a marker and ends the pull after eight power blocks without detection. The floating-point model of that section decodes every block of this burst. The RTL does not follow that section yet.
+   * - ``phy_rx_leadin_cut_tracking_long`` (outside ``make test``)
+     - One burst of 20 (seed 203) never decodes a block, with or without the dropout. At Es/N0 14 dB and +100 kHz at 1 Msym/s the FLL of the RTL hands over 0.025 Rs off, the carrier loop does not pull in within the burst of 8,000 symbols, and ``mg_acq`` stays in track as above. The model of the revised acquisition decodes every block of this burst. The other 19 bursts decode every block from 1,500 symbols after the dropout on.
    * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
      - The small test stopped at bring-up before its first frame with a lead-in of 600 symbols. The small-build settings now give a lead-in of 1,500 symbols, with which ``top_small_session`` forms a session, but ``top_small_e2e_duplex`` has not been run with them. The large test has not yet been run with a session.
    * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
