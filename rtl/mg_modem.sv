@@ -243,6 +243,28 @@ module mg_modem
     .snap_o        (dfe_snap)
   );
 
+  // Carrier load and search between mg_dmp, mg_trk and mg_acq
+  logic             dmp_load_valid;
+  mg_carrier_load_t dmp_load;
+  logic             dmp_searching;
+  // Marker found, for mg_acq to end its frequency search
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             dmp_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Held flag for the mg_dmp end, read once its ports are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             trk_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tie-off until mg_dmp drives the load and search nets. The carrier loop
+  // stays held meanwhile, so the receive chain does not lock. Replace this
+  // block with the mg_dmp ports found_o, searching_o, load_valid_o and
+  // load_o, and connect trk_held to its trk_held_i.
+  assign dmp_load_valid = 1'b0;
+  assign dmp_load       = '0;
+  assign dmp_found      = 1'b0;
+  assign dmp_searching  = 1'b0;
+
   mg_acq u_acq (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -268,6 +290,10 @@ module mg_modem
     .rx_phy_i     (rx_phy),
     .cfg_i        (trk_cfg),
     .start_i      (trk_start),
+    .load_valid_i (dmp_load_valid),
+    .load_i       (dmp_load),
+    .searching_i  (dmp_searching),
+    .held_o       (trk_held),
     .mf_valid_i   (mf_valid),
     .mf_sample_i  (mf_sample),
     .sym_valid_o  (sym_valid),

@@ -13,6 +13,10 @@ module mg_trk
     /* verilator lint_on UNUSEDSIGNAL */
     input  mg_trk_cfg_t              cfg_i,
     input  logic                     start_i,
+    input  logic                     load_valid_i,
+    input  mg_carrier_load_t         load_i,
+    input  logic                     searching_i,
+    output logic                     held_o,
     input  logic                     mf_valid_i,
     input  mg_cplx_t                 mf_sample_i,
     output logic                     sym_valid_o,
@@ -163,6 +167,19 @@ module mg_trk
       .freq_o     (timing_freq)
   );
 
+  // The second estimate over an idle block is not built yet, so the open
+  // mode ends at symbol n_L + W + 2 without a correction
+  logic signed [31:0] refine_phase;
+  logic signed [31:0] refine_freq;
+  // Start of the open mode, for the second estimate
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic open_start;
+  logic [1:0] rotation;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign refine_phase = '0;
+  assign refine_freq  = '0;
+
   // Carrier loop with lock and slip detectors
   logic signed [23:0] carrier_freq;
 
@@ -181,6 +198,14 @@ module mg_trk
       .ki_i            (cfg_i.carrier_ki),
       .lock_threshold_i(cfg_i.lock_threshold),
       .lock_symbols_i  (cfg_i.lock_symbols),
+      .load_valid_i    (load_valid_i),
+      .load_i          (load_i),
+      .searching_i     (searching_i),
+      .refine_phase_i  (refine_phase),
+      .refine_freq_i   (refine_freq),
+      .held_o          (held_o),
+      .open_start_o    (open_start),
+      .rotation_o      (rotation),
       .cos_o           (cos_theta),
       .sin_o           (sin_theta),
       .lock_o          (lock_o),

@@ -20,6 +20,14 @@ module mg_trk_carrier
     input  logic        [           3:0] ki_i,
     input  logic        [          15:0] lock_threshold_i,
     input  logic        [          15:0] lock_symbols_i,
+    input  logic                         load_valid_i,
+    input  mg_carrier_load_t             load_i,
+    input  logic                         searching_i,
+    input  logic signed [           31:0] refine_phase_i,
+    input  logic signed [           31:0] refine_freq_i,
+    output logic                         held_o,
+    output logic                         open_start_o,
+    output logic        [           1:0] rotation_o,
     output logic signed [          15:0] cos_o,
     output logic signed [          15:0] sin_o,
     output logic                         lock_o,
@@ -64,6 +72,84 @@ module mg_trk_carrier
   logic signed [PHASE_W-1:0] room_low_q;
   logic [3:0] pipe_q;
   logic [RATE_DIV_W-1:0] rate_div;
+
+  typedef enum logic [1:0] {
+    HELD,
+    OPEN,
+    DIRECTED
+  } mode_e;
+
+  // Symbols of the open mode after the load: W = 252 (QPSK) or 508 (BPSK)
+  // known symbols, then two more while the second estimate finishes
+  localparam int unsigned OPEN_W = 10;
+  localparam logic [OPEN_W-1:0] OPEN_LAST_QPSK = OPEN_W'(252 + 1);
+  localparam logic [OPEN_W-1:0] OPEN_LAST_BPSK = OPEN_W'(508 + 1);
+
+  mode_e mode_q;
+  logic [LOAD_SYMBOL_W-1:0] next_q;
+  logic pending_q;
+  mg_carrier_load_t pending_load_q;
+  logic [OPEN_W-1:0] open_left_q;
+  logic load_due;
+  logic apply;
+  logic hold;
+  logic open_end;
+  logic directed;
+
+  // Apply a load between the update of symbol n_L - 1 and the derotation of
+  // symbol n_L, outside the two clocks that write f and theta
+  assign load_due = pending_q && pending_load_q.symbol == next_q;
+  assign apply = load_due && !pd_valid_i && !pipe_q[0] && !pipe_q[1];
+  assign hold = start_i || (searching_i && !lock_o);
+  assign open_end = mode_q == OPEN && open_left_q == '0;
+  assign directed = mode_q == DIRECTED;
+  assign held_o = mode_q == HELD;
+  assign open_start_o = apply && pending_load_q.refine;
+  assign rotation_o = pending_load_q.rotation;
+
+  // Count symbols from the start and keep the load until its symbol
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+      pending_q <= 1'b0;
+      pending_load_q <= '0;
+    end else if (start_i) begin
+      next_q <= '0;
+      pending_q <= 1'b0;
+      pending_load_q <= '0;
+    end else begin
+      if (pd_valid_i) begin
+        next_q <= next_q + 1'b1;
+      end
+      if (apply || hold || (pd_valid_i && load_due)) begin
+        pending_q <= 1'b0;
+      end
+      if (load_valid_i && !hold) begin
+        pending_q <= 1'b1;
+        pending_load_q <= load_i;
+      end
+    end
+  end
+
+  // Mode, with the open mode counted down over its symbols
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= HELD;
+      open_left_q <= '0;
+    end else if (hold) begin
+      mode_q <= HELD;
+      open_left_q <= '0;
+    end else if (apply) begin
+      mode_q <= pending_load_q.refine ? OPEN : DIRECTED;
+      open_left_q <= bpsk_i ? OPEN_LAST_BPSK : OPEN_LAST_QPSK;
+    end else if (pd_valid_i && mode_q == OPEN) begin
+      if (open_end) begin
+        mode_q <= DIRECTED;
+      end else begin
+        open_left_q <= open_left_q - 1'b1;
+      end
+    end
+  end
 
   // The update takes four clocks: shift the error, add the frequency and the
   // proportional term, move the phase, then check for a slip or an offload.
@@ -111,7 +197,20 @@ module mg_trk_carrier
     offload_due_q <= freq_abs >= threshold_q;
     room_high_q   <= FREQ_LIMIT - freq_q;
     room_low_q    <= -FREQ_LIMIT - freq_q;
-    if (pd_valid_i) begin
+    if (pd_valid_i && !directed) begin
+      // Open and held loops take no error, and the last open symbol adds the
+      // second estimate through the same adders
+      prop_q <= open_end ? refine_phase_i : '0;
+      if (!open_end) begin
+        inc_q <= '0;
+      end else if (refine_freq_i > 32'(INC_LIMIT)) begin
+        inc_q <= INC_LIMIT;
+      end else if (refine_freq_i < -32'(INC_LIMIT)) begin
+        inc_q <= -INC_LIMIT;
+      end else begin
+        inc_q <= INC_W'(refine_freq_i);
+      end
+    end else if (pd_valid_i) begin
       prop_q <= PHASE_W'(err_shifted >>> kp_i);
       if (inc > ERR_SHIFTED_W'(INC_LIMIT)) begin
         inc_q <= INC_LIMIT;
@@ -145,7 +244,7 @@ module mg_trk_carrier
       freq_valid_o <= offload;
 
       // Integrate
-      if (pipe_q[0]) begin
+      if (pipe_q[0] && !held_o) begin
         if (PHASE_W'(inc_q) > room_high_q) begin
           freq_q <= FREQ_LIMIT;
         end else if (PHASE_W'(inc_q) < room_low_q) begin
@@ -159,7 +258,7 @@ module mg_trk_carrier
       end
 
       // Move the phase
-      if (pipe_q[1]) begin
+      if (pipe_q[1] && !held_o) begin
         phase_q <= phase_q + freq_prop_q;
       end
 
@@ -167,6 +266,22 @@ module mg_trk_carrier
         freq_q <= offload_up ? freq_q - quantum_q : freq_q + quantum_q;
         freq_adj_o <= offload_up ? QUANTUM_NCO : -QUANTUM_NCO;
         holdoff_q <= 5'(HOLDOFF_SYMBOLS);
+      end
+
+      // Load or hold
+      if (apply) begin
+        phase_q <= pending_load_q.phase;
+        if (pending_load_q.freq > FREQ_LIMIT) begin
+          freq_q <= FREQ_LIMIT;
+        end else if (pending_load_q.freq < -FREQ_LIMIT) begin
+          freq_q <= -FREQ_LIMIT;
+        end else begin
+          freq_q <= pending_load_q.freq;
+        end
+      end
+      if (hold) begin
+        phase_q <= '0;
+        freq_q  <= '0;
       end
     end
   end
@@ -204,7 +319,7 @@ module mg_trk_carrier
   logic pass;
 
   assign window_len = (lock_symbols_i == '0) ? 16'd1 : lock_symbols_i;
-  assign window_end = pipe_q[0] && count_q >= window_len - 16'd1;
+  assign window_end = pipe_q[0] && directed && count_q >= window_len - 16'd1;
   assign good_total = 17'(good_q) + 17'(good_i);
   assign pass = good_total >= 17'(lock_threshold_i);
 
@@ -223,7 +338,11 @@ module mg_trk_carrier
       loss_o <= 1'b0;
     end else begin
       loss_o <= 1'b0;
-      if (window_end) begin
+      if (apply || hold) begin
+        count_q <= '0;
+        good_q <= '0;
+        bad_window_q <= 1'b0;
+      end else if (window_end) begin
         count_q <= '0;
         good_q  <= '0;
         if (pass) begin
@@ -236,7 +355,7 @@ module mg_trk_carrier
         end else if (lock_o) begin
           bad_window_q <= 1'b1;
         end
-      end else if (pipe_q[0]) begin
+      end else if (pipe_q[0] && directed) begin
         count_q <= count_q + 16'd1;
         good_q  <= 16'(good_total);
       end
@@ -290,14 +409,24 @@ module mg_trk_carrier
       if (pipe_q[3] && track_q) begin
         ref_q <= ref_q + correction_q;
       end
+      if (apply) begin
+        ref_q <= pending_load_q.phase;
+      end
+      if (hold) begin
+        ref_q <= '0;
+      end
     end
   end
 
   assign freq_o = 24'(freq_q >>> 8);
 
   `MG_ASSERT(freq_bounded, freq_q <= FREQ_LIMIT && freq_q >= -FREQ_LIMIT, clk_i, rst_ni)
-  `MG_ASSERT(room_current, pipe_q[0] |-> $stable(freq_q), clk_i, rst_ni)
+  `MG_ASSERT(room_current, pipe_q[0] && !held_o |-> $stable(freq_q), clk_i, rst_ni)
   `MG_ASSERT_NEVER(offload_during_update, offload && (pd_valid_i || pipe_q[0]), clk_i, rst_ni)
   `MG_ASSERT_NEVER(loss_while_unlocked, loss_o && lock_o, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(load_late, pending_q && pd_valid_i && load_due, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(load_while_locked, load_valid_i && lock_o, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(lock_undirected, lock_o && !directed, clk_i, rst_ni)
+  `MG_ASSERT(held_at_zero, held_o |-> phase_q == '0 && freq_q == '0, clk_i, rst_ni)
 
 endmodule
