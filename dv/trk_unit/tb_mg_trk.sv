@@ -24,6 +24,10 @@ module tb_mg_trk;
   logic freq_valid;
   logic signed [NCO_W-1:0] freq_adj;
   mg_trk_snap_t snap;
+  logic load_valid;
+  mg_carrier_load_t load_rec;
+  logic searching;
+  logic held;
 
   mg_trk dut (
       .clk_i       (clk),
@@ -31,6 +35,10 @@ module tb_mg_trk;
       .rx_phy_i    (rx_phy),
       .cfg_i       (cfg),
       .start_i     (start),
+      .load_valid_i(load_valid),
+      .load_i      (load_rec),
+      .searching_i (searching),
+      .held_o      (held),
       .mf_valid_i  (mf_valid),
       .mf_sample_i (mf_sample),
       .sym_valid_o (sym_valid),
@@ -72,6 +80,18 @@ module tb_mg_trk;
   real nco_phase;
   int errors;
   int report_every = 2000;
+
+  // Carrier loads sent as mg_dmp would, after every start
+  int load_at;
+  real load_freq;
+  real load_phase;
+  int load_refine;
+  int search_at;
+  int since_start;
+  int start_symbol;
+  bit load_sent;
+  bit held_at[MAX_SYMBOLS];
+  int lock_at_start;
 
   // Lock detector model, one step per output symbol
   int lock_model;
@@ -157,9 +177,45 @@ module tb_mg_trk;
     $fclose(fd);
   endtask
 
+  // Send the load two symbols before its symbol n_L, and the search pulse
+  function automatic mg_carrier_load_t load_record();
+    mg_carrier_load_t rec;
+    rec.symbol = LOAD_SYMBOL_W'(load_at);
+    rec.freq = 32'($rtoi(load_freq * 4294967296.0));
+    rec.phase = 32'($rtoi((load_phase - $floor(load_phase)) * 4294967296.0 - 2147483648.0)
+                    + 32'h8000_0000);
+    rec.rotation = '0;
+    rec.refine = load_refine != 0;
+    return rec;
+  endfunction
+
+  always @(posedge clk) begin
+    load_valid <= 1'b0;
+    searching  <= 1'b0;
+    if (rst_n && !start && !load_sent && load_at >= 0 &&
+        (load_at < 3 || (sym_valid && since_start == load_at - 3))) begin
+      load_valid <= 1'b1;
+      load_rec   <= load_record();
+      load_sent  = 1'b1;
+      $display("[%0t] load for symbol %0d sent at symbol %0d", $time, load_at, since_start);
+    end
+    if (rst_n && sym_valid && since_start == search_at) begin
+      searching <= 1'b1;
+      lock_at_start = lock;
+      $display("[%0t] search pulse at symbol %0d, lock %0b", $time, since_start, lock);
+    end
+  end
+
   // Collect outputs and events
   always @(posedge clk) begin
+    if (rst_n && start) begin
+      since_start  = 0;
+      start_symbol = out_count;
+      load_sent    = 1'b0;
+    end
     if (rst_n && sym_valid) begin
+      if (out_count < MAX_SYMBOLS) held_at[out_count] = held;
+      since_start++;
       if (lock_model != 0) step_lock_model(sym.re, sym.im);
       if (out_count < MAX_SYMBOLS) begin
         out_re[out_count] = sym.re;
@@ -260,6 +316,99 @@ module tb_mg_trk;
     end
   endtask
 
+  // Phase of z^4 (z^2 for BPSK) in radians, which removes the modulation
+  function automatic real power_angle(int k, real turn);
+    real re;
+    real im;
+    real a;
+    real b;
+    re = out_re[k];
+    im = out_im[k];
+    a  = re * $cos(turn) + im * $sin(turn);
+    b  = im * $cos(turn) - re * $sin(turn);
+    if (bpsk != 0) return $atan2(2.0 * a * b, a * a - b * b);
+    re = a * a - b * b;
+    im = 2.0 * a * b;
+    return $atan2(2.0 * re * im, re * re - im * im);
+  endfunction
+
+  function automatic real wrap_pi(real x);
+    return x - 2.0 * PI * $floor((x + PI) / (2.0 * PI));
+  endfunction
+
+  // Mean turn per symbol of the symbols first to last, in cycles
+  function automatic real turn_rate(int first, int last);
+    real power;
+    real sum_re;
+    real sum_im;
+    real step;
+    power  = (bpsk != 0) ? 2.0 : 4.0;
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int k = first; k < last; k++) begin
+      step = power_angle(k + 1, 0.0) - power_angle(k, 0.0);
+      sum_re += $cos(step);
+      sum_im += $sin(step);
+    end
+    return $atan2(sum_im, sum_re) / power / (2.0 * PI);
+  endfunction
+
+  // Check the held loop and the loaded phase and frequency. In held, theta = 0, so
+  // the symbols turn by the input offset freq_in. From n_L the loop takes the loaded
+  // phase and frequency, and in the open mode it turns by the loaded frequency alone.
+  task automatic check_load(int n_load, real freq_in, int open_len);
+    real power;
+    real sum_re;
+    real sum_im;
+    real base;
+    real slope;
+    real residual;
+    real turn;
+    real offset;
+    int first;
+    int last;
+    power = (bpsk != 0) ? 2.0 : 4.0;
+    first = start_symbol + n_load - 200;
+    last = start_symbol + n_load;
+    for (int k = start_symbol; k < out_count && k < start_symbol + n_load + open_len + 2; k++) begin
+      if (held_at[k] !== (k < last)) begin
+        fail($sformatf("symbol %0d: held %0b", k - start_symbol, held_at[k]));
+        break;
+      end
+    end
+
+    // Slope and phase of the held symbols
+    slope = turn_rate(first, last - 1);
+    $display("held: %0.6f cycles per symbol, input %0.6f", slope, freq_in);
+    if (slope - freq_in > 2e-4 || freq_in - slope > 2e-4) begin
+      fail($sformatf("held symbols turn by %0.6f cycles per symbol, input %0.6f", slope, freq_in));
+    end
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int k = first; k < last; k++) begin
+      residual = power_angle(k, 2.0 * PI * freq_in * (k - start_symbol));
+      sum_re += $cos(residual);
+      sum_im += $sin(residual);
+    end
+    base = $atan2(sum_im, sum_re);
+
+    // Symbols n_L - 1 and n_L on either side of the load
+    residual = wrap_pi(power_angle(last - 1, 2.0 * PI * freq_in * (n_load - 1)) - base);
+    $display("symbol n_L - 1: %0.3f rad from the held line", residual);
+    if (residual > 0.5 || residual < -0.5) fail("symbol n_L - 1 not derotated as held");
+    for (int k = last; k < last + open_len && k < out_count; k++) begin
+      turn = 2.0 * PI * (freq_in * (k - start_symbol)
+                         - load_phase - load_freq * (k - last));
+      residual = wrap_pi(power_angle(k, turn) - base);
+      if (k == last) $display("symbol n_L: %0.3f rad from the loaded line", residual);
+      if (residual > 0.5 || residual < -0.5) begin
+        fail($sformatf("symbol %0d: %0.3f rad from the loaded phase and frequency", k - start_symbol,
+                       residual));
+        break;
+      end
+    end
+  endtask
+
   initial begin
     int lock_by;
     int tail;
@@ -273,6 +422,9 @@ module tb_mg_trk;
     int reset_at;
     real freq_expect;
     real freq_tol;
+    int load_check;
+    real freq_in;
+    int expect_held;
     int value;
     longint cycles;
     longint limit;
@@ -297,6 +449,14 @@ module tb_mg_trk;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("freq_expect=%f", freq_expect)) freq_expect = 0.0;
     if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = -1.0;
+    if (!$value$plusargs("load_at=%d", load_at)) load_at = 0;
+    if (!$value$plusargs("load_freq=%f", load_freq)) load_freq = 0.0;
+    if (!$value$plusargs("load_phase=%f", load_phase)) load_phase = 0.0;
+    if (!$value$plusargs("refine=%d", load_refine)) load_refine = 0;
+    if (!$value$plusargs("search_at=%d", search_at)) search_at = -1;
+    if (!$value$plusargs("check_load=%d", load_check)) load_check = 0;
+    if (!$value$plusargs("freq_in=%f", freq_in)) freq_in = 0.0;
+    if (!$value$plusargs("expect_held=%d", expect_held)) expect_held = 0;
     load();
     $display("tb_mg_trk: %0d samples, %0d symbols from %s, gap %0d, bursts of %0d", num_samples,
              num_symbols, dir, gap, burst);
@@ -334,6 +494,13 @@ module tb_mg_trk;
     offloads = 0;
     nco_phase = 0.0;
     errors = 0;
+    since_start = 0;
+    start_symbol = 0;
+    load_sent = 1'b1;
+    load_valid = 1'b0;
+    load_rec = '0;
+    searching = 1'b0;
+    lock_at_start = 0;
     start = 1'b0;
     mf_valid = 1'b0;
     mf_sample = '0;
@@ -417,7 +584,7 @@ module tb_mg_trk;
           fail($sformatf("no lock by symbol %0d", lock_by));
         if (!lock) fail("lock lost at the end");
       end
-      check_tail(tail, ser_ppm, evm_db);
+      if (tail > 0) check_tail(tail, ser_ppm, evm_db);
     end else begin
       if (loss_symbol < 0) fail("no loss of lock reported");
       if (lock) fail("still locked at the end");
@@ -436,6 +603,20 @@ module tb_mg_trk;
         fail($sformatf("%0d losses of lock, expected %0d", loss_count, model_losses));
       end
     end
+    if (load_check != 0) begin
+      check_load(load_at, freq_in, (load_refine != 0) ? ((bpsk != 0) ? 510 : 254) : 1);
+    end
+    if (search_at >= 0) begin
+      if (lock_at_start != 0 && held) fail("held after a search while locked");
+      if (lock_at_start == 0 && !held) fail("not held after a search before lock");
+      if (lock_at_start == 0) begin
+        real rate;
+        rate = turn_rate(start_symbol + search_at + 8, out_count - 1);
+        $display("after the search: %0.6f cycles per symbol, input %0.6f", rate, freq_in);
+        if (rate - freq_in > 2e-4 || freq_in - rate > 2e-4) fail("symbols not held after the search");
+      end
+    end
+    if (expect_held != 0 && !held) fail("not held at the end");
     if (freq_tol >= 0.0) begin
       if (real'(nco_sum) - freq_expect > freq_tol || freq_expect - real'(nco_sum) > freq_tol) begin
         fail($sformatf("NCO offload sum %0d, expected %0.0f", nco_sum, freq_expect));

@@ -110,6 +110,44 @@ trk_small_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_small_bpsk/vec --build small
 trk_small_bpsk_ARGS := +vectors=$(BUILD)/trk_small_bpsk/vec +gap=30 +bpsk=1 +rate_div=4 +lock_by=1100 +ser_ppm=2000 +evm_db=-7
 trk_small_bpsk_RANDOM_INIT := $(TRK_INIT)
 
+# A load far outside the pull-in of the decision-directed loop: held until n_L,
+# then open over the idle block at the loaded phase and frequency
+TESTS += trk_load_open
+trk_load_open_TOP := tb_mg_trk
+trk_load_open_FILES := dv/trk_unit/tb_trk_large.f
+trk_load_open_PRE := $(TRK_GEN) --out $(BUILD)/trk_load_open/vec --symbols 5000 --esn0 30 --freq 0.04 --seed 7
+trk_load_open_ARGS := +vectors=$(BUILD)/trk_load_open/vec +load_at=600 +load_freq=0.041 +load_phase=0.07 +refine=1 +check_load=1 +freq_in=0.04 +lock_by=2500 +ser_ppm=1000 +evm_db=-12
+trk_load_open_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_load_open_bpsk
+trk_load_open_bpsk_TOP := tb_mg_trk
+trk_load_open_bpsk_FILES := dv/trk_unit/tb_trk_large.f
+trk_load_open_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_load_open_bpsk/vec --mod bpsk --symbols 5000 --esn0 30 --freq -0.02 --seed 8
+trk_load_open_bpsk_ARGS := +vectors=$(BUILD)/trk_load_open_bpsk/vec +bpsk=1 +load_at=500 +load_freq=-0.0205 +load_phase=0.1 +refine=1 +check_load=1 +freq_in=-0.02 +lock_by=2700 +ser_ppm=1000 +evm_db=-12
+trk_load_open_bpsk_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_load_directed
+trk_load_directed_TOP := tb_mg_trk
+trk_load_directed_FILES := dv/trk_unit/tb_trk_large.f
+trk_load_directed_PRE := $(TRK_GEN) --out $(BUILD)/trk_load_directed/vec --symbols 5000 --esn0 30 --freq -0.03 --seed 9
+trk_load_directed_ARGS := +vectors=$(BUILD)/trk_load_directed/vec +load_at=400 +load_freq=-0.03 +load_phase=-0.02 +check_load=1 +freq_in=-0.03 +lock_by=1500 +ser_ppm=1000 +evm_db=-12
+trk_load_directed_RANDOM_INIT := $(TRK_INIT)
+
+# A search before lock returns the loop to held, a search while locked does not
+TESTS += trk_search_held
+trk_search_held_TOP := tb_mg_trk
+trk_search_held_FILES := dv/trk_unit/tb_trk_large.f
+trk_search_held_PRE := $(TRK_GEN) --out $(BUILD)/trk_search_held/vec --symbols 3000 --esn0 30 --freq 0.02 --seed 10
+trk_search_held_ARGS := +vectors=$(BUILD)/trk_search_held/vec +load_at=400 +load_freq=0.02 +check_load=1 +freq_in=0.02 +search_at=700 +expect_held=1 +expect_lock=0 +tail=0
+trk_search_held_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_search_locked
+trk_search_locked_TOP := tb_mg_trk
+trk_search_locked_FILES := dv/trk_unit/tb_trk_large.f
+trk_search_locked_PRE := $(TRK_GEN) --out $(BUILD)/trk_search_locked/vec --symbols 5000 --esn0 15 --freq 0.001 --seed 11
+trk_search_locked_ARGS := +vectors=$(BUILD)/trk_search_locked/vec +search_at=2500 +lock_by=1100 +evm_db=-13
+trk_search_locked_RANDOM_INIT := $(TRK_INIT)
+
 # Two- and three-stage multipliers at the interpolator widths against the exact product
 TESTS += trk_mult
 trk_mult_TOP := tb_trk_mult
