@@ -247,10 +247,7 @@ module mg_modem
   logic             dmp_load_valid;
   mg_carrier_load_t dmp_load;
   logic             dmp_searching;
-  // Marker found, for mg_acq to end its frequency search
-  /* verilator lint_off UNUSEDSIGNAL */
   logic             dmp_found;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Held flag for the mg_dmp end, read once its ports are connected
   /* verilator lint_off UNUSEDSIGNAL */
   logic             trk_held;
@@ -276,6 +273,7 @@ module mg_modem
     .trk_lock_i       (trk_lock),
     .trk_loss_i       (trk_loss),
     .marker_lock_i    (marker_lock),
+    .dmp_found_i      (dmp_found),
     .trk_freq_valid_i (trk_freq_valid),
     .trk_freq_adj_i   (trk_freq_adj),
     .freq_offset_o    (freq_offset),

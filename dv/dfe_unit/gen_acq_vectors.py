@@ -56,7 +56,7 @@ def main():
     parser.add_argument("--build", choices=["large", "small"], default="large")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--set", choices=["hail", "search"], default="hail")
+    parser.add_argument("--set", choices=["hail", "search", "early"], default="hail")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
@@ -68,6 +68,12 @@ def main():
             (hail, 0, 1.0e6, 6.0, 300, 900, 0.08, 700),
             (hail, 2, -1.0e6, 6.0, 300, 900, 0.08, 700),
             (hail, 1, 0.35e6, 3.0, 300, 1100, 0.12, 900),
+        ]
+    elif args.set == "early":
+        # at the highest rate tracking starts without the FLL, so FR is the raw offset
+        cases = [
+            (1, 1, 0.6e6, 6.0, 300, 900, 0.05, 700),
+            (1, 0, -0.9e6, 5.0, 300, 900, 0.05, 700),
         ]
     else:
         # below the hailing rate the stepped search must find the carrier

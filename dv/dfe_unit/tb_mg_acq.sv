@@ -28,6 +28,7 @@ module tb_mg_acq;
   logic                     trk_freq_valid;
   logic signed  [NCO_W-1:0] trk_freq_adj;
   logic                     trk_start;
+  logic                     dmp_found;
   logic                     detect;
   logic         [      2:0] state;
 
@@ -40,6 +41,7 @@ module tb_mg_acq;
   int                       case_tolerance [ MAX_CASES];
   int                       case_limit     [ MAX_CASES];
   int                       cases;
+  int                       early;
   int                       errors;
   longint                   cycles;
 
@@ -70,6 +72,7 @@ module tb_mg_acq;
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (1'b0),
+      .dmp_found_i     (dmp_found),
       .trk_freq_valid_i(trk_freq_valid),
       .trk_freq_adj_i  (trk_freq_adj),
       .freq_offset_o   (freq_offset),
@@ -112,10 +115,31 @@ module tb_mg_acq;
     $readmemh({dir, "/inputs.hex"}, inputs);
   endtask
 
-  // Play the role of the tracking unit after the first hand-off of case 0
-  task automatic check_tracking();
+  // Play the role of the tracking unit and the framer after the first hand-off of case 0
+  task automatic check_tracking(int rate);
+    bit rejoin;
     logic signed [NCO_W-1:0] start_freq;
     logic signed [NCO_W-1:0] good;
+    bit restarted;
+
+    // The FLL runs on after the start until the framer finds a marker, except
+    // where tracking starts without it
+    if (early != 0 && state !== 3'd3) begin
+      $error("after the start: state %0d, expected 3 without the FLL", state);
+      errors++;
+    end
+    if (early == 0 && state !== 3'd1 && state !== 3'd2) begin
+      $error("after the start: state %0d, expected the pull to go on", state);
+      errors++;
+    end
+    dmp_found <= 1'b1;
+    @(posedge clk);
+    dmp_found <= 1'b0;
+    @(posedge clk);
+    if (state !== 3'd3) begin
+      $error("after a marker was found: state %0d, expected 3", state);
+      errors++;
+    end
     start_freq = freq_offset;
     for (int i = 0; i < 3; i++) begin
       trk_freq_valid <= 1'b1;
@@ -137,13 +161,25 @@ module tb_mg_acq;
     trk_freq_adj   <= NCO_W'(-50000);
     @(posedge clk);
     trk_freq_valid <= 1'b0;
-    trk_loss       <= 1'b1;
+    if (detect !== 1'b1) begin
+      $error("testbench: the burst is not detected at the loss of lock");
+      errors++;
+    end
+
+    // With the burst still detected at a divisor up to the hailing one, start
+    // again at once, else search from the last good frequency
+    rejoin = rate <= HAIL_RATE_DIV;
+    trk_loss <= 1'b1;
     @(posedge clk);
-    trk_loss <= 1'b0;
-    repeat (2) @(posedge clk);
-    if (state !== 3'd0 || freq_offset !== good) begin
-      $error("after loss of lock: state %0d frequency %0d, expected 0 and %0d", state, freq_offset,
-             good);
+    trk_loss  <= 1'b0;
+    restarted = 1'b0;
+    repeat (2) begin
+      @(posedge clk);
+      restarted |= trk_start;
+    end
+    if (state !== (rejoin ? 3'd3 : 3'd0) || freq_offset !== good || restarted !== rejoin) begin
+      $error("after loss of lock: state %0d frequency %0d start %0b, expected %0d, %0d and start %0b",
+             state, freq_offset, restarted, rejoin ? 3 : 0, good, rejoin);
       errors++;
     end
     $display("tracking corrections and loss of lock checked");
@@ -163,6 +199,7 @@ module tb_mg_acq;
     trk_loss = 1'b0;
     trk_freq_valid = 1'b0;
     trk_freq_adj = '0;
+    dmp_found = 1'b0;
     dfe_cfg = '{agc_target: 16'd4096, agc_step: 4'd2, dc_shift: 4'd12};
     acq_cfg = '{
         detect_ratio: 16'd5120,
@@ -172,6 +209,7 @@ module tb_mg_acq;
     };
     #0.2 rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors=DIR");
+    if (!$value$plusargs("early=%d", early)) early = 0;
     read_cases(dir);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -182,6 +220,7 @@ module tb_mg_acq;
       int detect_at;
       int start_at;
       longint error_word;
+      logic signed [NCO_W-1:0] detect_freq;
       detect_at = -1;
       start_at  = -1;
       rx_phy.rate_div   <= RATE_DIV_W'(case_rate[c]);
@@ -210,6 +249,7 @@ module tb_mg_acq;
           adc_valid <= 1'b0;
           if (detect && detect_at < 0) begin
             detect_at = i;
+            detect_freq = freq_offset;
             if (i < case_pre[c]) begin
               $error("case %0d: detection at sample %0d, before the burst at %0d", c, i,
                      case_pre[c]);
@@ -231,7 +271,24 @@ module tb_mg_acq;
                      case_limit[c]);
               errors++;
             end
-            if (c == 0) check_tracking();
+            // Without the FLL, the start comes 16 power blocks after the detection
+            // at the frequency of the detection
+            if (early != 0) begin
+              $display("case %0d: start %0d samples after the detection, frequency %0d at both",
+                       c, i - detect_at, freq_offset);
+              if (freq_offset !== detect_freq) begin
+                $error("case %0d: frequency %0d at the start, %0d at the detection", c,
+                       freq_offset, detect_freq);
+                errors++;
+              end
+              if (i - detect_at < 16 * 32 * case_rate[c] - 2 || i - detect_at > 16 * 32 * case_rate[c] + 2)
+              begin
+                $error("case %0d: start %0d samples after the detection, expected %0d", c,
+                       i - detect_at, 16 * 32 * case_rate[c]);
+                errors++;
+              end
+            end
+            if (c == 0) check_tracking(case_rate[c]);
           end
         end
       end

@@ -17,6 +17,9 @@ module tb_mg_acq_pull;
   localparam int LOST_BLOCKS = 8;
   localparam int GEAR_BLOCKS = 6;
   localparam int GEAR_MAX = 4;
+  localparam int GEAR_TRACKING = 5;
+  // FLL steps after the hand-off before the framer reports a marker
+  localparam int STEPS_AFTER = 10;
   localparam int SETTLE_LOW = 6554;
   localparam int SETTLE_HIGH = 13107;
   localparam int FLOOR_BLOCKS = 300;
@@ -36,6 +39,7 @@ module tb_mg_acq_pull;
   mg_cplx_t                cic_sample;
   logic signed [NCO_W-1:0] freq_offset;
   logic                    trk_start;
+  logic                    dmp_found;
   logic                    detect;
   logic        [      2:0] state;
 
@@ -53,6 +57,7 @@ module tb_mg_acq_pull;
       .trk_lock_i      (1'b0),
       .trk_loss_i      (1'b0),
       .marker_lock_i   (1'b0),
+      .dmp_found_i     (dmp_found),
       .trk_freq_valid_i(1'b0),
       .trk_freq_adj_i  ('0),
       .freq_offset_o   (freq_offset),
@@ -318,8 +323,10 @@ module tb_mg_acq_pull;
     int                      start_step;
     int                      worst;
     logic signed [NCO_W-1:0] last_freq;
+    int                      found_at;
 
     rate_table();
+    found_at = -1;
     ratio = tone_ratio(TONE);
     $display("steady tone: R %0d, MANT %0d, SH %0d, discriminator about %0d", RATE, rate_mant,
              rate_shift, ratio);
@@ -330,7 +337,7 @@ module tb_mg_acq_pull;
     smooth = 0;
     settled_samples = 0;
     handoff_step = 0;
-    while (handoff_step == 0) begin
+    while (handoff_step == 0 || expected.size() < handoff_step + STEPS_AFTER) begin
       longint step = (longint'(ratio) * FLL_GAIN) >>> (16 + gear);
       expected.push_back(int'((step * rate_mant) >>> rate_shift));
       smooth = smooth + ((ratio - smooth) >>> 3);
@@ -338,11 +345,12 @@ module tb_mg_acq_pull;
         settled_samples += BLOCK;
         if (gear_count == GEAR_BLOCKS - 1) begin
           gear_count = 0;
-          if (gear != GEAR_MAX) gear++;
+          if (gear < ((handoff_step != 0) ? GEAR_TRACKING : GEAR_MAX)) gear++;
         end else begin
           gear_count++;
         end
-        if (real'(settled_samples) >= SETTLE_SYMBOLS * SPS) handoff_step = expected.size();
+        if (handoff_step == 0 && real'(settled_samples) >= SETTLE_SYMBOLS * SPS)
+          handoff_step = expected.size();
       end else begin
         settled_samples = 0;
         gear_count = 0;
@@ -361,7 +369,7 @@ module tb_mg_acq_pull;
     last_freq = freq_offset;
     fork
       begin
-        for (int n = 0; n < (handoff_step + 12) * BLOCK; n++) begin
+        for (int n = 0; n < (handoff_step + STEPS_AFTER + 12) * BLOCK; n++) begin
           real angle = 2.0 * PI * TONE * n;
           feed(int'($floor(TONE_LEVEL * $cos(angle) + 0.5)), int'($floor(
                TONE_LEVEL * $sin(angle) + 0.5)));
@@ -377,6 +385,12 @@ module tb_mg_acq_pull;
           if (trk_start) begin
             starts++;
             start_step = steps.size();
+          end
+          if (steps.size() == handoff_step + STEPS_AFTER && found_at < 0) begin
+            found_at = steps.size();
+            dmp_found <= 1'b1;
+            @(posedge clk);
+            dmp_found <= 1'b0;
           end
         end
       end
@@ -399,9 +413,10 @@ module tb_mg_acq_pull;
              ));
       end
     end
-    if (steps.size() != handoff_step) begin
-      fail($sformatf("%0d FLL steps before the hand-off, expected %0d", steps.size(), handoff_step
-           ));
+    // The FLL runs on after the start at up to gear 5, and the marker ends it
+    if (steps.size() != handoff_step + STEPS_AFTER || found_at != handoff_step + STEPS_AFTER) begin
+      fail($sformatf("%0d FLL steps, marker found after %0d, expected %0d and no step after it",
+                     steps.size(), found_at, handoff_step + STEPS_AFTER));
     end
     if (starts != 1 || start_step != handoff_step) begin
       fail($sformatf(
@@ -411,7 +426,7 @@ module tb_mg_acq_pull;
            handoff_step
            ));
     end
-    if (state !== 3'd3) fail($sformatf("state %0d after the hand-off, expected 3", state));
+    if (state !== 3'd3) fail($sformatf("state %0d after the marker, expected 3", state));
     $display("steady tone: %0d FLL steps from %0d to %0d, hand-off with step %0d", steps.size(),
              steps.size() > 0 ? steps[0] : 0, steps.size() > 0 ? steps[$] : 0, start_step);
     $display("steady tone: steps within %0d of the model, expected %0d to %0d", worst, expected[0],
@@ -424,6 +439,7 @@ module tb_mg_acq_pull;
     rst_n = 1'b0;
     cic_valid = 1'b0;
     cic_sample = '0;
+    dmp_found = 1'b0;
     rx_phy = '0;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     rx_phy.rolloff = ROLLOFF_035;

@@ -44,6 +44,14 @@ acq_search_small_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build small --s
 acq_search_small_ARGS := +vectors=$(BUILD)/acq_search_small/vec
 acq_search_small_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
 
+# Large build at R = 1: tracking from the detection without the FLL
+TESTS += acq_early_large
+acq_early_large_TOP := tb_mg_acq
+acq_early_large_FILES := dv/dfe_unit/tb_acq_large.f
+acq_early_large_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build large --set early --out $(BUILD)/acq_early_large/vec
+acq_early_large_ARGS := +vectors=$(BUILD)/acq_early_large/vec +early=1
+acq_early_large_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
 TESTS += acq_pull_large
 acq_pull_large_TOP := tb_mg_acq_pull
 acq_pull_large_FILES := dv/dfe_unit/tb_acq_pull_large.f

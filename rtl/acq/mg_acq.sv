@@ -21,6 +21,7 @@ module mg_acq
     input  logic                    trk_lock_i,
     input  logic                    trk_loss_i,
     input  logic                    marker_lock_i,
+    input  logic                    dmp_found_i,
     input  logic                    trk_freq_valid_i,
     input  logic signed [NCO_W-1:0] trk_freq_adj_i,
     output logic signed [NCO_W-1:0] freq_offset_o,
@@ -49,6 +50,11 @@ module mg_acq
   localparam int unsigned LOST_BLOCKS = 8;
   localparam int unsigned GEAR_BLOCKS = 6;
   localparam logic [2:0] GEAR_MAX = 3'd4;
+  // Longer averaging once mg_trk runs, so the last steps stay small against
+  // the data-aided estimate over a marker
+  localparam logic [2:0] GEAR_TRACKING = 3'd5;
+  // Power blocks from an early hand-off to the start, for the AGC to settle
+  localparam int unsigned EARLY_BLOCKS = 16;
   localparam int signed SETTLE_LOW = 6554;
   localparam int signed SETTLE_HIGH = 13107;
   // Locate: candidate steps on either side of a detection, as many as the CIC
@@ -86,6 +92,14 @@ module mg_acq
   logic                         carried_q;
   logic                         carry;
   logic                         carry_timeout;
+  logic                         early_q;
+  logic                         tracking_q;
+  logic        [           4:0] early_wait_q;
+  logic                         early;
+  logic                         early_retry;
+  logic                         found;
+  logic                         rejoin;
+  logic        [           2:0] gear_limit;
   logic                         start_q;
   logic                         power_block;
   logic                         detect;
@@ -163,6 +177,7 @@ module mg_acq
       decim_q      <= '0;
       step_size_q  <= '0;
       below_hail_q <= 1'b0;
+      early_q      <= 1'b0;
     end else begin
       if (IS_SMALL) begin
         mant_q  <= mg_acq_tables_pkg::RATE_SMALL_MANT[6'(rate_eff)];
@@ -175,6 +190,8 @@ module mg_acq
       end
       step_size_q  <= NCO_W'(({15'd0, mant_q} << 15) >> shift_q);
       below_hail_q <= rate_eff > RATE_DIV_W'(HAIL_RATE_DIV);
+      early_q      <= !below_hail_q && (NCO_W + 5)'(SPAN) * (NCO_W + 5)'(20)
+                                       <= (NCO_W + 5)'(step_size_q);
     end
   end
 
@@ -332,18 +349,33 @@ module mg_acq
   assign carry_timeout = power_block && state_q == ACQ_TRACK && carried_q && !trk_lock_i
                       && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= carry_limit;
 
+  // Track without the FLL at a rate where the widest raw offset is within the
+  // tolerance of the marker search, and wait again on a detection after a
+  // blind start
+  assign early = !restart_q && power_block && state_q == ACQ_SEARCH && early_q && !carry
+              && (detect || (cfg_i.leadin_symbols != '0
+                             && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
+  assign early_retry = !restart_q && power_block && state_q == ACQ_TRACK && early_q
+                    && detect && blind_handoff_q && !marker_lock_i && !trk_lock_i && !trk_loss_i;
+
+  // A marker found by mg_dmp ends the pull, and a loss while the burst is
+  // still detected starts mg_trk again at once
+  assign found = dmp_found_i && (state_q == ACQ_PULL || state_q == ACQ_BLIND);
+  assign rejoin = state_q == ACQ_TRACK && trk_loss_i && detect && !below_hail_q;
+  assign gear_limit = tracking_q ? GEAR_TRACKING : GEAR_MAX;
+
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
     fll_start = 1'b0;
     if (!restart_q && power_block) begin
       unique case (state_q)
         ACQ_SEARCH:
-        fll_start = !below_hail_q && !carry && (detect || (cfg_i.leadin_symbols != '0
+        fll_start = !below_hail_q && !carry && !early_q && (detect || (cfg_i.leadin_symbols != '0
                                            && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
-        ACQ_BLIND: fll_start = detect;
+        ACQ_BLIND: fll_start = detect && !tracking_q;
         ACQ_TRACK:
-        fll_start = (detect && blind_handoff_q && !marker_lock_i || carry_timeout && detect)
-                 && !trk_lock_i && !trk_loss_i;
+        fll_start = (detect && blind_handoff_q && !marker_lock_i && !early_q
+                     || carry_timeout && detect) && !trk_lock_i && !trk_loss_i;
         default: fll_start = 1'b0;
       endcase
     end
@@ -384,6 +416,8 @@ module mg_acq
       step_wait_q     <= 1'b0;
       step_apply_q    <= 1'b0;
       locate_hold_q   <= 1'b0;
+      tracking_q      <= 1'b0;
+      early_wait_q    <= '0;
     end else begin
       start_q <= 1'b0;
       locate_start_q <= 1'b0;
@@ -409,6 +443,22 @@ module mg_acq
         blind_time_q    <= '0;
         blind_handoff_q <= 1'b0;
         carried_q       <= 1'b0;
+        tracking_q      <= 1'b0;
+        early_wait_q    <= '0;
+        if (!restart_q && rejoin) begin
+          state_q <= ACQ_TRACK;
+          start_q <= 1'b1;
+        end
+      end else if (found) begin
+        // Hold FR and leave the frequency to the data-aided estimates
+        state_q         <= ACQ_TRACK;
+        blind_handoff_q <= 1'b0;
+        tracking_q      <= 1'b0;
+      end else if (early || early_retry) begin
+        state_q         <= ACQ_TRACK;
+        blind_handoff_q <= state_q == ACQ_SEARCH && !detect;
+        carried_q       <= 1'b0;
+        early_wait_q    <= 5'(EARLY_BLOCKS);
       end else if (carry) begin
         state_q      <= ACQ_TRACK;
         start_q      <= 1'b1;
@@ -417,6 +467,7 @@ module mg_acq
       end else if (fll_start) begin
         if (step_apply_q) freq_q <= step_freq;
         carried_q     <= 1'b0;
+        tracking_q    <= 1'b0;
         state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
         lost_q        <= '0;
         gear_q        <= '0;
@@ -466,6 +517,11 @@ module mg_acq
             end
           end
           ACQ_PULL, ACQ_BLIND: begin
+            // A detection after the start keeps the FLL and its start
+            if (power_block && state_q == ACQ_BLIND && tracking_q && detect) begin
+              state_q <= ACQ_PULL;
+              lost_q  <= '0;
+            end
             if (power_block && state_q == ACQ_PULL) begin
               if (detect) begin
                 lost_q <= '0;
@@ -474,6 +530,7 @@ module mg_acq
                 freq_q       <= step_freq;
                 dwell_q      <= '0;
                 blind_time_q <= '0;
+                tracking_q   <= 1'b0;
               end else begin
                 lost_q <= lost_q + 1'b1;
               end
@@ -493,7 +550,7 @@ module mg_acq
                 settle_time_q <= settle_next;
                 if (gear_count_q == 3'(GEAR_BLOCKS - 1)) begin
                   gear_count_q <= '0;
-                  if (gear_q != GEAR_MAX) gear_q <= gear_q + 1'b1;
+                  if (gear_q < gear_limit) gear_q <= gear_q + 1'b1;
                 end else begin
                   gear_count_q <= gear_count_q + 1'b1;
                 end
@@ -504,9 +561,10 @@ module mg_acq
                   gear_q <= '0;
                 end
               end
-              if (handoff) begin
-                state_q         <= ACQ_TRACK;
+              // Start mg_trk once and keep pulling until mg_dmp finds a marker
+              if (handoff && !tracking_q) begin
                 start_q         <= 1'b1;
+                tracking_q      <= 1'b1;
                 blind_handoff_q <= (state_q == ACQ_BLIND);
               end
             end
@@ -563,6 +621,10 @@ module mg_acq
             end
           end
           ACQ_TRACK: begin
+            if (power_block && early_wait_q != '0) begin
+              early_wait_q <= early_wait_q - 1'b1;
+              start_q <= early_wait_q == 5'd1;
+            end
             if (carry_timeout) begin
               // No lock from the carried frequency and no burst: search again
               state_q      <= ACQ_SEARCH;
@@ -605,7 +667,10 @@ module mg_acq
   `MG_ASSERT(locate_sums_current, state_q == ACQ_LOCATE && !locate_hold_q |-> $stable
                                   (locate_offset_q) && $stable(best_offset_q) && $stable(entry_q)
                                   && $stable(step_size_q), clk_i, rst_ni)
-  `MG_ASSERT_NEVER(start_outside_track, start_q && state_q != ACQ_TRACK, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(start_outside_track,
+                   start_q && !(state_q == ACQ_TRACK || tracking_q && state_q != ACQ_SEARCH),
+                   clk_i, rst_ni)
+  `MG_ASSERT_NEVER(gear_beyond_limit, gear_q > GEAR_TRACKING, clk_i, rst_ni)
   `MG_ASSERT(
       pull_within_limit,
       state_q != ACQ_PULL || ((NCO_W + 1)'(freq_q) - (NCO_W + 1)'(entry_q) <= (NCO_W + 1)'(LIMIT) && (NCO_W + 1)'(entry_q) - (NCO_W + 1)'(freq_q) <= (NCO_W + 1)'(LIMIT)),
