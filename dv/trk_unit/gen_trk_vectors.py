@@ -3,7 +3,11 @@
 import argparse
 import pathlib
 
+import sys
+
 import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "phy"))
 
 SYM_RADIUS = 2896
 OVERSAMPLE = 120
@@ -44,6 +48,7 @@ def main():
     p.add_argument("--step-at", type=int, default=-1, help="symbol of a frequency step")
     p.add_argument("--step", type=float, default=0.0, help="frequency step, cycles per symbol")
     p.add_argument("--drop-at", type=int, default=-1, help="symbol where the signal ends")
+    p.add_argument("--idle", action="store_true", help="send idle blocks, from a block start")
     p.add_argument("--seed", type=int, default=1)
     args = p.parse_args()
 
@@ -52,7 +57,18 @@ def main():
     n = args.symbols
 
     # Symbols, m counts quadrants from 45 degrees (QPSK) or is 0/1 (BPSK)
-    if args.mod == "qpsk":
+    if args.idle:
+        from mgphy import onair
+        from mgphy.demapper import reference_symbols
+        block = reference_symbols(onair.idle_block().bits(args.mod), args.mod)
+        block = np.tile(block, n // len(block) + 1)[:n]
+        if args.mod == "qpsk":
+            m = np.round((np.angle(block) - np.pi / 4) / (np.pi / 2)).astype(int) % 4
+            sym = np.exp(1j * (np.pi / 4 + np.pi / 2 * m))
+        else:
+            m = (block.real < 0).astype(int)
+            sym = np.where(m == 0, 1.0, -1.0).astype(np.complex128)
+    elif args.mod == "qpsk":
         m = rng.integers(0, 4, n)
         sym = np.exp(1j * (np.pi / 4 + np.pi / 2 * m))
     else:

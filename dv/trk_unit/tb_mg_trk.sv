@@ -92,6 +92,24 @@ module tb_mg_trk;
   bit load_sent;
   bit held_at[MAX_SYMBOLS];
   int lock_at_start;
+  int load_rotation;
+
+  // Idle blocks: the testbench finds a block and loads the loop as mg_dmp would
+  int align_at;
+  int block_delay;
+  real load_error;
+  real phase_error;
+  int refined_symbol;
+  int refined_freq;
+  real freq_in_run;
+
+  // Report when the second estimate is taken, one symbol late or not
+  always @(posedge clk) begin
+    if (rst_n && dut.u_carrier.refine_apply) begin
+      $display("[%0t] second estimate taken after symbol %0d, %0s", $time,
+               since_start - 1, dut.u_carrier.extra_q ? "one symbol late" : "in time");
+    end
+  end
 
   // Lock detector model, one step per output symbol
   int lock_model;
@@ -184,7 +202,7 @@ module tb_mg_trk;
     rec.freq = 32'($rtoi(load_freq * 4294967296.0));
     rec.phase = 32'($rtoi((load_phase - $floor(load_phase)) * 4294967296.0 - 2147483648.0)
                     + 32'h8000_0000);
-    rec.rotation = '0;
+    rec.rotation = 2'(load_rotation);
     rec.refine = load_refine != 0;
     return rec;
   endfunction
@@ -216,6 +234,11 @@ module tb_mg_trk;
     if (rst_n && sym_valid) begin
       if (out_count < MAX_SYMBOLS) held_at[out_count] = held;
       since_start++;
+      if (since_start == align_at) find_block();
+      if (load_refine != 0 && since_start == load_at + ((bpsk != 0) ? 513 : 257)) begin
+        refined_symbol = out_count;
+        refined_freq   = snap.carrier_freq;
+      end
       if (lock_model != 0) step_lock_model(sym.re, sym.im);
       if (out_count < MAX_SYMBOLS) begin
         out_re[out_count] = sym.re;
@@ -336,6 +359,115 @@ module tb_mg_trk;
     return x - 2.0 * PI * $floor((x + PI) / (2.0 * PI));
   endfunction
 
+  // Sent symbol as a complex value
+  function automatic void sent_point(int j, output real re, output real im);
+    real angle;
+    angle = (bpsk != 0) ? PI * sent[j] : PI / 4 + PI / 2 * sent[j];
+    re = $cos(angle);
+    im = $sin(angle);
+  endfunction
+
+  // Correlate the held symbols with the sent ones, derotated by the input
+  // offset, over the last 200 symbols, at output-to-sent delay d
+  function automatic real held_correlation(int d, output real angle);
+    real sum_re;
+    real sum_im;
+    real s_re;
+    real s_im;
+    real turn;
+    real a;
+    real b;
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int k = out_count - 200; k < out_count; k++) begin
+      if (k + d < 0 || k + d >= num_symbols) continue;
+      sent_point(k + d, s_re, s_im);
+      turn = 2.0 * PI * freq_in_run * (k - start_symbol);
+      a = out_re[k] * $cos(turn) + out_im[k] * $sin(turn);
+      b = out_im[k] * $cos(turn) - out_re[k] * $sin(turn);
+      sum_re += a * s_re + b * s_im;
+      sum_im += b * s_re - a * s_im;
+    end
+    angle = $atan2(sum_im, sum_re);
+    return sum_re * sum_re + sum_im * sum_im;
+  endfunction
+
+  // Find the delay to the sent symbols and the carrier phase, then set the
+  // load for the first known symbol of the next idle block with the chosen
+  // errors, as a fine phase and a rotation
+
+  task automatic find_block();
+    real best;
+    real power;
+    real angle;
+    real best_angle;
+    real turns;
+    int length;
+    int first;
+    int k;
+    int steps;
+    int nearest;
+    best = -1.0;
+    for (int d = -8; d <= 40; d++) begin
+      power = held_correlation(d, angle);
+      if (power > best) begin
+        best = power;
+        block_delay = d;
+        best_angle = angle;
+      end
+    end
+    length = (bpsk != 0) ? 608 : 304;
+    first = (bpsk != 0) ? 100 : 52;
+    k = out_count + 8;
+    while ((k + block_delay) % length != first) k++;
+    load_at = k - start_symbol;
+    turns = best_angle / (2.0 * PI) + freq_in_run * load_at + phase_error;
+    turns = turns - $floor(turns);
+    steps = (bpsk != 0) ? 2 : 4;
+    nearest = int'($floor(turns * steps + 0.5));
+    load_rotation = nearest % steps;
+    load_phase = turns - real'(nearest) / steps;
+    load_freq = freq_in_run + load_error;
+    load_sent = 1'b0;
+    $display("[%0t] block found at delay %0d, load for symbol %0d, phase %0.4f turn, rotation %0d",
+             $time, block_delay, load_at, load_phase, load_rotation);
+  endtask
+
+  // Frequency after the second estimate, and the phase of the symbols after it
+  task automatic check_refine(real freq_limit, real phase_limit);
+    real error;
+    real sum_re;
+    real sum_im;
+    real s_re;
+    real s_im;
+    real rot;
+    real a;
+    real b;
+    real phase;
+    if (refined_symbol < 0) begin
+      fail("no symbol after the open mode");
+      return;
+    end
+    error = real'(refined_freq) / 16777216.0 - freq_in_run;
+    $display("after the second estimate: frequency %0.6f cycles per symbol, error %0.6f (limit %0.6f)",
+             real'(refined_freq) / 16777216.0, error, freq_limit);
+    if (error > freq_limit || -error > freq_limit) fail("refined frequency beyond its limit");
+    sum_re = 0.0;
+    sum_im = 0.0;
+    rot = PI / ((bpsk != 0) ? 1.0 : 2.0) * load_rotation;
+    for (int k = refined_symbol; k < refined_symbol + 64; k++) begin
+      sent_point(k + block_delay, s_re, s_im);
+      a = s_re * $cos(rot) - s_im * $sin(rot);
+      b = s_re * $sin(rot) + s_im * $cos(rot);
+      sum_re += out_re[k] * a + out_im[k] * b;
+      sum_im += out_im[k] * a - out_re[k] * b;
+    end
+    phase = $atan2(sum_im, sum_re) / (2.0 * PI);
+    $display("after the second estimate: phase error %0.4f turn over 64 symbols (limit %0.4f)", phase,
+             phase_limit);
+    if (phase > phase_limit || -phase > phase_limit) fail("refined phase beyond its limit");
+  endtask
+
   // Mean turn per symbol of the symbols first to last, in cycles
   function automatic real turn_rate(int first, int last);
     real power;
@@ -425,6 +557,8 @@ module tb_mg_trk;
     int load_check;
     real freq_in;
     int expect_held;
+    real refine_freq_limit;
+    real refine_phase_limit;
     int value;
     longint cycles;
     longint limit;
@@ -457,6 +591,15 @@ module tb_mg_trk;
     if (!$value$plusargs("check_load=%d", load_check)) load_check = 0;
     if (!$value$plusargs("freq_in=%f", freq_in)) freq_in = 0.0;
     if (!$value$plusargs("expect_held=%d", expect_held)) expect_held = 0;
+    if (!$value$plusargs("rotation=%d", load_rotation)) load_rotation = 0;
+    if (!$value$plusargs("align_at=%d", align_at)) align_at = -1;
+    if (!$value$plusargs("load_error=%f", load_error)) load_error = 0.0;
+    if (!$value$plusargs("phase_error=%f", phase_error)) phase_error = 0.0;
+    if (!$value$plusargs("refine_freq_limit=%f", refine_freq_limit)) refine_freq_limit = -1.0;
+    if (!$value$plusargs("refine_phase_limit=%f", refine_phase_limit)) refine_phase_limit = 0.02;
+    freq_in_run = freq_in;
+    refined_symbol = -1;
+    if (align_at >= 0) load_at = 1 << 20;
     load();
     $display("tb_mg_trk: %0d samples, %0d symbols from %s, gap %0d, bursts of %0d", num_samples,
              num_symbols, dir, gap, burst);
@@ -617,6 +760,7 @@ module tb_mg_trk;
       end
     end
     if (expect_held != 0 && !held) fail("not held at the end");
+    if (refine_freq_limit >= 0.0) check_refine(refine_freq_limit, refine_phase_limit);
     if (freq_tol >= 0.0) begin
       if (real'(nco_sum) - freq_expect > freq_tol || freq_expect - real'(nco_sum) > freq_tol) begin
         fail($sformatf("NCO offload sum %0d, expected %0.0f", nco_sum, freq_expect));

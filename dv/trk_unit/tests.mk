@@ -110,21 +110,31 @@ trk_small_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_small_bpsk/vec --build small
 trk_small_bpsk_ARGS := +vectors=$(BUILD)/trk_small_bpsk/vec +gap=30 +bpsk=1 +rate_div=4 +lock_by=1100 +ser_ppm=2000 +evm_db=-7
 trk_small_bpsk_RANDOM_INIT := $(TRK_INIT)
 
-# A load far outside the pull-in of the decision-directed loop: held until n_L,
-# then open over the idle block at the loaded phase and frequency
-TESTS += trk_load_open
-trk_load_open_TOP := tb_mg_trk
-trk_load_open_FILES := dv/trk_unit/tb_trk_large.f
-trk_load_open_PRE := $(TRK_GEN) --out $(BUILD)/trk_load_open/vec --symbols 5000 --esn0 30 --freq 0.04 --seed 7
-trk_load_open_ARGS := +vectors=$(BUILD)/trk_load_open/vec +load_at=600 +load_freq=0.041 +load_phase=0.07 +refine=1 +check_load=1 +freq_in=0.04 +lock_by=2500 +ser_ppm=1000 +evm_db=-12
-trk_load_open_RANDOM_INIT := $(TRK_INIT)
+# Idle blocks with a load far outside the pull-in of the decision-directed loop:
+# held until n_L, open over the block at the loaded phase and frequency, then
+# the second estimate
+TESTS += trk_refine_qpsk
+trk_refine_qpsk_TOP := tb_mg_trk
+trk_refine_qpsk_FILES := dv/trk_unit/tb_trk_large.f
+trk_refine_qpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_refine_qpsk/vec --idle --symbols 5000 --esn0 60 --freq 0.04 --seed 7
+trk_refine_qpsk_ARGS := +vectors=$(BUILD)/trk_refine_qpsk/vec +gap=10 +freq_in=0.04 +align_at=500 +load_error=0.002 +phase_error=0.03 +refine=1 +check_load=1 +refine_freq_limit=0.00002 +refine_phase_limit=0.01 +lock_by=2600 +evm_db=-20
+trk_refine_qpsk_RANDOM_INIT := $(TRK_INIT)
 
-TESTS += trk_load_open_bpsk
-trk_load_open_bpsk_TOP := tb_mg_trk
-trk_load_open_bpsk_FILES := dv/trk_unit/tb_trk_large.f
-trk_load_open_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_load_open_bpsk/vec --mod bpsk --symbols 5000 --esn0 30 --freq -0.02 --seed 8
-trk_load_open_bpsk_ARGS := +vectors=$(BUILD)/trk_load_open_bpsk/vec +bpsk=1 +load_at=500 +load_freq=-0.0205 +load_phase=0.1 +refine=1 +check_load=1 +freq_in=-0.02 +lock_by=2700 +ser_ppm=1000 +evm_db=-12
-trk_load_open_bpsk_RANDOM_INIT := $(TRK_INIT)
+TESTS += trk_refine_bpsk
+trk_refine_bpsk_TOP := tb_mg_trk
+trk_refine_bpsk_FILES := dv/trk_unit/tb_trk_large.f
+trk_refine_bpsk_PRE := $(TRK_GEN) --out $(BUILD)/trk_refine_bpsk/vec --mod bpsk --idle --symbols 5000 --esn0 60 --freq -0.02 --seed 8
+trk_refine_bpsk_ARGS := +vectors=$(BUILD)/trk_refine_bpsk/vec +bpsk=1 +gap=24 +freq_in=-0.02 +align_at=500 +load_error=-0.003 +phase_error=0.1 +refine=1 +check_load=1 +refine_freq_limit=0.00002 +refine_phase_limit=0.01 +lock_by=3000 +evm_db=-20
+trk_refine_bpsk_RANDOM_INIT := $(TRK_INIT)
+
+# Es/N0 3 dB with the spread of the marker estimate, against the largest error
+# of the model in 400 bursts
+TESTS += trk_refine_noisy
+trk_refine_noisy_TOP := tb_mg_trk
+trk_refine_noisy_FILES := dv/trk_unit/tb_trk_large.f
+trk_refine_noisy_PRE := $(TRK_GEN) --out $(BUILD)/trk_refine_noisy/vec --idle --symbols 5000 --esn0 3 --freq 0.03 --seed 12
+trk_refine_noisy_ARGS := +vectors=$(BUILD)/trk_refine_noisy/vec +gap=10 +freq_in=0.03 +align_at=500 +load_error=-0.0019 +phase_error=-0.04 +refine=1 +refine_freq_limit=0.00032 +refine_phase_limit=0.05 +lock_by=2600 +tail=2000 +ser_ppm=180000 +evm_db=-3.5
+trk_refine_noisy_RANDOM_INIT := $(TRK_INIT)
 
 TESTS += trk_load_directed
 trk_load_directed_TOP := tb_mg_trk

@@ -167,18 +167,28 @@ module mg_trk
       .freq_o     (timing_freq)
   );
 
-  // The second estimate over an idle block is not built yet, so the open
-  // mode ends at symbol n_L + W + 2 without a correction
-  logic signed [31:0] refine_phase;
-  logic signed [31:0] refine_freq;
-  // Start of the open mode, for the second estimate
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Second estimate over the known symbols of an idle block
   logic open_start;
   logic [1:0] rotation;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic refine_valid;
+  logic signed [31:0] refine_phase;
+  logic signed [31:0] refine_late_phase;
+  logic signed [31:0] refine_freq;
 
-  assign refine_phase = '0;
-  assign refine_freq  = '0;
+  mg_trk_refine u_refine (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (start_i),
+      .modulation_i       (rx_phy_i.modulation),
+      .open_start_i       (open_start),
+      .rotation_i         (rotation),
+      .sym_valid_i        (sym_valid_o),
+      .sym_i              (sym_o),
+      .refine_valid_o     (refine_valid),
+      .refine_phase_o     (refine_phase),
+      .refine_late_phase_o(refine_late_phase),
+      .refine_freq_o      (refine_freq)
+  );
 
   // Carrier loop with lock and slip detectors
   logic signed [23:0] carrier_freq;
@@ -201,7 +211,9 @@ module mg_trk
       .load_valid_i    (load_valid_i),
       .load_i          (load_i),
       .searching_i     (searching_i),
+      .refine_valid_i  (refine_valid),
       .refine_phase_i  (refine_phase),
+      .refine_late_phase_i(refine_late_phase),
       .refine_freq_i   (refine_freq),
       .held_o          (held_o),
       .open_start_o    (open_start),

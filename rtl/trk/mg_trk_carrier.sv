@@ -23,7 +23,9 @@ module mg_trk_carrier
     input  logic                         load_valid_i,
     input  mg_carrier_load_t             load_i,
     input  logic                         searching_i,
+    input  logic                         refine_valid_i,
     input  logic signed [           31:0] refine_phase_i,
+    input  logic signed [           31:0] refine_late_phase_i,
     input  logic signed [           31:0] refine_freq_i,
     output logic                         held_o,
     output logic                         open_start_o,
@@ -95,13 +97,21 @@ module mg_trk_carrier
   logic hold;
   logic open_end;
   logic directed;
+  logic waiting_q;
+  logic extra_q;
+  logic ready_q;
+  logic signed [PHASE_W-1:0] refine_phase_q;
+  logic signed [PHASE_W-1:0] refine_late_q;
+  logic signed [PHASE_W-1:0] refine_freq_q;
+  logic refine_apply;
+  logic refine_stale;
 
   // Apply a load between the update of symbol n_L - 1 and the derotation of
   // symbol n_L, outside the two clocks that write f and theta
   assign load_due = pending_q && pending_load_q.symbol == next_q;
   assign apply = load_due && !pd_valid_i && !pipe_q[0] && !pipe_q[1];
   assign hold = start_i || (searching_i && !lock_o);
-  assign open_end = mode_q == OPEN && open_left_q == '0;
+  assign open_end = mode_q == OPEN && open_left_q == '0 && !waiting_q;
   assign directed = mode_q == DIRECTED;
   assign held_o = mode_q == HELD;
   assign open_start_o = apply && pending_load_q.refine;
@@ -131,22 +141,59 @@ module mg_trk_carrier
     end
   end
 
+  // Take the second estimate after the update of symbol n_L + W + 1, or if it
+  // comes later, after the next symbol, which then stays open too. A symbol is
+  // then either wholly open or wholly directed.
+  assign refine_apply = waiting_q && pipe_q[2] && (ready_q || refine_valid_i);
+  assign refine_stale = waiting_q && pd_valid_i && extra_q;
+
+  always_ff @(posedge clk_i) begin
+    if (refine_valid_i) begin
+      refine_phase_q <= refine_phase_i;
+      refine_late_q  <= refine_late_phase_i;
+      refine_freq_q  <= refine_freq_i;
+    end
+  end
+
   // Mode, with the open mode counted down over its symbols
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q <= HELD;
       open_left_q <= '0;
+      waiting_q <= 1'b0;
+      extra_q <= 1'b0;
+      ready_q <= 1'b0;
     end else if (hold) begin
       mode_q <= HELD;
       open_left_q <= '0;
+      waiting_q <= 1'b0;
+      extra_q <= 1'b0;
+      ready_q <= 1'b0;
     end else if (apply) begin
       mode_q <= pending_load_q.refine ? OPEN : DIRECTED;
       open_left_q <= bpsk_i ? OPEN_LAST_BPSK : OPEN_LAST_QPSK;
-    end else if (pd_valid_i && mode_q == OPEN) begin
-      if (open_end) begin
+      waiting_q <= 1'b0;
+      extra_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else begin
+      if (refine_valid_i) begin
+        ready_q <= 1'b1;
+      end
+      if (pd_valid_i && mode_q == OPEN) begin
+        if (open_end) begin
+          waiting_q <= 1'b1;
+        end else if (waiting_q) begin
+          extra_q <= 1'b1;
+        end else begin
+          open_left_q <= open_left_q - 1'b1;
+        end
+      end
+
+      // No estimate two symbols late: run decision directed without it
+      if (refine_apply || refine_stale) begin
         mode_q <= DIRECTED;
-      end else begin
-        open_left_q <= open_left_q - 1'b1;
+        waiting_q <= 1'b0;
+        ready_q <= 1'b0;
       end
     end
   end
@@ -198,18 +245,9 @@ module mg_trk_carrier
     room_high_q   <= FREQ_LIMIT - freq_q;
     room_low_q    <= -FREQ_LIMIT - freq_q;
     if (pd_valid_i && !directed) begin
-      // Open and held loops take no error, and the last open symbol adds the
-      // second estimate through the same adders
-      prop_q <= open_end ? refine_phase_i : '0;
-      if (!open_end) begin
-        inc_q <= '0;
-      end else if (refine_freq_i > 32'(INC_LIMIT)) begin
-        inc_q <= INC_LIMIT;
-      end else if (refine_freq_i < -32'(INC_LIMIT)) begin
-        inc_q <= -INC_LIMIT;
-      end else begin
-        inc_q <= INC_W'(refine_freq_i);
-      end
+      // Open and held loops take no error
+      prop_q <= '0;
+      inc_q  <= '0;
     end else if (pd_valid_i) begin
       prop_q <= PHASE_W'(err_shifted >>> kp_i);
       if (inc > ERR_SHIFTED_W'(INC_LIMIT)) begin
@@ -266,6 +304,18 @@ module mg_trk_carrier
         freq_q <= offload_up ? freq_q - quantum_q : freq_q + quantum_q;
         freq_adj_o <= offload_up ? QUANTUM_NCO : -QUANTUM_NCO;
         holdoff_q <= 5'(HOLDOFF_SYMBOLS);
+      end
+
+      // Second estimate
+      if (refine_apply) begin
+        phase_q <= phase_q + (extra_q ? refine_late_q : refine_phase_q);
+        if (refine_freq_q > room_high_q) begin
+          freq_q <= FREQ_LIMIT;
+        end else if (refine_freq_q < room_low_q) begin
+          freq_q <= -FREQ_LIMIT;
+        end else begin
+          freq_q <= freq_q + refine_freq_q;
+        end
       end
 
       // Load or hold
@@ -425,6 +475,7 @@ module mg_trk_carrier
   `MG_ASSERT_NEVER(offload_during_update, offload && (pd_valid_i || pipe_q[0]), clk_i, rst_ni)
   `MG_ASSERT_NEVER(loss_while_unlocked, loss_o && lock_o, clk_i, rst_ni)
   `MG_ASSERT_NEVER(load_late, pending_q && pd_valid_i && load_due, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(refine_missing, refine_stale, clk_i, rst_ni)
   `MG_ASSERT_NEVER(load_while_locked, load_valid_i && lock_o, clk_i, rst_ni)
   `MG_ASSERT_NEVER(lock_undirected, lock_o && !directed, clk_i, rst_ni)
   `MG_ASSERT(held_at_zero, held_o |-> phase_q == '0 && freq_q == '0, clk_i, rst_ni)
