@@ -402,6 +402,11 @@ the FLL: FR holds, the state becomes track and no further start is sent. The end
 power blocks without detection returns to search as before, and the next
 hand-off starts ``mg_trk`` again.
 
+The carried hand-off from G above comes first: once G is valid, a detection
+at R = 1 starts ``mg_trk`` at once, as at the other rates. A detection in
+the blind state after the start moves to pull without starting the FLL
+again, so ``mg_trk`` is started once per pull.
+
 Re-entry on ``trk_loss_i`` in the track state sets E and FR to G, as before.
 When ``detect_o`` is still high and R is at most ``HAIL_RATE_DIV``, the state
 becomes track and ``trk_start_o`` pulses at once, without the FLL, so the

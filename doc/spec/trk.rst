@@ -320,6 +320,26 @@ which stays unambiguous while F_r is below 1/63 cycle per symbol. At symbol
 n_L + W + 2 the loop takes theta + Phi_r + F_r (W + 5)/2 and f + F_r
 (saturated) and becomes directed. The two symbols between give the estimate time to finish.
 
+Timing of the load and the second estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+mg_trk applies a load after the carrier update of symbol n_L - 1 and before
+it derotates symbol n_L, so ``load_valid_i`` must come no later than the
+output of symbol n_L - 1. A load whose symbol has already been derotated is
+dropped (assertion ``load_late``), and ``start_i`` or a ``searching_i`` that
+returns the loop to held also drops a load that is waiting.
+
+The second estimate is ready 57 clocks after the output of the last known
+symbol, n_L + W - 1. The loop takes it right after its update of symbol
+n_L + W + 1 when it is ready by then, which is the case at R = 2 and below
+(38.4 clocks or more per symbol). At R = 1 (19.2 clocks per symbol) it is not,
+so the loop stays open for symbol n_L + W + 2 as well and takes theta + Phi_r
++ F_r (W + 7)/2 and f + F_r after it. In both cases every symbol is either
+wholly open or wholly directed, and the first directed symbol is the third
+or fourth symbol of the next marker. If the estimate is not ready after that
+symbol either, the loop becomes directed without it (assertion
+``refine_missing``).
+
 In the model at Es/N0 3 dB (QPSK, ``make phy-model``), the second estimate
 leaves a standard deviation of 9e-5 Rs and at most 3.2e-4 Rs in 400 bursts,
 well inside the loop's pull-in of about 0.005 Rs. The marker estimate alone,
@@ -383,6 +403,21 @@ next symbol reaches the derotation. A tap update shifts the product and clamps
 it to +-2^25 in one clock, which saturates the tap the same way, and adds it in
 the next.
 
+The carrier loop applies a load, and the second estimate, in the clock after
+it moves theta, so neither meets an update of f or theta. The second estimate
+saturates the products p_i to +-32,767 and keeps them in a 64-word RAM, and S
+is 23 bits wide. Four 16 by 24 multipliers of three stages form p_i conj(S_i)
+for each symbol and later, in two clocks, the quarter sums turned by the
+cosine and sine of F_r W/8 and 3 F_r W/8, which come from the sine table of
+the derotator (to 2^-10 turn), as sums and differences of the quarter pairs
+about the centre. A and the turned sum are each added in two 50-bit
+accumulators split into 25-bit halves. The angle unit takes bits 49 to 20 of
+A and bits 41 to 12 of the turned sum. F_r and the turns are products of
+angle(A) with constants, each in two stages. The known symbols are held as
+sign bits in mg_trk_known_pkg.sv, which rtl/trk/gen_trk_known.py generates
+from the marker, the idle header and the idle payload of the transmitter
+tables.
+
 Measured performance
 --------------------
 
@@ -395,3 +430,24 @@ Echo of 0.3 at T/2, Es/N0 15 dB                EVM -16.6 dB
 Input level 0.55 of nominal                   EVM -15.2 dB at Es/N0 15 dB
 Small build, QPSK, 10 dB, 200 ppm              EVM -10.6 dB
 ============================================  ===================================
+
+The second estimate was measured on idle blocks with a load that leaves the
+frequency off by the spread of the marker estimate (``make test`` with the
+test named). Es/N0 60 dB stands for noiseless vectors, and frequencies are
+in cycles per symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Result
+   * - ``trk_refine_qpsk``
+     - QPSK, 60 dB, 0.04 cycle/symbol, load 0.002 off, a symbol per 20 clocks
+     - frequency error below 1e-6, phase 0.0002 turn
+   * - ``trk_refine_bpsk``
+     - BPSK, 60 dB, -0.02 cycle/symbol, load -0.003 off, a symbol per 48 clocks
+     - frequency error 1e-6, phase below 1e-4 turn
+   * - ``trk_refine_noisy``
+     - QPSK, 3 dB, 0.03 cycle/symbol, load -0.0019 off, a symbol per 20 clocks
+     - frequency error 1.6e-4, phase -0.028 turn

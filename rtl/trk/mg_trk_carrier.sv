@@ -144,7 +144,7 @@ module mg_trk_carrier
   // Take the second estimate after the update of symbol n_L + W + 1, or if it
   // comes later, after the next symbol, which then stays open too. A symbol is
   // then either wholly open or wholly directed.
-  assign refine_apply = waiting_q && pipe_q[2] && (ready_q || refine_valid_i);
+  assign refine_apply = waiting_q && pipe_q[2] && ready_q;
   assign refine_stale = waiting_q && pd_valid_i && extra_q;
 
   always_ff @(posedge clk_i) begin

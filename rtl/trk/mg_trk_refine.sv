@@ -54,11 +54,21 @@ module mg_trk_refine
     PHASE_ANGLE
   } step_e;
 
+  // Register the modulation, which changes only between bursts
+  mg_mod_e modulation_q;
   logic bpsk;
   logic [INDEX_W-1:0] window;
   logic [INDEX_W-2:0] quarter_last;
 
-  assign bpsk = modulation_i == MOD_BPSK || modulation_i == MOD_DBPSK;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      modulation_q <= MOD_BPSK;
+    end else begin
+      modulation_q <= modulation_i;
+    end
+  end
+
+  assign bpsk = modulation_q == MOD_BPSK || modulation_q == MOD_DBPSK;
   assign window = bpsk ? WINDOW_BPSK : WINDOW_QPSK;
   assign quarter_last = bpsk ? (INDEX_W - 1)'(126) : (INDEX_W - 1)'(62);
 
@@ -78,7 +88,7 @@ module mg_trk_refine
   logic signed [1:0] ref_im_q;
 
   always_comb begin
-    unique case (modulation_i)
+    unique case (modulation_q)
       MOD_BPSK: known_signs = KNOWN_BPSK[2*known_index_q+:2];
       MOD_QPSK: known_signs = KNOWN_QPSK[2*known_index_q+:2];
       MOD_DBPSK: known_signs = KNOWN_DBPSK[2*known_index_q+:2];
