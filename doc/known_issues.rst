@@ -14,8 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``link_arq_long`` (seed 13, outside ``make test``)
-     - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
@@ -40,16 +38,31 @@ Failing tests
 Timing
 ------
 
-``make synth`` misses the 2,083 ps clock on the full design by 132 ps in the
-large build and 41 ps in the small build (slow corner, layout estimate). The
-worst path in both runs the frame length of ``mg_cs``'s transmit half through
-the CRC byte selection into the CRC register; registering the frame's layout
-when the frame is taken should remove it. The named worst path moves between
-units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
-register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
-the clock (``make synth-unit U=<unit>``). Only ``mg_cs``, ``mg_buf`` and ``mg_ldd``
-have been placed and routed (large build). The equivalence check of routed netlists and the
-simulation of a synthesized netlist have not been run.
+``make synth`` meets the 2,083 ps clock on the full design at the slow corner
+by the layout estimate, with 41 ps to spare in the large build and 186 ps in
+the small build (``doc/timing.rst``). The latest path moves between units by
+up to about 100 ps when the RTL changes elsewhere, so a later change can miss
+the clock again without touching the named path. Two paths that came close
+in the runs lie in the decoder and were left unchanged:
+
+* ``u_ldd.u_front.s5_desc_q`` to ``u_ldd.u_front.pass_mag_o`` missed by 18 ps
+  in one small-build run of ``make synth``, before it passed at 186 ps with
+  no change to the decoder.
+* ``u_ldd.u_ctrl.pos_q`` to the chip enables of the codeword buffer macros is
+  the worst endpoint of the netlist timing in earlier runs (down to -703 ps
+  in the large build), a wide net that waits for its buffers. Only layout
+  shows whether it closes.
+
+An input register in ``mg_crc32``, which delays the CRC by one clock while
+every user waits for ``busy_o`` to fall, made ``cs_loop`` seed 1 end with 79 of
+80 buffers free (``make test T=cs_loop``). The change was not kept, and the
+cause was not found. It points to a frame-store release in ``mg_cs`` or
+``mg_buf`` that depends on the exact clock in which a CRC completes.
+
+Only ``mg_cs``, ``mg_buf`` and ``mg_ldd`` have been placed and routed (large
+build). The full design has not been laid out, and the equivalence check of
+routed netlists has not been run. A synthesized netlist has been simulated
+only for ``mg_arq`` and ``mg_mac`` alone, in their single-upset tests.
 
 Targets
 -------
@@ -79,6 +92,7 @@ Verification not yet built
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
 * The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
+* ``link_arq`` and ``link_arq_upset`` build under the coverage simulator, and every phase up to the reset in mid-traffic passes there with its checks, but after that reset the run stalls (B holds V(S) 64 with V(A) 0 until the stall bound) (``make coverage T=link_arq``). The same runs pass in the simulator of ``make test``. The cause has not been found. The testbench kills its framing and delivery workers at the reset and starts new ones, which is where the two simulators may differ.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
-* The triplication check counts three flip-flops per voted bit in the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``make elab``), but the single-upset test has not been repeated on a netlist.
+* The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
 * The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.
