@@ -15,9 +15,11 @@ Failing tests
    * - Test
      - Reason
    * - ``phy_rx_acquisition_short``
-     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
+     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_dmp`` does not yet follow the section on acquisition at low Es/N0 of its chapter (segment marker search, data-aided estimate over the marker and the load of the carrier loop), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
+   * - The receive-chain and top-level tests, for example ``phy_rx_bpsk_25m``
+     - While ``mg_modem`` ties the load and search nets between ``mg_dmp`` and ``mg_trk`` inactive, the carrier loop of ``mg_trk`` stays held, so the derotation is zero and no block is decoded (``phy_rx_bpsk_25m``: marker lock at 687 symbols, 4 of 4 blocks lost). The other receive-chain and top-level tests were not run in that state.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
@@ -95,4 +97,6 @@ Verification not yet built
 * ``link_arq`` and ``link_arq_upset`` build under the coverage simulator, and every phase up to the reset in mid-traffic passes there with its checks, but after that reset the run stalls (B holds V(S) 64 with V(A) 0 until the stall bound) (``make coverage T=link_arq``). The same runs pass in the simulator of ``make test``. The cause has not been found. The testbench kills its framing and delivery workers at the reset and starts new ones, which is where the two simulators may differ.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
+* The unit tests of ``mg_acq`` cover tracking without the FLL only after a detection (``acq_early_large``). The blind start at R = 1 and the new wait after a detection that follows it have not been run.
+* At R = 1 ``mg_trk`` takes the second carrier estimate one symbol later than the floating-point model (after symbol n_L + W + 2 instead of n_L + W + 1, see the tracking chapter), because the estimate takes 57 clocks. The model has not been run with that delay, and the receive chain has not yet run with loads from ``mg_dmp``.
 * The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.
