@@ -151,12 +151,26 @@ trk_search_held_PRE := $(TRK_GEN) --out $(BUILD)/trk_search_held/vec --symbols 3
 trk_search_held_ARGS := +vectors=$(BUILD)/trk_search_held/vec +load_at=400 +load_freq=0.02 +check_load=1 +freq_in=0.02 +search_at=700 +expect_held=1 +expect_lock=0 +tail=0
 trk_search_held_RANDOM_INIT := $(TRK_INIT)
 
+TESTS += trk_search_open
+trk_search_open_TOP := tb_mg_trk
+trk_search_open_FILES := dv/trk_unit/tb_trk_large.f
+trk_search_open_PRE := $(TRK_GEN) --out $(BUILD)/trk_search_open/vec --idle --symbols 3000 --esn0 30 --freq 0.02 --seed 13
+trk_search_open_ARGS := +vectors=$(BUILD)/trk_search_open/vec +gap=10 +freq_in=0.02 +align_at=500 +load_error=0.001 +refine=1 +search_at=760 +expect_held=1 +expect_lock=0 +tail=0
+trk_search_open_RANDOM_INIT := $(TRK_INIT)
+
 TESTS += trk_search_locked
 trk_search_locked_TOP := tb_mg_trk
 trk_search_locked_FILES := dv/trk_unit/tb_trk_large.f
 trk_search_locked_PRE := $(TRK_GEN) --out $(BUILD)/trk_search_locked/vec --symbols 5000 --esn0 15 --freq 0.001 --seed 11
 trk_search_locked_ARGS := +vectors=$(BUILD)/trk_search_locked/vec +search_at=2500 +lock_by=1100 +evm_db=-13
 trk_search_locked_RANDOM_INIT := $(TRK_INIT)
+
+TESTS += trk_small_refine
+trk_small_refine_TOP := tb_mg_trk
+trk_small_refine_FILES := dv/trk_unit/tb_trk_small.f
+trk_small_refine_PRE := $(TRK_GEN) --out $(BUILD)/trk_small_refine/vec --build small --idle --symbols 4000 --esn0 60 --freq 0.03 --seed 14
+trk_small_refine_ARGS := +vectors=$(BUILD)/trk_small_refine/vec +gap=30 +freq_in=0.03 +align_at=500 +load_error=0.002 +phase_error=0.02 +refine=1 +check_load=1 +refine_freq_limit=0.00002 +refine_phase_limit=0.01 +lock_by=2600 +evm_db=-20
+trk_small_refine_RANDOM_INIT := $(TRK_INIT)
 
 # Two- and three-stage multipliers at the interpolator widths against the exact product
 TESTS += trk_mult

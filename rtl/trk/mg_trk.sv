@@ -175,10 +175,15 @@ module mg_trk
   logic signed [31:0] refine_late_phase;
   logic signed [31:0] refine_freq;
 
+  // Drop an estimate in progress when the loop returns to held
+  logic refine_abort;
+
+  assign refine_abort = start_i || (held_o && !open_start);
+
   mg_trk_refine u_refine (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .start_i            (start_i),
+      .start_i            (refine_abort),
       .modulation_i       (rx_phy_i.modulation),
       .open_start_i       (open_start),
       .rotation_i         (rotation),
