@@ -433,6 +433,66 @@ module tb_mg_acq_pull;
              expected[$]);
   endtask
 
+  // Large build at R = 1: the blind start tracks without the FLL after a wait
+  // of 16 power blocks, and a detection after it begins the wait again
+  localparam int EARLY_BLOCKS = 16;
+  localparam int EARLY_LEADIN = 100;
+
+  task automatic early_blind_case();
+    int blind_block;
+    int starts[$];
+    int states[$];
+    int expected_first;
+    int expected_second;
+    int detect_block;
+
+    // Blind timeout in power blocks of 32 CIC samples, 24 units per 5 symbols
+    blind_block = (EARLY_LEADIN * 24 + 159) / 160;
+    expected_first = blind_block + EARLY_BLOCKS;
+    detect_block = expected_first + 4;
+    expected_second = detect_block + EARLY_BLOCKS;
+    $display("early blind start: blind at block %0d, starts expected at blocks %0d and %0d",
+             blind_block, expected_first, expected_second);
+
+    rx_phy.rate_div = RATE_DIV_W'(1);
+    acq_cfg.leadin_symbols = 16'(EARLY_LEADIN);
+    restart_from_reset();
+    check_state = 1'b0;
+    fork
+      begin
+        // Silence, then a tone that the detector sees at once over the empty floor
+        feed_blocks(detect_block - 1, 0, 0);
+        feed_blocks(expected_second + 4 - detect_block + 1, 4000, 0);
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          // The start follows the last sample of a block while it is fed
+          if (trk_start) begin
+            starts.push_back((sample_index + 1) / BLOCK);
+            states.push_back(int'(state));
+          end
+        end
+      end
+    join_any
+    disable fork;
+
+    $display("early blind start: %0d starts, at blocks %0d and %0d", starts.size(),
+             starts.size() > 0 ? starts[0] : -1, starts.size() > 1 ? starts[1] : -1);
+    if (starts.size() != 2) begin
+      fail($sformatf("%0d starts, expected 2", starts.size()));
+    end else begin
+      if (starts[0] != expected_first)
+        fail($sformatf("first start in block %0d, expected %0d", starts[0], expected_first));
+      if (starts[1] != expected_second)
+        fail($sformatf("second start in block %0d, expected %0d", starts[1], expected_second));
+      if (states[0] != 3 || states[1] != 3) fail($sformatf("states %p at the starts, expected 3", states));
+    end
+    if (freq_offset !== '0) fail($sformatf("frequency %0d, expected 0 without the FLL", freq_offset));
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
   initial begin
     cycles = 0;
     errors = 0;
@@ -453,6 +513,7 @@ module tb_mg_acq_pull;
 
     short_burst_case();
     steady_tone_case();
+    if (!IS_SMALL) early_blind_case();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

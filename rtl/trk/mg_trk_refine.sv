@@ -130,6 +130,7 @@ module mg_trk_refine
   logic signed [P_W+1:0] prod_im;
   logic signed [P_W-1:0] p_re_q;
   logic signed [P_W-1:0] p_im_q;
+  logic signed [P_W-1:0] p_re_neg_q;
   logic p_valid_q;
   logic p_full_q;
 
@@ -156,6 +157,7 @@ module mg_trk_refine
     if (take) begin
       p_re_q <= halve(prod_re);
       p_im_q <= halve(prod_im);
+      p_re_neg_q <= -halve(prod_re);
       p_full_q <= count_q >= INDEX_W'(LAGS);
     end
   end
@@ -260,16 +262,18 @@ module mg_trk_refine
   logic signed [P_W-1:0] sin1_q;
   logic signed [P_W-1:0] cos3_q;
   logic signed [P_W-1:0] sin3_q;
+  logic signed [P_W-1:0] sin1_neg_q;
+  logic signed [P_W-1:0] sin3_neg_q;
 
   always_comb begin
     if (pass_q == 2'd1) begin
-      mul_a = '{cos1_q, -sin1_q, cos1_q, sin1_q};
+      mul_a = '{cos1_q, sin1_neg_q, cos1_q, sin1_q};
       mul_b = '{inner_sum_re_q, inner_diff_im_q, inner_sum_im_q, inner_diff_re_q};
     end else if (pass_q == 2'd2) begin
-      mul_a = '{cos3_q, -sin3_q, cos3_q, sin3_q};
+      mul_a = '{cos3_q, sin3_neg_q, cos3_q, sin3_q};
       mul_b = '{outer_sum_re_q, outer_diff_im_q, outer_sum_im_q, outer_diff_re_q};
     end else begin
-      mul_a = '{p_re_q, p_im_q, p_im_q, -p_re_q};
+      mul_a = '{p_re_q, p_im_q, p_im_q, p_re_neg_q};
       mul_b = '{OP_W'(s_re_q), OP_W'(s_im_q), OP_W'(s_re_q), OP_W'(s_im_q)};
     end
   end
@@ -444,8 +448,10 @@ module mg_trk_refine
       freq_q <= 32'(freq_product);
       cos1_q <= sine_of(eighth_product[31:22], 1'b1);
       sin1_q <= sine_of(eighth_product[31:22], 1'b0);
+      sin1_neg_q <= -sine_of(eighth_product[31:22], 1'b0);
       cos3_q <= sine_of(three_eighths_product[31:22], 1'b1);
       sin3_q <= sine_of(three_eighths_product[31:22], 1'b0);
+      sin3_neg_q <= -sine_of(three_eighths_product[31:22], 1'b0);
     end
 
     // F_r (W + 5) / 2 for the phase, and one symbol more if the loop has
