@@ -411,8 +411,8 @@ for each symbol and later, in two clocks, the quarter sums turned by the
 cosine and sine of F_r W/8 and 3 F_r W/8, which come from the sine table of
 the derotator (to 2^-10 turn), as sums and differences of the quarter pairs
 about the centre. A and the turned sum are each added in two 50-bit
-accumulators split into 25-bit halves. The angle unit takes bits 49 to 20 of
-A and bits 41 to 12 of the turned sum. F_r and the turns are products of
+accumulators split into 25-bit halves. The angle unit takes bits 49 to 22 of
+A and bits 40 to 13 of the turned sum. F_r and the turns are products of
 angle(A) with constants, each in two stages. The known symbols are held as
 sign bits in mg_trk_known_pkg.sv, which rtl/trk/gen_trk_known.py generates
 from the marker, the idle header and the idle payload of the transmitter

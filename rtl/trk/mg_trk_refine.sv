@@ -28,7 +28,8 @@ module mg_trk_refine
   localparam int unsigned ACC_W = 50;
   localparam int unsigned ACC_LO_W = 25;
   localparam int unsigned Q_W = 24;
-  localparam int unsigned IN_W = 30;
+  // The angle unit keeps its adders within 32 bits at this width
+  localparam int unsigned IN_W = 28;
   localparam int unsigned INDEX_W = 10;
   localparam int unsigned LAGS = 64;
 
@@ -353,7 +354,7 @@ module mg_trk_refine
   logic signed [IN_W-1:0] angle_im;
   logic angle_out_valid;
   logic signed [ANGLE_W-1:0] angle;
-  // The angle unit takes 30 bits of each sum
+  // The angle unit takes 28 bits of each sum
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ACC_W-1:0] acc_re;
   logic signed [ACC_W-1:0] acc_im;
@@ -365,8 +366,8 @@ module mg_trk_refine
 
   always_comb begin
     if (step_q == PHASE_ANGLE) begin
-      angle_re = acc_re[IN_W+11:12];
-      angle_im = acc_im[IN_W+11:12];
+      angle_re = acc_re[IN_W+12:13];
+      angle_im = acc_im[IN_W+12:13];
     end else begin
       angle_re = acc_re[ACC_W-1:ACC_W-IN_W];
       angle_im = acc_im[ACC_W-1:ACC_W-IN_W];
