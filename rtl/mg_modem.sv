@@ -254,7 +254,7 @@ module mg_modem
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tie-off until mg_dmp drives the load and search nets. The carrier loop
-  // stays held meanwhile, so the receive chain does not lock. Replace this
+  // stays held meanwhile, so the receive chain decodes no block. Replace this
   // block with the mg_dmp ports found_o, searching_o, load_valid_o and
   // load_o, and connect trk_held to its trk_held_i.
   assign dmp_load_valid = 1'b0;
