@@ -98,5 +98,5 @@ Verification not yet built
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
 * Tracking without the FLL at R = 1 is tested in ``mg_acq`` alone (``acq_early_large``, and the blind start with a detection after it in ``acq_pull_large``), not yet with ``mg_trk`` and ``mg_dmp`` in the receive chain.
-* At R = 1 ``mg_trk`` takes the second carrier estimate one symbol later than the floating-point model (after symbol n_L + W + 2 instead of n_L + W + 1, see the tracking chapter), because the estimate takes 57 clocks. The model has not been run with that delay, and the receive chain has not yet run with loads from ``mg_dmp``.
+* At R = 1 ``mg_trk`` takes the second carrier estimate one symbol later than the floating-point model (after symbol n_L + W + 2 instead of n_L + W + 1, see the tracking chapter), because the estimate takes 57 clocks. The model was run by hand with that delay (``REFINE_DELAY`` 3 set from outside the model, 60 bursts, otherwise as ``make phy-model`` at R = 1): marker lock in 60 of 60 bursts within 1,500 symbols, and an idle-block estimate with a standard deviation of 8e-5 Rs and at most 2.5e-4 Rs. The receive chain has not yet run with loads from ``mg_dmp``.
 * The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.
