@@ -93,4 +93,5 @@ Verification not yet built
 * The session bring-up tests run seed 1 only, so their margins against the channel draws are not known. ``top_large_session`` passed in 188 s to 297 s and the other bring-up tests in 90 s to 240 s of wall time on a loaded machine, against the budget of two to three minutes.
 * The last good frequency of ``mg_acq`` lags the carrier loop, because ``mg_trk`` moves its frequency to the NCO by one quantum per 16 symbols at most. A carried hand-off from a last good frequency taken soon after the first lock can therefore fail, and then costs 2,048 symbols before the FLL runs.
 * Tracking without the FLL at R = 1 is tested in ``mg_acq`` alone (``acq_early_large``, and the blind start with a detection after it in ``acq_pull_large``), not yet with ``mg_trk`` and ``mg_dmp`` in the receive chain.
+* The drawn mutant M22 (the count of good symbols set to all ones at ``start_i`` in the lock detector of ``mg_trk``) now survives its tests (``make mutants``). A load clears the count before the detector counts again, and the loop counts only once it is directed, which needs a load, so the value set at the start is never read and the mutant has become equivalent. It has no proof in the equivalence table.
 * At R = 1 ``mg_trk`` takes the second carrier estimate one symbol later than the floating-point model (after symbol n_L + W + 2 instead of n_L + W + 1, see the tracking chapter), because the estimate takes 57 clocks. The model was run by hand with that delay (``REFINE_DELAY`` 3 set from outside the model, 60 bursts, otherwise as ``make phy-model`` at R = 1): marker lock in 60 of 60 bursts within 1,500 symbols, and an idle-block estimate with a standard deviation of 8e-5 Rs and at most 2.5e-4 Rs. The receive chain has not yet run with loads from ``mg_dmp``.
