@@ -15,7 +15,7 @@ Failing tests
    * - Test
      - Reason
    * - ``phy_rx_acquisition_short``
-     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
+     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_dmp`` does not yet follow the section on acquisition at low Es/N0 of its chapter (segment marker search, data-aided estimate over the marker and the load of the carrier loop), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
    * - ``phy_rx_leadin_cut_pull`` (and its long form)
@@ -94,3 +94,6 @@ Verification not yet built
 * The large-build two-modem tests program a lead-in of 5,000 symbols, well above the 1,500 symbols of the acquisition target, and a recovery time of 600 us, because the receive chain's acquisition RTL still has its first design. During bring-up, marker lock at Es/N0 12 dB came up to 4,304 symbols into a hailing burst where the first FLL pull landed 0.028 Rs off the carrier (``make test T=top_large_accept_heard`` prints the figure per burst). With the specified lead-in the first exchange of a session is not reliably heard, and the protocol then depends on repeated bursts.
 * The session bring-up tests run seed 1 only, so their margins against the channel draws are not known. ``top_large_session`` passed in 188 s to 297 s and the other bring-up tests in 90 s to 240 s of wall time on a loaded machine, against the budget of two to three minutes.
 * The last good frequency of ``mg_acq`` lags the carrier loop, because ``mg_trk`` moves its frequency to the NCO by one quantum per 16 symbols at most. A carried hand-off from a last good frequency taken soon after the first lock can therefore fail, and then costs 2,048 symbols before the FLL runs.
+* Tracking without the FLL at R = 1 is tested in ``mg_acq`` alone (``acq_early_large``, and the blind start with a detection after it in ``acq_pull_large``), not yet with ``mg_trk`` and ``mg_dmp`` in the receive chain.
+* The drawn mutant M22 (the count of good symbols set to all ones at ``start_i`` in the lock detector of ``mg_trk``) now survives its tests (``make mutants``). A load clears the count before the detector counts again, and the loop counts only once it is directed, which needs a load, so the value set at the start is never read and the mutant has become equivalent. It has no proof in the equivalence table.
+* At R = 1 ``mg_trk`` takes the second carrier estimate one symbol later than the floating-point model (after symbol n_L + W + 2 instead of n_L + W + 1, see the tracking chapter), because the estimate takes 57 clocks. The model was run by hand with that delay (``REFINE_DELAY`` 3 set from outside the model, 60 bursts, otherwise as ``make phy-model`` at R = 1): marker lock in 60 of 60 bursts within 1,500 symbols, and an idle-block estimate with a standard deviation of 8e-5 Rs and at most 2.5e-4 Rs. The receive chain has not yet run with loads from ``mg_dmp``.

@@ -243,6 +243,25 @@ module mg_modem
     .snap_o        (dfe_snap)
   );
 
+  // Carrier load and search between mg_dmp, mg_trk and mg_acq
+  logic             dmp_load_valid;
+  mg_carrier_load_t dmp_load;
+  logic             dmp_searching;
+  logic             dmp_found;
+  // Held flag for the mg_dmp end, read once its ports are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             trk_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tie-off until mg_dmp drives the load and search nets. The carrier loop
+  // stays held meanwhile, so the receive chain decodes no block. Replace this
+  // block with the mg_dmp ports found_o, searching_o, load_valid_o and
+  // load_o, and connect trk_held to its trk_held_i.
+  assign dmp_load_valid = 1'b0;
+  assign dmp_load       = '0;
+  assign dmp_found      = 1'b0;
+  assign dmp_searching  = 1'b0;
+
   mg_acq u_acq (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -254,6 +273,7 @@ module mg_modem
     .trk_lock_i       (trk_lock),
     .trk_loss_i       (trk_loss),
     .marker_lock_i    (marker_lock),
+    .dmp_found_i      (dmp_found),
     .trk_freq_valid_i (trk_freq_valid),
     .trk_freq_adj_i   (trk_freq_adj),
     .freq_offset_o    (freq_offset),
@@ -268,6 +288,10 @@ module mg_modem
     .rx_phy_i     (rx_phy),
     .cfg_i        (trk_cfg),
     .start_i      (trk_start),
+    .load_valid_i (dmp_load_valid),
+    .load_i       (dmp_load),
+    .searching_i  (dmp_searching),
+    .held_o       (trk_held),
     .mf_valid_i   (mf_valid),
     .mf_sample_i  (mf_sample),
     .sym_valid_o  (sym_valid),
