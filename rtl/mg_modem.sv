@@ -280,6 +280,17 @@ module mg_modem
     .snap_o       (trk_snap)
   );
 
+  // Carrier hand-over, open until mg_trk and mg_acq take these nets. Replace
+  // this block with plain declarations and drive trk_held from held_o of mg_trk.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             dmp_found;
+  logic             dmp_searching;
+  logic             dmp_load_valid;
+  mg_carrier_load_t dmp_load;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             trk_held;
+  assign trk_held = 1'b1;
+
   mg_dmp u_dmp (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
@@ -299,7 +310,12 @@ module mg_modem
     .hdr_o         (hdr),
     .marker_lock_o (marker_lock),
     .esn0_o        (esn0),
-    .evt_o         (dmp_evt)
+    .evt_o         (dmp_evt),
+    .trk_held_i    (trk_held),
+    .found_o       (dmp_found),
+    .searching_o   (dmp_searching),
+    .load_valid_o  (dmp_load_valid),
+    .load_o        (dmp_load)
   );
 
   mg_ldd u_ldd (

@@ -451,7 +451,7 @@ package mg_pkg;
   } mg_trk_cfg_t;
 
   typedef struct packed {
-    logic [3:0]  marker_threshold;
+    logic [5:0]  marker_threshold;
     logic [3:0]  flywheel_misses;
   } mg_dmp_cfg_t;
 

@@ -132,43 +132,90 @@ def soft_values(mod, cur, prev, rotation):
     return [i if rotation % 2 == 0 else neg(i)]
 
 
-def hard_bits(mod, cur, soft_diff):
-    qm, diff = MODS[mod]
-    if diff:
-        return [1 if v < 0 else 0 for v in soft_diff]
-    return [1 if cur[0] < 0 else 0, 1 if cur[1] < 0 else 0][:qm]
+ROT_COS = [round(16384 * math.cos(2 * math.pi * i / 32)) for i in range(32)]
+ROT_SIN = [round(16384 * math.sin(2 * math.pi * i / 32)) for i in range(32)]
 
 
-def rotate_hard(bits, rotation, qm):
-    out = []
-    for j in range(0, 64, 2):
-        b0, b1 = bits[j], bits[j + 1]
-        if qm == 2:
-            out += [(b0, b1), (b1, 1 - b0), (1 - b0, 1 - b1), (1 - b1, b0)][rotation]
-        else:
-            out += [b0, b1] if rotation % 2 == 0 else [1 - b0, 1 - b1]
-    return out
+def marker_reference(mod):
+    """Marker reference c_k, oldest first, as (re, im) of +-1 (im 0 for one bit per symbol)."""
+    m = [(MARKER >> j) & 1 for j in range(64)]
+    if mod == "bpsk":
+        return [(1 - 2 * b, 0) for b in m]
+    if mod == "qpsk":
+        return [(1 - 2 * m[2 * k], 1 - 2 * m[2 * k + 1]) for k in range(32)]
+    if mod == "dbpsk":
+        return [(1 - 2 * (sum(m[:k + 1]) & 1), 0) for k in range(64)]
+    step = {(0, 0): 0, (0, 1): 1, (1, 1): 2, (1, 0): 3}
+    points, q = [], 0
+    for k in range(32):
+        q = (q + step[(m[2 * k], m[2 * k + 1])]) % 4
+        points.append([(1, 1), (-1, 1), (-1, -1), (1, -1)][q])
+    return points
+
+
+def turn(x, n, b):
+    """Symbol turned by frequency bin b (0, +1, -1) at the free-running index n."""
+    if b == 0:
+        return x
+    c, s = ROT_COS[n % 32], ROT_SIN[n % 32]
+    if b == 1:
+        re, im = x[0] * c + x[1] * s, x[1] * c - x[0] * s
+    else:
+        re, im = x[0] * c - x[1] * s, x[1] * c + x[0] * s
+    return sat((re + 8192) >> 14, -32768, 32767), sat((im + 8192) >> 14, -32768, 32767)
+
+
+def search(turned, reference, pair, threshold):
+    """Segment metric of one window: found, rotation from bin 0, bin, metric and power."""
+    cr = np.array([c[0] for c in reference], dtype=np.int64)
+    ci = np.array([c[1] for c in reference], dtype=np.int64)
+    metrics = []
+    coherent = None
+    for b in range(3):
+        ur = np.array([u[0] for u in turned[b]], dtype=np.int64)
+        ui = np.array([u[1] for u in turned[b]], dtype=np.int64)
+        pr = ur * cr + ui * ci
+        pi = ui * cr - ur * ci
+        sr = np.abs(pr.reshape(-1, 8).sum(axis=1))
+        si = np.abs(pi.reshape(-1, 8).sum(axis=1))
+        larger, smaller = np.maximum(sr, si), np.minimum(sr, si)
+        metrics.append(int(np.sum(larger + (smaller >> 2) + (smaller >> 3))))
+        if b == 0:
+            coherent = (int(pr.sum()), int(pi.sum()))
+    x = turned[0]
+    power = sum(v[0] * v[0] + v[1] * v[1] for v in x)
+    best = max(metrics)
+    found = best * best >= threshold * power
+    re, im = coherent
+    if not pair:
+        rotation = 1 if re < 0 else 0
+    elif abs(re) >= abs(im):
+        rotation = 2 if re < 0 else 0
+    else:
+        rotation = 3 if im < 0 else 1
+    return found, rotation, metrics.index(best), best, power
 
 
 def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
     """Expected event stream of mg_dmp for a symbol list."""
     qm, diff = MODS[mod]
     events = []
-    history = [0] * 64
+    depth = 64 // qm
+    reference = marker_reference(mod)
+    turned = [[], [], []]
     state, rotation, count, misses = "search", 0, 0, 0
     locked = False
     prev = (0, 0)
     prev_valid = False
     use = (0, 0, 1)
     esn0_out = 0
-    marker_bits = [(MARKER >> j) & 1 for j in range(64)]
     block = None
     for index, cur in enumerate(symbols):
         decided_header = False
         diff_soft = soft_values(mod, cur, prev, 0) if diff else None
         prev = cur
-        bits = hard_bits(mod, cur, diff_soft)
-        history = history[qm:] + bits
+        for b, step in enumerate((0, 1, -1)):
+            turned[b] = (turned[b] + [turn(cur, index, step)])[-depth:]
 
         if state in ("header", "body"):
             values = diff_soft if diff else soft_values(mod, cur, None, rotation)
@@ -248,14 +295,10 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
 
         # Marker decision at this symbol
         if state in ("search", "marker") and not decided_header:
-            best_count, best_rot = 65, 0
-            rotations = 1 if diff else (4 if qm == 2 else 2)
-            for rot in range(rotations):
-                stream = rotate_hard(history, rot, qm)
-                mism = sum(a != b for a, b in zip(stream, marker_bits))
-                if mism < best_count:
-                    best_count, best_rot = mism, rot
-            hit = best_count <= threshold
+            if len(turned[0]) == depth:
+                hit, best_rot = search(turned, reference, qm == 2, threshold)[:2]
+            else:
+                hit, best_rot = False, 0
             start_block = False
             if state == "search" and hit:
                 start_block = True
@@ -308,7 +351,7 @@ def main():
     p.add_argument("--spoil-marker", type=int, default=-1, help="block whose marker is garbled")
     p.add_argument("--reset-at", type=int, default=-1, help="symbol after which the DUT is reset")
     p.add_argument("--spoil-header", type=int, default=-1, help="block whose header is zeroed")
-    p.add_argument("--threshold", type=int, default=10)
+    p.add_argument("--threshold", type=int, default=32)
     p.add_argument("--flywheel", type=int, default=2)
     p.add_argument("--lock-drop", type=int, default=-1, help="symbol after which lock drops")
     p.add_argument("--lock-drop-header", type=int, default=-1,

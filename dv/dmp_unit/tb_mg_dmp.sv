@@ -27,6 +27,11 @@ module tb_mg_dmp;
   logic marker_lock;
   logic [ESN0_W-1:0] esn0;
   mg_dmp_evt_t evt;
+  logic trk_held;
+  logic found;
+  logic searching;
+  logic load_valid;
+  mg_carrier_load_t load_record;
 
   mg_dmp dut (
       .clk_i        (clk),
@@ -47,7 +52,12 @@ module tb_mg_dmp;
       .hdr_o        (hdr),
       .marker_lock_o(marker_lock),
       .esn0_o       (esn0),
-      .evt_o        (evt)
+      .evt_o        (evt),
+      .trk_held_i   (trk_held),
+      .found_o      (found),
+      .searching_o  (searching),
+      .load_valid_o (load_valid),
+      .load_o       (load_record)
   );
 
   initial clk = 1'b0;
@@ -184,6 +194,9 @@ module tb_mg_dmp;
         lock_index++;
       end
       if (evt.marker_lock && evt.marker_lost) fail("lock and loss together");
+      if (found != evt.marker_lock) fail("found_o differs from the marker lock event");
+      if (searching != evt.marker_lost) fail("searching_o differs from the marker loss event");
+      if (load_valid && !trk_held) fail("load sent while the carrier loop is not held");
       if (evt.hdr_ok != hdr_valid) fail("hdr_ok without hdr_valid");
       if (hdr_valid) expect_data("H", int'(hdr.hdr), int'(hdr.esn0));
       if (blk_valid) begin
@@ -230,10 +243,11 @@ module tb_mg_dmp;
 
     rx_phy = '0;
     rx_phy.modulation = mg_mod_e'(mod);
-    cfg.marker_threshold = 4'(threshold);
+    cfg.marker_threshold = 6'(threshold);
     cfg.flywheel_misses = 4'(flywheel);
     restart = 1'b0;
     trk_lock = 1'b1;
+    trk_held = 1'b0;
     sym_valid = 1'b0;
     sym = '0;
     errors = 0;

@@ -5,28 +5,36 @@
 module mg_dmp
   import mg_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Only the modulation is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_phy_cfg_t              rx_phy_i,
+    input  mg_phy_cfg_t                   rx_phy_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mg_dmp_cfg_t              cfg_i,
-    input  logic                     restart_i,
-    input  logic                     trk_lock_i,
-    input  logic                     sym_valid_i,
-    input  mg_cplx_t                 sym_i,
-    output logic                     blk_valid_o,
-    output mg_rx_blk_t               blk_o,
-    output logic                     llr_valid_o,
-    output mg_llr_t                  llr_o,
-    output logic                     llr_last_o,
-    output logic                     blk_abort_o,
-    output logic                     hdr_valid_o,
-    output mg_rx_blk_t               hdr_o,
-    output logic                     marker_lock_o,
-    output logic        [ESN0_W-1:0] esn0_o,
-    output mg_dmp_evt_t              evt_o
+    input  mg_dmp_cfg_t                   cfg_i,
+    input  logic                          restart_i,
+    input  logic                          trk_lock_i,
+    input  logic                          sym_valid_i,
+    input  mg_cplx_t                      sym_i,
+    output logic                          blk_valid_o,
+    output mg_rx_blk_t                    blk_o,
+    output logic                          llr_valid_o,
+    output mg_llr_t                       llr_o,
+    output logic                          llr_last_o,
+    output logic                          blk_abort_o,
+    output logic                          hdr_valid_o,
+    output mg_rx_blk_t                    hdr_o,
+    output logic                          marker_lock_o,
+    output logic             [ESN0_W-1:0] esn0_o,
+    output mg_dmp_evt_t                   evt_o,
+    // Carrier hand-over with mg_trk and mg_acq
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          trk_held_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          found_o,
+    output logic                          searching_o,
+    output logic                          load_valid_o,
+    output mg_carrier_load_t              load_o
 );
 
   localparam int unsigned TAG_W = 2;
@@ -64,44 +72,50 @@ module mg_dmp
   logic signed [15:0] comp_im;
   logic signed [15:0] diff0;
   logic signed [15:0] diff1;
-  logic [1:0] hard;
 
   mg_dmp_front u_front (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (restart_i),
-      .qpsk_i        (qpsk),
-      .differential_i(differential),
-      .sym_valid_i   (sym_valid_i),
-      .sym_i         (sym_i),
-      .valid_o       (front_valid),
-      .comp_re_o     (comp_re),
-      .comp_im_o     (comp_im),
-      .diff0_o       (diff0),
-      .diff1_o       (diff1),
-      .hard_o        (hard)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (restart_i),
+      .qpsk_i     (qpsk),
+      .sym_valid_i(sym_valid_i),
+      .sym_i      (sym_i),
+      .valid_o    (front_valid),
+      .comp_re_o  (comp_re),
+      .comp_im_o  (comp_im),
+      .diff0_o    (diff0),
+      .diff1_o    (diff1)
   );
 
-  // Marker correlator
+  // Marker search on the symbols as they arrive
   logic corr_done;
-  logic [6:0] mismatches;
-  logic [1:0] best_rotation;
   logic marker_hit;
+  logic [1:0] best_rotation;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] search_bin;
+  logic [LOAD_SYMBOL_W-1:0] search_symbol;
+  logic signed [23:0] coherent_re;
+  logic signed [23:0] coherent_im;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  mg_dmp_corr u_corr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (restart_i),
-      .qpsk_i        (qpsk),
-      .differential_i(differential),
-      .valid_i       (front_valid),
-      .hard_i        (hard),
-      .done_o        (corr_done),
-      .mismatches_o  (mismatches),
-      .rotation_o    (best_rotation)
+  mg_dmp_search #(
+      .THRESHOLD_W($bits(cfg_i.marker_threshold))
+  ) u_search (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (restart_i),
+      .modulation_i (rx_phy_i.modulation),
+      .threshold_i  (cfg_i.marker_threshold),
+      .sym_valid_i  (sym_valid_i),
+      .sym_i        (sym_i),
+      .done_o       (corr_done),
+      .found_o      (marker_hit),
+      .rotation_o   (best_rotation),
+      .bin_o        (search_bin),
+      .symbol_o     (search_symbol),
+      .coherent_re_o(coherent_re),
+      .coherent_im_o(coherent_im)
   );
-
-  assign marker_hit = mismatches <= 7'(cfg_i.marker_threshold);
 
   // Resolve the phase ambiguity of the coherent values
   state_e state_q;
@@ -262,6 +276,7 @@ module mg_dmp
       queued_q <= 1'b0;
       info_held_q <= 1'b0;
       marker_lock_o <= 1'b0;
+      found_o <= 1'b0;
       esn0_o <= '0;
       hdr_valid_o <= 1'b0;
       hdr_o <= '0;
@@ -271,6 +286,7 @@ module mg_dmp
       evt_o <= '0;
     end else begin
       hdr_valid_o <= 1'b0;
+      found_o <= 1'b0;
       info_valid <= 1'b0;
       abort <= 1'b0;
       evt_o <= '0;
@@ -380,6 +396,7 @@ module mg_dmp
         // Marker decisions, taken before the next symbol arrives
         if (corr_done) begin
           if (state_q == SEARCH && marker_hit) begin
+            found_o <= 1'b1;
             state_q <= HEADER;
             count_q <= '0;
             rotation_q <= differential ? 2'd0 : best_rotation;
@@ -411,6 +428,10 @@ module mg_dmp
       end
     end
   end
+
+  assign searching_o = evt_o.marker_lost;
+  assign load_valid_o = 1'b0;
+  assign load_o = '0;
 
   // Queue body values for the LLR stage
   assign push = front_valid && state_q == BODY && push_body_q && !clear

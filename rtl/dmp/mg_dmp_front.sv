@@ -9,15 +9,13 @@ module mg_dmp_front
     input  logic               rst_ni,
     input  logic               clear_i,
     input  logic               qpsk_i,
-    input  logic               differential_i,
     input  logic               sym_valid_i,
     input  mg_cplx_t           sym_i,
     output logic               valid_o,
     output logic signed [15:0] comp_re_o,
     output logic signed [15:0] comp_im_o,
     output logic signed [15:0] diff0_o,
-    output logic signed [15:0] diff1_o,
-    output logic        [ 1:0] hard_o
+    output logic signed [15:0] diff1_o
 );
 
   localparam int unsigned W = 19;
@@ -159,11 +157,6 @@ module mg_dmp_front
       diff1_o   <= sat16(diff1);
       comp_re_o <= comp_re_q;
       comp_im_o <= comp_im_q;
-      if (differential_i) begin
-        hard_o <= {diff1[W-1], diff0[W-1]};
-      end else begin
-        hard_o <= {comp_im_q[15], comp_re_q[15]};
-      end
     end
   end
 

@@ -186,7 +186,7 @@ module mg_host_cfg
     trk_cfg_o.lock_threshold = live[cfg_index(REG_CFG_TRK1)][15:0];
     trk_cfg_o.lock_symbols = live[cfg_index(REG_CFG_TRK1)][31:16];
 
-    dmp_cfg_o.marker_threshold = live[cfg_index(REG_CFG_RX)][3:0];
+    dmp_cfg_o.marker_threshold = 6'(live[cfg_index(REG_CFG_RX)][3:0]);
     dmp_cfg_o.flywheel_misses = live[cfg_index(REG_CFG_RX)][7:4];
     ldd_cfg_o.max_iter = live[cfg_index(REG_CFG_RX)][12:8];
 
