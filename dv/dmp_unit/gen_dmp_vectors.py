@@ -7,6 +7,9 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "phy"))
+from mgphy.demapper import Demapper  # noqa: E402
+
 MARKER = 0xFF8C9CDA3708A7AD
 HDR_MASK = 0x9E3779B9
 SYM_RADIUS = 2896
@@ -337,6 +340,57 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
     return events, esn0_out
 
 
+def write_loads(args, ints, headers, marker_ends):
+    """Expected carrier load of every marker, from the demapper of the floating-point model.
+
+    The bin is the one the segment metric picks, the estimate is the model's over the
+    same window. The tolerances cover the angle unit and the 2^-16 turn resolution.
+    """
+    qm = MODS[args.mod][0]
+    depth = 64 // qm
+    header_symbols = 32 // qm
+    reference = marker_reference(args.mod)
+    model = Demapper(args.mod)
+    steps = 2 if qm == 1 else 4
+    freq_tolerance = 2.0e-5
+    phase_tolerance = 2.0e-3
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    lines = []
+    worst_truth = 0.0
+    for end, hdr in zip(marker_ends, headers):
+        window = ints[end - depth + 1:end + 1]
+        turned = [[turn(x, end - depth + 1 + k, b) for k, x in enumerate(window)]
+                  for b in (0, 1, -1)]
+        found, _, b, metric, power = search(turned, reference, qm == 2, args.threshold)
+        model.history = [complex(x[0], x[1]) for x in window]
+        frequency, phase = model.estimate(b)
+        rotation = int(np.round(phase / (2 * np.pi) * steps)) % steps
+        worst_truth = max(worst_truth, abs(frequency - args.freq))
+        refine = 1 if hdr == 0x0C else 0
+        lines.append(f"{end + header_symbols + 5} {round(frequency * 2 ** 32)} "
+                     f"{round((phase / (2 * np.pi)) % 1.0 * 2 ** 32)} {rotation} {refine} {hdr} "
+                     f"{int(found)}")
+        print(f"marker at {end}: bin {b}, metric {metric * metric / (64 * power):.3f}, "
+              f"model frequency {frequency:+.6f}, phase {phase / (2 * np.pi):+.4f} turn, "
+              f"rotation {rotation}")
+    with open(out / "symbols.txt", "w") as f:
+        for i, q in ints:
+            f.write(f"{i} {q}\n")
+    with open(out / "loads.txt", "w") as f:
+        f.write(f"{len(lines)} {round(freq_tolerance * 2 ** 32)} "
+                f"{round(phase_tolerance * 2 ** 32)}\n")
+        f.write("\n".join(lines) + "\n")
+    with open(out / "info.txt", "w") as f:
+        f.write(f"{len(ints)} 0 {MOD_CODE[args.mod]} {args.threshold} {args.flywheel} -1 -1 -1 0\n")
+    with open(out / "events.txt", "w"):
+        pass
+    with open(out / "events_after_reset.txt", "w"):
+        pass
+    print(f"gen_dmp_vectors: {args.mod}, {len(headers)} markers, {len(ints)} symbols, "
+          f"offset {args.freq} cycle per symbol, worst model error {worst_truth:.6f}")
+
+
 def main():
     p = argparse.ArgumentParser()
     p.add_argument("--out", required=True)
@@ -358,6 +412,10 @@ def main():
                    help="block after whose last header symbol lock drops")
     p.add_argument("--gap", type=int, default=19, help="clocks per symbol in the testbench")
     p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--held", action="store_true",
+                   help="carrier loop held: expect a load from every marker found by the search")
+    p.add_argument("--freq", type=float, default=0.0, help="carrier offset, cycles per symbol")
+    p.add_argument("--phase", type=float, default=0.0, help="carrier phase at symbol 0, turns")
     args = p.parse_args()
     header_early = args.gap > HEADER_CLOCKS
 
@@ -376,7 +434,9 @@ def main():
     # Bits on air
     air = [int(b) for b in rng.integers(0, 2, args.lead * qm)]
     info = []
+    marker_ends = []
     for k, hdr in enumerate(headers):
+        marker_ends.append((len(air) + 64) // qm - 1)
         if k == args.lock_drop_header:
             args.lock_drop = (len(air) + 64 + 32) // qm - 1
         marker = [(MARKER >> j) & 1 for j in range(64)]
@@ -415,11 +475,17 @@ def main():
     if args.turn_at >= 0:
         turns[args.turn_at:] += quarter
     symbols = symbols * (1j ** turns)
+    index = np.arange(len(symbols))
+    symbols = symbols * np.exp(2j * np.pi * (args.freq * index + args.phase))
     n0 = SYM_RADIUS ** 2 * 10 ** (-args.esn0 / 10)
     symbols = symbols + np.sqrt(n0 / 2) * (rng.standard_normal(len(symbols))
                                            + 1j * rng.standard_normal(len(symbols)))
     ints = [(int(sat(round(z.real), -32768, 32767)), int(sat(round(z.imag), -32768, 32767)))
             for z in symbols]
+
+    if args.held:
+        write_loads(args, ints, headers, marker_ends)
+        return
 
     lock_drop = args.lock_drop if args.lock_drop >= 0 else None
     events, esn0_out = model(args.mod, ints, args.threshold, args.flywheel, lock_drop, header_early)

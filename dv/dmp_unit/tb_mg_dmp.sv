@@ -82,6 +82,99 @@ module tb_mg_dmp;
   string after_file;
   int after_count;
 
+  // expected carrier loads while the loop is held
+  int held;
+  int num_loads;
+  int load_symbol[64];
+  longint load_freq[64];
+  longint load_phase[64];
+  int load_rotation[64];
+  int load_refine[64];
+  int load_header[64];
+  int load_seen[64];
+  longint freq_tolerance;
+  longint phase_tolerance;
+  int loads_matched;
+
+  task automatic load_loads(string dir);
+    int fd;
+    int found;
+    fd = $fopen({dir, "/loads.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/loads.txt", dir);
+    void'($fscanf(fd, "%d %d %d", num_loads, freq_tolerance, phase_tolerance));
+    if (num_loads > 64) $fatal(1, "too many loads");
+    for (int i = 0; i < num_loads; i++) begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d",
+          load_symbol[i],
+          load_freq[i],
+          load_phase[i],
+          load_rotation[i],
+          load_refine[i],
+          load_header[i],
+          found
+      ));
+      load_seen[i] = 0;
+    end
+    $fclose(fd);
+  endtask
+
+  // Phase difference in 2^-32 turn, wrapped to a half turn either way
+  function automatic longint wrapped(longint a, longint b);
+    longint d;
+    d = (a - b) % 64'sd4294967296;
+    if (d >= 64'sd2147483648) d -= 64'sd4294967296;
+    if (d < -64'sd2147483648) d += 64'sd4294967296;
+    return d;
+  endfunction
+
+  // Check a load against the model's estimate over the same marker
+  task automatic check_load();
+    longint steps;
+    longint quarter;
+    longint at_marker;
+    longint span;
+    int i;
+    i = -1;
+    for (int k = 0; k < num_loads; k++) begin
+      if (load_symbol[k] == int'(load_record.symbol)) i = k;
+    end
+    if (i < 0) begin
+      fail($sformatf("load at symbol %0d matches no marker", load_record.symbol));
+      return;
+    end
+    load_seen[i]++;
+    steps = (rx_phy.modulation inside {MOD_QPSK, MOD_DQPSK}) ? 4 : 2;
+    quarter = 64'sd4294967296 / steps;
+    span = (steps == 4) ? 21 : 37;
+    at_marker = longint'($unsigned(load_record.phase)) - longint'(load_record.freq) * span +
+        longint'(load_record.rotation) * quarter;
+    $display(
+        "[%0t] load at symbol %0d: freq %0d (model %0d), phase at marker %0d (model %0d), rotation %0d (model %0d), refine %0d",
+        $time, load_record.symbol, load_record.freq, load_freq[i], wrapped(at_marker, 0), wrapped(
+        load_phase[i], 0), load_record.rotation, load_rotation[i], load_record.refine);
+    if (longint'(load_record.freq) - load_freq[i] > freq_tolerance
+        || load_freq[i] - longint'(load_record.freq) > freq_tolerance)
+      fail($sformatf("load %0d: frequency %0d, model %0d", i, load_record.freq, load_freq[i]));
+    if (wrapped(
+            at_marker, load_phase[i]
+        ) > phase_tolerance || wrapped(
+            at_marker, load_phase[i]
+        ) < -phase_tolerance)
+      fail($sformatf(
+           "load %0d: phase at the marker %0d, model %0d", i, wrapped(at_marker, 0), load_phase[i]
+           ));
+    if (int'(load_record.rotation) != load_rotation[i])
+      fail($sformatf("load %0d: rotation %0d, model %0d", i, load_record.rotation, load_rotation[i]
+           ));
+    if (int'(load_record.refine) != load_refine[i])
+      fail($sformatf("load %0d: refine %0d, expected %0d", i, load_record.refine, load_refine[i]));
+    if (!hdr_valid || int'(hdr.hdr) != load_header[i])
+      fail($sformatf("load %0d: header %0d, sent %0d", i, hdr.hdr, load_header[i]));
+    loads_matched++;
+  endtask
+
   task automatic fail(string msg);
     if (errors < 20) $error("ERROR: %s", msg);
     errors++;
@@ -179,7 +272,8 @@ module tb_mg_dmp;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (evt.marker_lock || evt.marker_lost) begin
+      if (held && load_valid) check_load();
+      if (!held && (evt.marker_lock || evt.marker_lost)) begin
         if (lock_index >= exp_lock.size()) begin
           fail("unexpected marker lock event");
         end else if (exp_lock[lock_index] != int'(evt.marker_lock)) begin
@@ -198,13 +292,13 @@ module tb_mg_dmp;
       if (searching != evt.marker_lost) fail("searching_o differs from the marker loss event");
       if (load_valid && !trk_held) fail("load sent while the carrier loop is not held");
       if (evt.hdr_ok != hdr_valid) fail("hdr_ok without hdr_valid");
-      if (hdr_valid) expect_data("H", int'(hdr.hdr), int'(hdr.esn0));
-      if (blk_valid) begin
+      if (hdr_valid && !held) expect_data("H", int'(hdr.hdr), int'(hdr.esn0));
+      if (blk_valid && !held) begin
         expect_data("B", int'(blk.hdr), int'(blk.esn0));
         block_count++;
         llr_count = 0;
       end
-      if (llr_valid) begin
+      if (llr_valid && !held) begin
         expect_data("L", int'(llr), 0);
         llr_count++;
         if (llr_last) begin
@@ -213,7 +307,7 @@ module tb_mg_dmp;
         end
       end
       if (llr_last && !llr_valid) fail("llr_last without llr_valid");
-      if (blk_abort) begin
+      if (blk_abort && !held) begin
         expect_data("A", 0, 0);
         $display("[%0t] block %0d aborted after %0d LLRs", $time, block_count, llr_count);
       end
@@ -230,6 +324,7 @@ module tb_mg_dmp;
     int reset_at;
     int min_blocks;
     int min_headers;
+    int min_loads;
     int headers_seen;
     longint cycles;
 
@@ -237,6 +332,10 @@ module tb_mg_dmp;
     if (!$value$plusargs("gap=%d", gap)) gap = 19;
     if (!$value$plusargs("min_blocks=%d", min_blocks)) min_blocks = 1;
     if (!$value$plusargs("min_headers=%d", min_headers)) min_headers = 1;
+    if (!$value$plusargs("held=%d", held)) held = 0;
+    if (!$value$plusargs("min_loads=%d", min_loads)) min_loads = 1;
+    loads_matched = 0;
+    if (held != 0) load_loads(dir);
     load(dir, mod, threshold, flywheel, lock_drop, reset_at);
     $display("tb_mg_dmp: %0d symbols, %0d data events, %0d lock events from %s", num_symbols,
              num_data, exp_lock.size(), dir);
@@ -247,7 +346,7 @@ module tb_mg_dmp;
     cfg.flywheel_misses = 4'(flywheel);
     restart = 1'b0;
     trk_lock = 1'b1;
-    trk_held = 1'b0;
+    trk_held = held != 0;
     sym_valid = 1'b0;
     sym = '0;
     errors = 0;
@@ -285,6 +384,16 @@ module tb_mg_dmp;
     end
     repeat (400) @(posedge clk);
 
+    if (held != 0) begin
+      if (loads_matched < min_loads)
+        fail($sformatf("only %0d loads matched, %0d needed", loads_matched, min_loads));
+      for (int i = 0; i < num_loads; i++) begin
+        if (load_seen[i] > 1) fail($sformatf("marker %0d loaded %0d times", i, load_seen[i]));
+      end
+      $display("%0d of %0d markers loaded, %0d errors", loads_matched, num_loads, errors);
+      if (errors == 0) $display("TEST PASSED");
+      $finish;
+    end
     if (data_index != num_data)
       fail($sformatf("%0d of %0d data events seen", data_index, num_data));
     if (lock_index != exp_lock.size()) begin

@@ -1,7 +1,7 @@
 # Demapper and framer unit tests
 
 DMP_GEN := python3 dv/dmp_unit/gen_dmp_vectors.py
-DMP_INIT := mg_dmp mg_dmp_front mg_dmp_search mg_dmp_hdr mg_dmp_est mg_dmp_llr
+DMP_INIT := mg_dmp mg_dmp_front mg_dmp_search mg_dmp_carrier mg_dmp_turn mg_dmp_hdr mg_dmp_est mg_dmp_llr
 
 # Marker search in every rotation of every modulation
 DMP_ROTATIONS := qpsk_0 qpsk_1 qpsk_2 qpsk_3 bpsk_0 bpsk_1 dbpsk_1 dqpsk_3
@@ -103,3 +103,20 @@ dmp_idle_hailing_abort_FILES := dv/dmp_unit/tb_dmp.f
 dmp_idle_hailing_abort_PRE := $(DMP_GEN) --out $(BUILD)/dmp_idle_hailing_abort/vec --mod bpsk --esn0 12 --seed 9 --headers 0x0c,0x01,0x0c,0x0c,0x0c,0x05,0x0c --lock-drop-header 1 --gap 480
 dmp_idle_hailing_abort_ARGS := +vectors=$(BUILD)/dmp_idle_hailing_abort/vec +gap=480 +min_blocks=1 +min_headers=6
 dmp_idle_hailing_abort_RANDOM_INIT := $(DMP_INIT)
+
+# Data-aided estimate and carrier load with the loop held, in every modulation,
+# against the estimate of the floating-point model over the same markers. Named
+# modulation, offset in cycles per symbol, Es/N0 and the loads needed. Without
+# mg_trk the offset stays after the load, so a coherent block that follows an
+# idle one fails its marker check and the search loads again at the next idle
+# block. Differential headers stay readable, so those streams load once.
+DMP_LOADS := qpsk_0.012_20_3 bpsk_-0.021_20_3 dqpsk_0.035_20_1 dbpsk_-0.04_20_1 qpsk_0.028_6_3 bpsk_0.006_3_3 qpsk_-0.045_3_3
+define dmp_load_test
+TESTS += dmp_load_$(1)
+dmp_load_$(1)_TOP := tb_mg_dmp
+dmp_load_$(1)_FILES := dv/dmp_unit/tb_dmp.f
+dmp_load_$(1)_PRE := $(DMP_GEN) --out $(BUILD)/dmp_load_$(1)/vec --held --mod $(word 1,$(subst _, ,$(1))) --freq $(word 2,$(subst _, ,$(1))) --esn0 $(word 3,$(subst _, ,$(1))) --phase 0.3 --rotation 1 --seed 11 --headers 0x0c,1,0x0c,20,0x0c,6,0x0c,9
+dmp_load_$(1)_ARGS := +vectors=$(BUILD)/dmp_load_$(1)/vec +held=1 +min_loads=$(word 4,$(subst _, ,$(1)))
+dmp_load_$(1)_RANDOM_INIT := $(DMP_INIT)
+endef
+$(foreach r,$(DMP_LOADS),$(eval $(call dmp_load_test,$(r))))

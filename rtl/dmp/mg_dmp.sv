@@ -28,9 +28,7 @@ module mg_dmp
     output logic             [ESN0_W-1:0] esn0_o,
     output mg_dmp_evt_t                   evt_o,
     // Carrier hand-over with mg_trk and mg_acq
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          trk_held_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          found_o,
     output logic                          searching_o,
     output logic                          load_valid_o,
@@ -68,6 +66,10 @@ module mg_dmp
 
   // Soft values of each symbol
   logic front_valid;
+  logic front_out_valid;
+  logic turned_valid_q;
+  mg_cplx_t turned_sym_q;
+  logic [7:0] prime_pipe_q;
   logic signed [15:0] comp_re;
   logic signed [15:0] comp_im;
   logic signed [15:0] diff0;
@@ -78,47 +80,198 @@ module mg_dmp
       .rst_ni     (rst_ni),
       .clear_i    (restart_i),
       .qpsk_i     (qpsk),
-      .sym_valid_i(sym_valid_i),
-      .sym_i      (sym_i),
-      .valid_o    (front_valid),
+      .sym_valid_i(turned_valid_q),
+      .sym_i      (turned_sym_q),
+      .valid_o    (front_out_valid),
       .comp_re_o  (comp_re),
       .comp_im_o  (comp_im),
       .diff0_o    (diff0),
       .diff1_o    (diff1)
   );
 
+  // The primed last marker symbol only sets the previous symbol
+  assign front_valid = front_out_valid && !prime_pipe_q[7];
+
   // Marker search on the symbols as they arrive
   logic corr_done;
   logic marker_hit;
   logic [1:0] best_rotation;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] search_bin;
   logic [LOAD_SYMBOL_W-1:0] search_symbol;
-  logic signed [23:0] coherent_re;
-  logic signed [23:0] coherent_im;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOAD_SYMBOL_W-1:0] search_count;
+  logic [1:0] read_bin;
+  logic [5:0] read_pos;
+  logic signed [15:0] read_re;
+  logic signed [15:0] read_im;
+  logic [5:0] feed_pos;
+  mg_cplx_t feed_sym;
 
   mg_dmp_search #(
       .THRESHOLD_W($bits(cfg_i.marker_threshold))
   ) u_search (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (restart_i),
-      .modulation_i (rx_phy_i.modulation),
-      .threshold_i  (cfg_i.marker_threshold),
-      .sym_valid_i  (sym_valid_i),
-      .sym_i        (sym_i),
-      .done_o       (corr_done),
-      .found_o      (marker_hit),
-      .rotation_o   (best_rotation),
-      .bin_o        (search_bin),
-      .symbol_o     (search_symbol),
-      .coherent_re_o(coherent_re),
-      .coherent_im_o(coherent_im)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (restart_i),
+      .modulation_i(rx_phy_i.modulation),
+      .threshold_i (cfg_i.marker_threshold),
+      .sym_valid_i (sym_valid_i),
+      .sym_i       (sym_i),
+      .done_o      (corr_done),
+      .found_o     (marker_hit),
+      .rotation_o  (best_rotation),
+      .bin_o       (search_bin),
+      .symbol_o    (search_symbol),
+      .count_o     (search_count),
+      .read_bin_i  (read_bin),
+      .read_pos_i  (read_pos),
+      .read_re_o   (read_re),
+      .read_im_o   (read_im),
+      .feed_pos_i  (feed_pos),
+      .feed_o      (feed_sym)
   );
 
-  // Resolve the phase ambiguity of the coherent values
+  // Frequency and phase over a marker found while the carrier loop is held
   state_e state_q;
+  logic carrier_start;
+  logic carrier_done;
+  logic signed [31:0] carrier_freq;
+  logic signed [31:0] carrier_fine;
+  logic [1:0] carrier_rotation;
+
+  assign carrier_start = corr_done && marker_hit && state_q == SEARCH && trk_held_i && !clear;
+
+  mg_dmp_carrier u_carrier (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .start_i     (carrier_start),
+      .modulation_i(rx_phy_i.modulation),
+      .bin_i       (search_bin),
+      .origin_i    (search_symbol[4:0]),
+      .shift_i     (sym_valid_i && !restart_i),
+      .read_bin_o  (read_bin),
+      .read_pos_o  (read_pos),
+      .read_re_i   (read_re),
+      .read_im_i   (read_im),
+      .done_o      (carrier_done),
+      .freq_o      (carrier_freq),
+      .fine_o      (carrier_fine),
+      .rotation_o  (carrier_rotation)
+  );
+
+  // Pass the symbols on from window 0, one every four clocks at most. After a
+  // marker found with the loop held they wait for the estimate, then the last
+  // marker symbol goes again to set the previous symbol, and each symbol up to
+  // the load is turned back by the estimated phase.
+  logic [LOAD_SYMBOL_W-1:0] feed_next_q;
+  logic [LOAD_SYMBOL_W-1:0] marker_symbol_q;
+  logic [LOAD_SYMBOL_W-1:0] load_symbol_q;
+  logic [1:0] feed_gap_q;
+  logic hold_q;
+  logic prime_q;
+  logic correcting_q;
+  logic [31:0] turn_phase_q;
+  logic [3:0] feed_pipe_q;
+  logic feed;
+  logic turn_valid;
+  logic signed [33:0] turn_re;
+  logic signed [33:0] turn_im;
+  logic leave_search;
+
+  assign feed_pos = 6'(search_count - feed_next_q - 1'b1);
+  assign feed = feed_next_q != search_count && !hold_q && feed_gap_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_next_q <= '0;
+      feed_gap_q <= '0;
+      feed_pipe_q <= '0;
+      prime_pipe_q <= '0;
+      hold_q <= 1'b0;
+      prime_q <= 1'b0;
+      correcting_q <= 1'b0;
+      turn_phase_q <= '0;
+      marker_symbol_q <= '0;
+      load_symbol_q <= '0;
+    end else if (restart_i) begin
+      feed_next_q <= '0;
+      feed_gap_q <= '0;
+      feed_pipe_q <= '0;
+      prime_pipe_q <= '0;
+      hold_q <= 1'b0;
+      prime_q <= 1'b0;
+      correcting_q <= 1'b0;
+    end else begin
+      feed_pipe_q  <= {feed_pipe_q[2:0], feed};
+      prime_pipe_q <= {prime_pipe_q[6:0], feed && prime_q};
+      if (feed_gap_q != '0) feed_gap_q <= feed_gap_q - 2'd1;
+      if (feed) begin
+        feed_next_q <= feed_next_q + 1'b1;
+        feed_gap_q <= 2'd3;
+        prime_q <= 1'b0;
+        if (correcting_q) begin
+          turn_phase_q <= turn_phase_q + carrier_freq;
+          if (feed_next_q == load_symbol_q - 1'b1) correcting_q <= 1'b0;
+        end
+      end
+      if (carrier_start) begin
+        hold_q <= 1'b1;
+        marker_symbol_q <= search_symbol;
+        load_symbol_q <= search_symbol + (qpsk ? LOAD_SYMBOL_W'(21) : LOAD_SYMBOL_W'(37));
+      end
+      if (carrier_done && hold_q) begin
+        hold_q <= 1'b0;
+        prime_q <= 1'b1;
+        correcting_q <= 1'b1;
+        feed_next_q <= marker_symbol_q;
+        turn_phase_q <= carrier_fine;
+      end
+      if (lock_drop || leave_search) begin
+        hold_q <= 1'b0;
+        prime_q <= 1'b0;
+        correcting_q <= 1'b0;
+      end
+    end
+  end
+
+  mg_dmp_turn #(
+      .IN_W(16)
+  ) u_turn (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(feed),
+      .re_i   (feed_sym.re),
+      .im_i   (feed_sym.im),
+      .phase_i(correcting_q ? turn_phase_q : 32'd0),
+      .valid_o(turn_valid),
+      .re_o   (turn_re),
+      .im_o   (turn_im)
+  );
+
+  function automatic logic signed [15:0] round_turned(logic signed [33:0] value);
+    logic signed [33:0] shifted;
+    shifted = (value + 34'sd8192) >>> 14;
+    if (shifted > 34'sd32767) return 16'sd32767;
+    if (shifted < -34'sd32768) return -16'sd32768;
+    return 16'(shifted);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turned_valid_q <= 1'b0;
+    end else begin
+      turned_valid_q <= turn_valid && feed_pipe_q[3] && !restart_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (turn_valid) begin
+      turned_sym_q.re <= round_turned(turn_re);
+      turned_sym_q.im <= round_turned(turn_im);
+    end
+  end
+
+  // Resolve the phase ambiguity of the coherent values
   logic [1:0] rotation_q;
   logic signed [15:0] value0;
   logic signed [15:0] value1;
@@ -256,6 +409,16 @@ module mg_dmp
   logic info_drop;
   logic push;
   logic abort;
+  logic load_armed_q;
+  logic [31:0] load_phase_q;
+
+  // Phase at the load, theta_f + F (H + 5)
+  always_ff @(posedge clk_i) begin
+    if (carrier_done) begin
+      load_phase_q <= carrier_fine + (qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5))
+          + (carrier_freq <<< 2) + carrier_freq;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,6 +440,9 @@ module mg_dmp
       info_held_q <= 1'b0;
       marker_lock_o <= 1'b0;
       found_o <= 1'b0;
+      load_armed_q <= 1'b0;
+      load_valid_o <= 1'b0;
+      load_o <= '0;
       esn0_o <= '0;
       hdr_valid_o <= 1'b0;
       hdr_o <= '0;
@@ -287,6 +453,7 @@ module mg_dmp
     end else begin
       hdr_valid_o <= 1'b0;
       found_o <= 1'b0;
+      load_valid_o <= 1'b0;
       info_valid <= 1'b0;
       abort <= 1'b0;
       evt_o <= '0;
@@ -317,6 +484,7 @@ module mg_dmp
       if (clear) begin
         state_q <= SEARCH;
         count_q <= '0;
+        load_armed_q <= 1'b0;
         hdr_pending_q <= 1'b0;
         info_held_q <= 1'b0;
         prev_valid_q <= 1'b0;
@@ -329,6 +497,15 @@ module mg_dmp
           evt_o.marker_lost <= 1'b1;
         end
       end else begin
+        // Take the rotation and the load from the estimate
+        if (carrier_done) begin
+          rotation_q <= differential ? 2'd0 : carrier_rotation;
+          load_armed_q <= 1'b1;
+          load_o.symbol <= load_symbol_q;
+          load_o.freq <= carrier_freq;
+          load_o.rotation <= carrier_rotation;
+        end
+
         // Count the bits of each symbol
         if (front_valid) begin
           unique case (state_q)
@@ -380,7 +557,15 @@ module mg_dmp
             if (hdr_decoded.btype == BLK_IDLE) begin
               push_body_q <= 1'b0;
             end
+            if (load_armed_q) begin
+              load_armed_q <= 1'b0;
+              load_valid_o <= 1'b1;
+              load_o.phase <= load_phase_q;
+              load_o.refine <= hdr_decoded.btype == BLK_IDLE && hdr_decoded.rate == RATE_UNCODED
+                  && hdr_decoded.size == SIZE_512;
+            end
           end else begin
+            load_armed_q <= 1'b0;
             evt_o.hdr_bad <= 1'b1;
             info_drop <= 1'b1;
             state_q <= SEARCH;
@@ -430,8 +615,7 @@ module mg_dmp
   end
 
   assign searching_o = evt_o.marker_lost;
-  assign load_valid_o = 1'b0;
-  assign load_o = '0;
+  assign leave_search = evt_o.marker_lost;
 
   // Queue body values for the LLR stage
   assign push = front_valid && state_q == BODY && push_body_q && !clear
@@ -463,7 +647,11 @@ module mg_dmp
       .blk_abort_o  (blk_abort_o)
   );
 
-  `MG_ASSERT_NEVER(marker_decision_late, corr_done && front_valid, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(marker_decision_late,
+                   corr_done && front_valid && (state_q == SEARCH || state_q == MARKER_CHECK),
+                   clk_i, rst_ni)
+  `MG_ASSERT_NEVER(feed_overrun, feed && search_count - feed_next_q > LOAD_SYMBOL_W'(64), clk_i,
+                   rst_ni)
   `MG_ASSERT_NEVER(header_decision_late, hdr_pending_q && state_q == BODY && count_q >= 12'd64,
                    clk_i, rst_ni)
   `MG_ASSERT(lock_matches_state, marker_lock_o == (state_q != SEARCH), clk_i, rst_ni)

@@ -25,8 +25,13 @@ module mg_dmp_search
     output logic        [              1:0] rotation_o,
     output logic        [              1:0] bin_o,
     output logic        [LOAD_SYMBOL_W-1:0] symbol_o,
-    output logic signed [   COHERENT_W-1:0] coherent_re_o,
-    output logic signed [   COHERENT_W-1:0] coherent_im_o
+    output logic        [LOAD_SYMBOL_W-1:0] count_o,
+    input  logic        [              1:0] read_bin_i,
+    input  logic        [              5:0] read_pos_i,
+    output logic signed [             15:0] read_re_o,
+    output logic signed [             15:0] read_im_o,
+    input  logic        [              5:0] feed_pos_i,
+    output mg_cplx_t                        feed_o
 );
 
   localparam int unsigned LANES = 16;
@@ -91,8 +96,25 @@ module mg_dmp_search
   logic signed [31:0] im_cos;
   logic signed [31:0] re_sin;
 
-  assign rotor_cos = ROT_COS_TABLE[count_q[4:0]];
-  assign rotor_sin = ROT_SIN_TABLE[count_q[4:0]];
+  // Look the rotor up a symbol ahead, so that the multipliers start from flops
+  logic [THRESHOLD_W-1:0] threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotor_cos   <= ROT_COS_TABLE[0];
+      rotor_sin   <= ROT_SIN_TABLE[0];
+      threshold_q <= '0;
+    end else begin
+      threshold_q <= threshold_i;
+      if (clear_i) begin
+        rotor_cos <= ROT_COS_TABLE[0];
+        rotor_sin <= ROT_SIN_TABLE[0];
+      end else begin
+        rotor_cos <= ROT_COS_TABLE[count_q[4:0]+5'(sym_valid_i)];
+        rotor_sin <= ROT_SIN_TABLE[count_q[4:0]+5'(sym_valid_i)];
+      end
+    end
+  end
 
   mg_mult #(
       .A_W(16),
@@ -164,6 +186,13 @@ module mg_dmp_search
       window_im_q[2][0] <= round_turned(33'(im_cos) + 33'(re_sin));
     end
   end
+
+  // Read ports for the estimate and for the symbols on their way to the demapper
+  assign count_o   = count_q;
+  assign read_re_o = window_re_q[read_bin_i][read_pos_i];
+  assign read_im_o = window_im_q[read_bin_i][read_pos_i];
+  assign feed_o.re = window_re_q[0][feed_pos_i];
+  assign feed_o.im = window_im_q[0][feed_pos_i];
 
   // Issue the groups of sixteen symbols, the newest group once its turned symbols are in
   logic issue;
@@ -283,12 +312,14 @@ module mg_dmp_search
 
   // Sum the segment magnitudes of each bin and the coherent sum of bin 0
   logic [METRIC_W-1:0] metric_q[BINS];
+  logic signed [COHERENT_W-1:0] coherent_re_q;
+  logic signed [COHERENT_W-1:0] coherent_im_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      coherent_re_o <= (first_q[2] ? '0 : coherent_re_o) + COHERENT_W'(seg_re_q[0][0])
+      coherent_re_q <= (first_q[2] ? '0 : coherent_re_q) + COHERENT_W'(seg_re_q[0][0])
           + COHERENT_W'(seg_re_q[0][1]);
-      coherent_im_o <= (first_q[2] ? '0 : coherent_im_o) + COHERENT_W'(seg_im_q[0][0])
+      coherent_im_q <= (first_q[2] ? '0 : coherent_im_q) + COHERENT_W'(seg_im_q[0][0])
           + COHERENT_W'(seg_im_q[0][1]);
     end
     if (valid_q[3]) begin
@@ -402,7 +433,7 @@ module mg_dmp_search
   ) u_bound (
       .clk_i(clk_i),
       .a_i  ((POWER_W + 1)'(power)),
-      .b_i  ($signed(8'(threshold_i))),
+      .b_i  ($signed(8'(threshold_q))),
       .p_o  (bound)
   );
 
@@ -460,11 +491,11 @@ module mg_dmp_search
     if (step_q[9]) begin
       logic [COHERENT_W-1:0] abs_re;
       logic [COHERENT_W-1:0] abs_im;
-      abs_re = coherent_re_o[COHERENT_W-1] ? -coherent_re_o : coherent_re_o;
-      abs_im = coherent_im_o[COHERENT_W-1] ? -coherent_im_o : coherent_im_o;
-      if (!pair) rotation_o <= {1'b0, coherent_re_o[COHERENT_W-1]};
-      else if (abs_re >= abs_im) rotation_o <= coherent_re_o[COHERENT_W-1] ? 2'd2 : 2'd0;
-      else rotation_o <= coherent_im_o[COHERENT_W-1] ? 2'd3 : 2'd1;
+      abs_re = coherent_re_q[COHERENT_W-1] ? -coherent_re_q : coherent_re_q;
+      abs_im = coherent_im_q[COHERENT_W-1] ? -coherent_im_q : coherent_im_q;
+      if (!pair) rotation_o <= {1'b0, coherent_re_q[COHERENT_W-1]};
+      else if (abs_re >= abs_im) rotation_o <= coherent_re_q[COHERENT_W-1] ? 2'd2 : 2'd0;
+      else rotation_o <= coherent_im_q[COHERENT_W-1] ? 2'd3 : 2'd1;
     end
   end
 
