@@ -376,7 +376,7 @@ the decoder sees at most two LLRs per symbol period. A queue of eight symbols
 holds the first codeblock symbols while the header is decoded.
 
 The header decision (``hdr_valid_o``, or the move to Search on an unreadable
-header) comes 42 clocks after the last header symbol. When symbols arrive
+header) comes 48 clocks after the last header symbol. When symbols arrive
 further apart than that (at R = 3 and above in the large build, and at every
 rate of the small build), the decision therefore comes before the first
 codeblock symbol. A restart or a loss of lock in that gap drops the block
@@ -396,14 +396,38 @@ correlator history. A symbol in the first clock after reset is accepted.
 Implementation
 --------------
 
-The soft values and hard decisions of a symbol are registered three clocks
-after it arrives. The marker decision lands within 16 clocks of the
-symbol, as section Acquisition at low Es/N0 requires. The header decoder runs five in-place transform stages, one per clock,
-and scans the 32 results in 32 clocks. The estimator uses two 15 by 15
+Symbols reach the demapper from the search window through a derotator, so
+the soft values of a symbol are registered nine clocks after it arrives. The
+header decoder runs five in-place transform stages, one per clock, and scans
+the 32 results in 32 clocks, so the header decision comes 48 clocks after the
+last header symbol arrives.
+
+The marker search keeps the window of every bin, turned as the symbols
+arrive, and sums the products in groups of 16 symbols (two segments) per bin
+and clock. The group with the newest symbol goes third, once its turned
+values are in, and the decision is registered 14 clocks after the symbol.
+The window power is a running sum, so ``rx_phy_i.modulation`` must change
+only together with ``restart_i``. The segment sums take 21 bits per part,
+because saturated inputs can reach 2^19. ``marker_threshold`` is six bits wide
+in ``mg_dmp_cfg_t``. The symbol count n starts at 0 with the first symbol
+after reset or ``restart_i``, which is symbol 0 of mg_trk only when mg_trk
+starts once per restart.
+
+The data-aided estimate runs one window symbol a clock and uses one angle
+unit for angle(A) and then for Phi. It is ready 104 clocks after the marker
+decision for two bits per symbol and 140 for one. Until then the symbols
+after the marker stay in the search window (at most eight of them at
+25 Msym/s). They then pass at one every four clocks, preceded by the last
+marker symbol, which is turned by -theta_f and only sets the previous symbol
+for differential decoding. The correction phases are rounded to 2^-10 turn
+for a table of 256 sines and cosines over a quarter turn. ``load_valid_o``
+pulses in the clock of ``hdr_valid_o``.
+
+The Es/N0 estimator uses two 15 by 15
 multipliers for the squares and a sequencer of 18 clocks with three more
-multipliers for each evaluation, so an evaluation is ready 26 clocks after its
-last symbol, ahead of the header decision at 42 clocks. The sequencer gives
-each leading-one search, shift and table lookup a clock of its own, and the
+multipliers for each evaluation, so an evaluation is ready 32 clocks after its
+last symbol arrives, ahead of the header decision at 48 clocks. The sequencer
+gives each leading-one search, shift and table lookup a clock of its own, and the
 34-bit power sum and the 34-bit difference are formed in two 17-bit halves
 with a registered carry. The LLR stage has one 16 by 17 multiplier, then
 shifts and clamps in one clock and rounds and saturates in the next. Every
@@ -432,3 +456,10 @@ Es/N0 at the input (QPSK)  ``esn0_o`` (expected 4 (dB + 8))
 12 dB                      79 to 80 (80)
 20 dB                      110 to 115 (112)
 =========================  =================================
+
+With ``trk_held_i`` high, the load tests (``dmp_load_*``) compare every load
+record with the estimate of the floating-point model (dv/phy/mgphy) over the
+same marker, in every modulation, at offsets up to 0.045 cycle per symbol and
+Es/N0 from 3 to 20 dB: frequency within 2e-5 cycle per symbol, phase at the
+last marker symbol within 2e-3 turn, rotation and refine flag exact, and the
+header that comes with the load equal to the one sent.

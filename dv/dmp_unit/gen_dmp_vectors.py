@@ -15,7 +15,7 @@ HDR_MASK = 0x9E3779B9
 SYM_RADIUS = 2896
 QPSK_LEVEL = 2048
 LLR_UNIT = 0.375
-HEADER_CLOCKS = 42
+HEADER_CLOCKS = 48
 MODS = {"bpsk": (1, False), "qpsk": (2, False), "dbpsk": (1, True), "dqpsk": (2, True)}
 MOD_CODE = {"bpsk": 0, "qpsk": 1, "dbpsk": 2, "dqpsk": 3}
 
