@@ -725,7 +725,7 @@ module tb_mg_rxchain;
         lock_threshold: 16'd568,
         lock_symbols: 16'd1024
     };
-    dmp_cfg = '{marker_threshold: 4'd8, flywheel_misses: 4'd4};
+    dmp_cfg = '{marker_threshold: 6'd32, flywheel_misses: 4'd4};
     ldd_cfg = '{max_iter: ITER_W'(30)};
     $display("receive chain: %0d bursts, R %0d, modulation %0d, roll-off code %0d", bursts,
              rate_div, modulation, rolloff);
