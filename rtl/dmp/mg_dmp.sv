@@ -51,16 +51,20 @@ module mg_dmp
   logic lock_drop;
   logic clear;
 
-  assign qpsk = rx_phy_i.modulation == MOD_QPSK || rx_phy_i.modulation == MOD_DQPSK;
-  assign differential = rx_phy_i.modulation == MOD_DBPSK || rx_phy_i.modulation == MOD_DQPSK;
+  mg_mod_e modulation_q;
+
+  assign qpsk = modulation_q == MOD_QPSK || modulation_q == MOD_DQPSK;
+  assign differential = modulation_q == MOD_DBPSK || modulation_q == MOD_DQPSK;
   assign lock_drop = trk_lock_q && !trk_lock_i;
   assign clear = restart_i || lock_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_lock_q <= 1'b0;
+      trk_lock_q   <= 1'b0;
+      modulation_q <= MOD_BPSK;
     end else begin
-      trk_lock_q <= trk_lock_i;
+      trk_lock_q   <= trk_lock_i;
+      modulation_q <= rx_phy_i.modulation;
     end
   end
 
@@ -112,7 +116,7 @@ module mg_dmp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (restart_i),
-      .modulation_i(rx_phy_i.modulation),
+      .modulation_i(modulation_q),
       .threshold_i (cfg_i.marker_threshold),
       .sym_valid_i (sym_valid_i),
       .sym_i       (sym_i),
@@ -145,7 +149,7 @@ module mg_dmp
       .rst_ni      (rst_ni),
       .clear_i     (clear),
       .start_i     (carrier_start),
-      .modulation_i(rx_phy_i.modulation),
+      .modulation_i(modulation_q),
       .bin_i       (search_bin),
       .origin_i    (search_symbol[4:0]),
       .shift_i     (sym_valid_i && !restart_i),
