@@ -175,11 +175,14 @@ module mg_dmp
   logic prime_q;
   logic correcting_q;
   logic [31:0] turn_phase_q;
-  logic [3:0] feed_pipe_q;
+  logic [2:0] feed_pipe_q;
   logic feed;
   logic turn_valid;
-  logic signed [33:0] turn_re;
-  logic signed [33:0] turn_im;
+  logic signed [32:0] turn_re[2];
+  logic signed [32:0] turn_im[2];
+  logic signed [33:0] sum_re_q;
+  logic signed [33:0] sum_im_q;
+  logic sum_valid_q;
   logic leave_search;
 
   assign feed_pos = 6'(search_count - feed_next_q - 1'b1);
@@ -206,7 +209,7 @@ module mg_dmp
       prime_q <= 1'b0;
       correcting_q <= 1'b0;
     end else begin
-      feed_pipe_q  <= {feed_pipe_q[2:0], feed};
+      feed_pipe_q  <= {feed_pipe_q[1:0], feed};
       prime_pipe_q <= {prime_pipe_q[6:0], feed && prime_q};
       if (feed_gap_q != '0) feed_gap_q <= feed_gap_q - 2'd1;
       if (feed) begin
@@ -248,13 +251,13 @@ module mg_dmp
       .im_i   (feed_sym.im),
       .phase_i(correcting_q ? turn_phase_q : 32'd0),
       .valid_o(turn_valid),
-      .re_o   (turn_re),
-      .im_o   (turn_im)
+      .re_terms_o(turn_re),
+      .im_terms_o(turn_im)
   );
 
   function automatic logic signed [15:0] round_turned(logic signed [33:0] value);
     logic signed [33:0] shifted;
-    shifted = (value + 34'sd8192) >>> 14;
+    shifted = value >>> 14;
     if (shifted > 34'sd32767) return 16'sd32767;
     if (shifted < -34'sd32768) return -16'sd32768;
     return 16'(shifted);
@@ -262,16 +265,23 @@ module mg_dmp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
       turned_valid_q <= 1'b0;
     end else begin
-      turned_valid_q <= turn_valid && feed_pipe_q[3] && !restart_i;
+      sum_valid_q <= turn_valid && feed_pipe_q[2] && !restart_i;
+      turned_valid_q <= sum_valid_q && !restart_i;
     end
   end
 
+  // Add the products with the rounding constant, then shift and saturate
   always_ff @(posedge clk_i) begin
     if (turn_valid) begin
-      turned_sym_q.re <= round_turned(turn_re);
-      turned_sym_q.im <= round_turned(turn_im);
+      sum_re_q <= 34'(turn_re[0]) + 34'(turn_re[1]) + 34'sd8192;
+      sum_im_q <= 34'(turn_im[0]) + 34'(turn_im[1]) + 34'sd8192;
+    end
+    if (sum_valid_q) begin
+      turned_sym_q.re <= round_turned(sum_re_q);
+      turned_sym_q.im <= round_turned(sum_im_q);
     end
   end
 
@@ -415,13 +425,24 @@ module mg_dmp
   logic abort;
   logic load_armed_q;
   logic [31:0] load_phase_q;
+  logic [31:0] load_span_q;
+  logic load_span_valid_q;
 
   // Phase at the load, theta_f + F (H + 5)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_span_valid_q <= 1'b0;
+    end else begin
+      load_span_valid_q <= carrier_done;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (carrier_done) begin
-      load_phase_q <= carrier_fine + (qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5))
-          + (carrier_freq <<< 2) + carrier_freq;
+      load_span_q <= (qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5)) + (carrier_freq <<< 2)
+          + carrier_freq;
     end
+    if (load_span_valid_q) load_phase_q <= carrier_fine + load_span_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

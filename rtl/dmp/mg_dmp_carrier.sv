@@ -30,7 +30,7 @@ module mg_dmp_carrier
   localparam int unsigned SUM_W = 48;
   localparam int unsigned SUM_LO_W = 24;
   localparam int unsigned SEG_W = 21;
-  localparam int unsigned TURNED_W = SEG_W + 18;
+  localparam int unsigned TURNED_W = SEG_W + 17;
   localparam int unsigned TSUM_W = 44;
   localparam int unsigned TSUM_LO_W = 22;
   localparam int unsigned ANGLE_IN_W = 30;
@@ -385,9 +385,9 @@ module mg_dmp_carrier
   logic [1:0] offset_valid_q;
   logic [2:0] offset_seg_q[3];
   logic seg_turn_valid;
-  logic signed [TURNED_W-1:0] seg_turned_re;
-  logic signed [TURNED_W-1:0] seg_turned_im;
-  logic [5:0] turn_first_q;
+  logic signed [TURNED_W-1:0] seg_turned_re[2];
+  logic signed [TURNED_W-1:0] seg_turned_im[2];
+  logic [4:0] turn_first_q;
 
   assign lag_sum_re = $signed({lag_sum_re_hi, lag_sum_re_lo});
   assign lag_sum_im = $signed({lag_sum_im_hi, lag_sum_im_lo});
@@ -413,7 +413,7 @@ module mg_dmp_carrier
       turn_first_q   <= '0;
     end else begin
       offset_valid_q <= {offset_valid_q[0], state_q == SEGMENTS && !clear_i};
-      turn_first_q   <= {turn_first_q[4:0], state_q == SEGMENTS && step_q == '0};
+      turn_first_q   <= {turn_first_q[3:0], state_q == SEGMENTS && step_q == '0};
     end
   end
 
@@ -433,8 +433,8 @@ module mg_dmp_carrier
       .im_i   (seg_im_q[offset_seg_q[1]]),
       .phase_i(offset_phase[31:0]),
       .valid_o(seg_turn_valid),
-      .re_o   (seg_turned_re),
-      .im_o   (seg_turned_im)
+      .re_terms_o(seg_turned_re),
+      .im_terms_o(seg_turned_im)
   );
 
   mg_split_acc #(
@@ -446,9 +446,9 @@ module mg_dmp_carrier
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(seg_turn_valid),
-      .first_i(turn_first_q[5]),
-      .a_i    (seg_turned_re),
-      .b_i    ('0),
+      .first_i(turn_first_q[4]),
+      .a_i    (seg_turned_re[0]),
+      .b_i    (seg_turned_re[1]),
       .lo_o   (turned_re_lo),
       .hi_o   (turned_re_hi)
   );
@@ -462,9 +462,9 @@ module mg_dmp_carrier
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(seg_turn_valid),
-      .first_i(turn_first_q[5]),
-      .a_i    (seg_turned_im),
-      .b_i    ('0),
+      .first_i(turn_first_q[4]),
+      .a_i    (seg_turned_im[0]),
+      .b_i    (seg_turned_im[1]),
       .lo_o   (turned_im_lo),
       .hi_o   (turned_im_hi)
   );

@@ -339,22 +339,32 @@ module mg_dmp_search
   logic signed [15:0] old_im;
   logic signed [ENERGY_W-1:0] energy_new_q;
   logic signed [ENERGY_W-1:0] energy_old_q;
-  logic [1:0] leave_d_q;
+  logic [2:0] leave_d_q;
   logic power_valid;
   logic [POWER_LO_W-1:0] power_lo;
   logic [POWER_W-POWER_LO_W-1:0] power_hi;
   logic signed [POWER_W-1:0] power;
 
-  assign old_re = pair ? window_re_q[0][31] : window_re_q[0][63];
-  assign old_im = pair ? window_im_q[0][31] : window_im_q[0][63];
+  logic signed [15:0] new_re_q;
+  logic signed [15:0] new_im_q;
+
+  // Square from flops, a clock after the symbol
+  always_ff @(posedge clk_i) begin
+    if (sym_valid_i) begin
+      new_re_q <= sym_i.re;
+      new_im_q <= sym_i.im;
+      old_re   <= pair ? window_re_q[0][31] : window_re_q[0][63];
+      old_im   <= pair ? window_im_q[0][31] : window_im_q[0][63];
+    end
+  end
 
   mg_mult #(
       .A_W(16),
       .B_W(16)
   ) u_new_re_sq (
       .clk_i(clk_i),
-      .a_i  (sym_i.re),
-      .b_i  (sym_i.re),
+      .a_i  (new_re_q),
+      .b_i  (new_re_q),
       .p_o  (new_re_sq)
   );
 
@@ -363,8 +373,8 @@ module mg_dmp_search
       .B_W(16)
   ) u_new_im_sq (
       .clk_i(clk_i),
-      .a_i  (sym_i.im),
-      .b_i  (sym_i.im),
+      .a_i  (new_im_q),
+      .b_i  (new_im_q),
       .p_o  (new_im_sq)
   );
 
@@ -392,19 +402,19 @@ module mg_dmp_search
     if (!rst_ni) begin
       leave_d_q <= '0;
     end else begin
-      leave_d_q <= {leave_d_q[0], sym_valid_i && fill_q >= depth};
+      leave_d_q <= {leave_d_q[1:0], sym_valid_i && fill_q >= depth};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_q[1]) begin
+    if (step_q[2]) begin
       energy_new_q <= ENERGY_W'(new_re_sq) + ENERGY_W'(new_im_sq);
-      energy_old_q <= leave_d_q[1] ? -(ENERGY_W'(old_re_sq) + ENERGY_W'(old_im_sq)) : '0;
+      energy_old_q <= leave_d_q[2] ? -(ENERGY_W'(old_re_sq) + ENERGY_W'(old_im_sq)) : '0;
     end
   end
 
   // The first add after reset or a clear starts the sum from zero
-  assign power_valid = clear_i || init_q || step_q[2];
+  assign power_valid = clear_i || init_q || step_q[3];
 
   mg_split_acc #(
       .W     (POWER_W),

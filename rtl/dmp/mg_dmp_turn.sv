@@ -4,7 +4,7 @@ module mg_dmp_turn
   import mg_dmp_tables_pkg::*;
 #(
     parameter  int unsigned IN_W  = 16,
-    localparam int unsigned OUT_W = IN_W + 18
+    localparam int unsigned OUT_W = IN_W + 17
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -13,20 +13,20 @@ module mg_dmp_turn
     input  logic signed [ IN_W-1:0] im_i,
     input  logic        [     31:0] phase_i,
     output logic                    valid_o,
-    output logic signed [OUT_W-1:0] re_o,
-    output logic signed [OUT_W-1:0] im_o
+    output logic signed [OUT_W-1:0] re_terms_o[2],
+    output logic signed [OUT_W-1:0] im_terms_o[2]
 );
 
   localparam int unsigned INDEX_W = 10;
-  localparam int unsigned PRODUCT_W = IN_W + 17;
 
   // Round the phase to the table step and fold it into the first quarter
   logic [INDEX_W-1:0] index;
   logic signed [16:0] cos_q;
   logic signed [16:0] sin_q;
+  logic signed [16:0] neg_sin_q;
   logic signed [IN_W-1:0] re_q;
   logic signed [IN_W-1:0] im_q;
-  logic [3:0] valid_q;
+  logic [2:0] valid_q;
 
   assign index = INDEX_W'((phase_i + (32'd1 << (31 - INDEX_W))) >> (32 - INDEX_W));
 
@@ -40,18 +40,22 @@ module mg_dmp_turn
         2'd0: begin
           cos_q <= c;
           sin_q <= s;
+          neg_sin_q <= -s;
         end
         2'd1: begin
           cos_q <= -s;
           sin_q <= c;
+          neg_sin_q <= -c;
         end
         2'd2: begin
           cos_q <= -c;
           sin_q <= -s;
+          neg_sin_q <= s;
         end
         default: begin
           cos_q <= s;
           sin_q <= -c;
+          neg_sin_q <= c;
         end
       endcase
       re_q <= re_i;
@@ -63,16 +67,11 @@ module mg_dmp_turn
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], valid_i};
+      valid_q <= {valid_q[1:0], valid_i};
     end
   end
 
-  // Multiply by cos - j sin
-  logic signed [PRODUCT_W-1:0] re_cos;
-  logic signed [PRODUCT_W-1:0] im_sin;
-  logic signed [PRODUCT_W-1:0] im_cos;
-  logic signed [PRODUCT_W-1:0] re_sin;
-
+  // Multiply by cos - j sin, leaving the two sums to the user
   mg_mult #(
       .A_W(IN_W),
       .B_W(17)
@@ -80,7 +79,7 @@ module mg_dmp_turn
       .clk_i(clk_i),
       .a_i  (re_q),
       .b_i  (cos_q),
-      .p_o  (re_cos)
+      .p_o  (re_terms_o[0])
   );
 
   mg_mult #(
@@ -90,7 +89,7 @@ module mg_dmp_turn
       .clk_i(clk_i),
       .a_i  (im_q),
       .b_i  (sin_q),
-      .p_o  (im_sin)
+      .p_o  (re_terms_o[1])
   );
 
   mg_mult #(
@@ -100,7 +99,7 @@ module mg_dmp_turn
       .clk_i(clk_i),
       .a_i  (im_q),
       .b_i  (cos_q),
-      .p_o  (im_cos)
+      .p_o  (im_terms_o[0])
   );
 
   mg_mult #(
@@ -109,17 +108,10 @@ module mg_dmp_turn
   ) u_re_sin (
       .clk_i(clk_i),
       .a_i  (re_q),
-      .b_i  (sin_q),
-      .p_o  (re_sin)
+      .b_i  (neg_sin_q),
+      .p_o  (im_terms_o[1])
   );
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      re_o <= OUT_W'(re_cos) + OUT_W'(im_sin);
-      im_o <= OUT_W'(im_cos) - OUT_W'(re_sin);
-    end
-  end
-
-  assign valid_o = valid_q[3];
+  assign valid_o = valid_q[2];
 
 endmodule
