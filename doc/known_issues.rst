@@ -17,7 +17,7 @@ Failing tests
    * - ``link_arq_long`` (seed 13, outside ``make test``)
      - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
-     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
+     - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq`` and ``mg_trk`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``). ``mg_dmp`` has the segment marker search and sends the loads, but nothing takes them yet.
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
      - Since idle blocks carry the fixed idle payload, the receive chain finds no marker in ``phy_rx_qpsk_25m`` and no marker before the noise step in ``phy_rx_implementation_loss_short``. At R = 1 the FLL of the RTL hands over after three FLL blocks at gear 0, and on the new lead-in the floating-point model of that first design leaves 0.025 Rs (100 kHz at 14 dB), which the decision-directed carrier loop does not pull in. With the scrambler sequence as payload it happened to hand over close enough. The revised acquisition runs no FLL at R = 1. ``phy_rx_implementation_loss`` was not run, and its bursts acquire the same way as the short form.
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
@@ -58,6 +58,13 @@ Targets
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``), because its RTL still has the first design. The model of the revised acquisition meets the target at both 25 and 1 Msym/s (``make phy-model``, see the physical-layer README).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: not measured, because no two-modem session comes up yet.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met, see the decoder chapter (``make test T=ldd_unit_cycles``).
+
+Receive chain not yet joined
+----------------------------
+
+* ``mg_dmp`` sends its carrier loads and its ``found_o`` and ``searching_o`` pulses on the nets ``dmp_load_valid``, ``dmp_load``, ``dmp_found`` and ``dmp_searching`` of ``mg_modem``, which ``mg_trk`` and ``mg_acq`` do not take yet. Until ``held_o`` of ``mg_trk`` drives it, ``trk_held`` is tied high, so every marker found by the search is estimated and its header corrected.
+* ``marker_threshold`` is 0 to 63 in the demapper chapter and six bits wide in ``mg_dmp_cfg_t``, but ``CFG_RX`` [3:0] sets only its low four bits, so the host can program at most 15 (0.23 in the normalized metric). The model and the receive-chain tests use 32. The register needs a six-bit field.
+* ``mg_dmp`` counts symbols from reset or ``restart_i``, and ``mg_trk`` from its ``start_i``. When ``mg_trk`` starts again without a restart (a new hand-off after a pull ends), ``load_o.symbol`` does not name the symbol ``mg_trk`` counts.
 
 Link layer not yet built
 ------------------------
