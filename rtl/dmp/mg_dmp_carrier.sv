@@ -276,16 +276,17 @@ module mg_dmp_carrier
   logic signed [MULT_W-1:0] pi_si;
   logic signed [MULT_W-1:0] pi_sr;
   logic signed [MULT_W-1:0] pr_si;
-  logic [2:0] acc_valid_q;
-  logic [2:0] acc_first_q;
+  logic [3:0] acc_valid_q;
+  logic [3:0] acc_first_q;
   logic [SUM_LO_W-1:0] lag_sum_re_lo;
   logic [SUM_W-SUM_LO_W-1:0] lag_sum_re_hi;
   logic [SUM_LO_W-1:0] lag_sum_im_lo;
   logic [SUM_W-SUM_LO_W-1:0] lag_sum_im_hi;
 
   mg_mult #(
-      .A_W(PROD_W),
-      .B_W(LAG_W + 1)
+      .A_W   (PROD_W),
+      .B_W   (LAG_W + 1),
+      .STAGES(3)
   ) u_pr_sr (
       .clk_i(clk_i),
       .a_i  (mult_p_re_q),
@@ -294,8 +295,9 @@ module mg_dmp_carrier
   );
 
   mg_mult #(
-      .A_W(PROD_W),
-      .B_W(LAG_W + 1)
+      .A_W   (PROD_W),
+      .B_W   (LAG_W + 1),
+      .STAGES(3)
   ) u_pi_si (
       .clk_i(clk_i),
       .a_i  (mult_p_im_q),
@@ -304,8 +306,9 @@ module mg_dmp_carrier
   );
 
   mg_mult #(
-      .A_W(PROD_W),
-      .B_W(LAG_W + 1)
+      .A_W   (PROD_W),
+      .B_W   (LAG_W + 1),
+      .STAGES(3)
   ) u_pi_sr (
       .clk_i(clk_i),
       .a_i  (mult_p_im_q),
@@ -314,8 +317,9 @@ module mg_dmp_carrier
   );
 
   mg_mult #(
-      .A_W(PROD_W),
-      .B_W(LAG_W + 1)
+      .A_W   (PROD_W),
+      .B_W   (LAG_W + 1),
+      .STAGES(3)
   ) u_pr_si (
       .clk_i(clk_i),
       .a_i  (mult_p_re_q),
@@ -328,8 +332,8 @@ module mg_dmp_carrier
       acc_valid_q <= '0;
       acc_first_q <= '0;
     end else begin
-      acc_valid_q <= {acc_valid_q[1:0], lag_valid_q && !clear_i};
-      acc_first_q <= {acc_first_q[1:0], lag_valid_q && lag_first_q};
+      acc_valid_q <= {acc_valid_q[2:0], lag_valid_q && !clear_i};
+      acc_first_q <= {acc_first_q[2:0], lag_valid_q && lag_first_q};
     end
   end
 
@@ -341,8 +345,8 @@ module mg_dmp_carrier
   ) u_lag_sum_re (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(acc_valid_q[2]),
-      .first_i(acc_first_q[2]),
+      .valid_i(acc_valid_q[3]),
+      .first_i(acc_first_q[3]),
       .a_i    (pr_sr),
       .b_i    (pi_si),
       .lo_o   (lag_sum_re_lo),
@@ -357,8 +361,8 @@ module mg_dmp_carrier
   ) u_lag_sum_im (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(acc_valid_q[2]),
-      .first_i(acc_first_q[2]),
+      .valid_i(acc_valid_q[3]),
+      .first_i(acc_first_q[3]),
       .a_i    (pi_sr),
       .b_i    (pr_si),
       .lo_o   (lag_sum_im_lo),

@@ -438,8 +438,9 @@ module mg_dmp_search
   logic signed [POWER_W+8:0] bound;
 
   mg_mult #(
-      .A_W(POWER_W + 1),
-      .B_W(8)
+      .A_W   (POWER_W + 1),
+      .B_W   (8),
+      .STAGES(3)
   ) u_bound (
       .clk_i(clk_i),
       .a_i  ((POWER_W + 1)'(power)),
