@@ -389,6 +389,9 @@ def write_loads(args, ints, headers, marker_ends):
         pass
     print(f"gen_dmp_vectors: {args.mod}, {len(headers)} markers, {len(ints)} symbols, "
           f"offset {args.freq} cycle per symbol, worst model error {worst_truth:.6f}")
+    # The model spreads 0.0019 cycle per symbol over one marker at 3 dB
+    if worst_truth > 5 * 0.0019:
+        sys.exit(f"model estimate {worst_truth:.4f} cycle per symbol off the offset")
 
 
 def main():

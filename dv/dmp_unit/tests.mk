@@ -110,7 +110,7 @@ dmp_idle_hailing_abort_RANDOM_INIT := $(DMP_INIT)
 # mg_trk the offset stays after the load, so a coherent block that follows an
 # idle one fails its marker check and the search loads again at the next idle
 # block. Differential headers stay readable, so those streams load once.
-DMP_LOADS := qpsk_0.012_20_3 bpsk_-0.021_20_3 dqpsk_0.035_20_1 dbpsk_-0.04_20_1 qpsk_0.028_6_3 bpsk_0.006_3_3 qpsk_-0.045_3_3
+DMP_LOADS := qpsk_0.02_60_3 bpsk_-0.03_60_3 qpsk_0.012_20_3 bpsk_-0.021_20_3 dqpsk_0.035_20_1 dbpsk_-0.04_20_1 qpsk_0.028_6_3 bpsk_0.006_3_3 qpsk_-0.045_3_3
 define dmp_load_test
 TESTS += dmp_load_$(1)
 dmp_load_$(1)_TOP := tb_mg_dmp
