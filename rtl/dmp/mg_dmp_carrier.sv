@@ -33,7 +33,7 @@ module mg_dmp_carrier
   localparam int unsigned TURNED_W = SEG_W + 17;
   localparam int unsigned TSUM_W = 44;
   localparam int unsigned TSUM_LO_W = 22;
-  localparam int unsigned ANGLE_IN_W = 30;
+  localparam int unsigned ANGLE_IN_W = 28;
   localparam int unsigned ANGLE_LATENCY = ANGLE_W + 3;
   localparam logic signed [15:0] GAIN_SHORT = 16'sd8628;
   localparam logic signed [15:0] GAIN_LONG = 16'sd4457;
