@@ -459,8 +459,8 @@ Es/N0 at the input (QPSK)  ``esn0_o`` (expected 4 (dB + 8))
 
 With ``trk_held_i`` high, the load tests (``dmp_load_*``) compare every load
 record with the estimate of the floating-point model (dv/phy/mgphy) over the
-same marker, in every modulation, at offsets up to 0.045 cycle per symbol and
-Es/N0 from 3 to 60 dB: frequency within 2e-5 cycle per symbol, phase at the
+same marker, in every modulation, at offsets up to 0.045 cycle per symbol,
+Es/N0 from 3 to 60 dB and at 19 and 480 clocks per symbol: frequency within 2e-5 cycle per symbol, phase at the
 last marker symbol within 2e-3 turn, rotation and refine flag exact, and the
 header that comes with the load equal to the one sent. The vectors are
 rejected when the model's own estimate is more than 0.0095 cycle per symbol

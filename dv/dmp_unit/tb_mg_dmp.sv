@@ -273,6 +273,16 @@ module tb_mg_dmp;
   always @(posedge clk) begin
     if (rst_n) begin
       if (held && load_valid) check_load();
+      if (held && (found || searching || hdr_valid || evt.hdr_bad))
+        $display(
+            "[%0t] symbol %0d: found %0d, searching %0d, header %0d, unreadable %0d",
+            $time,
+            dut.u_search.count_q,
+            found,
+            searching,
+            hdr_valid ? int'(hdr.hdr) : -1,
+            evt.hdr_bad
+        );
       if (!held && (evt.marker_lock || evt.marker_lost)) begin
         if (lock_index >= exp_lock.size()) begin
           fail("unexpected marker lock event");

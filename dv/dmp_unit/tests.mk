@@ -115,8 +115,17 @@ define dmp_load_test
 TESTS += dmp_load_$(1)
 dmp_load_$(1)_TOP := tb_mg_dmp
 dmp_load_$(1)_FILES := dv/dmp_unit/tb_dmp.f
-dmp_load_$(1)_PRE := $(DMP_GEN) --out $(BUILD)/dmp_load_$(1)/vec --held --mod $(word 1,$(subst _, ,$(1))) --freq $(word 2,$(subst _, ,$(1))) --esn0 $(word 3,$(subst _, ,$(1))) --phase 0.3 --rotation 1 --seed 11 --headers 0x0c,1,0x0c,20,0x0c,6,0x0c,9
+dmp_load_$(1)_PRE := $(DMP_GEN) --out $(BUILD)/dmp_load_$(1)/vec --held --mod $(word 1,$(subst _, ,$(1))) --freq $(word 2,$(subst _, ,$(1))) --esn0 $(word 3,$(subst _, ,$(1))) --phase 0.3 --rotation 1 --seed 11 --flywheel 1 --headers 0x0c,1,0x0c,20,0x0c,6,0x0c,9
 dmp_load_$(1)_ARGS := +vectors=$(BUILD)/dmp_load_$(1)/vec +held=1 +min_loads=$(word 4,$(subst _, ,$(1)))
 dmp_load_$(1)_RANDOM_INIT := $(DMP_INIT)
 endef
 $(foreach r,$(DMP_LOADS),$(eval $(call dmp_load_test,$(r))))
+
+# Loads at the hailing rate, where the estimate is ready before the first
+# header symbol arrives
+TESTS += dmp_load_hailing
+dmp_load_hailing_TOP := tb_mg_dmp
+dmp_load_hailing_FILES := dv/dmp_unit/tb_dmp.f
+dmp_load_hailing_PRE := $(DMP_GEN) --out $(BUILD)/dmp_load_hailing/vec --held --mod bpsk --freq 0.017 --esn0 12 --phase 0.8 --seed 12 --flywheel 1 --headers 0x0c,5,0x0c,0x0c --gap 480
+dmp_load_hailing_ARGS := +vectors=$(BUILD)/dmp_load_hailing/vec +held=1 +gap=480 +min_loads=1
+dmp_load_hailing_RANDOM_INIT := $(DMP_INIT)
