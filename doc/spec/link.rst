@@ -161,11 +161,14 @@ when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
 An EXP frame is completed with status sent (1) at its ``frame_done``, or
 dropped (3) when ``frame_done`` reports it aborted, and its buffer is then
 freed. A double error reported in a queued EXP frame drops it the same way,
-without sending it. An aborted SEQ frame is requested again at once, because
-the frame never left complete. This is not a go-back. N(S) is set back to
-the aborted frame if it lies beyond it, ``go_back`` does not pulse, and the
-request pulses ``seq_retx`` like any resend. A go-back that is pending then
-ends at the request for the aborted frame.
+without sending it. ``mg_arq`` registers the report, so the frame is passed
+over from the second clock after the report, and a request for it that is
+already offered, or chosen in between, still goes. An aborted SEQ frame is
+requested again at once, because the frame never left complete. This is not a
+go-back. N(S) is set back to the aborted frame if it lies beyond it,
+``go_back`` does not pulse, and the request pulses ``seq_retx`` like any
+resend. A go-back that is pending then ends at the request for the aborted
+frame.
 
 Acknowledgments and go-back
 ---------------------------
@@ -456,6 +459,11 @@ out from the vote.
      - the transfer on the ``mg_buf`` port and the scan position
      - 27
 
+The triplicated unit has 14,268 flip-flops and about 88,000 cells in the
+large build, and meets the 2,083 ps clock alone at the slow corner, with
+215 ps of slack by the layout estimate and 49 ps in the netlist
+(``make synth-unit U=arq``).
+
 ``make elab`` synthesizes the unit alone and checks that each of the 4,756
 voted bits is held by three flip-flops of its own (14,268 in all), that each
 register above is present, and that no other flip-flop is left. The test
@@ -464,7 +472,12 @@ one copy of a random register about every 300 clocks, choosing entries that
 hold frames where there are any. It checks that the vote hides every upset,
 that the copy is written back one clock later, and that both directions
 still deliver every SEQ frame exactly once and in order against the
-transaction model.
+transaction model. ``link_arq_netlist`` repeats the upsets on the synthesized
+netlist of the unit with the ASAP7 cell models, started from X. There the
+output of one flip-flop of a voted copy is forced to the opposite value up to
+the next clock edge, which is the same as a flipped bit, because every copy
+is written again in every clock. ``mac_unit_upset`` and ``mac_unit_netlist``
+do the same for the voted state of ``mg_mac`` under the session unit test.
 
 Proofs of mg_arq
 ----------------
@@ -524,9 +537,8 @@ transmitter stops at the end of the block that carries the accept and stays
 off until it hears the caller, so the caller's receiver, restarted when it
 decoded the accept, sees the responder's lead-in rise from silence. The
 transmitter samples its enable at block boundaries, so ``mg_mac`` lowers it
-while that block is on air. In a
-half-duplex session the caller holds the turn first, so the rule changes
-nothing there.
+while that block is on air. In a half-duplex session the caller holds the
+turn first, so the rule changes nothing there.
 
 After a reset, and after the end of a session, a caller waits one recovery
 time in silence, with its transmitter off, before it hails, so no word of the
@@ -541,18 +553,18 @@ A side that has not committed when its switch deadline passes reverts to the
 parameters it had before the switch: a committed parameter set, or the
 hailing parameters within the session. A side that hears no readable block
 header for the recovery time moves to the hailing parameters within the
-session, without touching ``mg_arq``. The recovery time is counted from the
-last readable header or the last restart of the receiver, whichever is
-later, so a switch leaves a whole recovery time to acquire the peer's
-lead-in. In half duplex it stands still while the side holds the turn and
-adds up over the peer's turns, because the turn timeout starts again at
-every pass. A committed half-duplex session whose peer has gone therefore
-also reaches the hailing parameters, and from there the watchdog. A responder there repeats an unmarked
+session, without touching ``mg_arq``. A responder there repeats an unmarked
 hail reply in every control block, and a caller there proposes again. A
 caller that hears an unmarked hail reply while committed also proposes
 again, because its peer has lost the session parameters. Silence drives both
 sides to the hailing parameters, so the two ends never settle on different
-sets.
+sets. The recovery time is counted from the last readable header or the last
+restart of the receiver, whichever is later, so a switch leaves a whole
+recovery time to acquire the peer's lead-in. In half duplex it stands still
+while the side holds the turn and adds up over the peer's turns, because the
+turn timeout starts again at every pass. A committed half-duplex session
+whose peer has gone therefore also reaches the hailing parameters, and from
+there the watchdog.
 
 After a failed switch (a revert), or a loss of contact on parameters other
 than the hailing ones, the caller's next proposal is one step more robust. A
@@ -619,9 +631,8 @@ which must last at least the receiver's acquisition time, or the block after
 it is lost. After a switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
 hold two acquisition times at the session parameters. The receive chain
-falls well short of the acquisition target at present, because the frequency
-loop settles off the carrier on the spectral line of the idle blocks (see
-the known issues). The two-modem tests of the large build therefore program
+falls well short of the acquisition target at present, because its
+acquisition RTL still has its first design (see the known issues). The two-modem tests of the large build therefore program
 a lead-in of 5,000 symbols and a recovery time of 600 us at 25 Msym/s.
 ``make test T=top_large_accept_heard`` prints the symbols from the start of
 every burst at the hailing parameters to marker lock. Its longest was 751
@@ -694,7 +705,8 @@ Teardown
 
 A side that ends a session pulses ``session_end_o`` with the cause, sends a
 teardown word with its cause (cause 5 and 6 excepted) and keeps transmitting
-until the word has left, for at most one recovery time. A caller then hails again after the silent recovery
+until the word has left, for at most one recovery time, and stops at the end
+of the block that carries it. A caller then hails again after the silent recovery
 time when ``CFG_MODE`` bit 2 is set, and a responder listens again. A
 responder that ends its session for a marked hail (cause 6) enters the new
 session at once.
