@@ -270,8 +270,8 @@ from the configuration during the session.
    * - 0x094
      - ``CFG_RX``
      - RW
-     - 0x1E2A
-     - [3:0] marker threshold, [7:4] flywheel misses, [12:8] decoder iteration limit (1 to 30)
+     - 0x1E28
+     - [3:0] marker threshold in steps of 4 (0 to 60), [7:4] flywheel misses, [12:8] decoder iteration limit (1 to 30)
    * - 0x098
      - ``CFG_TX0``
      - RW

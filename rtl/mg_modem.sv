@@ -248,19 +248,7 @@ module mg_modem
   mg_carrier_load_t dmp_load;
   logic             dmp_searching;
   logic             dmp_found;
-  // Held flag for the mg_dmp end, read once its ports are connected
-  /* verilator lint_off UNUSEDSIGNAL */
   logic             trk_held;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Tie-off until mg_dmp drives the load and search nets. The carrier loop
-  // stays held meanwhile, so the receive chain decodes no block. Replace this
-  // block with the mg_dmp ports found_o, searching_o, load_valid_o and
-  // load_o, and connect trk_held to its trk_held_i.
-  assign dmp_load_valid = 1'b0;
-  assign dmp_load       = '0;
-  assign dmp_found      = 1'b0;
-  assign dmp_searching  = 1'b0;
 
   mg_acq u_acq (
     .clk_i            (clk_i),
@@ -323,7 +311,13 @@ module mg_modem
     .hdr_o         (hdr),
     .marker_lock_o (marker_lock),
     .esn0_o        (esn0),
-    .evt_o         (dmp_evt)
+    .evt_o         (dmp_evt),
+    .trk_held_i    (trk_held),
+    .trk_start_i   (trk_start),
+    .found_o       (dmp_found),
+    .searching_o   (dmp_searching),
+    .load_valid_o  (dmp_load_valid),
+    .load_o        (dmp_load)
   );
 
   mg_ldd u_ldd (

@@ -124,7 +124,7 @@ The live copies drive the unit configuration without a register stage.
    * - ``trk_cfg_o.lock_threshold``, ``lock_symbols``
      - ``CFG_TRK1`` [15:0], [31:16]
    * - ``dmp_cfg_o.marker_threshold``, ``flywheel_misses``
-     - ``CFG_RX`` [3:0], [7:4]
+     - ``CFG_RX`` [3:0] times 4, [7:4]
    * - ``ldd_cfg_o.max_iter``
      - ``CFG_RX`` [12:8]
    * - ``tx_cfg_o.leadin_symbols``, ``ramp_symbols``

@@ -65,6 +65,12 @@ module tb_mg_rxchain;
   mg_dec_beat_t dec;
   mg_ldd_evt_t ldd_evt;
 
+  logic dmp_load_valid;
+  mg_carrier_load_t dmp_load;
+  logic dmp_searching;
+  logic dmp_found;
+  logic trk_held;
+
   mg_dfe u_dfe (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -92,6 +98,7 @@ module tb_mg_rxchain;
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),
+      .dmp_found_i     (dmp_found),
       .trk_freq_valid_i(trk_freq_valid),
       .trk_freq_adj_i  (trk_freq_adj),
       .freq_offset_o   (freq_offset),
@@ -106,6 +113,10 @@ module tb_mg_rxchain;
       .rx_phy_i    (rx_phy),
       .cfg_i       (trk_cfg),
       .start_i     (trk_start),
+      .load_valid_i(dmp_load_valid),
+      .load_i      (dmp_load),
+      .searching_i (dmp_searching),
+      .held_o      (trk_held),
       .mf_valid_i  (mf_valid),
       .mf_sample_i (mf_sample),
       .sym_valid_o (sym_valid),
@@ -137,7 +148,13 @@ module tb_mg_rxchain;
       .hdr_o        (hdr),
       .marker_lock_o(marker_lock),
       .esn0_o       (esn0),
-      .evt_o        (dmp_evt)
+      .evt_o        (dmp_evt),
+      .trk_held_i   (trk_held),
+      .trk_start_i  (trk_start),
+      .found_o      (dmp_found),
+      .searching_o  (dmp_searching),
+      .load_valid_o (dmp_load_valid),
+      .load_o       (dmp_load)
   );
 
   mg_ldd u_ldd (
@@ -725,7 +742,7 @@ module tb_mg_rxchain;
         lock_threshold: 16'd568,
         lock_symbols: 16'd1024
     };
-    dmp_cfg = '{marker_threshold: 4'd8, flywheel_misses: 4'd4};
+    dmp_cfg = '{marker_threshold: 6'd32, flywheel_misses: 4'd4};
     ldd_cfg = '{max_iter: ITER_W'(30)};
     $display("receive chain: %0d bursts, R %0d, modulation %0d, roll-off code %0d", bursts,
              rate_div, modulation, rolloff);

@@ -186,7 +186,8 @@ module mg_host_cfg
     trk_cfg_o.lock_threshold = live[cfg_index(REG_CFG_TRK1)][15:0];
     trk_cfg_o.lock_symbols = live[cfg_index(REG_CFG_TRK1)][31:16];
 
-    dmp_cfg_o.marker_threshold = live[cfg_index(REG_CFG_RX)][3:0];
+    // Take the marker threshold in steps of 4
+    dmp_cfg_o.marker_threshold = {live[cfg_index(REG_CFG_RX)][3:0], 2'b00};
     dmp_cfg_o.flywheel_misses = live[cfg_index(REG_CFG_RX)][7:4];
     ldd_cfg_o.max_iter = live[cfg_index(REG_CFG_RX)][12:8];
 

@@ -169,7 +169,7 @@ package mg_host_pkg;
   localparam logic [CFG_REGS-1:0][31:0] CFG_RESET = {
     32'h0000_0B50,  // TX1
     32'h0010_05DC,  // TX0
-    32'h0000_1E2A,  // RX
+    32'h0000_1E28,  // RX
     32'h0400_0238,  // TRK1
     32'h00A8_A386,  // TRK0
     32'h05DC_0096,  // ACQ1
