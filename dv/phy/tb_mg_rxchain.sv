@@ -726,12 +726,20 @@ module tb_mg_rxchain;
         rolloff: mg_rolloff_e'(rolloff)
     };
     dfe_cfg = '{agc_target: 16'd2896, agc_step: 4'd4, dc_shift: 4'd15};
-    acq_cfg = '{
-        detect_ratio: 16'd5120,
-        fll_gain: 16'd9830,
-        settle_symbols: 16'd150,
-        leadin_symbols: 16'd1500
-    };
+    // Take the suggested acquisition settings, or those for Es/N0 3 dB of the
+    // acquisition chapter where a test names them
+    begin
+      int unsigned detect_ratio = 5120;
+      int unsigned settle_symbols = 150;
+      void'($value$plusargs("detect_ratio=%d", detect_ratio));
+      void'($value$plusargs("settle_symbols=%d", settle_symbols));
+      acq_cfg = '{
+          detect_ratio: 16'(detect_ratio),
+          fll_gain: 16'd9830,
+          settle_symbols: 16'(settle_symbols),
+          leadin_symbols: 16'd1500
+      };
+    end
     trk_cfg = '{
         timing_kp: 4'(IS_SMALL ? 5 : 6),
         timing_ki: 4'(IS_SMALL ? 7 : 8),

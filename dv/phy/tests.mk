@@ -117,7 +117,7 @@ phy_channel_ARGS := +reference=$(BUILD)/phy_channel/reference
 # 6 of 8 bursts lock in time, which a receiver locking 95% of bursts does with
 # probability 0.994.
 PHY_ACQ_STREAM := $(PHY_STREAM) --transmit-only --ratio 25 --modulation qpsk --esn0 3 --cfo 1e6 --ppm 200 --blocks 0
-PHY_ACQ_ARGS := +channel +stop_at_lock +lock_max=1500 +fer_max=1
+PHY_ACQ_ARGS := +channel +stop_at_lock +lock_max=1500 +fer_max=1 +detect_ratio=4710 +settle_symbols=300
 
 TESTS += phy_rx_acquisition_short
 phy_rx_acquisition_short_TOP := tb_mg_rxchain

@@ -57,7 +57,7 @@ module mg_dmp
   assign qpsk = modulation_q == MOD_QPSK || modulation_q == MOD_DQPSK;
   assign differential = modulation_q == MOD_DBPSK || modulation_q == MOD_DQPSK;
   assign lock_drop = trk_lock_q && !trk_lock_i;
-  assign clear = restart_i || lock_drop;
+  assign clear = restart_i || trk_start_i || lock_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +159,7 @@ module mg_dmp
       .modulation_i(modulation_q),
       .bin_i       (search_bin),
       .origin_i    (search_symbol[4:0]),
-      .shift_i     (sym_valid_i && !restart_i),
+      .shift_i     (sym_valid_i && !search_clear),
       .read_bin_o  (read_bin),
       .read_pos_o  (read_pos),
       .read_re_i   (read_re),
@@ -207,7 +207,7 @@ module mg_dmp
       turn_phase_q <= '0;
       marker_symbol_q <= '0;
       load_symbol_q <= '0;
-    end else if (restart_i) begin
+    end else if (search_clear) begin
       feed_next_q <= '0;
       feed_gap_q <= '0;
       feed_pipe_q <= '0;
