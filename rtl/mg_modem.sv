@@ -243,6 +243,13 @@ module mg_modem
     .snap_o        (dfe_snap)
   );
 
+  // Carrier load and search between mg_dmp, mg_trk and mg_acq
+  logic             dmp_load_valid;
+  mg_carrier_load_t dmp_load;
+  logic             dmp_searching;
+  logic             dmp_found;
+  logic             trk_held;
+
   mg_acq u_acq (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -254,6 +261,7 @@ module mg_modem
     .trk_lock_i       (trk_lock),
     .trk_loss_i       (trk_loss),
     .marker_lock_i    (marker_lock),
+    .dmp_found_i      (dmp_found),
     .trk_freq_valid_i (trk_freq_valid),
     .trk_freq_adj_i   (trk_freq_adj),
     .freq_offset_o    (freq_offset),
@@ -268,6 +276,10 @@ module mg_modem
     .rx_phy_i     (rx_phy),
     .cfg_i        (trk_cfg),
     .start_i      (trk_start),
+    .load_valid_i (dmp_load_valid),
+    .load_i       (dmp_load),
+    .searching_i  (dmp_searching),
+    .held_o       (trk_held),
     .mf_valid_i   (mf_valid),
     .mf_sample_i  (mf_sample),
     .sym_valid_o  (sym_valid),
@@ -299,7 +311,13 @@ module mg_modem
     .hdr_o         (hdr),
     .marker_lock_o (marker_lock),
     .esn0_o        (esn0),
-    .evt_o         (dmp_evt)
+    .evt_o         (dmp_evt),
+    .trk_held_i    (trk_held),
+    .trk_start_i   (trk_start),
+    .found_o       (dmp_found),
+    .searching_o   (dmp_searching),
+    .load_valid_o  (dmp_load_valid),
+    .load_o        (dmp_load)
   );
 
   mg_ldd u_ldd (

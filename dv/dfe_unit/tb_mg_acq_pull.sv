@@ -17,6 +17,9 @@ module tb_mg_acq_pull;
   localparam int LOST_BLOCKS = 8;
   localparam int GEAR_BLOCKS = 6;
   localparam int GEAR_MAX = 4;
+  localparam int GEAR_TRACKING = 5;
+  // FLL steps after the hand-off before the framer reports a marker
+  localparam int STEPS_AFTER = 10;
   localparam int SETTLE_LOW = 6554;
   localparam int SETTLE_HIGH = 13107;
   localparam int FLOOR_BLOCKS = 300;
@@ -36,6 +39,7 @@ module tb_mg_acq_pull;
   mg_cplx_t                cic_sample;
   logic signed [NCO_W-1:0] freq_offset;
   logic                    trk_start;
+  logic                    dmp_found;
   logic                    detect;
   logic        [      2:0] state;
 
@@ -53,6 +57,7 @@ module tb_mg_acq_pull;
       .trk_lock_i      (1'b0),
       .trk_loss_i      (1'b0),
       .marker_lock_i   (1'b0),
+      .dmp_found_i     (dmp_found),
       .trk_freq_valid_i(1'b0),
       .trk_freq_adj_i  ('0),
       .freq_offset_o   (freq_offset),
@@ -318,8 +323,10 @@ module tb_mg_acq_pull;
     int                      start_step;
     int                      worst;
     logic signed [NCO_W-1:0] last_freq;
+    int                      found_at;
 
     rate_table();
+    found_at = -1;
     ratio = tone_ratio(TONE);
     $display("steady tone: R %0d, MANT %0d, SH %0d, discriminator about %0d", RATE, rate_mant,
              rate_shift, ratio);
@@ -330,7 +337,7 @@ module tb_mg_acq_pull;
     smooth = 0;
     settled_samples = 0;
     handoff_step = 0;
-    while (handoff_step == 0) begin
+    while (handoff_step == 0 || expected.size() < handoff_step + STEPS_AFTER) begin
       longint step = (longint'(ratio) * FLL_GAIN) >>> (16 + gear);
       expected.push_back(int'((step * rate_mant) >>> rate_shift));
       smooth = smooth + ((ratio - smooth) >>> 3);
@@ -338,11 +345,12 @@ module tb_mg_acq_pull;
         settled_samples += BLOCK;
         if (gear_count == GEAR_BLOCKS - 1) begin
           gear_count = 0;
-          if (gear != GEAR_MAX) gear++;
+          if (gear < ((handoff_step != 0) ? GEAR_TRACKING : GEAR_MAX)) gear++;
         end else begin
           gear_count++;
         end
-        if (real'(settled_samples) >= SETTLE_SYMBOLS * SPS) handoff_step = expected.size();
+        if (handoff_step == 0 && real'(settled_samples) >= SETTLE_SYMBOLS * SPS)
+          handoff_step = expected.size();
       end else begin
         settled_samples = 0;
         gear_count = 0;
@@ -361,7 +369,7 @@ module tb_mg_acq_pull;
     last_freq = freq_offset;
     fork
       begin
-        for (int n = 0; n < (handoff_step + 12) * BLOCK; n++) begin
+        for (int n = 0; n < (handoff_step + STEPS_AFTER + 12) * BLOCK; n++) begin
           real angle = 2.0 * PI * TONE * n;
           feed(int'($floor(TONE_LEVEL * $cos(angle) + 0.5)), int'($floor(
                TONE_LEVEL * $sin(angle) + 0.5)));
@@ -377,6 +385,12 @@ module tb_mg_acq_pull;
           if (trk_start) begin
             starts++;
             start_step = steps.size();
+          end
+          if (steps.size() == handoff_step + STEPS_AFTER && found_at < 0) begin
+            found_at = steps.size();
+            dmp_found <= 1'b1;
+            @(posedge clk);
+            dmp_found <= 1'b0;
           end
         end
       end
@@ -399,9 +413,10 @@ module tb_mg_acq_pull;
              ));
       end
     end
-    if (steps.size() != handoff_step) begin
-      fail($sformatf("%0d FLL steps before the hand-off, expected %0d", steps.size(), handoff_step
-           ));
+    // The FLL runs on after the start at up to gear 5, and the marker ends it
+    if (steps.size() != handoff_step + STEPS_AFTER || found_at != handoff_step + STEPS_AFTER) begin
+      fail($sformatf("%0d FLL steps, marker found after %0d, expected %0d and no step after it",
+                     steps.size(), found_at, handoff_step + STEPS_AFTER));
     end
     if (starts != 1 || start_step != handoff_step) begin
       fail($sformatf(
@@ -411,11 +426,71 @@ module tb_mg_acq_pull;
            handoff_step
            ));
     end
-    if (state !== 3'd3) fail($sformatf("state %0d after the hand-off, expected 3", state));
+    if (state !== 3'd3) fail($sformatf("state %0d after the marker, expected 3", state));
     $display("steady tone: %0d FLL steps from %0d to %0d, hand-off with step %0d", steps.size(),
              steps.size() > 0 ? steps[0] : 0, steps.size() > 0 ? steps[$] : 0, start_step);
     $display("steady tone: steps within %0d of the model, expected %0d to %0d", worst, expected[0],
              expected[$]);
+  endtask
+
+  // Large build at R = 1: the blind start tracks without the FLL after a wait
+  // of 16 power blocks, and a detection after it begins the wait again
+  localparam int EARLY_BLOCKS = 16;
+  localparam int EARLY_LEADIN = 100;
+
+  task automatic early_blind_case();
+    int blind_block;
+    int starts[$];
+    int states[$];
+    int expected_first;
+    int expected_second;
+    int detect_block;
+
+    // Blind timeout in power blocks of 32 CIC samples, 24 units per 5 symbols
+    blind_block = (EARLY_LEADIN * 24 + 159) / 160;
+    expected_first = blind_block + EARLY_BLOCKS;
+    detect_block = expected_first + 4;
+    expected_second = detect_block + EARLY_BLOCKS;
+    $display("early blind start: blind at block %0d, starts expected at blocks %0d and %0d",
+             blind_block, expected_first, expected_second);
+
+    rx_phy.rate_div = RATE_DIV_W'(1);
+    acq_cfg.leadin_symbols = 16'(EARLY_LEADIN);
+    restart_from_reset();
+    check_state = 1'b0;
+    fork
+      begin
+        // Silence, then a tone that the detector sees at once over the empty floor
+        feed_blocks(detect_block - 1, 0, 0);
+        feed_blocks(expected_second + 4 - detect_block + 1, 4000, 0);
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          // The start follows the last sample of a block while it is fed
+          if (trk_start) begin
+            starts.push_back((sample_index + 1) / BLOCK);
+            states.push_back(int'(state));
+          end
+        end
+      end
+    join_any
+    disable fork;
+
+    $display("early blind start: %0d starts, at blocks %0d and %0d", starts.size(),
+             starts.size() > 0 ? starts[0] : -1, starts.size() > 1 ? starts[1] : -1);
+    if (starts.size() != 2) begin
+      fail($sformatf("%0d starts, expected 2", starts.size()));
+    end else begin
+      if (starts[0] != expected_first)
+        fail($sformatf("first start in block %0d, expected %0d", starts[0], expected_first));
+      if (starts[1] != expected_second)
+        fail($sformatf("second start in block %0d, expected %0d", starts[1], expected_second));
+      if (states[0] != 3 || states[1] != 3) fail($sformatf("states %p at the starts, expected 3", states));
+    end
+    if (freq_offset !== '0) fail($sformatf("frequency %0d, expected 0 without the FLL", freq_offset));
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
   endtask
 
   initial begin
@@ -424,6 +499,7 @@ module tb_mg_acq_pull;
     rst_n = 1'b0;
     cic_valid = 1'b0;
     cic_sample = '0;
+    dmp_found = 1'b0;
     rx_phy = '0;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     rx_phy.rolloff = ROLLOFF_035;
@@ -437,6 +513,7 @@ module tb_mg_acq_pull;
 
     short_burst_case();
     steady_tone_case();
+    if (!IS_SMALL) early_blind_case();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

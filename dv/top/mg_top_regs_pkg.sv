@@ -303,7 +303,7 @@ package mg_top_regs_pkg;
     entries.push_back('{CFG_ACQ1, 32'h05DC_0096, 32'hFFFF_FFFF});
     entries.push_back('{CFG_TRK0, 32'h00A8_A386, 32'h00FF_FFFF});
     entries.push_back('{CFG_TRK1, 32'h0400_0238, 32'hFFFF_FFFF});
-    entries.push_back('{CFG_RX, 32'h1E2A, 32'h0000_1FFF});
+    entries.push_back('{CFG_RX, 32'h1E28, 32'h0000_1FFF});
     entries.push_back('{CFG_TX0, 32'h0010_05DC, 32'h00FF_FFFF});
     entries.push_back('{CFG_TX1, 32'h0B50, 32'h0000_0FFF});
   endfunction

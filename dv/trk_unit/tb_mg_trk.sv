@@ -24,6 +24,10 @@ module tb_mg_trk;
   logic freq_valid;
   logic signed [NCO_W-1:0] freq_adj;
   mg_trk_snap_t snap;
+  logic load_valid;
+  mg_carrier_load_t load_rec;
+  logic searching;
+  logic held;
 
   mg_trk dut (
       .clk_i       (clk),
@@ -31,6 +35,10 @@ module tb_mg_trk;
       .rx_phy_i    (rx_phy),
       .cfg_i       (cfg),
       .start_i     (start),
+      .load_valid_i(load_valid),
+      .load_i      (load_rec),
+      .searching_i (searching),
+      .held_o      (held),
       .mf_valid_i  (mf_valid),
       .mf_sample_i (mf_sample),
       .sym_valid_o (sym_valid),
@@ -72,6 +80,36 @@ module tb_mg_trk;
   real nco_phase;
   int errors;
   int report_every = 2000;
+
+  // Carrier loads sent as mg_dmp would, after every start
+  int load_at;
+  real load_freq;
+  real load_phase;
+  int load_refine;
+  int search_at;
+  int since_start;
+  int start_symbol;
+  bit load_sent;
+  bit held_at[MAX_SYMBOLS];
+  int lock_at_start;
+  int load_rotation;
+
+  // Idle blocks: the testbench finds a block and loads the loop as mg_dmp would
+  int align_at;
+  int block_delay;
+  real load_error;
+  real phase_error;
+  int refined_symbol;
+  int refined_freq;
+  real freq_in_run;
+
+  // Report when the second estimate is taken, one symbol late or not
+  always @(posedge clk) begin
+    if (rst_n && dut.u_carrier.refine_apply) begin
+      $display("[%0t] second estimate taken after symbol %0d, %0s", $time,
+               since_start - 1, dut.u_carrier.extra_q ? "one symbol late" : "in time");
+    end
+  end
 
   // Lock detector model, one step per output symbol
   int lock_model;
@@ -157,9 +195,50 @@ module tb_mg_trk;
     $fclose(fd);
   endtask
 
+  // Send the load two symbols before its symbol n_L, and the search pulse
+  function automatic mg_carrier_load_t load_record();
+    mg_carrier_load_t rec;
+    rec.symbol = LOAD_SYMBOL_W'(load_at);
+    rec.freq = 32'($rtoi(load_freq * 4294967296.0));
+    rec.phase = 32'($rtoi((load_phase - $floor(load_phase)) * 4294967296.0 - 2147483648.0)
+                    + 32'h8000_0000);
+    rec.rotation = 2'(load_rotation);
+    rec.refine = load_refine != 0;
+    return rec;
+  endfunction
+
+  always @(posedge clk) begin
+    load_valid <= 1'b0;
+    searching  <= 1'b0;
+    if (rst_n && !start && !load_sent && load_at >= 0 &&
+        (load_at < 3 || (sym_valid && since_start == load_at - 3))) begin
+      load_valid <= 1'b1;
+      load_rec   <= load_record();
+      load_sent  = 1'b1;
+      $display("[%0t] load for symbol %0d sent at symbol %0d", $time, load_at, since_start);
+    end
+    if (rst_n && sym_valid && since_start == search_at) begin
+      searching <= 1'b1;
+      lock_at_start = lock;
+      $display("[%0t] search pulse at symbol %0d, lock %0b", $time, since_start, lock);
+    end
+  end
+
   // Collect outputs and events
   always @(posedge clk) begin
+    if (rst_n && start) begin
+      since_start  = 0;
+      start_symbol = out_count;
+      load_sent    = 1'b0;
+    end
     if (rst_n && sym_valid) begin
+      if (out_count < MAX_SYMBOLS) held_at[out_count] = held;
+      since_start++;
+      if (since_start == align_at) find_block();
+      if (load_refine != 0 && since_start == load_at + ((bpsk != 0) ? 513 : 257)) begin
+        refined_symbol = out_count;
+        refined_freq   = snap.carrier_freq;
+      end
       if (lock_model != 0) step_lock_model(sym.re, sym.im);
       if (out_count < MAX_SYMBOLS) begin
         out_re[out_count] = sym.re;
@@ -260,6 +339,208 @@ module tb_mg_trk;
     end
   endtask
 
+  // Phase of z^4 (z^2 for BPSK) in radians, which removes the modulation
+  function automatic real power_angle(int k, real turn);
+    real re;
+    real im;
+    real a;
+    real b;
+    re = out_re[k];
+    im = out_im[k];
+    a  = re * $cos(turn) + im * $sin(turn);
+    b  = im * $cos(turn) - re * $sin(turn);
+    if (bpsk != 0) return $atan2(2.0 * a * b, a * a - b * b);
+    re = a * a - b * b;
+    im = 2.0 * a * b;
+    return $atan2(2.0 * re * im, re * re - im * im);
+  endfunction
+
+  function automatic real wrap_pi(real x);
+    return x - 2.0 * PI * $floor((x + PI) / (2.0 * PI));
+  endfunction
+
+  // Sent symbol as a complex value
+  function automatic void sent_point(int j, output real re, output real im);
+    real angle;
+    angle = (bpsk != 0) ? PI * sent[j] : PI / 4 + PI / 2 * sent[j];
+    re = $cos(angle);
+    im = $sin(angle);
+  endfunction
+
+  // Correlate the held symbols with the sent ones, derotated by the input
+  // offset, over the last 200 symbols, at output-to-sent delay d
+  function automatic real held_correlation(int d, output real angle);
+    real sum_re;
+    real sum_im;
+    real s_re;
+    real s_im;
+    real turn;
+    real a;
+    real b;
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int k = out_count - 200; k < out_count; k++) begin
+      if (k + d < 0 || k + d >= num_symbols) continue;
+      sent_point(k + d, s_re, s_im);
+      turn = 2.0 * PI * freq_in_run * (k - start_symbol);
+      a = out_re[k] * $cos(turn) + out_im[k] * $sin(turn);
+      b = out_im[k] * $cos(turn) - out_re[k] * $sin(turn);
+      sum_re += a * s_re + b * s_im;
+      sum_im += b * s_re - a * s_im;
+    end
+    angle = $atan2(sum_im, sum_re);
+    return sum_re * sum_re + sum_im * sum_im;
+  endfunction
+
+  // Find the delay to the sent symbols and the carrier phase, then set the
+  // load for the first known symbol of the next idle block with the chosen
+  // errors, as a fine phase and a rotation
+
+  task automatic find_block();
+    real best;
+    real power;
+    real angle;
+    real best_angle;
+    real turns;
+    int length;
+    int first;
+    int k;
+    int steps;
+    int nearest;
+    best = -1.0;
+    for (int d = -8; d <= 40; d++) begin
+      power = held_correlation(d, angle);
+      if (power > best) begin
+        best = power;
+        block_delay = d;
+        best_angle = angle;
+      end
+    end
+    length = (bpsk != 0) ? 608 : 304;
+    first = (bpsk != 0) ? 100 : 52;
+    k = out_count + 8;
+    while ((k + block_delay) % length != first) k++;
+    load_at = k - start_symbol;
+    turns = best_angle / (2.0 * PI) + freq_in_run * load_at + phase_error;
+    turns = turns - $floor(turns);
+    steps = (bpsk != 0) ? 2 : 4;
+    nearest = int'($floor(turns * steps + 0.5));
+    load_rotation = nearest % steps;
+    load_phase = turns - real'(nearest) / steps;
+    load_freq = freq_in_run + load_error;
+    load_sent = 1'b0;
+    $display("[%0t] block found at delay %0d, load for symbol %0d, phase %0.4f turn, rotation %0d",
+             $time, block_delay, load_at, load_phase, load_rotation);
+  endtask
+
+  // Frequency after the second estimate, and the phase of the symbols after it
+  task automatic check_refine(real freq_limit, real phase_limit);
+    real error;
+    real sum_re;
+    real sum_im;
+    real s_re;
+    real s_im;
+    real rot;
+    real a;
+    real b;
+    real phase;
+    if (refined_symbol < 0) begin
+      fail("no symbol after the open mode");
+      return;
+    end
+    error = real'(refined_freq) / 16777216.0 - freq_in_run;
+    $display("after the second estimate: frequency %0.6f cycles per symbol, error %0.6f (limit %0.6f)",
+             real'(refined_freq) / 16777216.0, error, freq_limit);
+    if (error > freq_limit || -error > freq_limit) fail("refined frequency beyond its limit");
+    sum_re = 0.0;
+    sum_im = 0.0;
+    rot = PI / ((bpsk != 0) ? 1.0 : 2.0) * load_rotation;
+    for (int k = refined_symbol; k < refined_symbol + 64; k++) begin
+      sent_point(k + block_delay, s_re, s_im);
+      a = s_re * $cos(rot) - s_im * $sin(rot);
+      b = s_re * $sin(rot) + s_im * $cos(rot);
+      sum_re += out_re[k] * a + out_im[k] * b;
+      sum_im += out_im[k] * a - out_re[k] * b;
+    end
+    phase = $atan2(sum_im, sum_re) / (2.0 * PI);
+    $display("after the second estimate: phase error %0.4f turn over 64 symbols (limit %0.4f)", phase,
+             phase_limit);
+    if (phase > phase_limit || -phase > phase_limit) fail("refined phase beyond its limit");
+  endtask
+
+  // Mean turn per symbol of the symbols first to last, in cycles
+  function automatic real turn_rate(int first, int last);
+    real power;
+    real sum_re;
+    real sum_im;
+    real step;
+    power  = (bpsk != 0) ? 2.0 : 4.0;
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int k = first; k < last; k++) begin
+      step = power_angle(k + 1, 0.0) - power_angle(k, 0.0);
+      sum_re += $cos(step);
+      sum_im += $sin(step);
+    end
+    return $atan2(sum_im, sum_re) / power / (2.0 * PI);
+  endfunction
+
+  // Check the held loop and the loaded phase and frequency. In held, theta = 0, so
+  // the symbols turn by the input offset freq_in. From n_L the loop takes the loaded
+  // phase and frequency, and in the open mode it turns by the loaded frequency alone.
+  task automatic check_load(int n_load, real freq_in, int open_len);
+    real power;
+    real sum_re;
+    real sum_im;
+    real base;
+    real slope;
+    real residual;
+    real turn;
+    real offset;
+    int first;
+    int last;
+    power = (bpsk != 0) ? 2.0 : 4.0;
+    first = start_symbol + n_load - 200;
+    last = start_symbol + n_load;
+    for (int k = start_symbol; k < out_count && k < start_symbol + n_load + open_len + 2; k++) begin
+      if (held_at[k] !== (k < last)) begin
+        fail($sformatf("symbol %0d: held %0b", k - start_symbol, held_at[k]));
+        break;
+      end
+    end
+
+    // Slope and phase of the held symbols
+    slope = turn_rate(first, last - 1);
+    $display("held: %0.6f cycles per symbol, input %0.6f", slope, freq_in);
+    if (slope - freq_in > 2e-4 || freq_in - slope > 2e-4) begin
+      fail($sformatf("held symbols turn by %0.6f cycles per symbol, input %0.6f", slope, freq_in));
+    end
+    sum_re = 0.0;
+    sum_im = 0.0;
+    for (int k = first; k < last; k++) begin
+      residual = power_angle(k, 2.0 * PI * freq_in * (k - start_symbol));
+      sum_re += $cos(residual);
+      sum_im += $sin(residual);
+    end
+    base = $atan2(sum_im, sum_re);
+
+    // Symbols n_L - 1 and n_L on either side of the load
+    residual = wrap_pi(power_angle(last - 1, 2.0 * PI * freq_in * (n_load - 1)) - base);
+    $display("symbol n_L - 1: %0.3f rad from the held line", residual);
+    if (residual > 0.5 || residual < -0.5) fail("symbol n_L - 1 not derotated as held");
+    for (int k = last; k < last + open_len && k < out_count; k++) begin
+      turn = 2.0 * PI * (freq_in * (k - start_symbol)
+                         - load_phase - load_freq * (k - last));
+      residual = wrap_pi(power_angle(k, turn) - base);
+      if (k == last) $display("symbol n_L: %0.3f rad from the loaded line", residual);
+      if (residual > 0.5 || residual < -0.5) begin
+        fail($sformatf("symbol %0d: %0.3f rad from the loaded phase and frequency", k - start_symbol,
+                       residual));
+        break;
+      end
+    end
+  endtask
+
   initial begin
     int lock_by;
     int tail;
@@ -273,6 +554,11 @@ module tb_mg_trk;
     int reset_at;
     real freq_expect;
     real freq_tol;
+    int load_check;
+    real freq_in;
+    int expect_held;
+    real refine_freq_limit;
+    real refine_phase_limit;
     int value;
     longint cycles;
     longint limit;
@@ -297,6 +583,23 @@ module tb_mg_trk;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("freq_expect=%f", freq_expect)) freq_expect = 0.0;
     if (!$value$plusargs("freq_tol=%f", freq_tol)) freq_tol = -1.0;
+    if (!$value$plusargs("load_at=%d", load_at)) load_at = 0;
+    if (!$value$plusargs("load_freq=%f", load_freq)) load_freq = 0.0;
+    if (!$value$plusargs("load_phase=%f", load_phase)) load_phase = 0.0;
+    if (!$value$plusargs("refine=%d", load_refine)) load_refine = 0;
+    if (!$value$plusargs("search_at=%d", search_at)) search_at = -1;
+    if (!$value$plusargs("check_load=%d", load_check)) load_check = 0;
+    if (!$value$plusargs("freq_in=%f", freq_in)) freq_in = 0.0;
+    if (!$value$plusargs("expect_held=%d", expect_held)) expect_held = 0;
+    if (!$value$plusargs("rotation=%d", load_rotation)) load_rotation = 0;
+    if (!$value$plusargs("align_at=%d", align_at)) align_at = -1;
+    if (!$value$plusargs("load_error=%f", load_error)) load_error = 0.0;
+    if (!$value$plusargs("phase_error=%f", phase_error)) phase_error = 0.0;
+    if (!$value$plusargs("refine_freq_limit=%f", refine_freq_limit)) refine_freq_limit = -1.0;
+    if (!$value$plusargs("refine_phase_limit=%f", refine_phase_limit)) refine_phase_limit = 0.02;
+    freq_in_run = freq_in;
+    refined_symbol = -1;
+    if (align_at >= 0) load_at = 1 << 20;
     load();
     $display("tb_mg_trk: %0d samples, %0d symbols from %s, gap %0d, bursts of %0d", num_samples,
              num_symbols, dir, gap, burst);
@@ -334,6 +637,13 @@ module tb_mg_trk;
     offloads = 0;
     nco_phase = 0.0;
     errors = 0;
+    since_start = 0;
+    start_symbol = 0;
+    load_sent = 1'b1;
+    load_valid = 1'b0;
+    load_rec = '0;
+    searching = 1'b0;
+    lock_at_start = 0;
     start = 1'b0;
     mf_valid = 1'b0;
     mf_sample = '0;
@@ -417,7 +727,7 @@ module tb_mg_trk;
           fail($sformatf("no lock by symbol %0d", lock_by));
         if (!lock) fail("lock lost at the end");
       end
-      check_tail(tail, ser_ppm, evm_db);
+      if (tail > 0) check_tail(tail, ser_ppm, evm_db);
     end else begin
       if (loss_symbol < 0) fail("no loss of lock reported");
       if (lock) fail("still locked at the end");
@@ -436,6 +746,21 @@ module tb_mg_trk;
         fail($sformatf("%0d losses of lock, expected %0d", loss_count, model_losses));
       end
     end
+    if (load_check != 0) begin
+      check_load(load_at, freq_in, (load_refine != 0) ? ((bpsk != 0) ? 510 : 254) : 1);
+    end
+    if (search_at >= 0) begin
+      if (lock_at_start != 0 && held) fail("held after a search while locked");
+      if (lock_at_start == 0 && !held) fail("not held after a search before lock");
+      if (lock_at_start == 0) begin
+        real rate;
+        rate = turn_rate(start_symbol + search_at + 8, out_count - 1);
+        $display("after the search: %0.6f cycles per symbol, input %0.6f", rate, freq_in);
+        if (rate - freq_in > 2e-4 || freq_in - rate > 2e-4) fail("symbols not held after the search");
+      end
+    end
+    if (expect_held != 0 && !held) fail("not held at the end");
+    if (refine_freq_limit >= 0.0) check_refine(refine_freq_limit, refine_phase_limit);
     if (freq_tol >= 0.0) begin
       if (real'(nco_sum) - freq_expect > freq_tol || freq_expect - real'(nco_sum) > freq_tol) begin
         fail($sformatf("NCO offload sum %0d, expected %0.0f", nco_sum, freq_expect));

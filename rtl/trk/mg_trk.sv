@@ -13,6 +13,10 @@ module mg_trk
     /* verilator lint_on UNUSEDSIGNAL */
     input  mg_trk_cfg_t              cfg_i,
     input  logic                     start_i,
+    input  logic                     load_valid_i,
+    input  mg_carrier_load_t         load_i,
+    input  logic                     searching_i,
+    output logic                     held_o,
     input  logic                     mf_valid_i,
     input  mg_cplx_t                 mf_sample_i,
     output logic                     sym_valid_o,
@@ -163,6 +167,34 @@ module mg_trk
       .freq_o     (timing_freq)
   );
 
+  // Second estimate over the known symbols of an idle block
+  logic open_start;
+  logic [1:0] rotation;
+  logic refine_valid;
+  logic signed [31:0] refine_phase;
+  logic signed [31:0] refine_late_phase;
+  logic signed [31:0] refine_freq;
+
+  // Drop an estimate in progress when the loop returns to held
+  logic refine_abort;
+
+  assign refine_abort = start_i || (held_o && !open_start);
+
+  mg_trk_refine u_refine (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (refine_abort),
+      .modulation_i       (rx_phy_i.modulation),
+      .open_start_i       (open_start),
+      .rotation_i         (rotation),
+      .sym_valid_i        (sym_valid_o),
+      .sym_i              (sym_o),
+      .refine_valid_o     (refine_valid),
+      .refine_phase_o     (refine_phase),
+      .refine_late_phase_o(refine_late_phase),
+      .refine_freq_o      (refine_freq)
+  );
+
   // Carrier loop with lock and slip detectors
   logic signed [23:0] carrier_freq;
 
@@ -181,6 +213,16 @@ module mg_trk
       .ki_i            (cfg_i.carrier_ki),
       .lock_threshold_i(cfg_i.lock_threshold),
       .lock_symbols_i  (cfg_i.lock_symbols),
+      .load_valid_i    (load_valid_i),
+      .load_i          (load_i),
+      .searching_i     (searching_i),
+      .refine_valid_i  (refine_valid),
+      .refine_phase_i  (refine_phase),
+      .refine_late_phase_i(refine_late_phase),
+      .refine_freq_i   (refine_freq),
+      .held_o          (held_o),
+      .open_start_o    (open_start),
+      .rotation_o      (rotation),
       .cos_o           (cos_theta),
       .sin_o           (sin_theta),
       .lock_o          (lock_o),
