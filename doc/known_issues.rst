@@ -42,7 +42,7 @@ simulation of a synthesized netlist have not been run.
 Targets
 -------
 
-* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.35 dB with 1 MHz and 200 ppm at 25 Msym/s, each burst acquired at 14 dB first, and the receive chain loses no block of 2,000 at 3.85 dB, measured with ``make test T=phy_rx_implementation_loss`` (part of ``make phy-long``). The figure holds for steady state only, because the receiver rarely acquires a burst with 1 MHz of offset at that Es/N0 (see the acquisition target).
+* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: not measured against the current model. With the revised acquisition the model's FER 1e-2 point is Es/N0 3.02 dB (``phy_fer.py --long``), so the receive chain must reach FER 1e-2 at 3.52 dB. It lost no block of 2,000 at 3.85 dB against the first design's model point of 3.35 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``), and that run now fails to acquire (see ``phy_rx_implementation_loss`` above).
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: not met. The receive chain locks within 1,500 symbols in 11 of 200 bursts (5.5%), measured with ``make test T=phy_rx_acquisition`` (part of ``make phy-long``), because its RTL still has the first design. The model of the revised acquisition meets the target at both 25 and 1 Msym/s (``make phy-model``, see the physical-layer README).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: not measured, because no two-modem session comes up yet.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met, see the decoder chapter (``make test T=ldd_unit_cycles``).

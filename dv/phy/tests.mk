@@ -59,7 +59,7 @@ KNOWN_FAILING += phy_rx_qpsk_25m phy_rx_implementation_loss_short phy_rx_impleme
 # the data. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB
 # (PHY_LOSS_ESN0, from phy_fer.py --long) and allows 2 lost blocks, which a receiver at
 # FER 1e-2 stays within with probability 0.99.
-PHY_LOSS_ESN0 := 3.85
+PHY_LOSS_ESN0 := 3.50
 PHY_LOSS_STREAM := $(PHY_STREAM) --ratio 1 --modulation qpsk --rates 1 --cfo 1e6 --ppm 200 --lead 4000 --acquire-esn0 14 --acquire-symbols 2500
 
 TESTS += phy_rx_implementation_loss_short
