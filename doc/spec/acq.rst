@@ -364,41 +364,41 @@ Acquisition at low Es/N0
 ------------------------
 
 At Es/N0 3 dB the band-edge FLL gives a coarse estimate only. Its residual
-must stay within the tolerance of the marker search of ``mg_dmp`` (about
-0.06 Rs), and the fine frequency and phase come from data-aided estimates in
+must stay within the tolerance of the marker search of ``mg_dmp`` (about 0.06
+Rs), and the fine frequency and phase come from data-aided estimates in
 ``mg_dmp`` and ``mg_trk``. This section sets out what ``mg_acq`` does
 differently for that, and where it differs from the sections above, it
 applies.
 
 Tracking starts without the FLL at the highest rate. When the widest raw
-offset is within the search tolerance, which the unit takes as
-20 SPAN <= STEP(R) (only R = 1 in the large build, where 1 MHz is 0.04 Rs),
-a detection in the search state moves to the track state without starting
-the FLL, so FR stays at E, and ``trk_start_o`` pulses 16 power blocks later
-(about 107 symbols), when the AGC has settled on the burst. Started at once,
-the equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in
-BPSK while the AGC still ramps. The blind pull at ``leadin_symbols`` does the
-same, with the blind flag set as for a blind hand-off, and a detection during
-the 16 blocks after a blind start begins the wait again.
+offset is within the search tolerance, which the unit takes as 20 SPAN <=
+STEP(R) (only R = 1 in the large build, where 1 MHz is 0.04 Rs), a detection
+in the search state moves to the track state without starting the FLL, so FR
+stays at E, and ``trk_start_o`` pulses 16 power blocks later (about 107
+symbols), when the AGC has settled on the burst. Started at once, the
+equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in BPSK
+while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same,
+with the blind flag set as for a blind hand-off, and a detection during the 16
+blocks after a blind start begins the wait again.
 
 At every other rate the FLL pulls as before, and ``trk_start_o`` pulses when
 the settled time first reaches ``settle_symbols``. The state stays pull (or
 blind), and the FLL keeps running, so markers found during the pull count.
 From then on every sixth settled block raises the gear up to 5 instead of 4,
 which halves the last steps. A step of the FLL within the 32 symbols of a
-marker moves the carrier under the data-aided estimate of ``mg_dmp``. At
-gear 5 that estimate spreads 0.0035 Rs at 1 Msym/s, against 0.0019 Rs at
-25 Msym/s where no FLL runs, and the FLL still closes in after the start. The
-first ``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) ends
-the FLL: FR holds, the state becomes track and no further start is sent. The end of a pull by eight
-power blocks without detection returns to search as before, and the next
-hand-off starts ``mg_trk`` again.
+marker moves the carrier under the data-aided estimate of ``mg_dmp``. At gear
+5 that estimate spreads 0.0035 Rs at 1 Msym/s, against 0.0019 Rs at 25 Msym/s
+where no FLL runs, and the FLL still closes in after the start. The first
+``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) ends the
+FLL: FR holds, the state becomes track and no further start is sent. The end
+of a pull by eight power blocks without detection returns to search as before,
+and the next hand-off starts ``mg_trk`` again.
 
 Re-entry on ``trk_loss_i`` in the track state sets E and FR to G, as before.
 When ``detect_o`` is still high and R is at most ``HAIL_RATE_DIV``, the state
 becomes track and ``trk_start_o`` pulses at once, without the FLL, so the
-carrier loop is loaded again from the next marker. Otherwise the search
-starts again.
+carrier loop is loaded again from the next marker. Otherwise the search starts
+again.
 
 =====================  ====  ==================================================================
 Port                   Dir   Description
@@ -406,16 +406,16 @@ Port                   Dir   Description
 ``dmp_found_i``        in    pulse from ``mg_dmp``: its search found a marker
 =====================  ====  ==================================================================
 
-The settings for Es/N0 3 dB differ from the suggested values above in two
-fields. ``settle_symbols`` is 300, so that the FLL reaches gear 4 before
-``mg_trk`` starts. ``detect_ratio`` is 4710 (1.15). At 1.25 the level of a 3 dB burst
-over a floor that has averaged only a few hundred symbols of noise crosses
-the threshold late or not at all, and most bursts then wait for the blind
-pull. The price is a higher rate of false detections on noise alone (10.4%
-of power blocks in the model), each of which starts a pull that ends after
-eight blocks without detection.
+For Es/N0 3 dB you program two fields differently from the suggested values
+above. ``settle_symbols`` is 300, so that the FLL averages longer before
+``mg_trk`` starts. ``detect_ratio`` is 4710 (1.15). At 1.25 the level of a 3
+dB burst over a floor that has averaged only a few hundred symbols of noise
+crosses the threshold late or not at all, and many bursts then wait for the
+blind pull. The price is a higher rate of false detections on noise alone
+(10.4% of power blocks in the model), each of which starts a pull that ends
+after eight blocks without detection.
 
-The idle-block payload (see the transmitter chapter) keeps the discriminator
+The idle-block payload (see the on-air format) keeps the discriminator
 unbiased on a lead-in. Measured with the model (``make phy-model``), 200
 bursts at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, the carrier error when the FLL
 ends is:

@@ -157,7 +157,8 @@ s = 0 to N/8 - 1:
 
 A marker is found when M^2 >= ``marker_threshold`` x P. The normalized
 metric M^2 / (64 P) is 1 for a clean marker, so ``marker_threshold`` is 64
-times the normalized threshold. The test is exact on the full products (48
+times the normalized threshold. You set it to 32 (a normalized threshold of
+0.5) for the figures below. The test is exact on the full products (48
 bits for M^2, 43 for the right side). The decision for a symbol must be
 known within 16 clocks of it, before the next symbol at 25 Msym/s
 (19.2 clocks).
@@ -236,7 +237,7 @@ Figures
 ~~~~~~~
 
 Measured with the model at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, large build,
-200 bursts each, ``marker_threshold`` 32.
+200 bursts each.
 
 .. list-table::
    :header-rows: 1
