@@ -90,7 +90,7 @@ PHY_MODEL := PYTHONPATH=dv/phy OMP_NUM_THREADS=1 python3 dv/phy/phy_acq.py --bur
 
 .PHONY: phy-model
 phy-model:
-	python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv
+	OMP_NUM_THREADS=1 python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv
 	$(PHY_MODEL) --ratio 1
 	$(PHY_MODEL) --ratio 25
 	$(PHY_MODEL) --ratio 1 --survey
