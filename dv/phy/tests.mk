@@ -146,7 +146,7 @@ phy_rx_hail_4m_small_ARGS := +stream=$(BUILD)/phy_rx_hail_4m_small/stream $(PHY_
 # the data. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB
 # (PHY_LOSS_ESN0, from phy_fer.py --long) and allows 2 lost blocks, which a receiver at
 # FER 1e-2 stays within with probability 0.99.
-PHY_LOSS_ESN0 := 3.85
+PHY_LOSS_ESN0 := 3.50
 PHY_LOSS_STREAM := $(PHY_STREAM) --ratio 1 --modulation qpsk --rates 1 --cfo 1e6 --ppm 200 --lead 4000 --acquire-esn0 14 --acquire-symbols 2500
 
 TESTS += phy_rx_implementation_loss_short
@@ -177,7 +177,7 @@ PHY_MODEL := PYTHONPATH=dv/phy OMP_NUM_THREADS=1 python3 dv/phy/phy_acq.py --bur
 
 .PHONY: phy-model
 phy-model:
-	python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv
+	OMP_NUM_THREADS=1 python3 rtl/tx/gen_idle_payload.py --check --table rtl/tx/mg_tx_tables_pkg.sv
 	$(PHY_MODEL) --ratio 1
 	$(PHY_MODEL) --ratio 25
 	$(PHY_MODEL) --ratio 1 --survey
