@@ -104,7 +104,7 @@ phy_rx_leadin_cut_pull_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --out $(BUILD)
 phy_rx_leadin_cut_pull_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull/stream +events
 
 # Tracking that never locks after the FLL's hand-off is not restarted, see the known issues
-KNOWN_FAILING += phy_rx_leadin_cut_pull phy_rx_leadin_cut_pull_long phy_rx_leadin_cut_tracking_long
+KNOWN_FAILING += phy_rx_leadin_cut_pull_long phy_rx_leadin_cut_tracking_long
 
 # Channel class against the Python channel model
 TESTS += phy_channel
@@ -125,12 +125,14 @@ phy_rx_acquisition_short_FILES := dv/phy/rxchain_large.f
 phy_rx_acquisition_short_PRE := $(PHY_ACQ_STREAM) --bursts 8 --out $(BUILD)/phy_rx_acquisition_short/stream
 phy_rx_acquisition_short_ARGS := +stream=$(BUILD)/phy_rx_acquisition_short/stream $(PHY_ACQ_ARGS) +lock_fraction=0.75
 
-# The acquisition target is not met, see the known issues
-KNOWN_FAILING += phy_rx_acquisition_short
+# The same at 25 Msym/s, where tracking starts at detection without the FLL
+PHY_ACQ_STREAM_25M := $(PHY_STREAM) --transmit-only --ratio 1 --modulation qpsk --esn0 3 --cfo 1e6 --ppm 200 --blocks 0
 
-# The first design's FLL at R = 1 hands over too far off on the fixed idle payload, see the
-# known issues
-KNOWN_FAILING += phy_rx_qpsk_25m phy_rx_implementation_loss_short phy_rx_implementation_loss
+TESTS += phy_rx_acquisition_25m_short
+phy_rx_acquisition_25m_short_TOP := tb_mg_rxchain
+phy_rx_acquisition_25m_short_FILES := dv/phy/rxchain_large.f
+phy_rx_acquisition_25m_short_PRE := $(PHY_ACQ_STREAM_25M) --bursts 8 --out $(BUILD)/phy_rx_acquisition_25m_short/stream
+phy_rx_acquisition_25m_short_ARGS := +stream=$(BUILD)/phy_rx_acquisition_25m_short/stream $(PHY_ACQ_ARGS) +lock_fraction=0.75
 
 # Hail replies in the small build: BPSK lead-ins at 4 Msym/s through the channel
 # class under the rule of the acquisition target, marker lock within 1,500
@@ -161,6 +163,12 @@ phy_rx_acquisition_TOP := tb_mg_rxchain
 phy_rx_acquisition_FILES := dv/phy/rxchain_large.f
 phy_rx_acquisition_PRE := $(PHY_ACQ_STREAM) --bursts 200 --out $(BUILD)/phy_rx_acquisition/stream
 phy_rx_acquisition_ARGS := +stream=$(BUILD)/phy_rx_acquisition/stream $(PHY_ACQ_ARGS) +lock_fraction=0.95
+
+LONG_TESTS += phy_rx_acquisition_25m
+phy_rx_acquisition_25m_TOP := tb_mg_rxchain
+phy_rx_acquisition_25m_FILES := dv/phy/rxchain_large.f
+phy_rx_acquisition_25m_PRE := $(PHY_ACQ_STREAM_25M) --bursts 200 --out $(BUILD)/phy_rx_acquisition_25m/stream
+phy_rx_acquisition_25m_ARGS := +stream=$(BUILD)/phy_rx_acquisition_25m/stream $(PHY_ACQ_ARGS) +lock_fraction=0.95
 
 # Implementation loss: the RTL at the model's FER 1e-2 point plus 0.5 dB
 LONG_TESTS += phy_rx_implementation_loss
