@@ -32,7 +32,7 @@ $(eval $(call periphery_test,large,parity_session,parity,$(TOP_CHANNEL) $(TOP_LA
 $(eval $(call periphery_test,large,counters,counters,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 +exp_frames=1 +max_len=400 +drops=2 +drop_spacing=30000 +drop_min=3000 +drop_max=6000 +snapshot_wait=100000))
 $(eval $(call periphery_test,small,counters,counters,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +window=8 +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000))
 $(eval $(call periphery_test,large,shadow_apply,shadow_apply,$(TOP_CHANNEL) $(TOP_LARGE_HAIL)))
-$(eval $(call periphery_test,large,errors,errors,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=6 +exp_frames=2 +max_len=600))
+$(eval $(call periphery_test,large,errors,errors,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=6 +exp_frames=2 +max_len=600 +hold_wait=60000))
 $(eval $(call periphery_test,large,voted_session,voted,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +frames=8 +max_len=400))
 $(eval $(call periphery_test,large,adapt,adapt,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +max_len=400 +phase_clocks=2000000))
 $(eval $(call periphery_test,large,reset_each,reset_each,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300))
