@@ -424,6 +424,20 @@ function automatic bit periphery_was_written(periphery_macro_t macro, int unsign
   return 1'b0;
 endfunction
 
+// Payload words written since a clock
+function automatic void periphery_written_words(periphery_macro_t macro, longint unsigned since,
+                                                output int unsigned words[$]);
+  bit seen[int unsigned];
+  words.delete();
+  foreach (macro.accesses[k]) begin
+    if (macro.accesses[k].write && macro.accesses[k].cycle >= since && macro.accesses[k].addr % 256 != 0 &&
+        !seen.exists(macro.accesses[k].addr)) begin
+      seen[macro.accesses[k].addr] = 1'b1;
+      words.push_back(macro.accesses[k].addr);
+    end
+  end
+endfunction
+
 // Last access to every address, as +1 for a write and -1 for a read
 function automatic void periphery_last_access(periphery_macro_t macro, output int last[int unsigned]);
   last.delete();
@@ -1612,10 +1626,8 @@ task automatic periphery_errors_test();
     repeat (arg("receive_wait", 300_000)) @(posedge clk);
     periphery_written(store[1], mark, written);
     if (written.size() > 0) begin
-      int last[int unsigned];
       int unsigned candidates[$];
-      periphery_last_access(written[0], last);
-      foreach (last[addr]) if (addr % 256 != 0) candidates.push_back(addr);
+      periphery_written_words(written[0], mark, candidates);
       if (candidates.size() > 0) begin
         @(negedge clk);
         void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
@@ -1651,10 +1663,8 @@ task automatic periphery_errors_test();
     repeat (arg("hold_wait", 400_000)) @(posedge clk);
     periphery_written(store[0], mark, written);
     if (written.size() > 0) begin
-      int last[int unsigned];
       int unsigned candidates[$];
-      periphery_last_access(written[0], last);
-      foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+      periphery_written_words(written[0], mark, candidates);
       if (candidates.size() > 0) begin
         @(negedge clk);
         void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
@@ -1686,10 +1696,8 @@ task automatic periphery_errors_test();
     repeat (10000) @(posedge clk);
     periphery_written(store[0], mark, written);
     if (written.size() > 0) begin
-      int last[int unsigned];
       int unsigned candidates[$];
-      periphery_last_access(written[0], last);
-      foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+      periphery_written_words(written[0], mark, candidates);
       if (candidates.size() > 0) begin
         @(negedge clk);
         void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
@@ -1884,10 +1892,8 @@ task automatic periphery_teardown_test();
       periphery_written(store, mark, written);
       if (written.size() == 0) stall("no frame store word written for the held frames");
       begin
-        int last[int unsigned];
         int unsigned candidates[$];
-        periphery_last_access(written[0], last);
-        foreach (last[addr]) if (last[addr] == 1 && addr % 256 != 0) candidates.push_back(addr);
+        periphery_written_words(written[0], mark, candidates);
         if (candidates.size() == 0) stall("no payload word of a held frame to upset");
         @(negedge clk);
         void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
@@ -1945,7 +1951,7 @@ task automatic periphery_teardown_test();
   start = cycle;
   while (host[0].state_seen[2] == 0 && cycle - start < arg("session_limit", 40_000_000)) @(posedge clk);
   if (host[0].state_seen[2] == 0) fail("A did not hail again after the session end");
-  wait_session(arg("session_limit", 40_000_000), 2);
+  wait_session(arg("rehail_limit", 4_000_000), 2);
   queue_traffic(arg("frames_after", 3), 1);
   wait_idle(arg("phase_limit", 100_000_000));
   modem_finish(1'b0);
