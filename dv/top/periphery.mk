@@ -48,8 +48,7 @@ KNOWN_FAILING += top_large_irq_session top_large_parity_session top_large_counte
                  top_large_teardown_watchdog top_large_teardown_refetch top_small_teardown_host
 
 # A few in CI, the rest by name or with make periphery
-TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports \
-         top_large_counters top_large_errors top_large_teardown_host
+TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports
 
 .PHONY: periphery
 periphery:

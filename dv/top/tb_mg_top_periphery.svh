@@ -1379,6 +1379,9 @@ task automatic periphery_reset_each_test();
   modem_setup();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
+
+  // The caller must hail again when the responder's reset ends its session
+  setup[0].auto_rehail = 1'b1;
   bring_up();
   counters_exact = 1'b0;
   traffic = 1'b1;
@@ -1780,32 +1783,42 @@ function automatic int periphery_rate_rank(logic [31:0] rate);
 endfunction
 
 task automatic periphery_adapt_test();
-  real levels[$];
+  real high = real'(arg("high_tenths", 160)) / 10.0;
+  real low = real'(arg("low_tenths", 25)) / 10.0;
+  real middle = real'(arg("middle_tenths", 60)) / 10.0;
+  real levels[4][2];
   logic [31:0] adapt;
   int unsigned up_code, down_code;
   logic [31:0] rate[2];
+  int unsigned ups[2];
   modem_setup();
   for (int m = 0; m < 2; m++) setup[m].pin_code_rate = 1'b0;
   adapt = setup[0].adapt;
   up_code = adapt[7:0];
   down_code = adapt[15:8];
-  levels = '{real'(arg("high_tenths", 160)) / 10.0, real'(arg("low_tenths", 25)) / 10.0,
-             real'(arg("middle_tenths", 60)) / 10.0, real'(arg("high_tenths", 160)) / 10.0};
+
+  // Levels of the channel from A and from B. The fade is one way, because a
+  // report below the down threshold cannot come back over a link that fades
+  // at the same time.
+  levels = '{'{high, high}, '{low, high}, '{middle, high}, '{high, high}};
   bring_up();
   counters_exact = 1'b0;
   traffic = 1'b1;
   for (int m = 0; m < 2; m++) begin
     regs[m].rd(STATUS, rate[m]);
     rate[m] = status_code_rate(rate[m]);
+    ups[m] = host[m].session_ups;
   end
 
   foreach (levels[phase]) begin
-    real level = levels[phase];
-    int unsigned code = int'(4.0 * (level + 8.0));
+    int unsigned code[2];
     longint unsigned start = cycle;
-    logic [31:0] entry[2] = rate;
-    periphery_progress($sformatf("phase %0d: Es/N0 %0.1f dB both ways (code %0d, up at %0d, down below %0d)", phase, level, code, up_code, down_code));
-    for (int m = 0; m < 2; m++) channel[m].set_noise(level, channel[m].power);
+    for (int m = 0; m < 2; m++) begin
+      code[m] = int'(4.0 * (levels[phase][m] + 8.0));
+      channel[m].set_noise(levels[phase][m], channel[m].power);
+    end
+    periphery_progress($sformatf("phase %0d: Es/N0 %0.1f dB from A (code %0d), %0.1f dB from B (code %0d), up at %0d, down below %0d",
+                                 phase, levels[phase][0], code[0], levels[phase][1], code[1], up_code, down_code));
     queue_traffic(arg("frames", 16), arg("exp_frames", 2));
     while (cycle - start < arg("phase_clocks", 3_000_000)) begin
       repeat (2000) @(posedge clk);
@@ -1820,25 +1833,39 @@ task automatic periphery_adapt_test();
           cover_rate_to = now;
           rate_cover.sample();
           note($sformatf("%s: transmit code rate %0d to %0d", modem_name[m], rate[m], now));
-          if (step != 1 && step != -1) fail($sformatf("%s: code rate jumped from %0d to %0d", modem_name[m], rate[m], now));
+
+          // Every commit starts at rate 1/2, so a jump there needs a new commit
+          if (step != 1 && step != -1) begin
+            longint unsigned asked = cycle;
+            while (host[m].session_ups == ups[m] && cycle - asked < 20_000) @(posedge clk);
+            if (now == RATE_1_2 && host[m].session_ups != ups[m]) begin
+              note($sformatf("%s: code rate back at 1/2 on a new commit", modem_name[m]));
+            end else begin
+              fail($sformatf("%s: code rate jumped from %0d to %0d", modem_name[m], rate[m], now));
+            end
+            ups[m] = host[m].session_ups;
+            rate[m] = now;
+            continue;
+          end
 
           // Reports of the previous level still arrive for a while
           if (cycle - start < arg("settle_clocks", 300_000)) begin
             rate[m] = now;
             continue;
           end
-          if (code >= up_code && step < 0) fail($sformatf("%s: code rate stepped down at Es/N0 %0.1f dB", modem_name[m], level));
-          if (code < down_code && step > 0) fail($sformatf("%s: code rate stepped up at Es/N0 %0.1f dB", modem_name[m], level));
-          if (code < up_code && code >= down_code) fail($sformatf("%s: code rate changed inside the hysteresis band", modem_name[m]));
+          if (code[m] >= up_code && step < 0) fail($sformatf("%s: code rate stepped down at Es/N0 %0.1f dB", modem_name[m], levels[phase][m]));
+          if (code[m] < down_code && step > 0) fail($sformatf("%s: code rate stepped up at Es/N0 %0.1f dB", modem_name[m], levels[phase][m]));
+          if (code[m] < up_code && code[m] >= down_code) fail($sformatf("%s: code rate changed inside the hysteresis band", modem_name[m]));
           rate[m] = now;
         end
       end
       if (host[0].idle() && host[1].idle()) queue_traffic(arg("frames", 16), 0);
     end
+
     // Clear of a threshold by 1 dB, the rate ends at its end of the ladder
     for (int m = 0; m < 2; m++) begin
-      if (code >= up_code + 4 && rate[m] != RATE_UNCODED) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
-      if (code + 4 < down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], level));
+      if (code[m] >= up_code + 4 && rate[m] != RATE_UNCODED) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], levels[phase][m]));
+      if (code[m] + 4 < down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], levels[phase][m]));
     end
   end
   wait_idle(arg("phase_limit", 100_000_000));
