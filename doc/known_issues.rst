@@ -24,10 +24,12 @@ Failing tests
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
      - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
-   * - ``top_large_irq_session``, ``top_large_parity_session``, ``top_large_counters``, ``top_small_counters``, ``top_large_shadow_apply``, ``top_large_errors``, ``top_large_voted_session``, ``top_large_adapt``, ``top_large_reset_each``
-     - No session comes up (see ``top_large_session``), so the interrupt bits of a session, parity upsets with a pending write, the counter rows against the scoreboard, the apply of a shadow write at a transmit frame boundary, double errors in received, held and queued EXP frames, voted-register upsets under traffic, code-rate adaptation and the reset of each modem in a session are not reached.
-   * - ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_small_teardown_host``
-     - No session comes up, so no teardown by the host, the retransmission limit, the session watchdog or a read error while fetching again can be provoked.
+   * - ``top_large_reset_each``
+     - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is rejected and ends its session with cause 5, then hails again as the link chapter says, but no new session forms within 1.5 M clocks (seed 1). The caller stays in the hailing state.
+   * - ``top_large_teardown_retx``
+     - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` must outlast two sender timeouts (at least 1.42 ms each at 25 Msym/s), so the test sets it to 4 ms. With that setting no session forms within 4 M clocks of reset (seed 1): the caller hails and proposes but never commits.
+   * - ``top_small_counters``, ``top_small_teardown_host``
+     - No session comes up in the small build within 4 M clocks (seed 1), as in ``top_small_session``.
 
 Timing
 ------
@@ -65,7 +67,7 @@ Verification not yet built
 * The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so only the frame store (``top_large_scrub``) and the decoder's codeword buffers (``top_large_scrub_codewords``) are upset.
 * The snapshot is checked against the channel only for the frequency, which in lock must be within 0.1 Rs of the channel's carrier offset (the largest hand-off error that the acquisition chapter leaves to the tracking loops). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols, so ``top_large_snapshot`` reports them and checks only that the window holds while captured and follows the modem once released.
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
-* The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
+* The periphery tests in a session take 3 to 6 minutes each, so only the tests without a session run in ``make test``. ``make periphery`` runs every one of them.
 * The ``mg_arq`` proofs use 8-bit sequence numbers with the window held at 4, not 3-bit sequence numbers, because the unit has no parameter for the sequence width or the window maximum. The unbounded proofs cover sequence wrap at 8 bits, but the bounded buffer checks (12 clocks) do not reach it.
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.

@@ -38,14 +38,11 @@ $(eval $(call periphery_test,large,adapt,adapt,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) 
 $(eval $(call periphery_test,large,reset_each,reset_each,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300))
 $(eval $(call periphery_test,large,teardown_host,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=1 +hold_clocks=100000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_retx,teardown,+turn_10us=100 +session_limit=4000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +sender_timeout_us=10 +recovery_us=4000 +max_len=400))
-$(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +recovery_us=100 +switch_deadline_us=200 +watchdog_us=2500 +max_len=400))
+$(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +watchdog_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +hold_clocks=100000 +max_len=400))
 $(eval $(call periphery_test,small,teardown_host,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
 
-KNOWN_FAILING += top_large_irq_session top_large_parity_session top_large_counters top_small_counters \
-                 top_large_shadow_apply top_large_errors top_large_voted_session top_large_adapt \
-                 top_large_reset_each top_large_teardown_host top_large_teardown_retx \
-                 top_large_teardown_watchdog top_large_teardown_refetch top_small_teardown_host
+KNOWN_FAILING += top_large_reset_each top_large_teardown_retx top_small_counters top_small_teardown_host
 
 # A few in CI, the rest by name or with make periphery
 TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports

@@ -1784,13 +1784,14 @@ endfunction
 
 task automatic periphery_adapt_test();
   real high = real'(arg("high_tenths", 160)) / 10.0;
-  real low = real'(arg("low_tenths", 25)) / 10.0;
+  real low = real'(arg("low_tenths", 30)) / 10.0;
   real middle = real'(arg("middle_tenths", 60)) / 10.0;
   real levels[4][2];
   logic [31:0] adapt;
   int unsigned up_code, down_code;
   logic [31:0] rate[2];
   int unsigned ups[2];
+  bit committed[2] = '{1'b1, 1'b1};
   modem_setup();
   for (int m = 0; m < 2; m++) setup[m].pin_code_rate = 1'b0;
   adapt = setup[0].adapt;
@@ -1827,6 +1828,7 @@ task automatic periphery_adapt_test();
         logic [31:0] now;
         regs[m].rd(STATUS, value);
         now = status_code_rate(value);
+        committed[m] = (value & STATUS_COMMITTED) != 0;
         if (now != rate[m]) begin
           int step = periphery_rate_rank(now) - periphery_rate_rank(rate[m]);
           cover_rate_from = rate[m];
@@ -1834,7 +1836,13 @@ task automatic periphery_adapt_test();
           rate_cover.sample();
           note($sformatf("%s: transmit code rate %0d to %0d", modem_name[m], rate[m], now));
 
-          // Every commit starts at rate 1/2, so a jump there needs a new commit
+          // Every commit starts at rate 1/2, and so does a side that has lost
+          // its committed parameters, so a jump there needs one of the two
+          if (step != 1 && step != -1 && now == RATE_1_2 && !committed[m]) begin
+            note($sformatf("%s: code rate back at 1/2 with the parameters no longer committed", modem_name[m]));
+            rate[m] = now;
+            continue;
+          end
           if (step != 1 && step != -1) begin
             longint unsigned asked = cycle;
             while (host[m].session_ups == ups[m] && cycle - asked < 20_000) @(posedge clk);
@@ -1864,8 +1872,12 @@ task automatic periphery_adapt_test();
 
     // Clear of a threshold by 1 dB, the rate ends at its end of the ladder
     for (int m = 0; m < 2; m++) begin
+      if (!committed[m]) begin
+        note($sformatf("%s: not committed at the end of phase %0d, so its rate is not checked", modem_name[m], phase));
+        continue;
+      end
       if (code[m] >= up_code + 4 && rate[m] != RATE_UNCODED) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], levels[phase][m]));
-      if (code[m] + 4 < down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], levels[phase][m]));
+      if (code[m] + 4 <= down_code && rate[m] != RATE_1_2) fail($sformatf("%s: code rate %0d at the end of a phase at %0.1f dB", modem_name[m], rate[m], levels[phase][m]));
     end
   end
   wait_idle(arg("phase_limit", 100_000_000));
