@@ -287,13 +287,15 @@ Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection, or the blind timeout, then moves search
 straight to track with FR at E (which is G after a restart or a loss of
-lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor ``marker_lock_i`` is high
-``leadin_symbols`` after this carried hand-off, the FLL starts in the pull
-state when the burst is detected at the end of a power block, and otherwise
-the search starts again at E. The carrier offset between two fixed modems
-changes little from burst to burst, so G is far closer than the FLL's
-estimate, whose bias on the idle blocks alone is about 0.011 Rs. A
-``leadin_symbols`` of 0 turns the carried hand-off off.
+lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor
+``marker_lock_i`` is high 2,048 symbols (two windows of the default lock
+detector) after this carried hand-off, the FLL starts in the pull state when
+the burst is detected at the end of a power block, and otherwise the search
+starts again at E. The carrier offset between two fixed modems changes
+little from burst to burst, so G is usually closer than a new FLL estimate.
+G lags the carrier loop, though, because ``mg_trk`` moves its frequency to
+the NCO by one quantum per 16 symbols at most. A ``leadin_symbols`` of 0
+turns the carried hand-off off.
 
 Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
 through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``
@@ -359,6 +361,13 @@ difference in the FLL at bit 20. The FLL also gives its leading-one search
 and its normalizing shift a clock each, and registers the operands of its
 multiplier. These steps add some clocks to the detector and the FLL, which
 act once per block of 32 samples or outputs.
+
+FR is never written from a sum formed in the same clock. The bounds of an
+FLL step (E plus and minus the limit) and the room between them and FR are
+formed in halves a clock ahead, so a step compares its increment with that
+room. A search step reaches FR two clocks after the dwell ends, and the
+locate state waits one clock after each move of its candidate before it
+reads the sums formed from it.
 
 Acquisition at low Es/N0
 ------------------------

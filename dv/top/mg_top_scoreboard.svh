@@ -128,6 +128,17 @@ class mg_top_stream;
     return sent.size() - oldest_open;
   endfunction
 
+  // A frame that a sender reset lost is sent again as a copy, and the receiver
+  // delivers either one, so a delivery of the payload counts for the copy too
+  function bit delivered_before(int index);
+    for (int i = 0; i < index; i++) begin
+      if (sent[i].lost_by_reset && sent[i].delivered > 0 && sent[i].same_payload(sent[index].payload)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void final_check(bit allow_open);
     int unsigned exp_missing = 0;
     foreach (sent[i]) begin
@@ -135,7 +146,7 @@ class mg_top_stream;
       if (frame.status == -1 && !allow_open) begin
         fail($sformatf("%s: %s never completed", name, frame.describe()));
       end
-      if (!exp && frame.status == TXS_ACKED && frame.delivered == 0) begin
+      if (!exp && frame.status == TXS_ACKED && frame.delivered == 0 && !delivered_before(i)) begin
         fail($sformatf("%s: %s acknowledged but never delivered", name, frame.describe()));
       end
       if (exp && frame.status == TXS_SENT && frame.delivered == 0) exp_missing++;
@@ -153,10 +164,20 @@ class mg_top_stream;
   endfunction
 endclass
 
+// Extra checks that follow every event the scoreboard sees
+virtual class mg_top_observer;
+  pure virtual function void submitted(mg_top_frame frame);
+  pure virtual function void completed(mg_top_frame frame, int status);
+  pure virtual function void delivered(int unsigned receiver, bit exp, const ref byte unsigned data[],
+                                       input int session, int seq);
+  pure virtual function void epoch();
+endclass
+
 class mg_top_scoreboard;
   // Stream [source][exp]
   mg_top_stream streams[2][2];
   longint unsigned last_progress = 0;
+  mg_top_observer observers[$];
 
   function new();
     string names[2] = '{"A to B", "B to A"};
@@ -168,10 +189,12 @@ class mg_top_scoreboard;
 
   function void submit(mg_top_frame frame);
     streams[frame.source][frame.exp].submit(frame);
+    foreach (observers[i]) observers[i].submitted(frame);
   endfunction
 
   function void complete(mg_top_frame frame, int status);
     streams[frame.source][frame.exp].complete(frame, status);
+    foreach (observers[i]) observers[i].completed(frame, status);
     last_progress = cycle;
   endfunction
 
@@ -179,6 +202,7 @@ class mg_top_scoreboard;
   function void deliver(int unsigned receiver, bit exp, input byte unsigned data[], int session,
                         int seq);
     streams[1-receiver][exp].deliver(data, session, seq);
+    foreach (observers[i]) observers[i].delivered(receiver, exp, data, session, seq);
     last_progress = cycle;
   endfunction
 
@@ -188,6 +212,7 @@ class mg_top_scoreboard;
       streams[s][0].epoch++;
       streams[s][1].epoch++;
     end
+    foreach (observers[i]) observers[i].epoch();
   endfunction
 
   function void sender_reset(int unsigned source);
