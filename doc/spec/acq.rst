@@ -288,10 +288,12 @@ good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection, or the blind timeout, then moves search
 straight to track with FR at E (which is G after a restart or a loss of
 lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor
-``marker_lock_i`` is high 2,048 symbols (two windows of the default lock
-detector) after this carried hand-off, the FLL starts in the pull state when
-the burst is detected at the end of a power block, and otherwise the search
-starts again at E. The carrier offset between two fixed modems changes
+``marker_lock_i`` has been high for 2,048 symbols (two windows of the default
+lock detector) in the track state, after this or any other hand-off or since
+the last lock, the FLL starts in the pull state when the burst is detected at
+the end of a power block, and otherwise the search starts again at E. The
+bound keeps a hand-off to noise, or a loop that never locks, from holding the
+receiver in the track state for good. The carrier offset between two fixed modems changes
 little from burst to burst, so G is usually closer than a new FLL estimate.
 G lags the carrier loop, though, because ``mg_trk`` moves its frequency to
 the NCO by one quantum per 16 symbols at most. A ``leadin_symbols`` of 0

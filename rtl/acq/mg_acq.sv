@@ -89,7 +89,6 @@ module mg_acq
   logic signed [          16:0] smooth_q;
   logic                         blind_handoff_q;
   logic                         good_valid_q;
-  logic                         carried_q;
   logic                         carry;
   logic                         carry_timeout;
   logic                         early_q;
@@ -341,13 +340,14 @@ module mg_acq
   end
 
   // Hand off from the last good frequency, without the FLL, once tracking has
-  // locked since reset. The FLL runs only if neither tracking nor the framer
-  // locks within CARRY_SYMBOLS.
+  // locked since reset. Any hand-off that neither tracking nor the framer locks
+  // within CARRY_SYMBOLS ends, so a hand-off to noise cannot hold the track
+  // state for good.
   assign carry = !restart_q && power_block && state_q == ACQ_SEARCH && !below_hail_q
               && good_valid_q && cfg_i.leadin_symbols != '0
               && (detect || blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
-  assign carry_timeout = power_block && state_q == ACQ_TRACK && carried_q && !trk_lock_i
-                      && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= carry_limit;
+  assign carry_timeout = power_block && state_q == ACQ_TRACK && !trk_lock_i && !marker_lock_i
+                      && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= carry_limit;
 
   // Track without the FLL at a rate where the widest raw offset is within the
   // tolerance of the marker search, and wait again on a detection after a
@@ -401,7 +401,6 @@ module mg_acq
       smooth_q        <= '0;
       blind_handoff_q <= 1'b0;
       good_valid_q    <= 1'b0;
-      carried_q       <= 1'b0;
       start_q         <= 1'b0;
       locate_offset_q <= '0;
       best_offset_q   <= '0;
@@ -428,7 +427,6 @@ module mg_acq
         good_q          <= freq_q;
         good_valid_q    <= 1'b1;
         blind_handoff_q <= 1'b0;
-        carried_q       <= 1'b0;
       end
 
       if (restart_q || (state_q == ACQ_TRACK && trk_loss_i)) begin
@@ -442,7 +440,6 @@ module mg_acq
         lost_q          <= '0;
         blind_time_q    <= '0;
         blind_handoff_q <= 1'b0;
-        carried_q       <= 1'b0;
         tracking_q      <= 1'b0;
         early_wait_q    <= '0;
         if (!restart_q && rejoin) begin
@@ -457,16 +454,13 @@ module mg_acq
       end else if (early || early_retry) begin
         state_q         <= ACQ_TRACK;
         blind_handoff_q <= state_q == ACQ_SEARCH && !detect;
-        carried_q       <= 1'b0;
         early_wait_q    <= 5'(EARLY_BLOCKS);
       end else if (carry) begin
         state_q      <= ACQ_TRACK;
         start_q      <= 1'b1;
-        carried_q    <= 1'b1;
         blind_time_q <= '0;
       end else if (fll_start) begin
         if (step_apply_q) freq_q <= step_freq;
-        carried_q     <= 1'b0;
         tracking_q    <= 1'b0;
         state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
         lost_q        <= '0;
@@ -626,12 +620,13 @@ module mg_acq
               start_q <= early_wait_q == 5'd1;
             end
             if (carry_timeout) begin
-              // No lock from the carried frequency and no burst: search again
+              // No lock from the hand-off and no burst: search again
               state_q      <= ACQ_SEARCH;
               freq_q       <= entry_q;
-              carried_q    <= 1'b0;
               blind_time_q <= '0;
-            end else if (power_block && carried_q) begin
+            end else if (trk_lock_i || marker_lock_i || start_q) begin
+              blind_time_q <= '0;
+            end else if (power_block) begin
               blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
             end
             if (trk_freq_valid_i && !carry_timeout) begin
