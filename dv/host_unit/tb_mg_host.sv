@@ -551,7 +551,7 @@ module tb_mg_host;
     vif.session_start <= 1'b0;
     clocks(1);
     expect_reg(CFG_RX + LIVE, 32'h0000_0A33, "apply at session start");
-    if (vif.ldd_cfg.max_iter != 5'd10 || vif.dmp_cfg.marker_threshold != 4'd3) begin
+    if (vif.ldd_cfg.max_iter != 5'd10 || vif.dmp_cfg.marker_threshold != 6'd12) begin
       fail("receive configuration does not follow the live copy");
     end
 
