@@ -32,6 +32,7 @@ module mg_dmp_carrier
   localparam int unsigned SEG_W = 21;
   localparam int unsigned TURNED_W = SEG_W + 17;
   localparam int unsigned TSUM_W = 44;
+  localparam int unsigned TURN_LATENCY = (SEG_W > 18) ? 4 : 3;
   localparam int unsigned TSUM_LO_W = 22;
   localparam int unsigned ANGLE_IN_W = 28;
   localparam int unsigned ANGLE_LATENCY = ANGLE_W + 3;
@@ -391,7 +392,7 @@ module mg_dmp_carrier
   logic seg_turn_valid;
   logic signed [TURNED_W-1:0] seg_turned_re[2];
   logic signed [TURNED_W-1:0] seg_turned_im[2];
-  logic [4:0] turn_first_q;
+  logic [TURN_LATENCY+1:0] turn_first_q;
 
   assign lag_sum_re = $signed({lag_sum_re_hi, lag_sum_re_lo});
   assign lag_sum_im = $signed({lag_sum_im_hi, lag_sum_im_lo});
@@ -417,7 +418,7 @@ module mg_dmp_carrier
       turn_first_q   <= '0;
     end else begin
       offset_valid_q <= {offset_valid_q[0], state_q == SEGMENTS && !clear_i};
-      turn_first_q   <= {turn_first_q[3:0], state_q == SEGMENTS && step_q == '0};
+      turn_first_q   <= {turn_first_q[TURN_LATENCY:0], state_q == SEGMENTS && step_q == '0};
     end
   end
 
@@ -450,7 +451,7 @@ module mg_dmp_carrier
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(seg_turn_valid),
-      .first_i(turn_first_q[4]),
+      .first_i(turn_first_q[TURN_LATENCY+1]),
       .a_i    (seg_turned_re[0]),
       .b_i    (seg_turned_re[1]),
       .lo_o   (turned_re_lo),
@@ -466,7 +467,7 @@ module mg_dmp_carrier
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(seg_turn_valid),
-      .first_i(turn_first_q[4]),
+      .first_i(turn_first_q[TURN_LATENCY+1]),
       .a_i    (seg_turned_im[0]),
       .b_i    (seg_turned_im[1]),
       .lo_o   (turned_im_lo),

@@ -3,8 +3,10 @@
 module mg_dmp_turn
   import mg_dmp_tables_pkg::*;
 #(
-    parameter  int unsigned IN_W  = 16,
-    localparam int unsigned OUT_W = IN_W + 17
+    parameter  int unsigned IN_W        = 16,
+    localparam int unsigned OUT_W       = IN_W + 17,
+    localparam int unsigned MULT_STAGES = (IN_W > 18) ? 3 : 2,
+    localparam int unsigned LATENCY     = MULT_STAGES + 1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -26,7 +28,7 @@ module mg_dmp_turn
   logic signed [16:0] neg_sin_q;
   logic signed [IN_W-1:0] re_q;
   logic signed [IN_W-1:0] im_q;
-  logic [2:0] valid_q;
+  logic [LATENCY-1:0] valid_q;
 
   assign index = INDEX_W'((phase_i + (32'd1 << (31 - INDEX_W))) >> (32 - INDEX_W));
 
@@ -67,14 +69,15 @@ module mg_dmp_turn
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], valid_i};
+      valid_q <= {valid_q[LATENCY-2:0], valid_i};
     end
   end
 
   // Multiply by cos - j sin, leaving the two sums to the user
   mg_mult #(
       .A_W(IN_W),
-      .B_W(17)
+      .B_W(17),
+      .STAGES(MULT_STAGES)
   ) u_re_cos (
       .clk_i(clk_i),
       .a_i  (re_q),
@@ -84,7 +87,8 @@ module mg_dmp_turn
 
   mg_mult #(
       .A_W(IN_W),
-      .B_W(17)
+      .B_W(17),
+      .STAGES(MULT_STAGES)
   ) u_im_sin (
       .clk_i(clk_i),
       .a_i  (im_q),
@@ -94,7 +98,8 @@ module mg_dmp_turn
 
   mg_mult #(
       .A_W(IN_W),
-      .B_W(17)
+      .B_W(17),
+      .STAGES(MULT_STAGES)
   ) u_im_cos (
       .clk_i(clk_i),
       .a_i  (im_q),
@@ -104,7 +109,8 @@ module mg_dmp_turn
 
   mg_mult #(
       .A_W(IN_W),
-      .B_W(17)
+      .B_W(17),
+      .STAGES(MULT_STAGES)
   ) u_re_sin (
       .clk_i(clk_i),
       .a_i  (re_q),
@@ -112,6 +118,6 @@ module mg_dmp_turn
       .p_o  (im_terms_o[1])
   );
 
-  assign valid_o = valid_q[2];
+  assign valid_o = valid_q[LATENCY-1];
 
 endmodule
