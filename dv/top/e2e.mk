@@ -53,12 +53,14 @@ top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $
                              +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=300 +drops=1 \
                              +drop_spacing=100000 +fill=0
 
-# PLCWs lost until the window is full, then restored
+# PLCWs lost until the window is full, then restored. The recovery time is
+# raised above the cut, and the caller also keeps silent for that time before
+# its first hail, so the session takes longer to come up.
 TESTS += top_large_e2e_plcw_loss
 top_large_e2e_plcw_loss_TOP := tb_mg_top
 top_large_e2e_plcw_loss_FILES := $(E2E_LARGE)
-top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                                +window=64 +recovery_us=4000 +hold=50000
+top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
+                                $(E2E_PROGRESS) +div=1 +window=64 +recovery_us=4000 +hold=50000
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates
@@ -134,8 +136,8 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
-top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                                +window=8 +recovery_us=4000 +hold=100000
+top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
+                                $(E2E_PROGRESS) +div=1 +window=8 +recovery_us=4000 +hold=100000
 
 LONG_TESTS += top_large_e2e_seq_wrap top_small_e2e_seq_wrap
 top_large_e2e_seq_wrap_TOP := tb_mg_top
