@@ -24,14 +24,14 @@ Failing tests
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
      - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
-   * - ``top_small_e2e_duplex``, ``top_large_e2e_plcw_loss``
-     - No session comes up in the small build, as in ``top_small_session``, so the test stops at bring-up before its first frame. The large test has not yet been run with a session.
-   * - The long forms of ``make e2e-long`` (``top_large_e2e_rates``, ``top_small_e2e_rates``, the ``bpsk``, ``dbpsk``, ``dqpsk``, ``control_hits``, ``rx_wait``, ``half_duplex``, ``seq_wrap`` and ``max_frame`` tests of both builds, ``top_small_e2e_plcw_loss`` and ``top_large_e2e_one_loss``)
-     - No session comes up, so each stops at bring-up. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
-   * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
-     - No session comes up at the default hailing rate of 1 Msym/s either.
+   * - ``top_small_e2e_duplex``, and the small build's long forms of ``make e2e-long``
+     - No session comes up in the small build, as in ``top_small_session``, so each test stops at bring-up before its first frame.
    * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
-     - No session comes up, so the reference scenario has not yet printed its counter rows.
+     - No session comes up with 200 ppm of clock offset. Both sides switch to the session parameters (``STATUS`` state 6), the responder hears no readable block header for the recovery time and returns to state 5, and the caller proposes again, over and over. In QPSK the same bring-up commits with 500 kHz and 50 ppm but fails with 500 kHz or 100 kHz and 200 ppm, so the clock offset is the cause. The reference scenario has therefore not yet printed its counter rows.
+   * - ``top_large_e2e_plcw_loss`` and the large build's long forms of ``make e2e-long`` other than ``top_large_e2e_dqpsk``
+     - Not yet run with a session: the large session first came up after the last changes to the acquisition path, and these runs were not repeated since. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
+   * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
+     - Not yet run with a session at the default hailing rate of 1 Msym/s.
 
 Timing
 ------

@@ -198,8 +198,11 @@ top_large_scenario_rate45_TOP := tb_mg_top
 top_large_scenario_rate45_FILES := $(E2E_LARGE)
 top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
 
-# No session comes up between the two modems yet
-KNOWN_FAILING += top_small_e2e_duplex top_large_e2e_plcw_loss $(E2E_LONG) \
+# Long forms seen to pass
+E2E_LONG_PASSING := top_large_e2e_dqpsk
+
+# No session comes up in the small build, and none in the large build at 200 ppm
+KNOWN_FAILING += top_small_e2e_duplex top_large_e2e_plcw_loss $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
                  $(E2E_HAIL) $(SCENARIO_TESTS)
 
 .PHONY: e2e-long e2e-hail scenario
