@@ -155,6 +155,7 @@ package mg_top_check_pkg;
       end
       for (int s = 0; s < 2; s++) begin
         if (!retired) boards[s].check_complete(1'b0);
+        boards[s].seq_acked = acked[s];
         boards[s].summary();
         note($sformatf("link check: %0d acknowledgments seen, %0d of them while the frame waited in host memory",
                        acked[s], acked_early[s]));
