@@ -28,8 +28,8 @@ Failing tests
      - No session comes up in the small build, as in ``top_small_session``, so each test stops at bring-up before its first frame.
    * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
      - No session comes up with 200 ppm of clock offset. Both sides switch to the session parameters (``STATUS`` state 6), the responder hears no readable block header for the recovery time and returns to state 5, and the caller proposes again, over and over. In QPSK the same bring-up commits with 500 kHz and 50 ppm but fails with 500 kHz or 100 kHz and 200 ppm, so the clock offset is the cause. The reference scenario has therefore not yet printed its counter rows.
-   * - ``top_large_e2e_plcw_loss`` and the large build's long forms of ``make e2e-long`` other than ``top_large_e2e_dqpsk``
-     - Not yet run with a session: the large session first came up after the last changes to the acquisition path, and these runs were not repeated since. Their traffic checks have run only on the testbench's host-side model of the modem (``top_model_e2e_duplex``).
+   * - The large build's long forms of ``make e2e-long`` other than ``top_large_e2e_dqpsk``
+     - Not yet run with a session: the large session first came up after the last changes to the acquisition path, and these runs were not repeated since.
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
      - Not yet run with a session at the default hailing rate of 1 Msym/s.
 

@@ -202,7 +202,7 @@ top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
 E2E_LONG_PASSING := top_large_e2e_dqpsk
 
 # No session comes up in the small build, and none in the large build at 200 ppm
-KNOWN_FAILING += top_small_e2e_duplex top_large_e2e_plcw_loss $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
+KNOWN_FAILING += top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
                  $(E2E_HAIL) $(SCENARIO_TESTS)
 
 .PHONY: e2e-long e2e-hail scenario
