@@ -14,8 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``link_arq_long`` (seed 13, outside ``make test``)
-     - The phase "timeouts racing PLCWs" ends without a sender timeout on side A, so its check that a timeout was reached fails. The run checks every delivery and acknowledgment without error. The stimulus of that phase (5% frame loss one way, 50% PLCW loss the other) does not force a timeout on every seed.
    * - ``phy_rx_acquisition_short``
      - At Es/N0 3 dB with 1 MHz and 200 ppm at 1 Msym/s, the receive chain locks to the marker within 1,500 symbols in 1 of 8 bursts. The RTL of ``mg_acq``, ``mg_trk`` and ``mg_dmp`` does not yet follow the sections on acquisition at low Es/N0 of their chapters (segment marker search, data-aided loads of the carrier loop, tracking from detection at 25 Msym/s), which the floating-point model meets with margin (``make phy-model``).
    * - ``phy_rx_qpsk_25m``, ``phy_rx_implementation_loss_short``, ``phy_rx_implementation_loss``
@@ -23,7 +21,7 @@ Failing tests
    * - ``top_large_session``, ``top_large_hail_reply``, ``top_large_reset``, ``top_large_dma_error``, ``top_large_random_init``
      - No session comes up. The caller takes the hail reply and proposes, and the responder accepts and switches, but the caller never gets marker lock on the accept burst and never switches. The responder returns to the hailing parameters about 260 us after its switch. The caller also transmits during its silent time after connect.
    * - ``top_small_session``
-     - No session comes up. The responder hears the hail and replies, but the caller gets no timing or marker lock on the reply and hails again after its turn timeout.
+     - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
    * - ``top_small_e2e_duplex``, and the small build's long forms of ``make e2e-long``
      - No session comes up in the small build, as in ``top_small_session``, so each test stops at bring-up before its first frame.
    * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
@@ -32,20 +30,39 @@ Failing tests
      - Not yet run with a session: the large session first came up after the last changes to the acquisition path, and these runs were not repeated since.
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
      - Not yet run with a session at the default hailing rate of 1 Msym/s.
+   * - ``top_large_irq_session``, ``top_large_parity_session``, ``top_large_counters``, ``top_small_counters``, ``top_large_shadow_apply``, ``top_large_errors``, ``top_large_voted_session``, ``top_large_adapt``, ``top_large_reset_each``
+     - No session comes up (see ``top_large_session``), so the interrupt bits of a session, parity upsets with a pending write, the counter rows against the scoreboard, the apply of a shadow write at a transmit frame boundary, double errors in received, held and queued EXP frames, voted-register upsets under traffic, code-rate adaptation and the reset of each modem in a session are not reached.
+   * - ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_small_teardown_host``
+     - No session comes up, so no teardown by the host, the retransmission limit, the session watchdog or a read error while fetching again can be provoked.
 
 Timing
 ------
 
-``make synth`` misses the 2,083 ps clock on the full design by 132 ps in the
-large build and 41 ps in the small build (slow corner, layout estimate). The
-worst path in both runs the frame length of ``mg_cs``'s transmit half through
-the CRC byte selection into the CRC register; registering the frame's layout
-when the frame is taken should remove it. The named worst path moves between
-units by about 100 ps with small RTL changes, and ``mg_acq``'s frequency
-register (43 to 46 cells deep) has failed in some runs. Each unit alone meets
-the clock (``make synth-unit U=<unit>``). Only ``mg_cs``, ``mg_buf`` and ``mg_ldd``
-have been placed and routed (large build). The equivalence check of routed netlists and the
-simulation of a synthesized netlist have not been run.
+``make synth`` meets the 2,083 ps clock on the full design at the slow corner
+by the layout estimate, with 41 ps to spare in the large build and 186 ps in
+the small build (``doc/timing.rst``). The latest path moves between units by
+up to about 100 ps when the RTL changes elsewhere, so a later change can miss
+the clock again without touching the named path. Two paths that came close
+in the runs lie in the decoder and were left unchanged:
+
+* ``u_ldd.u_front.s5_desc_q`` to ``u_ldd.u_front.pass_mag_o`` missed by 18 ps
+  in one small-build run of ``make synth``, before it passed at 186 ps with
+  no change to the decoder.
+* ``u_ldd.u_ctrl.pos_q`` to the chip enables of the codeword buffer macros is
+  the worst endpoint of the netlist timing in earlier runs (down to -703 ps
+  in the large build), a wide net that waits for its buffers. Only layout
+  shows whether it closes.
+
+An input register in ``mg_crc32``, which delays the CRC by one clock while
+every user waits for ``busy_o`` to fall, made ``cs_loop`` seed 1 end with 79 of
+80 buffers free (``make test T=cs_loop``). The change was not kept, and the
+cause was not found. It points to a frame-store release in ``mg_cs`` or
+``mg_buf`` that depends on the exact clock in which a CRC completes.
+
+Only ``mg_cs``, ``mg_buf`` and ``mg_ldd`` have been placed and routed (large
+build). The full design has not been laid out, and the equivalence check of
+routed netlists has not been run. A synthesized netlist has been simulated
+only for ``mg_arq`` and ``mg_mac`` alone, in their single-upset tests.
 
 Targets
 -------
@@ -65,12 +82,17 @@ Link layer not yet built
 Verification not yet built
 --------------------------
 
+* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once`` and the receiver properties without the receiver assumptions) reach 12 clocks from reset, and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). Clock 13 does not fit the 600 s limit of a task. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``, but that test has no receive traffic.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters (``EXP Tx`` equals the EXP descriptors completed as sent, and the peer's ``EXP Rx-ok`` stays below it) and through delivery at most once.
 * The channel cannot aim at control blocks. ``top_*_e2e_control_hits`` hits random blocks with phase jumps and short dropouts until a receiver counts a failed control block, and fails if none does.
 * The check that a SEQ frame is acknowledged only once it is in the peer's host memory is made when the sending host collects the completion, from the peer's receive ring in host memory.
 * The link model check is shown to catch duplicated, corrupted, swapped and unsent frames on the host-side model (``top_model_e2e_fault_*``). The checks of the window (frames in flight from ``ARQ_STATE``) and of EXP priority have not yet been seen to fail, because that model reports no go-back-n state and never holds an EXP frame back.
-* The ``mg_arq`` proofs use 8-bit sequence numbers with the window held at 4, not 3-bit sequence numbers, because the unit has no parameter for the sequence width or the window maximum. The unbounded proofs cover sequence wrap at 8 bits, but the bounded buffer checks (12 clocks) do not reach it.
+* The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so only the frame store (``top_large_scrub``) and the decoder's codeword buffers (``top_large_scrub_codewords``) are upset.
+* The snapshot is checked against the channel only for the frequency, which in lock must be within 0.1 Rs of the channel's carrier offset (the largest hand-off error that the acquisition chapter leaves to the tracking loops). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols, so ``top_large_snapshot`` reports them and checks only that the window holds while captured and follows the modem once released.
+* The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``. These names and the test hook ``upset_mask`` of each copy are not in the specification, and the upset test takes them from the unit testbench of the voted register.
+* The link counters are compared with the scoreboard only in a session (``top_large_counters``), which does not yet come up. Without a session only ``SEC``, ``DED`` and ``PARITY`` are checked against the upsets made (``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_parity``), and the eleven frame rows are checked to stay at zero while the modems hail (``top_large_snapshot``).
 * Coverage, the formal proofs and the long runs are not part of CI yet, because the two-modem tests do not pass. ``make coverage`` reaches 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each); twelve unit tests do not yet build or pass under the coverage simulator, the RTL holds no cover points yet, and that simulator does not count a ``return`` inside a branch of a function, so the figures understate functions that return early.
+* ``link_arq`` and ``link_arq_upset`` build under the coverage simulator, and every phase up to the reset in mid-traffic passes there with its checks, but after that reset the run stalls (B holds V(S) 64 with V(A) 0 until the stall bound) (``make coverage T=link_arq``). The same runs pass in the simulator of ``make test``. The cause has not been found. The testbench kills its framing and delivery workers at the reset and starts new ones, which is where the two simulators may differ.
 * One drawn mutant (M25, a loop bound in the decoder's edge issue) is waived in ``dv/mutants/waivers.tsv``: the edge number it changes never reaches the table, which neither simulation nor the equivalence check can show.
-* The triplication check counts three flip-flops per voted bit in the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``make elab``), but the single-upset test has not been repeated on a netlist.
+* The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) are not part of ``make test``, because each synthesizes its unit first. Run them by name, for example ``make test T=link_arq_netlist``. ``link_arq_netlist`` runs the short sequence of ``link_arq`` (the first three phases and the reset in mid-traffic) to keep the gate-level run to a few minutes, and it upsets 400 of the 14,268 voted flip-flops, drawn once by the generator's seed.
 * The idle block sends the scrambler sequence from its seed in every block. Its first 512 bits hold 37% ones, so a lead-in carries a spectral line 13 dB below the signal, and the frequency loop settles about 0.011 Rs off on it.

@@ -603,13 +603,15 @@ module tb_mg_arq_side #(
   // previous clock first, then the hand-over, frame_done and the PLCW of this
   // clock. A request first offered in this clock was chosen in the previous
   // one, from the pointers after every event before it.
-  bit                   offer_open;
-  link_frame            last_choice;
-  bit                   last_timer_runs;
-  bit                   plcw_due;
-  logic      [CW_W-1:0] plcw_word;
-  link_frame            model_sending;
-  bit                   flag_back_due;
+  bit                    offer_open;
+  link_frame             last_choice;
+  bit                    last_timer_runs;
+  bit                    plcw_due;
+  logic       [CW_W-1:0] plcw_word;
+  link_frame             model_sending;
+  bit                    flag_back_due;
+  bit                    exp_drop_due;
+  mg_buf_id_t            exp_drop_buf;
 
   function automatic bit offer_agrees(link_frame want);
     return want != null && frame_req.ftype == want.ftype && frame_req.len == want.len
@@ -624,6 +626,7 @@ module tb_mg_arq_side #(
       plcw_due = 1'b0;
       model_sending = null;
       flag_back_due = 1'b0;
+      exp_drop_due = 1'b0;
     end else begin
       // Timer expiry of the previous clock
       if (evt.timeout) begin
@@ -643,19 +646,14 @@ module tb_mg_arq_side #(
       if (retx_limit) limits++;
 
       // A request first offered now names the choice of the previous clock
-      if (frame_req_valid && !offer_open) begin
-        automatic bit dropped_exp_offer = 1'b0;
-        foreach (sender.exp_dropped[index])
-        if (offer_agrees(sender.exp_dropped[index])) dropped_exp_offer = 1'b1;
-        if (!offer_agrees(last_choice) && !dropped_exp_offer) begin
-          fail($sformatf(
-               "sender offers %s seq %0d len %0d, the model chooses %s",
-               frame_req.ftype == FRAME_EXP ? "EXP" : "SEQ",
-               frame_req.seq,
-               frame_req.len,
-               last_choice == null ? "nothing" : last_choice.describe()
-               ));
-        end
+      if (frame_req_valid && !offer_open && !offer_agrees(last_choice)) begin
+        fail($sformatf(
+             "sender offers %s seq %0d len %0d, the model chooses %s",
+             frame_req.ftype == FRAME_EXP ? "EXP" : "SEQ",
+             frame_req.seq,
+             frame_req.len,
+             last_choice == null ? "nothing" : last_choice.describe()
+             ));
       end
       offer_open = frame_req_valid && !frame_req_ready;
 
@@ -699,7 +697,12 @@ module tb_mg_arq_side #(
 
       // Frames taken from the host in this clock count from the next
       if (txq_valid && txq_ready) sender.queue(contents[txq.buf_id]);
-      if (ded_valid && ded.owner == OWN_EXP_QUEUE) sender.drop_exp(contents[ded.buf_id]);
+
+      // The unit registers a double-error report, so a queued EXP frame is
+      // passed over from the second clock after it
+      if (exp_drop_due) sender.drop_exp(contents[exp_drop_buf]);
+      exp_drop_due = ded_valid && ded.owner == OWN_EXP_QUEUE;
+      exp_drop_buf = ded.buf_id;
     end
   end
 
@@ -875,6 +878,27 @@ module tb_mg_arq_side #(
   // Checks on every clock
   // ---------------------------------------------------------------------------
 
+  // Every control output is known from the first clock out of reset, also
+  // in a netlist started from X
+  always @(posedge clk_i) begin
+    if (rst_ni && $isunknown(
+            {
+              txq_ready,
+              tx_done_valid,
+              rxq_valid,
+              frame_req_valid,
+              plcw_valid,
+              rx_frame_ready,
+              xfer_req_valid,
+              peer_esn0_valid,
+              retx_limit,
+              evt
+            }
+        )) begin
+      fail("a control output is unknown out of reset");
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (evt.go_back) go_backs++;
@@ -887,8 +911,9 @@ module tb_mg_arq_side #(
       // The word on plcw_o was captured one or two clocks before it shows
       if (plcw_valid && !plcw_offered) begin
         automatic mg_plcw_t word = plcw;
-        if (!(word.nr inside {history_nr[0], history_nr[1], history_nr[2]})
-            || !(word.vr inside {history_vr[0], history_vr[1], history_vr[2]})) begin
+        if (!(word.nr == history_nr[0] || word.nr == history_nr[1] || word.nr == history_nr[2])
+            || !(word.vr == history_vr[0] || word.vr == history_vr[1] || word.vr == history_vr[2]))
+        begin
           fail($sformatf(
                "PLCW N(R) %0d V(R) %0d, the model held N(R) %0d/%0d/%0d V(R) %0d/%0d/%0d",
                word.nr,
@@ -935,6 +960,7 @@ module tb_mg_arq_side #(
     rx_frame = '0;
     rx_cw_valid = 1'b0;
     rx_cw = '0;
+    ded = '0;
     rx_delivered_valid = 1'b0;
     rx_delivered = '0;
     session_reset = 1'b0;
@@ -947,6 +973,33 @@ module tb_mg_arq_side #(
   // ---------------------------------------------------------------------------
   // Single upsets in the voted registers
   // ---------------------------------------------------------------------------
+
+`ifdef MG_ARQ_NETLIST
+
+  // The unit is a synthesized netlist. The generated task forces the data
+  // input of one flip-flop of a voted copy for one clock edge.
+  `include "tb_arq_netlist_upsets.svh"
+
+  int unsigned upsets;
+
+  task automatic upset_one();
+    int unsigned index = $urandom_range(NETLIST_UPSETS - 1);
+    bit          taken;
+    @(negedge clk_i);
+    #0.8ns;
+    if (!rst_ni) return;
+    netlist_upset(index, taken);
+    if (!rst_ni) return;
+    if (!taken)
+      fail($sformatf("flip-flop of %s did not take its upset", netlist_upset_name(index)));
+    upsets++;
+  endtask
+
+  function automatic void upset_summary();
+    $display("tb_mg_arq: %s: %0d upsets in the netlist", NAME, upsets);
+  endfunction
+
+`else
 
   `define TB_ARQ_UPSET(path) \
   case (copy) \
@@ -1175,5 +1228,6 @@ module tb_mg_arq_side #(
   `undef TB_ARQ_UPSET
   `undef TB_ARQ_VOTE
 
+`endif
 
 endmodule

@@ -44,6 +44,8 @@ module mg_acq
   localparam int unsigned SYMBOL_UNITS = IS_SMALL ? 8 : 24;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned DWELL_BLOCKS = 12;
+  // Two windows of the tracking unit's default lock detector
+  localparam int unsigned CARRY_SYMBOLS = 2048;
   localparam int unsigned LOST_BLOCKS = 8;
   localparam int unsigned GEAR_BLOCKS = 6;
   localparam logic [2:0] GEAR_MAX = 3'd4;
@@ -116,6 +118,7 @@ module mg_acq
   logic        [    TIME_W-1:0] settle_next;
   logic        [    TIME_W-1:0] settle_limit;
   logic        [    TIME_W-1:0] blind_limit;
+  logic        [    TIME_W-1:0] carry_limit;
   logic                         step_wait_q;
   logic                         step_apply_q;
   logic signed [     NCO_W-1:0] step_freq_q;
@@ -129,6 +132,7 @@ module mg_acq
   logic        [    TIME_W-1:0] blind_limit_q;
   logic        [     NCO_W-1:0] next_magnitude_q;
   logic                         next_in_span_q;
+  logic        [       NCO_W:0] span_room_q;
 
   // Take a new rate or roll-off as a restart, except in the first clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,6 +228,7 @@ module mg_acq
   assign settle_next = settle_time_q + (TIME_W'(32 * SAMPLE_UNITS) << decim_q);
   assign settle_limit = settle_limit_q;
   assign blind_limit = blind_limit_q;
+  assign carry_limit = TIME_W'(CARRY_SYMBOLS * SYMBOL_UNITS);
   assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
                 && settle_next >= settle_limit;
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
@@ -300,6 +305,7 @@ module mg_acq
       locate_in_span_q <= 1'b0;
       next_magnitude_q <= '0;
       next_in_span_q   <= 1'b0;
+      span_room_q      <= '0;
       settle_limit_q   <= '0;
       blind_limit_q    <= '0;
     end else begin
@@ -310,20 +316,21 @@ module mg_acq
       locate_down_q <= locate_offset_q - $signed(step_size_q);
       locate_in_span_q <= locate_in_span;
       next_magnitude_q <= magnitude_q + step_size_q;
-      next_in_span_q <= magnitude_q + step_size_q <= SPAN;
+      span_room_q <= {1'b0, SPAN} - {1'b0, step_size_q};
+      next_in_span_q <= !span_room_q[NCO_W] && magnitude_q <= span_room_q[NCO_W-1:0];
       settle_limit_q <= TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
       blind_limit_q <= TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
     end
   end
 
   // Hand off from the last good frequency, without the FLL, once tracking has
-  // locked since reset. The FLL runs only if tracking does not lock within the
-  // lead-in time.
+  // locked since reset. The FLL runs only if neither tracking nor the framer
+  // locks within CARRY_SYMBOLS.
   assign carry = !restart_q && power_block && state_q == ACQ_SEARCH && !below_hail_q
               && good_valid_q && cfg_i.leadin_symbols != '0
               && (detect || blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
   assign carry_timeout = power_block && state_q == ACQ_TRACK && carried_q && !trk_lock_i
-                      && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit;
+                      && !marker_lock_i && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= carry_limit;
 
   // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
   always_comb begin
@@ -566,8 +573,9 @@ module mg_acq
               blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
             end
             if (trk_freq_valid_i && !carry_timeout) begin
-              if (tracked > (NCO_W + 1)'(32'sh7fff_ffff)) freq_q <= 32'sh7fff_ffff;
-              else if (tracked < -(NCO_W + 1)'(33'sh8000_0000)) freq_q <= 32'sh8000_0000;
+              // Saturate where the two top bits of the sum differ
+              if (tracked[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
+              else if (tracked[NCO_W:NCO_W-1] == 2'b10) freq_q <= 32'sh8000_0000;
               else freq_q <= NCO_W'(tracked);
             end
           end
@@ -593,7 +601,7 @@ module mg_acq
   `MG_ASSERT(
       next_magnitude_current,
       power_block && state_q == ACQ_SEARCH && below_hail_q && dwell_q == 5'(DWELL_BLOCKS - 1) |-> $stable
-      (magnitude_q) && $stable(step_size_q), clk_i, rst_ni)
+      (magnitude_q) && $stable(step_size_q) && $past($stable(step_size_q)), clk_i, rst_ni)
   `MG_ASSERT_NEVER(step_apply_outside_search, step_apply_q && state_q != ACQ_SEARCH, clk_i, rst_ni)
   `MG_ASSERT(locate_sums_current, state_q == ACQ_LOCATE && !locate_hold_q |-> $stable
                                   (locate_offset_q) && $stable(best_offset_q) && $stable(entry_q)
