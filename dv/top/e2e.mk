@@ -95,15 +95,16 @@ top_small_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E
 endef
 $(foreach modulation,$(E2E_MODULATIONS),$(eval $(call e2e_modulation,$(modulation))))
 
-# Corrupted control blocks and go-back-n
+# Corrupted control blocks and go-back-n, at 15 dB so that the hits rather
+# than the noise corrupt the blocks
 LONG_TESTS += top_large_e2e_control_hits top_small_e2e_control_hits
 top_large_e2e_control_hits_TOP := tb_mg_top
 top_large_e2e_control_hits_FILES := $(E2E_LARGE)
-top_large_e2e_control_hits_ARGS := +test=e2e_control_hits $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+top_large_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
                                    +div=1 +frames=20 +exp_frames=4 +hit_spacing=40000
 top_small_e2e_control_hits_TOP := tb_mg_top
 top_small_e2e_control_hits_FILES := $(E2E_SMALL)
-top_small_e2e_control_hits_ARGS := +test=e2e_control_hits $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                                    +div=1 +frames=8 +exp_frames=2 +max_len=600 +hit_spacing=200000 \
                                    +hit_min=20 +hit_max=80
 

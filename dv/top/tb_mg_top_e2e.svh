@@ -225,7 +225,8 @@ task automatic e2e_control_hits_test();
         hits++;
         host[0].read_counters(tally[0]);
         host[1].read_counters(tally[1]);
-        if (tally[0][counter_index(CNT_CTRL_BAD)] + tally[1][counter_index(CNT_CTRL_BAD)] >= arg("ctrl_target", 3)) break;
+        if (hits >= arg("hits_min", 8) &&
+            tally[0][counter_index(CNT_CTRL_BAD)] + tally[1][counter_index(CNT_CTRL_BAD)] >= arg("ctrl_target", 3)) break;
       end
       note($sformatf("%0d hits on the channels", hits));
     end
