@@ -108,17 +108,19 @@ top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP
                                    +div=1 +frames=8 +exp_frames=2 +max_len=600 +hit_spacing=200000 \
                                    +hit_min=20 +hit_max=80
 
-# Too few receive descriptors, so received frames wait for the host
+# Too few receive descriptors, so received frames wait for the host: one
+# descriptor at a time, and short frames that arrive faster than the host polls
 LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
 top_large_e2e_rx_wait_TOP := tb_mg_top
 top_large_e2e_rx_wait_FILES := $(E2E_LARGE)
 top_large_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                              +frames=12 +exp_frames=3 +rx_supply=1
+                              +frames=24 +exp_frames=4 +max_len=100 +rx_supply=1 +poll_min=50000 \
+                              +poll_max=100000
 top_small_e2e_rx_wait_TOP := tb_mg_top
 top_small_e2e_rx_wait_FILES := $(E2E_SMALL)
 top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                              +frames=6 +exp_frames=2 +max_len=600 +rx_supply=1 +poll_min=100000 \
-                              +poll_max=300000
+                              +frames=10 +exp_frames=2 +max_len=100 +rx_supply=1 +poll_min=300000 \
+                              +poll_max=600000
 
 # Half-duplex session with turns, and ramps long enough to tell from the
 # filter's own rise
