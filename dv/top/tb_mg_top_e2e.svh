@@ -54,6 +54,9 @@ task automatic e2e_bring_up();
   link_check = new(host[0], host[1]);
   board.observers.push_back(link_check);
   link_check.attach(board);
+
+  // Start the stall watchdog's window with the traffic, not at reset
+  board.last_progress = cycle;
   in_flight_max = '{0, 0};
   arq_monitor();
 endtask
