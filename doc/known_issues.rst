@@ -28,7 +28,7 @@ Failing tests
      - No session comes up with 200 ppm of clock offset. Both sides switch to the session parameters (``STATUS`` state 6), the responder hears no readable block header for the recovery time and returns to state 5, and the caller proposes again, over and over. In QPSK the same bring-up commits with 500 kHz and 50 ppm but fails with 500 kHz or 100 kHz and 200 ppm, so the clock offset is the cause. The reference scenario has therefore not yet printed its counter rows.
    * - ``top_large_e2e_rx_wait``, ``top_large_e2e_one_loss``, ``top_large_e2e_control_hits``
      - Changed after their last run and not run since. The receive-wait test delivered every frame once but no frame ever waited for a descriptor, because frames of up to 2 KB arrived more slowly than the host polled, so it now sends short frames faster. The one-loss test stopped at once when its delayed session came up after 4.2 M clocks, because the stall window had run from reset, and it now starts with the traffic. The control-hits test passed at 12 dB, where the noise alone corrupted the control blocks, and now runs at 15 dB with at least eight hits.
-   * - ``top_large_e2e_rates``, ``top_large_e2e_bpsk``, ``top_large_e2e_dbpsk``, ``top_large_e2e_half_duplex``
+   * - ``top_large_e2e_rates``, ``top_large_e2e_dbpsk``
      - Not yet run to the end with a session.
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
      - Not yet run with a session at the default hailing rate of 1 Msym/s.
@@ -88,6 +88,7 @@ Verification not yet built
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters (``EXP Tx`` equals the EXP descriptors completed as sent, and the peer's ``EXP Rx-ok`` stays below it) and through delivery at most once.
 * The channel cannot aim at control blocks. ``top_*_e2e_control_hits`` hits random blocks with phase jumps and short dropouts until a receiver counts a failed control block, and fails if none does.
 * The check that a SEQ frame is acknowledged only once it is in the peer's host memory is made when the sending host collects the completion, from the peer's receive ring in host memory.
+* The link model check follows one commit of one session. Any later ``session_up``, including the commit that follows a renegotiation within the same session, stops it, and the stream checks of the scoreboard carry on alone. In ``top_large_e2e_half_duplex`` the session fell back to the hailing parameters and committed again three times, because each side's recovery time (300 us) is shorter than the peer's burst of 16 blocks, so the link check covered only the first part of that run.
 * The link model check is shown to catch duplicated, corrupted, swapped and unsent frames on the host-side model (``top_model_e2e_fault_*``). The checks of the window (frames in flight from ``ARQ_STATE``) and of EXP priority have not yet been seen to fail, because that model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so only the frame store (``top_large_scrub``) and the decoder's codeword buffers (``top_large_scrub_codewords``) are upset.
 * The snapshot is checked against the channel only for the frequency, which in lock must be within 0.1 Rs of the channel's carrier offset (the largest hand-off error that the acquisition chapter leaves to the tracking loops). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols, so ``top_large_snapshot`` reports them and checks only that the window holds while captured and follows the modem once released.
