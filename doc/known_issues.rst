@@ -88,7 +88,7 @@ Verification not yet built
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters (``EXP Tx`` equals the EXP descriptors completed as sent, and the peer's ``EXP Rx-ok`` stays below it) and through delivery at most once.
 * The channel cannot aim at control blocks. ``top_*_e2e_control_hits`` hits random blocks with phase jumps and short dropouts until a receiver counts a failed control block, and fails if none does.
 * The check that a SEQ frame is acknowledged only once it is in the peer's host memory is made when the sending host collects the completion, from the peer's receive ring in host memory.
-* The link model check follows one commit of one session. Any later ``session_up``, including the commit that follows a renegotiation within the same session, stops it, and the stream checks of the scoreboard carry on alone. In ``top_large_e2e_half_duplex`` the session fell back to the hailing parameters and committed again three times, because each side's recovery time (300 us) is shorter than the peer's burst of 16 blocks, so the link check covered only the first part of that run.
+* The link model check follows one commit of one session. Any later ``session_up``, including the commit that follows a renegotiation within the same session, stops it, and the stream checks of the scoreboard carry on alone. In ``top_large_e2e_half_duplex`` the session fell back to the hailing parameters and committed again three times, so the link check covered only the first part of that run. The cause was not analysed. Its bursts last about 600 us, longer than the recovery time of 300 us, but most bursts passed without a fall-back.
 * The link model check is shown to catch duplicated, corrupted, swapped and unsent frames on the host-side model (``top_model_e2e_fault_*``). The checks of the window (frames in flight from ``ARQ_STATE``) and of EXP priority have not yet been seen to fail, because that model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are not upset in the top-level tests. They are flip-flops, not macros, and the transmit chapter names no path to them, so only the frame store (``top_large_scrub``) and the decoder's codeword buffers (``top_large_scrub_codewords``) are upset.
 * The snapshot is checked against the channel only for the frequency, which in lock must be within 0.1 Rs of the channel's carrier offset (the largest hand-off error that the acquisition chapter leaves to the tracking loops). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols, so ``top_large_snapshot`` reports them and checks only that the window holds while captured and follows the modem once released.
