@@ -109,7 +109,8 @@ top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP
                                    +hit_min=20 +hit_max=80
 
 # Too few receive descriptors, so received frames wait for the host: one
-# descriptor at a time, and short frames that arrive faster than the host polls
+# descriptor at a time, short frames that arrive faster than the host polls,
+# and no interrupt to wake the host
 LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
 top_large_e2e_rx_wait_TOP := tb_mg_top
 top_large_e2e_rx_wait_FILES := $(E2E_LARGE)

@@ -247,10 +247,12 @@ task automatic e2e_control_hits_test();
 endtask
 
 // Receive descriptors given one at a time by a slow host, so received
-// frames wait in the modem
+// frames wait in the modem. The interrupt line stays disabled, because the
+// host polls at once when it rises and would never be slow.
 task automatic e2e_rx_wait_test();
   modem_setup();
   for (int m = 0; m < 2; m++) begin
+    setup[m].irq_enable = '0;
     setup[m].rx_supply = arg("rx_supply", 1);
     setup[m].poll_min = arg("poll_min", 20_000);
     setup[m].poll_max = arg("poll_max", 60_000);
