@@ -2,6 +2,7 @@
 
 mg_top_check_pkg::mg_top_link_check link_check;
 int unsigned in_flight_max[2];
+int unsigned ends_at_commit = 0;
 logic [31:0] arq_seen[2];
 bit arq_watching = 1'b0;
 
@@ -57,6 +58,7 @@ task automatic e2e_bring_up();
 
   // Start the stall watchdog's window with the traffic, not at reset
   board.last_progress = cycle;
+  ends_at_commit = host[0].session_ends + host[1].session_ends;
   in_flight_max = '{0, 0};
   arq_monitor();
 endtask
@@ -365,7 +367,7 @@ task automatic e2e_plcw_loss_test();
   note("return path from B restored");
   wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
-  if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended while the PLCWs were lost");
+  if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended while the PLCWs were lost");
   e2e_finish(1'b0);
 endtask
 
@@ -410,7 +412,7 @@ task automatic e2e_one_loss_test();
                  timeouts[1] - timeouts[0]));
   if (go_backs[1] - go_backs[0] != 1) fail($sformatf("%0d go-backs after one loss", go_backs[1] - go_backs[0]));
   if (timeouts[1] != timeouts[0]) fail("a sender timeout after one loss");
-  if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended after one loss");
+  if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended after one loss");
   e2e_finish(1'b1);
 endtask
 
