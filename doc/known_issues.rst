@@ -26,8 +26,8 @@ Failing tests
      - No session comes up in the small build, as in ``top_small_session``, so each test stops at bring-up before its first frame.
    * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
      - No session comes up with 200 ppm of clock offset. Both sides switch to the session parameters (``STATUS`` state 6), the responder hears no readable block header for the recovery time and returns to state 5, and the caller proposes again, over and over. In QPSK the same bring-up commits with 500 kHz and 50 ppm but fails with 500 kHz or 100 kHz and 200 ppm, so the clock offset is the cause. The reference scenario has therefore not yet printed its counter rows.
-   * - ``top_large_e2e_rx_wait``, ``top_large_e2e_one_loss``, ``top_large_e2e_control_hits``
-     - Changed after their last run and not run since. The receive-wait test delivered every frame once but no frame ever waited for a descriptor, because frames of up to 2 KB arrived more slowly than the host polled, so it now sends short frames faster. The one-loss test stopped at once when its delayed session came up after 4.2 M clocks, because the stall window had run from reset, and it now starts with the traffic. The control-hits test passed at 12 dB, where the noise alone corrupted the control blocks, and now runs at 15 dB with at least eight hits.
+   * - ``top_large_e2e_control_hits``
+     - Changed after its last run and not run since. It passed at 12 dB, where the noise alone corrupted the control blocks, and now runs at 15 dB with at least eight hits.
    * - ``top_large_e2e_rates``
      - Not yet run to the end with a session. It runs every code rate at 12 dB and then the window phase over the delayed channel, on two seeds, which takes well over half an hour.
    * - ``top_large_e2e_hail``, ``top_small_e2e_hail`` (``make e2e-hail``)
