@@ -1,14 +1,16 @@
 # End-to-end traffic tests
 
 # Full-duplex traffic at the session rate of each build. The window phase of
-# the long forms sends one-block frames over a one-way delay longer than half the window's
-# airtime, so the window fills. The delay holds off the first block heard
-# after a switch, so the switch deadline, recovery time and sender timeout
-# are raised above the round trip, and the watchdog above three of each.
-# The first of two equal plusargs counts, so these go ahead of the shared ones.
+# the long forms sends one-block frames over a one-way delay longer than half
+# the window's airtime, so the window fills. The delay holds off the first
+# block heard after a switch, so the switch deadline, recovery time, sender
+# timeout and turn timeout are raised above the round trip, and the watchdog
+# above three of each. The first of two equal plusargs counts, so settings
+# that differ from the shared ones go ahead of them.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
-E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000
+E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
+                    +turn_10us=500
 E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
 E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
@@ -59,8 +61,8 @@ top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $
 TESTS += top_large_e2e_plcw_loss
 top_large_e2e_plcw_loss_TOP := tb_mg_top
 top_large_e2e_plcw_loss_FILES := $(E2E_LARGE)
-top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
-                                $(E2E_PROGRESS) +div=1 +window=64 +recovery_us=4000 +hold=50000
+top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +recovery_us=4000 $(TOP_CHANNEL) \
+                                $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 +window=64 +hold=50000
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates
@@ -140,8 +142,8 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
-top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
-                                $(E2E_PROGRESS) +div=1 +window=8 +recovery_us=4000 +hold=100000
+top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=8000000 +recovery_us=4000 $(TOP_CHANNEL) \
+                                $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +window=8 +hold=100000
 
 LONG_TESTS += top_large_e2e_seq_wrap top_small_e2e_seq_wrap
 top_large_e2e_seq_wrap_TOP := tb_mg_top
