@@ -207,7 +207,7 @@ top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
 # Long forms seen to pass
 E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max_frame \
                     top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
-                    top_large_e2e_rx_wait
+                    top_large_e2e_rx_wait top_large_e2e_one_loss
 
 # No session comes up in the small build, and none in the large build at 200 ppm
 KNOWN_FAILING += top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
