@@ -193,7 +193,7 @@ top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
 # 25 Msym/s, window 5, 2,000-byte frames. The session is hailed at the
 # session rate to save time; the link counts start at reset.
 SCENARIO_TESTS := top_large_scenario_uncoded top_large_scenario_rate45
-SCENARIO_ARGS := +test=scenario +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
+SCENARIO_ARGS := +test=scenario +session_limit=6000000 +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
                  $(E2E_PROGRESS) +div=1 +mod=3 +window=5 +retx_limit=64 +image_bytes=77800 \
                  +frame_bytes=2000 +stall_limit=40000000 +phase_limit=200000000 +cycle_limit=400000000
 LONG_TESTS += $(SCENARIO_TESTS)
