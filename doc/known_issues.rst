@@ -26,8 +26,8 @@ Failing tests
      - No session comes up within 4 M clocks. The responder hears the hail and replies, and the caller reaches marker lock on the reply about 1,240 symbols after the reply burst starts. The test sends a lead-in of 600 symbols (one BPSK block), so the block with the hail reply has passed by then, and the caller hails again after its turn timeout. In a hand run with the default acquisition time (``+leadin=1500``) the caller heard the reply, but the same plusarg also sets the blind-pull time of ``mg_acq``, so the responder, whose search started while the first hail was already on, pulled in only after that hail and answered the second one, and the session did not commit within 4 M clocks.
    * - ``top_small_e2e_duplex``, and the small build's long forms of ``make e2e-long``
      - No session comes up in the small build, as in ``top_small_session``, so each test stops at bring-up before its first frame.
-   * - ``top_large_scenario_uncoded``, ``top_large_scenario_rate45`` (``make scenario``)
-     - No session comes up with 200 ppm of clock offset. Both sides switch to the session parameters (``STATUS`` state 6), the responder hears no readable block header for the recovery time and returns to state 5, and the caller proposes again, over and over. In QPSK the same bring-up commits with 500 kHz and 50 ppm but fails with 500 kHz or 100 kHz and 200 ppm, so the clock offset is the cause. The reference scenario has therefore not yet printed its counter rows.
+   * - ``top_large_scenario_uncoded`` (``make scenario``)
+     - Not yet run to the end. Its rate 4/5 twin passes in about 9 minutes, and at 12 dB uncoded frames of 2,000 bytes fail about two times in three, so the uncoded run is expected to take several times longer. With the earlier shared bring-up settings (a lead-in of 1,500 symbols and a recovery time of 300 us) no session came up at 200 ppm: both sides switched, the responder heard no readable block header for the recovery time and returned to state 5, and the same bring-up committed with 50 ppm. With the present settings (5,000 symbols, 600 us) it commits.
    * - ``top_large_e2e_control_hits``
      - Changed after its last run and not run since. It passed at 12 dB, where the noise alone corrupted the control blocks, and now runs at 15 dB with at least eight hits.
    * - ``top_large_e2e_rates``

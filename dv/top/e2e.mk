@@ -209,9 +209,9 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
                     top_large_e2e_rx_wait top_large_e2e_one_loss
 
-# No session comes up in the small build, and none in the large build at 200 ppm
+# No session in the small build yet, and long forms not yet run to the end
 KNOWN_FAILING += top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
-                 $(E2E_HAIL) $(SCENARIO_TESTS)
+                 $(E2E_HAIL) top_large_scenario_uncoded
 
 .PHONY: e2e-long e2e-hail scenario
 e2e-long:
