@@ -80,6 +80,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Implementation loss, QPSK rate 1/2, 1 MHz, 200 ppm | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.35 dB, RTL 0 of 2,000 blocks lost at 3.85 dB | `make phy-long` (`phy_rx_implementation_loss`) |
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm | marker lock within 1,500 symbols in 95% of 200 bursts | 11 of 200 (5.5%), not met | `make phy-long` (`phy_rx_acquisition`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 513 us, 0.32 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
+| Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +41 ps, small +186 ps, met | `make synth` |
