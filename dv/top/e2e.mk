@@ -1,14 +1,16 @@
 # End-to-end traffic tests
 
 # Full-duplex traffic at the session rate of each build. The window phase of
-# the long forms sends one-block frames over a one-way delay longer than half the window's
-# airtime, so the window fills. The delay holds off the first block heard
-# after a switch, so the switch deadline, recovery time and sender timeout
-# are raised above the round trip, and the watchdog above three of each.
-# The first of two equal plusargs counts, so these go ahead of the shared ones.
+# the long forms sends one-block frames over a one-way delay longer than half
+# the window's airtime, so the window fills. The delay holds off the first
+# block heard after a switch, so the switch deadline, recovery time, sender
+# timeout and turn timeout are raised above the round trip, and the watchdog
+# above three of each. The first of two equal plusargs counts, so settings
+# that differ from the shared ones go ahead of them.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
-E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000
+E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
+                    +turn_10us=500
 E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
 E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
@@ -53,12 +55,14 @@ top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $
                              +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=300 +drops=1 \
                              +drop_spacing=100000 +fill=0
 
-# PLCWs lost until the window is full, then restored
+# PLCWs lost until the window is full, then restored. The recovery time is
+# raised above the cut, and the caller also keeps silent for that time before
+# its first hail, so the session takes longer to come up.
 TESTS += top_large_e2e_plcw_loss
 top_large_e2e_plcw_loss_TOP := tb_mg_top
 top_large_e2e_plcw_loss_FILES := $(E2E_LARGE)
-top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                                +window=64 +recovery_us=4000 +hold=50000
+top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +recovery_us=4000 $(TOP_CHANNEL) \
+                                $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 +window=64 +hold=50000
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates
@@ -93,29 +97,33 @@ top_small_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E
 endef
 $(foreach modulation,$(E2E_MODULATIONS),$(eval $(call e2e_modulation,$(modulation))))
 
-# Corrupted control blocks and go-back-n
+# Corrupted control blocks and go-back-n, at 15 dB so that the hits rather
+# than the noise corrupt the blocks
 LONG_TESTS += top_large_e2e_control_hits top_small_e2e_control_hits
 top_large_e2e_control_hits_TOP := tb_mg_top
 top_large_e2e_control_hits_FILES := $(E2E_LARGE)
-top_large_e2e_control_hits_ARGS := +test=e2e_control_hits $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+top_large_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
                                    +div=1 +frames=20 +exp_frames=4 +hit_spacing=40000
 top_small_e2e_control_hits_TOP := tb_mg_top
 top_small_e2e_control_hits_FILES := $(E2E_SMALL)
-top_small_e2e_control_hits_ARGS := +test=e2e_control_hits $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                                    +div=1 +frames=8 +exp_frames=2 +max_len=600 +hit_spacing=200000 \
                                    +hit_min=20 +hit_max=80
 
-# Too few receive descriptors, so received frames wait for the host
+# Too few receive descriptors, so received frames wait for the host: one
+# descriptor at a time, short frames that arrive faster than the host polls,
+# and no interrupt to wake the host
 LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
 top_large_e2e_rx_wait_TOP := tb_mg_top
 top_large_e2e_rx_wait_FILES := $(E2E_LARGE)
 top_large_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                              +frames=12 +exp_frames=3 +rx_supply=1
+                              +frames=24 +exp_frames=4 +max_len=100 +rx_supply=1 +poll_min=50000 \
+                              +poll_max=100000
 top_small_e2e_rx_wait_TOP := tb_mg_top
 top_small_e2e_rx_wait_FILES := $(E2E_SMALL)
 top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                              +frames=6 +exp_frames=2 +max_len=600 +rx_supply=1 +poll_min=100000 \
-                              +poll_max=300000
+                              +frames=10 +exp_frames=2 +max_len=100 +rx_supply=1 +poll_min=300000 \
+                              +poll_max=600000
 
 # Half-duplex session with turns, and ramps long enough to tell from the
 # filter's own rise
@@ -134,8 +142,8 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
-top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                                +window=8 +recovery_us=4000 +hold=100000
+top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=8000000 +recovery_us=4000 $(TOP_CHANNEL) \
+                                $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +window=8 +hold=100000
 
 LONG_TESTS += top_large_e2e_seq_wrap top_small_e2e_seq_wrap
 top_large_e2e_seq_wrap_TOP := tb_mg_top
@@ -185,7 +193,7 @@ top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
 # 25 Msym/s, window 5, 2,000-byte frames. The session is hailed at the
 # session rate to save time; the link counts start at reset.
 SCENARIO_TESTS := top_large_scenario_uncoded top_large_scenario_rate45
-SCENARIO_ARGS := +test=scenario +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
+SCENARIO_ARGS := +test=scenario +session_limit=6000000 +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
                  $(E2E_PROGRESS) +div=1 +mod=3 +window=5 +retx_limit=64 +image_bytes=77800 \
                  +frame_bytes=2000 +stall_limit=40000000 +phase_limit=200000000 +cycle_limit=400000000
 LONG_TESTS += $(SCENARIO_TESTS)
@@ -196,9 +204,14 @@ top_large_scenario_rate45_TOP := tb_mg_top
 top_large_scenario_rate45_FILES := $(E2E_LARGE)
 top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
 
-# No session comes up between the two modems yet
-KNOWN_FAILING += top_small_e2e_duplex top_large_e2e_plcw_loss $(E2E_LONG) \
-                 $(E2E_HAIL) $(SCENARIO_TESTS)
+# Long forms seen to pass
+E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max_frame \
+                    top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
+                    top_large_e2e_rx_wait top_large_e2e_one_loss
+
+# No session in the small build yet, and long forms not yet run to the end
+KNOWN_FAILING += top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
+                 $(E2E_HAIL) top_large_scenario_uncoded
 
 .PHONY: e2e-long e2e-hail scenario
 e2e-long:

@@ -2,6 +2,7 @@
 
 mg_top_check_pkg::mg_top_link_check link_check;
 int unsigned in_flight_max[2];
+int unsigned ends_at_commit = 0;
 logic [31:0] arq_seen[2];
 bit arq_watching = 1'b0;
 
@@ -54,6 +55,10 @@ task automatic e2e_bring_up();
   link_check = new(host[0], host[1]);
   board.observers.push_back(link_check);
   link_check.attach(board);
+
+  // Start the stall watchdog's window with the traffic, not at reset
+  board.last_progress = cycle;
+  ends_at_commit = host[0].session_ends + host[1].session_ends;
   in_flight_max = '{0, 0};
   arq_monitor();
 endtask
@@ -225,7 +230,8 @@ task automatic e2e_control_hits_test();
         hits++;
         host[0].read_counters(tally[0]);
         host[1].read_counters(tally[1]);
-        if (tally[0][counter_index(CNT_CTRL_BAD)] + tally[1][counter_index(CNT_CTRL_BAD)] >= arg("ctrl_target", 3)) break;
+        if (hits >= arg("hits_min", 8) &&
+            tally[0][counter_index(CNT_CTRL_BAD)] + tally[1][counter_index(CNT_CTRL_BAD)] >= arg("ctrl_target", 3)) break;
       end
       note($sformatf("%0d hits on the channels", hits));
     end
@@ -243,10 +249,12 @@ task automatic e2e_control_hits_test();
 endtask
 
 // Receive descriptors given one at a time by a slow host, so received
-// frames wait in the modem
+// frames wait in the modem. The interrupt line stays disabled, because the
+// host polls at once when it rises and would never be slow.
 task automatic e2e_rx_wait_test();
   modem_setup();
   for (int m = 0; m < 2; m++) begin
+    setup[m].irq_enable = '0;
     setup[m].rx_supply = arg("rx_supply", 1);
     setup[m].poll_min = arg("poll_min", 20_000);
     setup[m].poll_max = arg("poll_max", 60_000);
@@ -359,7 +367,7 @@ task automatic e2e_plcw_loss_test();
   note("return path from B restored");
   wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
-  if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended while the PLCWs were lost");
+  if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended while the PLCWs were lost");
   e2e_finish(1'b0);
 endtask
 
@@ -404,7 +412,7 @@ task automatic e2e_one_loss_test();
                  timeouts[1] - timeouts[0]));
   if (go_backs[1] - go_backs[0] != 1) fail($sformatf("%0d go-backs after one loss", go_backs[1] - go_backs[0]));
   if (timeouts[1] != timeouts[0]) fail("a sender timeout after one loss");
-  if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended after one loss");
+  if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended after one loss");
   e2e_finish(1'b1);
 endtask
 
