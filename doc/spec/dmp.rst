@@ -407,7 +407,7 @@ last header symbol arrives.
 The marker search keeps the window of every bin, turned as the symbols
 arrive, and sums the products in groups of 16 symbols (two segments) per bin
 and clock. The group with the newest symbol goes third, once its turned
-values are in, and the decision is registered 14 clocks after the symbol.
+values are in, and the decision is registered 15 clocks after the symbol.
 The window power is a running sum, so ``rx_phy_i.modulation`` must change
 only together with ``restart_i``. The segment sums take 21 bits per part,
 because saturated inputs can reach 2^19. ``marker_threshold`` is six bits wide

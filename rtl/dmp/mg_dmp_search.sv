@@ -44,7 +44,7 @@ module mg_dmp_search
   localparam int unsigned POWER_LO_W = 20;
   localparam int unsigned ENERGY_W = 34;
   localparam int unsigned HALF_W = SQUARE_W / 2;
-  localparam int unsigned STEPS = 13;
+  localparam int unsigned STEPS = 14;
 
   logic pair;
   logic [6:0] depth;
@@ -253,9 +253,11 @@ module mg_dmp_search
   logic signed [SEG_W-1:0] seg_im_q[BINS][SEGMENTS];
   logic [SEG_W-1:0] abs_re_q[BINS][SEGMENTS];
   logic [SEG_W-1:0] abs_im_q[BINS][SEGMENTS];
+  logic [SEG_W-1:0] larger_q[BINS][SEGMENTS];
+  logic [SEG_W-1:0] smaller_q[BINS][SEGMENTS];
   logic [MAG_W-1:0] mag_q[BINS][SEGMENTS];
-  logic [3:0] valid_q;
-  logic [3:0] first_q;
+  logic [4:0] valid_q;
+  logic [4:0] first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,8 +267,8 @@ module mg_dmp_search
       valid_q <= '0;
       first_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], issue};
-      first_q <= {first_q[2:0], issue && issue_first};
+      valid_q <= {valid_q[3:0], issue};
+      first_q <= {first_q[3:0], issue && issue_first};
     end
   end
 
@@ -298,13 +300,14 @@ module mg_dmp_search
               ? -SEG_W'(quad_im_q[b][s][0]) - SEG_W'(quad_im_q[b][s][1]) : sum_im;
         end
 
-        // Approximate the magnitude
+        // Order the parts, then approximate the magnitude
         if (valid_q[2]) begin
-          logic [SEG_W-1:0] larger;
-          logic [SEG_W-1:0] smaller;
-          larger  = (abs_re_q[b][s] >= abs_im_q[b][s]) ? abs_re_q[b][s] : abs_im_q[b][s];
-          smaller = (abs_re_q[b][s] >= abs_im_q[b][s]) ? abs_im_q[b][s] : abs_re_q[b][s];
-          mag_q[b][s] <= MAG_W'(larger) + MAG_W'(smaller >> 2) + MAG_W'(smaller >> 3);
+          larger_q[b][s] <= (abs_re_q[b][s] >= abs_im_q[b][s]) ? abs_re_q[b][s] : abs_im_q[b][s];
+          smaller_q[b][s] <= (abs_re_q[b][s] >= abs_im_q[b][s]) ? abs_im_q[b][s] : abs_re_q[b][s];
+        end
+        if (valid_q[3]) begin
+          mag_q[b][s] <= MAG_W'(larger_q[b][s]) + MAG_W'(smaller_q[b][s] >> 2)
+              + MAG_W'(smaller_q[b][s] >> 3);
         end
       end
     end
@@ -322,9 +325,9 @@ module mg_dmp_search
       coherent_im_q <= (first_q[2] ? '0 : coherent_im_q) + COHERENT_W'(seg_im_q[0][0])
           + COHERENT_W'(seg_im_q[0][1]);
     end
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       for (int b = 0; b < BINS; b++) begin
-        metric_q[b] <= (first_q[3] ? '0 : metric_q[b]) + METRIC_W'(mag_q[b][0])
+        metric_q[b] <= (first_q[4] ? '0 : metric_q[b]) + METRIC_W'(mag_q[b][0])
             + METRIC_W'(mag_q[b][1]);
       end
     end
@@ -470,7 +473,7 @@ module mg_dmp_search
   logic [BINS-1:0] low_reach_q;
 
   always_ff @(posedge clk_i) begin
-    if (step_q[11]) begin
+    if (step_q[12]) begin
       for (int b = 0; b < BINS; b++) begin
         high_above_q[b] <= square[b][SQUARE_W-1:HALF_W] > bound[SQUARE_W-1:HALF_W];
         high_equal_q[b] <= square[b][SQUARE_W-1:HALF_W] == bound[SQUARE_W-1:HALF_W];
@@ -487,8 +490,8 @@ module mg_dmp_search
       done_o  <= 1'b0;
       found_o <= 1'b0;
     end else begin
-      done_o  <= step_q[12];
-      found_o <= step_q[12] && filled_q && |(high_above_q | (high_equal_q & low_reach_q));
+      done_o  <= step_q[13];
+      found_o <= step_q[13] && filled_q && |(high_above_q | (high_equal_q & low_reach_q));
     end
   end
 
