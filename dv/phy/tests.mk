@@ -103,9 +103,6 @@ phy_rx_leadin_cut_pull_FILES := dv/phy/rxchain_large.f
 phy_rx_leadin_cut_pull_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --out $(BUILD)/phy_rx_leadin_cut_pull/stream
 phy_rx_leadin_cut_pull_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull/stream +events
 
-# Tracking that never locks after the FLL's hand-off is not restarted, see the known issues
-KNOWN_FAILING += phy_rx_leadin_cut_pull_long phy_rx_leadin_cut_tracking_long
-
 # Channel class against the Python channel model
 TESTS += phy_channel
 phy_channel_TOP := tb_mg_channel

@@ -40,7 +40,7 @@ $(eval $(call periphery_test,large,teardown_host,teardown,+turn_10us=100 $(TOP_C
 $(eval $(call periphery_test,large,teardown_retx,teardown,+turn_10us=100 +session_limit=4000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +sender_timeout_us=10 +recovery_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +watchdog_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +hold_clocks=100000 +max_len=400))
-$(eval $(call periphery_test,small,teardown_host,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
+$(eval $(call periphery_test,small,teardown_host,teardown,+rehail_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
 
 KNOWN_FAILING += top_large_reset_each top_large_teardown_retx top_small_counters top_small_teardown_host
 

@@ -246,6 +246,9 @@ module tb_mg_top;
       if (cycle - start > limit) stall($sformatf("no session within %0d clocks", limit));
     end
     note($sformatf("session up on both sides after %0d clocks", cycle - start));
+
+    // Count stalls from here, because the bring-up has its own limit
+    board.last_progress = cycle;
   endtask
 
   task automatic wait_idle(longint unsigned limit);
