@@ -16,7 +16,9 @@ and the cut of the reset port remains the only timing exception.
 Results
 -------
 
-The figures below are from one run of ``make synth`` on the full design.
+The figures below are from the last run of ``make synth`` on the full design,
+with the receive chain's revised acquisition (segment marker search and
+data-aided carrier loads) in place.
 
 .. list-table::
    :header-rows: 1
@@ -28,16 +30,16 @@ The figures below are from one run of ``make synth`` on the full design.
      - Registers
      - Macros
    * - large
-     - 41 ps
-     - -211 ps
-     - 605,795
-     - 136,955
+     - 99 ps
+     - -252 ps
+     - 744,070
+     - 161,431
      - 45
    * - small
-     - 186 ps
-     - -284 ps
-     - 519,191
-     - 122,711
+     - 21 ps
+     - -183 ps
+     - 656,069
+     - 147,183
      - 10
 
 Synthesis spends the time it has to spare on area, so most paths end close to
@@ -48,8 +50,14 @@ estimate of every run and not only the named path.
 Worst paths
 -----------
 
-Each table gives the latest path of the whole design first, with the slack of
-the run, and then the ten latest paths of the top by the layout estimate as
+The tables below come from an earlier run, before the revised acquisition
+added about 140,000 cells to ``mg_dmp`` and ``mg_trk``, at 41 ps (large) and
+186 ps (small). In the last run the latest path by the estimate was a stage of
+the angle unit in ``u_trk.u_refine`` (large build) and ``u_trk.u_carrier``'s
+``waiting_q`` into its frequency register (small build). The two ``mg_dmp``
+paths at the end of the table of fixes had missed by 206 ps and 3 ps in the
+runs between. Each table gives the
+latest path of the whole design first, with the slack of the run, and then the ten latest paths of the top by the layout estimate as
 ``report.txt`` lists them (four between registers, four to outputs and two
 from inputs), all from the same run of ``make synth``. The cell count leaves
 out the register or macro that launches a path, and the run gives none for
@@ -237,3 +245,9 @@ Paths fixed in the RTL
      - upconverter token into the shared multiplier, transmit NCO phase
      - operands loaded a clock ahead, phase advanced in two halves with the
        table index read a clock later
+   * - ``mg_dmp``
+     - sine operand into the high partial product of the turned segment sums
+       (carrier estimate), segment sums through the magnitude into the metric
+     - three-stage multiplier for the 21-bit segment sums, parts ordered a
+       clock ahead of the magnitude (the marker decision now comes 15 clocks
+       after the symbol)

@@ -20,18 +20,21 @@ and small (32 MS/s, up to 4 Msym/s, 16 lanes, an 8-frame window), both on one
 
 ## Features
 
-Every unit below is in RTL and passes its own tests in both builds. In the
-large build the two modems of the top-level testbench bring up a full-duplex
-session and carry SEQ and EXP frames both ways. The small build does not yet
-form a session (see "Status").
+Every unit below is in RTL and passes its own tests in both builds. In both
+builds the two modems of the top-level testbench hail, negotiate, bring up a
+full-duplex session and carry SEQ and EXP frames both ways under the
+scoreboard (see "Status" for what is not yet covered).
 
 - BPSK, QPSK, DBPSK and DQPSK at 25/R Msym/s (large) or 4/R Msym/s (small).
 - Receive chain: 32-bit NCO, DC removal, CIC with run-time ratio, droop-compensating
   decimator, AGC, root-raised-cosine matched filter (roll-off 0.25, 0.35, 0.5),
-  band-edge frequency acquisition with a stepped search below the hailing rate,
-  Farrow and Gardner timing recovery, a 5-tap T/2 equalizer (CMA then LMS), a
-  decision-directed carrier loop with lock and slip detectors, marker search over
-  every rotation, Reed-Muller header decoding, Es/N0 estimation and 6-bit LLRs.
+  band-edge frequency acquisition as a coarse estimate with a stepped search
+  below the hailing rate, Farrow and Gardner timing recovery, a 5-tap T/2
+  equalizer (CMA then LMS), a marker search by coherent segment correlation in
+  three frequency bins on the symbols before differential decoding, data-aided
+  frequency and phase estimates over the marker and over the known idle block
+  that load the decision-directed carrier loop, lock and slip detectors,
+  Reed-Muller header decoding, Es/N0 estimation and 6-bit LLRs.
 - 5G NR LDPC with 1,024-bit information blocks at rates 1/2, 2/3 and 4/5 or
   uncoded: a Z-parallel encoder with NR rate matching, and a layered normalized
   min-sum decoder with up to 30 iterations and early termination.
@@ -39,9 +42,9 @@ form a session (see "Status").
   interpolation at any ratio, output NCO and a raised-cosine burst ramp.
 - Go-back-n link layer with SEQ and EXP services, PLCWs, sender timeouts, a
   retransmission limit, hailing, negotiation with commit and revert, recovery
-  to the hailing parameters and teardown. Every register of `mg_arq` and the
-  protocol state of `mg_mac` are triplicated and voted, and the elaboration
-  check counts three flip-flops per voted bit after synthesis.
+  to the hailing parameters and teardown. Every register of `mg_arq` and
+  `mg_mac` is triplicated and voted, and the elaboration check counts three
+  flip-flops per voted bit after synthesis.
 - Frame store in SECDED-protected SRAM macros with ownership tracking, quotas and
   a background scrub.
 - Host interface with shadowed configuration registers carrying parity, three
@@ -64,7 +67,8 @@ make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5
 ```
 
-`.ci/run` installs the packages these need and runs `make lint test elab`.
+`.ci/run` installs the packages these need and runs `make lint test elab`,
+`make formal` and `make mutants`.
 `tools/README.rst` names the tools behind each step and their versions.
 
 ## Measured results
@@ -77,31 +81,32 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
-| Implementation loss, QPSK rate 1/2, 1 MHz, 200 ppm | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.35 dB, RTL 0 of 2,000 blocks lost at 3.85 dB | `make phy-long` (`phy_rx_implementation_loss`) |
-| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm | marker lock within 1,500 symbols in 95% of 200 bursts | 11 of 200 (5.5%), not met | `make phy-long` (`phy_rx_acquisition`) |
+| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.02 dB, RTL 3 of 2,000 blocks lost at 3.52 dB | `make phy-long` (`phy_rx_implementation_loss`) |
+| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,567 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
+| The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
+| The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 513 us, 0.32 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +41 ps, small +186 ps, met | `make synth` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +99 ps, small +21 ps, met | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
 
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. The implementation-loss run lets each burst acquire at
 14 dB and steps the noise to the test level 1,500 symbols before the data,
-for the model and the RTL alike, because the receiver rarely acquires a 1 MHz
-burst at 3 dB (see the acquisition row).
+for the model and the RTL alike.
 
 ## Status
 
-In the large build two modems hail, negotiate, commit a full-duplex session
-at 25 Msym/s and carry SEQ and EXP traffic both ways under the scoreboard,
-through dropouts, a reset of one modem and DMA errors. The tests hail at the
-session rate with a lead-in of 5,000 symbols, because acquisition is still
-slower than its target. The small build does not yet form a session.
-Acquisition at 3 dB misses its target. The full design meets the clock in
-synthesis (`doc/timing.rst`).
-`doc/known_issues.rst` lists every failing test, unmet target and missing
-feature. `doc/design_review.rst` keeps the findings of the design review and
-the tests that cover them.
+In both builds two modems hail, negotiate, commit a full-duplex session (at
+25 Msym/s in the large build and 4 Msym/s in the small one) and carry SEQ and
+EXP traffic both ways under the scoreboard, in the large build also through
+dropouts, a reset of one modem and DMA errors. The receive chain meets the acquisition and
+implementation-loss targets on the receive-chain testbench, and the full
+design meets the clock in synthesis (`doc/timing.rst`). Renegotiation of the
+symbol rate or modulation within a session is not built yet.
+`doc/known_issues.rst` lists every failing test, unmet target, missing
+feature and known weakness of the checks. `doc/design_review.rst` keeps the
+findings of the design reviews and the tests that cover them.
