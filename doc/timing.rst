@@ -50,14 +50,15 @@ estimate of every run and not only the named path.
 Worst paths
 -----------
 
-The tables below come from an earlier run, before the revised acquisition
-added about 140,000 cells to ``mg_dmp`` and ``mg_trk``, at 41 ps (large) and
-186 ps (small). In the last run the latest path by the estimate was a stage of
-the angle unit in ``u_trk.u_refine`` (large build) and ``u_trk.u_carrier``'s
-``waiting_q`` into its frequency register (small build). The two ``mg_dmp``
-paths at the end of the table of fixes had missed by 206 ps and 3 ps in the
-runs between. Each table gives the
-latest path of the whole design first, with the slack of the run, and then the ten latest paths of the top by the layout estimate as
+The tables below come from the last run, which the results above give. The
+two ``mg_dmp`` paths at the end of the table of fixes had missed by 206 ps and
+3 ps in the runs before it. In that run the four paths of the large build
+between the copies of the voted transfer request of ``mg_arq`` show -42 ps and
+-38 ps, with no cell on the side of the top, while the worst slack of the run
+by the estimate is 99 ps. The two figures have not been reconciled, so these
+paths stand in the known issues until a layout of ``mg_arq`` (or the full
+design) times them. Each table gives the latest path of the whole design
+first, with the slack of the run, and then the ten latest paths of the top by the layout estimate as
 ``report.txt`` lists them (four between registers, four to outputs and two
 from inputs), all from the same run of ``make synth``. The cell count leaves
 out the register or macro that launches a path, and the run gives none for
@@ -74,50 +75,50 @@ net still waits for its buffers.
      - Cells
      - Start
      - End
-   * - 41
+   * - 99
      - 
-     - ``u_acq.entry_q[0]$_DFFE_PN0P_/QN``
-     - ``u_acq.step_freq_q[30]$_DFF_PN0_/D``
-   * - 3
+     - ``u_trk.u_refine.u_angle.y_q[8][31]$_DFFE_PN0P_/QN``
+     - ``u_trk.u_refine.u_angle.y_q[9][31]$_DFFE_PN0P_/D``
+   * - -42
      - 0
-     - ``u_arq.u_xfer.u_request.g_copy[2].u_copy/value_o[98]``
-     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/peer_a_i[98]``
-   * - 7
+     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/value_o[90]``
+     - ``u_arq.u_xfer.u_request.g_copy[0].u_copy/peer_a_i[90]``
+   * - -42
      - 0
-     - ``u_arq.u_xfer.u_request.g_copy[2].u_copy/value_o[88]``
-     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/peer_a_i[88]``
-   * - 8
+     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/value_o[89]``
+     - ``u_arq.u_xfer.u_request.g_copy[0].u_copy/peer_a_i[89]``
+   * - -38
      - 0
-     - ``u_arq.u_xfer.u_request.g_copy[2].u_copy/value_o[96]``
-     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/peer_a_i[96]``
-   * - 14
+     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/value_o[91]``
+     - ``u_arq.u_xfer.u_request.g_copy[0].u_copy/peer_a_i[91]``
+   * - -38
      - 0
-     - ``u_arq.u_xfer.u_request.g_copy[2].u_copy/value_o[90]``
-     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/peer_a_i[90]``
-   * - 187
-     - 4
-     - ``u_mac.u_words.rx_factor_q[0]$_DFF_PN0_/QN``
+     - ``u_arq.u_xfer.u_request.g_copy[1].u_copy/value_o[88]``
+     - ``u_arq.u_xfer.u_request.g_copy[0].u_copy/peer_a_i[88]``
+   * - 552
+     - 2
+     - ``u_acq.mant_q[15]$_DFF_PN0_/QN``
      - ``m_axi_bready_o``
-   * - 576
-     - 2
-     - ``u_mac.u_words.rx_factor_q[0]$_DFF_PN0_/QN``
-     - ``m_axi_rready_o``
-   * - 641
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_wready_o``
-   * - 641
+   * - 613
      - 2
      - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
      - ``s_axil_awready_o``
-   * - 1201
+   * - 614
+     - 2
+     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
+     - ``s_axil_wready_o``
+   * - 621
+     - 2
+     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
+     - ``s_axil_arready_o``
+   * - 1208
      - 3
      - ``adc_valid_i``
-     - ``u_dfe.in_q[0]$_DFFE_PN0P_/D``
-   * - 1201
+     - ``u_dfe.in_q[9]$_DFFE_PN0P_/D``
+   * - 1208
      - 3
      - ``adc_valid_i``
-     - ``u_dfe.in_q[3]$_DFFE_PN0P_/D``
+     - ``u_dfe.in_q[5]$_DFFE_PN0P_/D``
 
 .. list-table:: Small build
    :header-rows: 1
@@ -126,10 +127,10 @@ net still waits for its buffers.
      - Cells
      - Start
      - End
-   * - 186
+   * - 21
      - 
-     - ``u_cs.u_tx.ctrl_fed_q[0]$_DFFE_PN0P_/QN``
-     - ``u_cs.u_tx.u_ctrl_crc.state_q[20]$_DFFE_PN1P_/D``
+     - ``u_trk.u_carrier.waiting_q$_DFFE_PN0P_/QN``
+     - ``u_trk.u_carrier.freq_q[31]$_DFFE_PN0P_/D``
    * - 16
      - 0
      - ``u_arq.u_rx.u_release.g_copy[2].u_copy/value_o[44]``
@@ -146,30 +147,30 @@ net still waits for its buffers.
      - 0
      - ``u_arq.u_rx.u_release.g_copy[2].u_copy/value_o[51]``
      - ``u_arq.u_rx.u_release.g_copy[1].u_copy/peer_a_i[51]``
-   * - 590
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_arready_o``
-   * - 593
+   * - 340
+     - 4
+     - ``u_acq.mant_q[15]$_DFF_PN0_/QN``
+     - ``m_axi_bready_o``
+   * - 436
+     - 4
+     - ``u_acq.mant_q[15]$_DFF_PN0_/QN``
+     - ``m_axi_rready_o``
+   * - 536
      - 2
      - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
      - ``s_axil_wready_o``
-   * - 595
+   * - 558
      - 2
      - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_awready_o``
-   * - 636
-     - 2
-     - ``u_mac.u_words.rx_factor_q[3]$_DFF_PN0_/QN``
-     - ``m_axi_rready_o``
-   * - 1196
+     - ``s_axil_arready_o``
+   * - 1195
      - 3
      - ``adc_valid_i``
-     - ``u_dfe.in_q[19]$_DFFE_PN0P_/D``
-   * - 1196
+     - ``u_dfe.in_q[9]$_DFFE_PN0P_/D``
+   * - 1195
      - 3
      - ``adc_valid_i``
-     - ``u_dfe.in_q[23]$_DFFE_PN0P_/D``
+     - ``u_dfe.in_q[11]$_DFFE_PN0P_/D``
 
 Keeping paths short
 -------------------
