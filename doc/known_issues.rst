@@ -15,10 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_small_e2e_duplex``
-     - The small-build session comes up after about 4.2 M clocks and every frame is delivered and acknowledged, but the single dropout of seed 1 forces no go-back, so the test's check that retransmission was exercised fails. The stimulus needs a dropout that is sure to hit a frame.
-   * - ``top_small_counters``, ``top_small_teardown_host``
-     - Written before the small build formed a session. They now bring up a session, and were rerun once with the stall watchdog counting from the commit and the small build's bring-up time for the new session; see the closing state of ``make periphery``.
+   * - ``top_small_counters``
+     - The small-build session comes up after about 4.2 M clocks and every frame is delivered, but A's PLCW Rx count ends above B's PLCW Tx count (as ``top_large_counters`` once did, see below), and the dropouts of seed 1 force no go-back, so the check that retransmission was exercised fails too.
+   * - ``top_small_teardown_host``
+     - Written before the small build formed a session. After the teardown no new session formed within 4 M clocks, less than the small build's bring-up of about 4.2 M clocks, so it now waits up to 8 M clocks; that setting has not been run to the end.
    * - ``top_large_reset_each``
      - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is refused and ends its session with cause 5, then hails again, but no new session forms within 1.5 M clocks.
    * - ``top_large_teardown_retx``
@@ -54,7 +54,7 @@ Settings that differ from the specified defaults
 Weaknesses of the checks
 ------------------------
 
-* The top-level tests run seed 1 only, so their margins against the channel draws are not known. In a full run on a loaded machine ``top_large_counters`` once reported a PLCW Rx count above the peer's PLCW Tx count (37 against 35), and passed in other runs. The cause has not been found.
+* The top-level tests run seed 1 only, so their margins against the channel draws are not known. In a full run on a loaded machine ``top_large_counters`` once reported a PLCW Rx count above the peer's PLCW Tx count (37 against 35), and passed in other runs, and ``top_small_counters`` reported the same. The cause has not been found, so a PLCW may be counted twice on receipt, or the two counters may count different things.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. It was added after a receiver stayed in the track state without lock for 5 M clocks after a blind hand-off to noise, and it has no directed test of its own.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach 12 clocks from reset and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.

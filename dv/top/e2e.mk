@@ -36,8 +36,9 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_TOP := tb_mg_t
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_FILES := $(E2E_MODEL)))
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=e2e_model_fault +fault=$(fault)))
 
-# Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and a
-# dropout (rate 4/5 and up to 300 bytes in the small build, whose blocks take
+# Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and two
+# dropouts per phase, the first of which often hits the EXP frame that goes
+# first (rate 4/5 and up to 300 bytes in the small build, whose blocks take
 # six times longer). The large build runs at Es/N0 15 dB, because at 12 dB
 # uncoded frames of 2 KB are lost often enough that sender timeouts of 1.6 ms
 # each take most of the run; the long forms keep 12 dB. The window fills in the PLCW loss test; the long forms fill it
@@ -46,13 +47,13 @@ TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
 top_large_e2e_duplex_ARGS := +test=e2e_duplex +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
-                             +div=1 +window=64 +rates=9 +frames=3 +exp_frames=1 +drops=1 +drop_spacing=60000 +fill=0
+                             +div=1 +window=64 +rates=9 +frames=3 +exp_frames=1 +drops=2 +drop_spacing=60000 +fill=0
 
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
 top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=300 +drops=1 \
+                             +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=300 +drops=2 \
                              +drop_spacing=100000 +fill=0
 
 # PLCWs lost until the window is full, then restored. The recovery time is
