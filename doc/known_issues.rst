@@ -15,10 +15,10 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``
+     - Both sessions come up and every SEQ frame is delivered exactly once and acknowledged, but the dropouts of seed 1 hit the EXP frame that goes first, control blocks or idle blocks and never a SEQ frame, so the test's check that a go-back was exercised fails. ``top_large_e2e_duplex`` passed before the receive chain's revised acquisition moved the timing of the run. The dropouts need to be aimed at a SEQ frame.
    * - ``top_small_counters``
      - The small-build session comes up after about 4.2 M clocks and every frame is delivered, but A's PLCW Rx count ends above B's PLCW Tx count (as ``top_large_counters`` once did, see below), and the dropouts of seed 1 force no go-back, so the check that retransmission was exercised fails too.
-   * - ``top_small_teardown_host``
-     - Written before the small build formed a session. After the teardown no new session formed within 4 M clocks, less than the small build's bring-up of about 4.2 M clocks, so it now waits up to 8 M clocks; that setting has not been run to the end.
    * - ``top_large_reset_each``
      - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is refused and ends its session with cause 5, then hails again, but no new session forms within 1.5 M clocks.
    * - ``top_large_teardown_retx``
@@ -31,7 +31,7 @@ Targets
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build at 0.32 sender timeouts (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 274 us after reacquisition, 0.17 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: ``make synth`` meets the 2,083 ps clock by the layout estimate with 99 ps to spare in the large build and 21 ps in the small build (``doc/timing.rst``). In the same large-build run the paths between the copies of the voted transfer request of ``mg_arq`` are listed at -42 ps and -38 ps with no cell on the side of the top, which the run's worst slack does not count; the two figures have not been reconciled. The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. Only ``mg_cs``, ``mg_buf`` and ``mg_ldd`` have been placed and routed (large build). The full design has not been laid out, the equivalence check of routed netlists has not been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 

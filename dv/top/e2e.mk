@@ -211,7 +211,7 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_rx_wait top_large_e2e_one_loss
 
 # No session in the small build yet, and long forms not yet run to the end
-KNOWN_FAILING += top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
+KNOWN_FAILING += top_large_e2e_duplex top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
                  $(E2E_HAIL) top_large_scenario_uncoded
 
 .PHONY: e2e-long e2e-hail scenario

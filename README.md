@@ -85,7 +85,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,567 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
-| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 513 us, 0.32 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
+| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 274 us, 0.17 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
