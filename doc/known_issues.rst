@@ -48,7 +48,7 @@ Settings that differ from the specified defaults
 
 * The large-build two-modem tests program a lead-in of 5,000 symbols, a recovery time of 600 us and a turn timeout of 600 us, chosen during bring-up before the receive chain followed the revised acquisition, when marker lock came up to 4,304 symbols into a burst. They have not been run again at the default lead-in of 1,500 symbols.
 * The small-build two-modem tests program a recovery time of 1,000 us, a switch deadline of 3,000 us and a turn timeout of 1,500 us, and a session commits after about 4.2 M clocks (9 ms), because the caller reaches marker lock about 1,240 symbols into a 4 Msym/s burst and the bring-up takes several bursts.
-* The two-modem tests hail at the session rate. ``top_large_hail_reply_1m`` and ``make e2e-hail`` hail at the default 1 Msym/s and have not been run with a session.
+* The two-modem tests of ``make test`` hail at the session rate. Hailing at the default 1 Msym/s BPSK rate 1/2 with the default lead-in brings up a session in the large build (``make test T=top_large_hail_reply_1m``, 14.1 M clocks, run by name). ``make e2e-hail`` (traffic after hailing at 1 Msym/s, both builds) has not been run with a session, so the small build has not hailed at 1 Msym/s.
 * The acquisition runs at 3 dB use ``detect_ratio`` 4,710 and ``settle_symbols`` 300, the settings for Es/N0 3 dB of the acquisition chapter, not the register defaults.
 
 Weaknesses of the checks
