@@ -162,6 +162,11 @@ from the configuration during the session.
      - RO
      - 0
      - [7:0] V(S), [15:8] oldest unacknowledged, [23:16] V(R), [31:24] N(R)
+   * - 0x020
+     - ``PHY_IN_USE``
+     - RO
+     - 0
+     - parameters in use: [7:0] transmit rate divisor, [9:8] transmit modulation, [23:16] receive rate divisor, [25:24] receive modulation, [28] session parameters committed
    * - 0x040
      - ``CFG_ADDR``
      - RW
@@ -240,8 +245,8 @@ from the configuration during the session.
    * - 0x07C
      - ``CFG_ADAPT``
      - RW
-     - 0x0004_3040
-     - [7:0] Es/N0 code to step the code rate up, [15:8] to step it down, [19:16] blocks to hold
+     - 0xC804_3040
+     - [7:0] Es/N0 code to step the code rate up, [15:8] to step it down, [19:16] reports to hold, [31:24] renegotiation hold in milliseconds (0 turns renegotiation off)
    * - 0x080
      - ``CFG_DFE``
      - RW
@@ -469,7 +474,7 @@ Interrupt
      - a receive descriptor completes
    * - 3
      - ``session_up``
-     - a session commits its parameters
+     - a session commits its parameters, at a renegotiation too
    * - 4
      - ``session_end``
      - a session ends (cause in ``END_CAUSE``)

@@ -569,7 +569,8 @@ there the watchdog.
 After a failed switch (a revert), or a loss of contact on parameters other
 than the hailing ones, the caller's next proposal is one step more robust. A
 successful commit keeps the step reached, and a new session starts again at
-step 0.
+step 0 with both directions at level 0 of the ladder in the section on
+renegotiation.
 
 .. list-table:: Proposal steps
    :header-rows: 1
@@ -577,10 +578,10 @@ step 0.
    * - Step
      - Proposal
    * - 0
-     - ``CFG_FWD_*`` and ``CFG_REV_*``
+     - each direction at its ladder level
    * - 1
-     - as step 0 with BPSK in both directions and R doubled (at most the
-       build's maximum)
+     - as step 0 with BPSK in both directions and R doubled, which is one
+       level down the ladder, or two from a QPSK or DQPSK level 0
    * - 2 and later
      - the hailing parameters in both directions
 
@@ -698,6 +699,96 @@ The reports that step the rate up are therefore consecutive. A step beyond
 1/2 or uncoded leaves the rate where it is. ``CFG_MODE`` bit 5 pins the rate
 to bits 7:6, from the commit and at every report. Hailing and control of the
 session always use rate 1/2 until commit.
+
+The thresholds hold for QPSK and DQPSK. For a direction that uses BPSK or
+DBPSK both are taken 12 codes (3 dB) lower, saturated at 0, because BPSK
+needs 3 dB less Es/N0 for the same bit error rate.
+
+Renegotiation
+-------------
+
+When the code rate alone can no longer follow the channel, the caller
+renegotiates symbol rate or modulation within the session, without touching
+``mg_arq`` and without stopping SEQ and EXP traffic until the switch.
+
+Each direction moves on a ladder of levels taken from its programmed
+parameters (``CFG_FWD_*`` or ``CFG_REV_*``) with rate divisor R0. Every
+level down is about 3 dB more robust than the one before. Channel, roll-off
+and duplex mode stay as programmed.
+
+.. list-table:: Ladder of one direction
+   :header-rows: 1
+
+   * - Level
+     - Programmed QPSK or DQPSK
+     - Programmed BPSK or DBPSK
+   * - 0
+     - as programmed
+     - as programmed
+   * - 1
+     - BPSK (DBPSK for DQPSK) at R0
+     - R0 times 2
+   * - l from 2 to 7
+     - BPSK (DBPSK) at R0 times 2^(l-1)
+     - R0 times 2^l
+
+R saturates at the build's largest divisor (200 in the large build, 32 in
+the small build). A level whose parameters equal those of the level above it
+is never proposed, so a direction at the bottom of its ladder stays there.
+Level 0 is the top, and no level above the programmed parameters exists.
+
+A direction is low while its code rate is at 1/2 and the Es/N0 seen is below
+the down threshold, and high while its code rate is uncoded and the Es/N0
+seen is at least the up threshold plus 12 codes (3 dB). The margin keeps the
+direction above the up threshold after one level up, so it does not come
+straight back down. Thresholds are those of the direction's modulation (see
+Code rate).
+
+* Forward, caller to responder: the code rate is the caller's own transmit
+  code rate and the Es/N0 is the last report from the responder.
+* Reverse, responder to caller: the code rate is that of the last readable
+  block header from the responder and the Es/N0 is the caller's own estimate
+  for that block (``hdr_i``). Idle blocks leave the direction as it was,
+  because ``mg_tx`` sends them uncoded whatever the code rate.
+
+Only the caller renegotiates. ``CFG_ADAPT`` [31:24] gives the hold in
+milliseconds, and 0 turns renegotiation off. Each direction has a hold timer
+that counts milliseconds while the direction stays low, or stays high, and
+restarts at any other report or header and at every switch and commit. The
+caller renegotiates when the timer of either direction reaches the hold,
+while it is committed, not confirming, not waiting for an answer to an
+earlier renegotiation, at step 0 or 1, and with ``CFG_MODE`` bit 4 clear. At
+step 1 each direction's level is the one that step 1 proposed. The
+proposal moves every direction whose timer has reached the hold one level
+down (low) or up (high), and keeps the other at its level. When no
+direction can move, nothing is proposed and the timers go on.
+
+The caller sends the six proposal words with a new tag. In a full-duplex
+session they go out at once, in half duplex in its next turn. It stays
+committed, so frames keep flowing, and waits for the answer until the
+switch deadline, counted from the proposal.
+
+* An accept with the tag starts a switch as in the section on sessions. Its
+  revert target is the committed parameters. On commit the proposed levels
+  become the session's levels and the step returns to 0.
+* A reject with cause 2 (parameters not supported) keeps the session on its
+  parameters and restarts both timers. A reject with cause 1 ends the session
+  as before.
+* No answer by the deadline is treated like a reject with cause 2.
+
+A renegotiation whose switch reverts does not change the step or the levels,
+and no renegotiation up follows in that session, so a level the link could
+not hold is not tried again. Renegotiation down stays possible.
+
+The responder answers a proposal in a committed session as any other. It
+accepts it if it supports the parameters, switches when the accept has left,
+and reverts to the committed parameters at its deadline.
+
+The sender timeout in force is derived again from the new parameters at the
+switch (see Link timers), and frames lost in the switch are recovered by
+go-back. ``session_start_o`` pulses at every commit, renegotiation included,
+so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
+use in each direction.
 
 Teardown
 --------
