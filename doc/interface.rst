@@ -600,7 +600,7 @@ same clock is lost.
      - losses of timing or carrier lock
    * - 0x474
      - ``CYCLE_SLIP``
-     - cycle slips of the carrier loop
+     - cycle slips, those of the carrier loop and the changes of rotation found at a marker check
 
 The first eleven are the rows of the reference scenario's counter table.
 

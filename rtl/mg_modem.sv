@@ -299,6 +299,7 @@ module mg_modem
     .cfg_i         (dmp_cfg),
     .restart_i     (rx_restart),
     .trk_lock_i    (trk_lock),
+    .trk_slip_i    (trk_slip),
     .sym_valid_i   (sym_valid),
     .sym_i         (sym),
     .blk_valid_o   (dmp_blk_valid),

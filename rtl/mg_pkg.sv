@@ -517,6 +517,7 @@ package mg_pkg;
     logic hdr_bad;
     logic marker_lock;
     logic marker_lost;
+    logic slip;
   } mg_dmp_evt_t;
 
   typedef struct packed {

@@ -18,6 +18,7 @@ Port                 Dir   Description
 ``cfg_i``            in    ``marker_threshold`` (0 to 63), ``flywheel_misses`` (0 to 15)
 ``restart_i``        in    pulse: abort the block in progress and search again
 ``trk_lock_i``       in    lock of mg_trk. A falling edge acts as ``restart_i``.
+``trk_slip_i``       in    ``slip_o`` of mg_trk, a slip of the carrier loop
 ``sym_valid_i``      in    push, one symbol, at most one every 16 clocks
 ``sym_i``            in    symbol of mg_trk, nominal modulus 2,896
 ``blk_valid_o``      out   pulse before the LLRs of every readable block that is not idle
@@ -30,7 +31,7 @@ Port                 Dir   Description
 ``hdr_o``            out   the same fields as ``blk_o``
 ``marker_lock_o``    out   high while the framer follows the blocks
 ``esn0_o``           out   latest per-block Es/N0 estimate, 4 (dB + 8), 0 to 255
-``evt_o``            out   pulses: ``hdr_ok``, ``hdr_bad``, ``marker_lock``, ``marker_lost``
+``evt_o``            out   pulses: ``hdr_ok``, ``hdr_bad``, ``marker_lock``, ``marker_lost``, ``slip``
 ===================  ====  ===================================================================
 
 The mapping, marker, header code, mask, codeblock lengths and scrambler are
@@ -287,6 +288,25 @@ miss, on an unreadable header, on ``restart_i`` and on a falling edge of
 and not all its LLRs have left, ``blk_abort_o`` pulses after the LLRs of the
 symbols received before the event.
 
+Cycle slips at the marker
+-------------------------
+
+A phase jump of the channel by a quarter turn (a half turn for one bit per
+symbol) moves the carrier loop of mg_trk to the next decision point without a
+slip of its own, and only the marker check sees the new rotation. When a
+marker check finds the marker at a rotation other than the one in use,
+``evt_o.slip`` pulses with the move to Header. It pulses only in BPSK and
+QPSK, and only while ``trk_held_i`` is low. A slip of the carrier loop turns
+the marker as well, and mg_trk has already reported it on ``slip_o``, so no
+slip is reported at the marker when ``trk_slip_i`` has pulsed since the last
+marker decision (a found marker in Search or a marker check). The reference
+is cleared by reset, ``restart_i``, ``trk_start_i`` and a falling edge of
+``trk_lock_i``. The ``CYCLE_SLIP`` counter of the host interface adds the
+slips of both units, so a jump of one decision step counts once.
+
+Two changes of rotation between markers that cancel are not seen, and a
+jump together with a slip of the loop in the same block counts once.
+
 Header decode
 -------------
 
@@ -446,7 +466,10 @@ block announcements, each LLR value, block ends and aborts) and the final
 streams built from the on-air format: every rotation of every modulation, all
 64 header values, Es/N0 from 2 to 20 dB, a garbled marker with one and two
 flywheel misses allowed, an unreadable header, a quarter-turn slip
-mid-block, a loss of lock mid-block, and a reset in mid-traffic. Two tests
+mid-block, a loss of lock mid-block, and a reset in mid-traffic. The slip
+tests (``dmp_slip``, ``dmp_slip_bpsk``) also require exactly one
+``evt_o.slip`` for the one ambiguity step applied, and ``dmp_slip_trk``
+requires none when ``trk_slip_i`` pulses between the step and the marker. Two tests
 feed one symbol every 480 clocks (1 Msym/s in the large build): idle blocks
 with an unreadable header among them, and a loss of lock between the header
 and the codeblock of a data block followed by idle blocks.

@@ -336,7 +336,7 @@ Error containment
    * - Loss of lock
      - ``mg_acq`` and ``mg_trk`` restart and the session continues
    * - Cycle slip
-     - the next marker resolves the new rotation, go-back-n covers the lost block
+     - counted, the next marker resolves the new rotation, go-back-n covers the lost block
    * - Configuration parity error
      - live copy reloaded from its shadow, interrupt
    * - Single upset in a triplicated register

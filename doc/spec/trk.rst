@@ -222,7 +222,9 @@ symbol, with f the integrator before the update,
 where H is 45 degrees (2^29) for QPSK and 90 degrees (2^30) for BPSK. In the
 second case ``slip_o`` pulses. The detector sees slips of the loop itself.
 A phase jump of the channel moves the loop to the nearest decision point by
-less than H, so it is not reported, and the marker search of mg_dmp resolves it.
+less than H, so it is not reported here. The next marker check of mg_dmp
+resolves the new rotation and reports it as a slip (demapper chapter, section
+"Cycle slips at the marker"), and the ``CYCLE_SLIP`` counter adds both.
 
 Restart
 -------

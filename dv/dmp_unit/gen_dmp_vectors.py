@@ -199,7 +199,7 @@ def search(turned, reference, pair, threshold):
     return found, rotation, metrics.index(best), best, power
 
 
-def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
+def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False, trk_slip_at=None):
     """Expected event stream of mg_dmp for a symbol list."""
     qm, diff = MODS[mod]
     events = []
@@ -208,6 +208,7 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
     turned = [[], [], []]
     state, rotation, count, misses = "search", 0, 0, 0
     locked = False
+    trk_slipped = False
     prev = (0, 0)
     prev_valid = False
     use = (0, 0, 1)
@@ -296,6 +297,10 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
         elif state == "marker":
             count += qm
 
+        # A slip of the carrier loop after this symbol is seen before its marker decision
+        if trk_slip_at is not None and index == trk_slip_at:
+            trk_slipped = True
+
         # Marker decision at this symbol
         if state in ("search", "marker") and not decided_header:
             if len(turned[0]) == depth:
@@ -307,11 +312,17 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
                 start_block = True
                 rotation = 0 if diff else best_rot
                 misses = 0
+                trk_slipped = False
                 if not locked:
                     locked = True
                     events.append(("M", 1))
             elif state == "marker" and count == 64:
+                slipped_before = trk_slipped
+                trk_slipped = False
                 if hit:
+                    # A new rotation at the marker is a slip unless mg_trk reported one
+                    if not diff and best_rot != rotation and not slipped_before:
+                        events.append(("S",))
                     start_block = True
                     rotation = 0 if diff else best_rot
                     misses = 0
@@ -337,6 +348,7 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False):
                 locked = False
             state, count = "search", 0
             prev_valid = False
+            trk_slipped = False
     return events, esn0_out
 
 
@@ -404,6 +416,8 @@ def main():
     p.add_argument("--rotation", type=int, default=0,
                    help="phase ambiguity at the start, in quarter turns (half turns in BPSK)")
     p.add_argument("--turn-at", type=int, default=-1, help="symbol of one more ambiguity step")
+    p.add_argument("--trk-slip-at", type=int, default=-1,
+                   help="symbol after which mg_trk reports a slip of its own")
     p.add_argument("--lead", type=int, default=40, help="random symbols before the first marker")
     p.add_argument("--spoil-marker", type=int, default=-1, help="block whose marker is garbled")
     p.add_argument("--reset-at", type=int, default=-1, help="symbol after which the DUT is reset")
@@ -491,7 +505,9 @@ def main():
         return
 
     lock_drop = args.lock_drop if args.lock_drop >= 0 else None
-    events, esn0_out = model(args.mod, ints, args.threshold, args.flywheel, lock_drop, header_early)
+    trk_slip_at = args.trk_slip_at if args.trk_slip_at >= 0 else None
+    events, esn0_out = model(args.mod, ints, args.threshold, args.flywheel, lock_drop, header_early,
+                             trk_slip_at)
     if args.reset_at >= 0:
         # After a reset the unit starts afresh on the remaining symbols
         after, esn0_out = model(args.mod, ints[args.reset_at + 1:], args.threshold, args.flywheel,
@@ -513,7 +529,12 @@ def main():
     with open(out / "info.txt", "w") as f:
         f.write(f"{len(ints)} {len(events)} {MOD_CODE[args.mod]} {args.threshold} {args.flywheel} "
                 f"{lock_drop if lock_drop is not None else -1} {esn0_out} {args.reset_at} "
-                f"{len(after)}\n")
+                f"{len(after)} {args.trk_slip_at}\n")
+
+    # Check the model's slips against the turn applied
+    slips = sum(1 for e in events if e[0] == "S")
+    if args.turn_at >= 0 and trk_slip_at is None and not diff and args.reset_at < 0 and slips != 1:
+        sys.exit(f"model gives {slips} slips for the turn at symbol {args.turn_at}")
 
     # The model must reproduce the sent bits where the noise allows it
     wrong = 0
@@ -528,7 +549,8 @@ def main():
         if wrong:
             sys.exit(f"model decodes {wrong} bits wrong at {args.esn0} dB")
     print(f"gen_dmp_vectors: {args.mod}, {len(headers)} blocks, {len(ints)} symbols, "
-          f"{len(events)} events, {len(llrs)} LLRs, Es/N0 {args.esn0} dB, esn0 code {esn0_out}")
+          f"{len(events)} events, {len(llrs)} LLRs, {slips} slips, Es/N0 {args.esn0} dB, "
+          f"esn0 code {esn0_out}")
 
 
 if __name__ == "__main__":

@@ -14,6 +14,7 @@ module tb_mg_dmp;
   mg_dmp_cfg_t cfg;
   logic restart;
   logic trk_lock;
+  logic trk_slip;
   logic sym_valid;
   mg_cplx_t sym;
   logic blk_valid;
@@ -40,6 +41,7 @@ module tb_mg_dmp;
       .cfg_i        (cfg),
       .restart_i    (restart),
       .trk_lock_i   (trk_lock),
+      .trk_slip_i   (trk_slip),
       .sym_valid_i  (sym_valid),
       .sym_i        (sym),
       .blk_valid_o  (blk_valid),
@@ -78,6 +80,8 @@ module tb_mg_dmp;
   int llr_count;
   int block_count;
   int errors;
+  int slips_seen;
+  int trk_slip_at;
   int expected_esn0;
   string events_file;
   string after_file;
@@ -190,7 +194,7 @@ module tb_mg_dmp;
     if (fd == 0) $fatal(1, "cannot open %s/info.txt", dir);
     void'($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d",
         num_symbols,
         count,
         mod,
@@ -199,7 +203,8 @@ module tb_mg_dmp;
         lock_drop,
         expected_esn0,
         reset_at,
-        count_after
+        count_after,
+        trk_slip_at
     ));
     $fclose(fd);
     events_file = {dir, "/events.txt"};
@@ -298,6 +303,11 @@ module tb_mg_dmp;
         $display("[%0t] marker %s", $time, evt.marker_lock ? "lock" : "lost");
         lock_index++;
       end
+      if (evt.slip && !held) begin
+        expect_data("S", 0, 0);
+        slips_seen++;
+        $display("[%0t] slip at the marker", $time);
+      end
       if (evt.marker_lock && evt.marker_lost) fail("lock and loss together");
       if (found != evt.marker_lock) fail("found_o differs from the marker lock event");
       if (searching != evt.marker_lost) fail("searching_o differs from the marker loss event");
@@ -336,6 +346,7 @@ module tb_mg_dmp;
     int min_blocks;
     int min_headers;
     int min_loads;
+    int expected_slips;
     int headers_seen;
     longint cycles;
 
@@ -345,6 +356,7 @@ module tb_mg_dmp;
     if (!$value$plusargs("min_headers=%d", min_headers)) min_headers = 1;
     if (!$value$plusargs("held=%d", held)) held = 0;
     if (!$value$plusargs("min_loads=%d", min_loads)) min_loads = 1;
+    if (!$value$plusargs("slips=%d", expected_slips)) expected_slips = -1;
     loads_matched = 0;
     if (held != 0) load_loads(dir);
     load(dir, mod, threshold, flywheel, lock_drop, reset_at);
@@ -357,10 +369,12 @@ module tb_mg_dmp;
     cfg.flywheel_misses = 4'(flywheel);
     restart = 1'b0;
     trk_lock = 1'b1;
+    trk_slip = 1'b0;
     trk_held = held != 0;
     sym_valid = 1'b0;
     sym = '0;
     errors = 0;
+    slips_seen = 0;
     block_count = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -373,7 +387,10 @@ module tb_mg_dmp;
       sym.im <= 16'(sym_im[i]);
       @(posedge clk);
       sym_valid <= 1'b0;
-      repeat (gap - 1 + (i % 3 == 0 ? 1 : 0)) @(posedge clk);
+      trk_slip  <= i == trk_slip_at;
+      @(posedge clk);
+      trk_slip <= 1'b0;
+      repeat (gap - 2 + (i % 3 == 0 ? 1 : 0)) @(posedge clk);
       if (i == reset_at) begin
         // Reset in mid-traffic, with a symbol in the first clock after it
         $display("[%0t] reset after symbol %0d with %0d of %0d events seen", $time, i, data_index,
@@ -420,8 +437,10 @@ module tb_mg_dmp;
       fail($sformatf("only %0d headers, %0d needed", headers_seen, min_headers));
     end
     if (int'(esn0) != expected_esn0) fail($sformatf("esn0 %0d, expected %0d", esn0, expected_esn0));
-    $display("%0d blocks, %0d data events matched, esn0 %0d, %0d errors", block_count, data_index,
-             esn0, errors);
+    if (expected_slips >= 0 && slips_seen != expected_slips)
+      fail($sformatf("%0d slips at the marker, %0d turns applied", slips_seen, expected_slips));
+    $display("%0d blocks, %0d data events matched, %0d slips, esn0 %0d, %0d errors", block_count,
+             data_index, slips_seen, esn0, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -58,12 +58,29 @@ dmp_bad_header_PRE := $(DMP_GEN) --out $(BUILD)/dmp_bad_header/vec --esn0 12 --h
 dmp_bad_header_ARGS := +vectors=$(BUILD)/dmp_bad_header/vec +min_blocks=3
 dmp_bad_header_RANDOM_INIT := $(DMP_INIT)
 
+# One more ambiguity step in data block 3 (symbols 1,336 to 1,895) is one slip
+# at its marker check. The slip is not counted again when mg_trk has reported
+# one in the same block.
 TESTS += dmp_slip
 dmp_slip_TOP := tb_mg_dmp
 dmp_slip_FILES := dv/dmp_unit/tb_dmp.f
 dmp_slip_PRE := $(DMP_GEN) --out $(BUILD)/dmp_slip/vec --esn0 12 --headers 1,20,4,9,0 --turn-at 1500
-dmp_slip_ARGS := +vectors=$(BUILD)/dmp_slip/vec +min_blocks=5
+dmp_slip_ARGS := +vectors=$(BUILD)/dmp_slip/vec +min_blocks=5 +slips=1
 dmp_slip_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_slip_bpsk
+dmp_slip_bpsk_TOP := tb_mg_dmp
+dmp_slip_bpsk_FILES := dv/dmp_unit/tb_dmp.f
+dmp_slip_bpsk_PRE := $(DMP_GEN) --out $(BUILD)/dmp_slip_bpsk/vec --mod bpsk --esn0 12 --headers 1,20,4,9,0 --turn-at 2000
+dmp_slip_bpsk_ARGS := +vectors=$(BUILD)/dmp_slip_bpsk/vec +min_blocks=4 +slips=1
+dmp_slip_bpsk_RANDOM_INIT := $(DMP_INIT)
+
+TESTS += dmp_slip_trk
+dmp_slip_trk_TOP := tb_mg_dmp
+dmp_slip_trk_FILES := dv/dmp_unit/tb_dmp.f
+dmp_slip_trk_PRE := $(DMP_GEN) --out $(BUILD)/dmp_slip_trk/vec --esn0 12 --headers 1,20,4,9,0 --turn-at 1500 --trk-slip-at 1600
+dmp_slip_trk_ARGS := +vectors=$(BUILD)/dmp_slip_trk/vec +min_blocks=5 +slips=0
+dmp_slip_trk_RANDOM_INIT := $(DMP_INIT)
 
 TESTS += dmp_abort
 dmp_abort_TOP := tb_mg_dmp

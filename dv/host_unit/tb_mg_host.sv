@@ -1152,7 +1152,7 @@ module tb_mg_host;
       expected_count[25] += arq_evt.timeout;
       expected_count[26] += dmp.marker_lost;
       expected_count[28] += trk.loss;
-      expected_count[29] += trk.slip;
+      expected_count[29] += trk.slip + dmp.slip;
       clocks(1);
     end
     vif.ldd_evt <= '0;

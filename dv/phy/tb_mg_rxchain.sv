@@ -136,6 +136,7 @@ module tb_mg_rxchain;
       .cfg_i        (dmp_cfg),
       .restart_i    (1'b0),
       .trk_lock_i   (trk_lock),
+      .trk_slip_i   (trk_slip),
       .sym_valid_i  (sym_valid),
       .sym_i        (sym),
       .blk_valid_o  (blk_valid),
@@ -288,6 +289,7 @@ module tb_mg_rxchain;
   int unsigned starts_after_loss;
   int unsigned losses;
   int unsigned slips;
+  int unsigned marker_slips;
   int unsigned markers_lost;
   int unsigned uncorrectable;
   int unsigned track_exits;
@@ -311,6 +313,7 @@ module tb_mg_rxchain;
         if (trk_start) starts <= starts + 1;
         if (trk_start && losses != 0) starts_after_loss <= starts_after_loss + 1;
         if (trk_slip) slips <= slips + 1;
+        if (dmp_evt.slip) marker_slips <= marker_slips + 1;
         if (dmp_evt.marker_lost) markers_lost <= markers_lost + 1;
         if (previous_state == 3'd3 && acq_state != 3'd3) track_exits <= track_exits + 1;
       end
@@ -639,11 +642,15 @@ module tb_mg_rxchain;
     end
 
     $display(
-        "burst %0d: after the first event %0d starts, %0d losses, %0d slips, %0d marker losses, %0d exits from track",
-        burst, starts, losses, slips, markers_lost, track_exits);
-    if (expected_slips >= 0 && slips != expected_slips) begin
+        "burst %0d: after the first event %0d starts, %0d losses, %0d loop slips, %0d slips at the marker, %0d marker losses, %0d exits from track",
+        burst, starts, losses, slips, marker_slips, markers_lost, track_exits);
+
+    // every slip counts once, from the loop or from the marker
+    if ($test$plusargs("slips_from_jumps")) expected_slips = int'(jump_count);
+    if (expected_slips >= 0 && slips + marker_slips != expected_slips) begin
       event_failures++;
-      $display("burst %0d: %0d slips reported, expected %0d", burst, slips, expected_slips);
+      $display("burst %0d: %0d slips counted, expected %0d", burst, slips + marker_slips,
+               expected_slips);
     end
     restarted = starts != 0 || losses != 0 || markers_lost != 0 || track_exits != 0;
     if ($test$plusargs("no_restart") && restarted) begin
@@ -785,6 +792,7 @@ module tb_mg_rxchain;
       starts_after_loss = 0;
       losses = 0;
       slips = 0;
+      marker_slips = 0;
       markers_lost = 0;
       uncorrectable = 0;
       track_exits = 0;

@@ -59,8 +59,9 @@ PHY_EVENT_STREAM := $(PHY_STREAM) --ratio 25 --modulation qpsk --esn0 14 --cfo 1
 PHY_EVENT_LEAD := --lead 4000
 
 # Quarter-turn phase jumps in mid-codeword of data blocks 1 (+90) and 3 (-90). Each costs
-# its own block only, the slip detector stays quiet and nothing restarts.
-PHY_SLIP_ARGS := +events +locked_at_event +slips=0 +no_restart
+# its own block only and nothing restarts. Each jump is counted as one cycle slip, by the
+# loop's slip detector or by the marker check that follows it.
+PHY_SLIP_ARGS := +events +locked_at_event +slips_from_jumps +no_restart
 TESTS += phy_rx_slip_rate12
 phy_rx_slip_rate12_TOP := tb_mg_rxchain
 phy_rx_slip_rate12_FILES := dv/phy/rxchain_large.f

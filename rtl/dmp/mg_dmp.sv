@@ -14,6 +14,7 @@ module mg_dmp
     input  mg_dmp_cfg_t                   cfg_i,
     input  logic                          restart_i,
     input  logic                          trk_lock_i,
+    input  logic                          trk_slip_i,
     input  logic                          sym_valid_i,
     input  mg_cplx_t                      sym_i,
     output logic                          blk_valid_o,
@@ -407,12 +408,18 @@ module mg_dmp
   logic queued_q;
   logic info_held_q;
   logic header_end;
+  logic trk_slipped_q;
+  logic rotation_changed;
 
   assign bits_per_symbol = qpsk ? COUNT_W'(2) : COUNT_W'(1);
   assign count_next = count_q + bits_per_symbol;
   assign miss_limit = (cfg_i.flywheel_misses == '0) ? 4'd1 : cfg_i.flywheel_misses;
   assign header_end = front_valid && state_q == HEADER && count_next == COUNT_W'(HDR_BITS);
   assign est_clear = clear || (corr_done && (state_q == SEARCH || state_q == MARKER_CHECK));
+
+  // A slip of the carrier loop also turns the marker, and mg_trk has counted it already
+  assign rotation_changed = !differential && !trk_held_i && best_rotation != rotation_q
+      && !trk_slipped_q && !trk_slip_i;
 
   // Codeblock length from the header
   function automatic logic [COUNT_W-1:0] block_length(mg_blk_size_e size, mg_rate_e rate);
@@ -470,6 +477,7 @@ module mg_dmp
       hdr_pending_q <= 1'b0;
       queued_q <= 1'b0;
       info_held_q <= 1'b0;
+      trk_slipped_q <= 1'b0;
       marker_lock_o <= 1'b0;
       found_o <= 1'b0;
       load_armed_q <= 1'b0;
@@ -503,6 +511,10 @@ module mg_dmp
         end
       end
 
+      if (trk_slip_i) begin
+        trk_slipped_q <= 1'b1;
+      end
+
       if (push) begin
         queued_q <= 1'b1;
       end
@@ -521,6 +533,7 @@ module mg_dmp
         info_held_q <= 1'b0;
         prev_valid_q <= 1'b0;
         in_block_q <= 1'b0;
+        trk_slipped_q <= 1'b0;
         if (in_block_q && queued_q) begin
           abort <= 1'b1;
         end
@@ -618,16 +631,19 @@ module mg_dmp
             count_q <= '0;
             rotation_q <= differential ? 2'd0 : best_rotation;
             misses_q <= '0;
+            trk_slipped_q <= 1'b0;
             if (!marker_lock_o) begin
               marker_lock_o <= 1'b1;
               evt_o.marker_lock <= 1'b1;
             end
           end else if (state_q == MARKER_CHECK && count_q == COUNT_W'(MARKER_BITS)) begin
+            trk_slipped_q <= 1'b0;
             if (marker_hit) begin
               state_q <= HEADER;
               count_q <= '0;
               rotation_q <= differential ? 2'd0 : best_rotation;
               misses_q <= '0;
+              evt_o.slip <= rotation_changed;
             end else if (misses_q + 4'd1 >= miss_limit) begin
               state_q <= SEARCH;
               count_q <= '0;
@@ -688,5 +704,9 @@ module mg_dmp
                    clk_i, rst_ni)
   `MG_ASSERT(lock_matches_state, marker_lock_o == (state_q != SEARCH), clk_i, rst_ni)
   `MG_ASSERT(info_after_value, !info_valid || queued_q, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(slip_unlocked, evt_o.slip && (!marker_lock_o || state_q != HEADER), clk_i,
+                   rst_ni)
+  `MG_ASSERT_NEVER(slip_differential, evt_o.slip && differential, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(slip_counted_twice, evt_o.slip && $past(trk_slip_i), clk_i, rst_ni)
 
 endmodule

@@ -92,7 +92,7 @@ module mg_host_counters
     step[cnt_index(REG_CNT_MARKER_LOST)] = STEP_W'(dmp_q.marker_lost);
     step[cnt_index(REG_CNT_PARITY)] = parity_q;
     step[cnt_index(REG_CNT_LOSS_OF_LOCK)] = STEP_W'(trk_q.loss);
-    step[cnt_index(REG_CNT_CYCLE_SLIP)] = STEP_W'(trk_q.slip);
+    step[cnt_index(REG_CNT_CYCLE_SLIP)] = STEP_W'(trk_q.slip) + STEP_W'(dmp_q.slip);
   end
 
   // Count, wrapping at 32 bits
