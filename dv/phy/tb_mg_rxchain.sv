@@ -347,6 +347,54 @@ module tb_mg_rxchain;
     end
   end
 
+  // End of every hand-off that neither tracking nor the framer locks, at the bound of the
+  // acquisition chapter, to within one power block of 32 CIC samples either way
+  localparam real BOUND_SYMBOLS = 2048.0;
+  localparam real POWER_BLOCK_SYMBOLS = IS_SMALL ? 4.0 : 32.0 * 5.0 / 24.0;
+  bit check_bound;
+  longint unsigned unlocked_clock;
+  longint unsigned last_loss_clock;
+  int unsigned bound_exits = 0;
+  int unsigned bound_errors = 0;
+  bit overdue_seen;
+
+  function automatic real clocks_to_symbols(longint unsigned clocks);
+    return real'(clocks) / (real'(CLKS_PER_SAMPLE) * samples_per_symbol);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unlocked_clock <= clock_count;
+      last_loss_clock <= 0;
+      overdue_seen <= 1'b0;
+    end else if (check_bound) begin
+      real held_symbols;
+      held_symbols = clocks_to_symbols(clock_count - unlocked_clock);
+      if (acq_state != 3'd3 || trk_start || trk_lock || marker_lock) unlocked_clock <= clock_count;
+      if (trk_loss) last_loss_clock <= clock_count;
+
+      // a re-entry on a loss of lock is not a bound exit
+      if (previous_state == 3'd3 && acq_state != 3'd3 && !trk_lock && !marker_lock &&
+          clock_count > last_loss_clock + 8) begin
+        bound_exits++;
+        $display("%0t: hand-off ended without lock after %0.1f symbols, state %0d", $time,
+                 held_symbols, acq_state);
+        if (held_symbols < BOUND_SYMBOLS - POWER_BLOCK_SYMBOLS - 1.0 ||
+            held_symbols > BOUND_SYMBOLS + POWER_BLOCK_SYMBOLS + 1.0) begin
+          bound_errors++;
+          $display("%0t: expected the end after %0.0f symbols", $time, BOUND_SYMBOLS);
+        end
+      end
+      if (previous_state == 3'd3 && acq_state == 3'd3 && !trk_lock && !marker_lock && !overdue_seen &&
+          held_symbols > BOUND_SYMBOLS + POWER_BLOCK_SYMBOLS + 1.0) begin
+        overdue_seen <= 1'b1;
+        bound_errors++;
+        $display("%0t: still tracking without lock %0.1f symbols after the hand-off", $time,
+                 held_symbols);
+      end
+    end
+  end
+
   // collect decoded blocks and match them to the sent ones in order
   logic [63:0] beat_data[16];
   int unsigned beat_count;
@@ -720,6 +768,7 @@ module tb_mg_rxchain;
     use_events   = $test$plusargs("events");
     if (!$value$plusargs("recover_symbols=%f", recover_symbols)) recover_symbols = 1500.0;
     if (!$value$plusargs("slips=%d", expected_slips)) expected_slips = -1;
+    check_bound = $test$plusargs("handoff_bound");
     fd = $fopen({directory, "/config.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", directory);
     code = $fscanf(fd, "%d %d %d %d", bursts, rate_div, modulation, rolloff);
@@ -852,6 +901,15 @@ module tb_mg_rxchain;
         $display(
             "recovery in %0d bursts, mean %0.1f, worst %0.1f symbols from the end of the dropout",
             recoveries, recoveries ? recover_sum / recoveries : 0.0, recover_worst);
+      end
+      if (check_bound) begin
+        int unsigned min_exits;
+        if (!$value$plusargs("min_bound_exits=%d", min_exits)) min_exits = 1;
+        $display("%0d hand-offs ended without lock, %0d outside the bound", bound_exits,
+                 bound_errors);
+        if (bound_errors != 0 || bound_exits < min_exits)
+          $fatal(1, "%0d hand-offs ended without lock, %0d needed, %0d outside the bound",
+                 bound_exits, min_exits, bound_errors);
       end
       if (event_failures != 0) $fatal(1, "%0d event checks failed", event_failures);
       if (total_blocks == 0 && !$test$plusargs("channel")) $fatal(1, "no data block was counted");

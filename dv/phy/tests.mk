@@ -104,6 +104,15 @@ phy_rx_leadin_cut_pull_FILES := dv/phy/rxchain_large.f
 phy_rx_leadin_cut_pull_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --out $(BUILD)/phy_rx_leadin_cut_pull/stream
 phy_rx_leadin_cut_pull_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull/stream +events
 
+# Noise only after the burst has been acquired: a dropout of 16,000 symbols from symbol
+# 2,500 at 25 Msym/s. Every hand-off in it that neither tracking nor the framer locks must
+# end 2,048 symbols after it (or after the last lock), to within one power block.
+TESTS += phy_rx_handoff_bound
+phy_rx_handoff_bound_TOP := tb_mg_rxchain
+phy_rx_handoff_bound_FILES := dv/phy/rxchain_large.f
+phy_rx_handoff_bound_PRE := $(PHY_STREAM) --ratio 1 --modulation qpsk --esn0 14 --cfo 100e3 --ppm 50 --lead 2000 --rates 0 --blocks 40 --dropout 2500:16000 --out $(BUILD)/phy_rx_handoff_bound/stream
+phy_rx_handoff_bound_ARGS := +stream=$(BUILD)/phy_rx_handoff_bound/stream +fer_max=1 +handoff_bound +min_bound_exits=3
+
 # Channel class against the Python channel model
 TESTS += phy_channel
 phy_channel_TOP := tb_mg_channel
