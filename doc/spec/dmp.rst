@@ -437,7 +437,9 @@ starts at 0 with the first symbol after reset, ``restart_i`` or
 too, so n is the symbol that mg_trk counts.
 
 The data-aided estimate runs one window symbol a clock and uses one angle
-unit for angle(A) and then for Phi. It is ready 104 clocks after the marker
+unit for angle(A) and then for Phi. The lag sum, the products p_k conj(S_k),
+their 48-bit sums and the angle unit are the lag correlator ``mg_lag_corr`` of
+rtl/common, shared with the second estimate of mg_trk. It is ready 104 clocks after the marker
 decision for two bits per symbol and 140 for one. Until then the symbols
 after the marker stay in the search window (at most eight of them at
 25 Msym/s). They then pass at one every four clocks, preceded by the last

@@ -407,8 +407,10 @@ the next.
 
 The carrier loop applies a load, and the second estimate, in the clock after
 it moves theta, so neither meets an update of f or theta. The second estimate
-saturates the products p_i to +-32,767 and keeps them in a 64-word RAM, and S
-is 23 bits wide. Four 16 by 24 multipliers of three stages form p_i conj(S_i)
+saturates the products p_i to +-32,767 and keeps them in a 64-word delay line
+of flip-flops, and S is 23 bits wide. S, the multipliers, the accumulators and
+the angle unit are the lag correlator ``mg_lag_corr`` of rtl/common, which the
+demapper's estimate over the marker uses as well. Four 16 by 24 multipliers of three stages form p_i conj(S_i)
 for each symbol and later, in two clocks, the quarter sums turned by the
 cosine and sine of F_r W/8 and 3 F_r W/8, which come from the sine table of
 the derotator (to 2^-10 turn), as sums and differences of the quarter pairs

@@ -5,6 +5,7 @@ rtl/common/mg_ldpc_tables_pkg.sv
 rtl/common/mg_mult.sv
 rtl/common/mg_split_acc.sv
 rtl/common/mg_angle.sv
+rtl/common/mg_lag_corr.sv
 rtl/common/mg_rst_sync.sv
 rtl/common/mg_fifo.sv
 rtl/common/mg_ram_sp.sv

@@ -26,7 +26,6 @@ module mg_dmp_carrier
 
   localparam int unsigned PROD_W = 18;
   localparam int unsigned LAG_W = 23;
-  localparam int unsigned MULT_W = PROD_W + LAG_W + 1;
   localparam int unsigned SUM_W = 48;
   localparam int unsigned SUM_LO_W = 24;
   localparam int unsigned SEG_W = 21;
@@ -71,7 +70,7 @@ module mg_dmp_carrier
   logic [6:0] read_step_q;
   logic lag_valid_q;
   logic lag_first_q;
-  logic [6:0] lag_step_q;
+  logic [5:0] lag_step_q;
 
   assign read_bin_o = bin_q;
   assign read_pos_o = 6'(depth - 7'd1 - step_q + 7'(shifts_q));
@@ -200,21 +199,12 @@ module mg_dmp_carrier
     end
   end
 
-  // Keep the running lag sum S_k and the products of the last K symbols
-  logic signed [PROD_W-1:0] delay_re_q[32];
-  logic signed [PROD_W-1:0] delay_im_q[32];
-  logic signed [LAG_W-1:0] lag_re_q;
-  logic signed [LAG_W-1:0] lag_im_q;
-  logic signed [PROD_W-1:0] mult_p_re_q;
-  logic signed [PROD_W-1:0] mult_p_im_q;
-  logic signed [LAG_W-1:0] mult_s_re_q;
-  logic signed [LAG_W-1:0] mult_s_im_q;
-  logic signed [LAG_W:0] mult_s_neg_im_q;
+  // Segment sums over eight products
   logic signed [SEG_W-1:0] seg_re_q[8];
   logic signed [SEG_W-1:0] seg_im_q[8];
   logic signed [SEG_W-1:0] seg_acc_re_q;
   logic signed [SEG_W-1:0] seg_acc_im_q;
-  logic [6:0] lag_k;
+  logic [5:0] lag_k;
   logic [5:0] lags;
 
   assign lags  = pair ? 6'd16 : 6'd32;
@@ -228,36 +218,12 @@ module mg_dmp_carrier
     end else begin
       lag_valid_q <= read_valid_q && !clear_i;
       lag_first_q <= read_valid_q && read_step_q == '0;
-      lag_step_q  <= read_step_q;
+      lag_step_q  <= read_step_q[5:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lag_valid_q) begin
-      logic signed [LAG_W-1:0] leaving_re;
-      logic signed [LAG_W-1:0] leaving_im;
-      leaving_re = (lag_k >= 7'(lags)) ? LAG_W'(delay_re_q[lags-1]) : '0;
-      leaving_im = (lag_k >= 7'(lags)) ? LAG_W'(delay_im_q[lags-1]) : '0;
-      mult_p_re_q <= prod_re_q;
-      mult_p_im_q <= prod_im_q;
-      mult_s_re_q <= lag_first_q ? '0 : lag_re_q;
-      mult_s_im_q <= lag_first_q ? '0 : lag_im_q;
-      mult_s_neg_im_q <= lag_first_q ? '0 : -(LAG_W + 1)'(lag_im_q);
-      if (lag_first_q) begin
-        lag_re_q <= LAG_W'(prod_re_q);
-        lag_im_q <= LAG_W'(prod_im_q);
-      end else begin
-        lag_re_q <= lag_re_q + LAG_W'(prod_re_q) - leaving_re;
-        lag_im_q <= lag_im_q + LAG_W'(prod_im_q) - leaving_im;
-      end
-      delay_re_q[0] <= prod_re_q;
-      delay_im_q[0] <= prod_im_q;
-      for (int i = 1; i < 32; i++) begin
-        delay_re_q[i] <= delay_re_q[i-1];
-        delay_im_q[i] <= delay_im_q[i-1];
-      end
-
-      // Segment sums over eight products
       if (lag_k[2:0] == 3'd0) begin
         seg_acc_re_q <= SEG_W'(prod_re_q);
         seg_acc_im_q <= SEG_W'(prod_im_q);
@@ -272,113 +238,65 @@ module mg_dmp_carrier
     end
   end
 
-  // A = sum of p_k conj(S_k)
-  logic signed [MULT_W-1:0] pr_sr;
-  logic signed [MULT_W-1:0] pi_si;
-  logic signed [MULT_W-1:0] pi_sr;
-  logic signed [MULT_W-1:0] pr_si;
-  logic [3:0] acc_valid_q;
-  logic [3:0] acc_first_q;
-  logic [SUM_LO_W-1:0] lag_sum_re_lo;
-  logic [SUM_W-SUM_LO_W-1:0] lag_sum_re_hi;
-  logic [SUM_LO_W-1:0] lag_sum_im_lo;
-  logic [SUM_W-SUM_LO_W-1:0] lag_sum_im_hi;
-
-  mg_mult #(
-      .A_W   (PROD_W),
-      .B_W   (LAG_W + 1),
-      .STAGES(3)
-  ) u_pr_sr (
-      .clk_i(clk_i),
-      .a_i  (mult_p_re_q),
-      .b_i  ((LAG_W + 1)'(mult_s_re_q)),
-      .p_o  (pr_sr)
-  );
-
-  mg_mult #(
-      .A_W   (PROD_W),
-      .B_W   (LAG_W + 1),
-      .STAGES(3)
-  ) u_pi_si (
-      .clk_i(clk_i),
-      .a_i  (mult_p_im_q),
-      .b_i  ((LAG_W + 1)'(mult_s_im_q)),
-      .p_o  (pi_si)
-  );
-
-  mg_mult #(
-      .A_W   (PROD_W),
-      .B_W   (LAG_W + 1),
-      .STAGES(3)
-  ) u_pi_sr (
-      .clk_i(clk_i),
-      .a_i  (mult_p_im_q),
-      .b_i  ((LAG_W + 1)'(mult_s_re_q)),
-      .p_o  (pi_sr)
-  );
-
-  mg_mult #(
-      .A_W   (PROD_W),
-      .B_W   (LAG_W + 1),
-      .STAGES(3)
-  ) u_pr_si (
-      .clk_i(clk_i),
-      .a_i  (mult_p_re_q),
-      .b_i  (mult_s_neg_im_q),
-      .p_o  (pr_si)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q <= '0;
-      acc_first_q <= '0;
-    end else begin
-      acc_valid_q <= {acc_valid_q[2:0], lag_valid_q && !clear_i};
-      acc_first_q <= {acc_first_q[2:0], lag_valid_q && lag_first_q};
-    end
-  end
-
-  mg_split_acc #(
-      .W     (SUM_W),
-      .LO_W  (SUM_LO_W),
-      .ADD_W (MULT_W),
-      .SIGNED(1'b1)
-  ) u_lag_sum_re (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(acc_valid_q[3]),
-      .first_i(acc_first_q[3]),
-      .a_i    (pr_sr),
-      .b_i    (pi_si),
-      .lo_o   (lag_sum_re_lo),
-      .hi_o   (lag_sum_re_hi)
-  );
-
-  mg_split_acc #(
-      .W     (SUM_W),
-      .LO_W  (SUM_LO_W),
-      .ADD_W (MULT_W),
-      .SIGNED(1'b1)
-  ) u_lag_sum_im (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(acc_valid_q[3]),
-      .first_i(acc_first_q[3]),
-      .a_i    (pi_sr),
-      .b_i    (pr_si),
-      .lo_o   (lag_sum_im_lo),
-      .hi_o   (lag_sum_im_hi)
-  );
-
-  // Turn each segment sum to the window centre by the residual frequency
-  logic signed [31:0] residual_q;
-  // Only the top bits of the sums go to the angle unit
+  // A = sum of p_k conj(S_k), and the angle of A and then of the turned segment sums
+  logic angle_valid;
+  logic angle_done;
+  logic signed [ANGLE_W-1:0] angle;
+  logic signed [ANGLE_W-1:0] lag_angle_q;
+  logic signed [ANGLE_W-1:0] phase_angle_q;
+  // Only the angle of the lag sum is used here
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [SUM_W-1:0] lag_sum_re;
   logic signed [SUM_W-1:0] lag_sum_im;
   logic signed [TSUM_W-1:0] turned_sum_re;
   logic signed [TSUM_W-1:0] turned_sum_im;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [PROD_W-1:0] no_pass_a[4];
+  logic signed [LAG_W:0] no_pass_b[4];
+
+  assign angle_valid = (state_q == LAG_ANGLE || state_q == PHASE_ANGLE) && step_q == '0;
+  assign no_pass_a = '{default: '0};
+  assign no_pass_b = '{default: '0};
+
+  mg_lag_corr #(
+      .P_W        (PROD_W),
+      .S_W        (LAG_W),
+      .DEPTH      (32),
+      .ACC_W      (SUM_W),
+      .ACC_LO_W   (SUM_LO_W),
+      .ANGLE_IN_W (ANGLE_IN_W),
+      .ANGLE_W    (ANGLE_W),
+      .OPERAND_REG(1'b1)
+  ) u_lag (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .lags_i       (lags),
+      .valid_i      (lag_valid_q),
+      .first_i      (lag_first_q),
+      .p_re_i       (prod_re_q),
+      .p_im_i       (prod_im_q),
+      .pass_valid_i (1'b0),
+      .pass_first_i (1'b0),
+      .pass_a_i     (no_pass_a),
+      .pass_b_i     (no_pass_b),
+      .sum_re_o     (lag_sum_re),
+      .sum_im_o     (lag_sum_im),
+      .angle_valid_i(angle_valid),
+      .angle_other_i(state_q != LAG_ANGLE),
+      .other_re_i   (turned_sum_re[TSUM_W-1-:ANGLE_IN_W]),
+      .other_im_i   (turned_sum_im[TSUM_W-1-:ANGLE_IN_W]),
+      .angle_valid_o(angle_done),
+      .angle_o      (angle)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (angle_done && state_q == LAG_ANGLE) lag_angle_q <= angle;
+    if (angle_done && state_q == PHASE_ANGLE) phase_angle_q <= angle;
+  end
+
+  // Turn each segment sum to the window centre by the residual frequency
+  logic signed [31:0] residual_q;
   logic [TSUM_LO_W-1:0] turned_re_lo;
   logic [TSUM_W-TSUM_LO_W-1:0] turned_re_hi;
   logic [TSUM_LO_W-1:0] turned_im_lo;
@@ -394,8 +312,6 @@ module mg_dmp_carrier
   logic signed [TURNED_W-1:0] seg_turned_im[2];
   logic [TURN_LATENCY+1:0] turn_first_q;
 
-  assign lag_sum_re = $signed({lag_sum_re_hi, lag_sum_re_lo});
-  assign lag_sum_im = $signed({lag_sum_im_hi, lag_sum_im_lo});
   assign turned_sum_re = $signed({turned_re_hi, turned_re_lo});
   assign turned_sum_im = $signed({turned_im_hi, turned_im_lo});
 
@@ -473,39 +389,6 @@ module mg_dmp_carrier
       .lo_o   (turned_im_lo),
       .hi_o   (turned_im_hi)
   );
-
-  // Share the angle unit between the lag sum and the turned segment sums
-  logic angle_valid;
-  logic signed [ANGLE_IN_W-1:0] angle_re;
-  logic signed [ANGLE_IN_W-1:0] angle_im;
-  logic angle_done;
-  logic signed [ANGLE_W-1:0] angle;
-  logic signed [ANGLE_W-1:0] lag_angle_q;
-  logic signed [ANGLE_W-1:0] phase_angle_q;
-
-  assign angle_valid = (state_q == LAG_ANGLE || state_q == PHASE_ANGLE) && step_q == '0;
-  assign angle_re = (state_q == LAG_ANGLE) ? lag_sum_re[SUM_W-1-:ANGLE_IN_W]
-      : turned_sum_re[TSUM_W-1-:ANGLE_IN_W];
-  assign angle_im = (state_q == LAG_ANGLE) ? lag_sum_im[SUM_W-1-:ANGLE_IN_W]
-      : turned_sum_im[TSUM_W-1-:ANGLE_IN_W];
-
-  mg_angle #(
-      .IN_W   (ANGLE_IN_W),
-      .ANGLE_W(ANGLE_W)
-  ) u_angle (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(angle_valid),
-      .re_i   (angle_re),
-      .im_i   (angle_im),
-      .valid_o(angle_done),
-      .angle_o(angle)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (angle_done && state_q == LAG_ANGLE) lag_angle_q <= angle;
-    if (angle_done && state_q == PHASE_ANGLE) phase_angle_q <= angle;
-  end
 
   // Residual frequency from the angle of the lag sum
   logic signed [31:0] residual_product;

@@ -24,7 +24,6 @@ module mg_trk_refine
   localparam int unsigned P_W = 16;
   localparam int unsigned S_W = 23;
   localparam int unsigned OP_W = 24;
-  localparam int unsigned PROD_W = P_W + OP_W;
   localparam int unsigned ACC_W = 50;
   localparam int unsigned ACC_LO_W = 25;
   localparam int unsigned Q_W = 24;
@@ -131,9 +130,7 @@ module mg_trk_refine
   logic signed [P_W+1:0] prod_im;
   logic signed [P_W-1:0] p_re_q;
   logic signed [P_W-1:0] p_im_q;
-  logic signed [P_W-1:0] p_re_neg_q;
   logic p_valid_q;
-  logic p_full_q;
 
   function automatic logic signed [P_W+1:0] signed_term(logic signed [15:0] x,
                                                         logic signed [1:0] sign);
@@ -158,49 +155,6 @@ module mg_trk_refine
     if (take) begin
       p_re_q <= halve(prod_re);
       p_im_q <= halve(prod_im);
-      p_re_neg_q <= -halve(prod_re);
-      p_full_q <= count_q >= INDEX_W'(LAGS);
-    end
-  end
-
-  // Delay line of the last 64 products
-  logic [2*P_W-1:0] delayed;
-  logic signed [P_W-1:0] old_re_q;
-  logic signed [P_W-1:0] old_im_q;
-
-  mg_ram_1r1w #(
-      .DEPTH(LAGS),
-      .WIDTH(2 * P_W)
-  ) u_delay (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (take),
-      .rd_addr_i(count_q[5:0]),
-      .rd_data_o(delayed),
-      .wr_en_i  (p_valid_q),
-      .wr_addr_i(count_q[5:0] - 6'd1),
-      .wr_data_i({p_re_q, p_im_q})
-  );
-
-  // Lag sum S, the product added a clock before the old one leaves
-  logic signed [S_W-1:0] s_re_q;
-  logic signed [S_W-1:0] s_im_q;
-  logic drop_q;
-
-  always_ff @(posedge clk_i) begin
-    if (open_start_i) begin
-      s_re_q <= '0;
-      s_im_q <= '0;
-    end else if (p_valid_q) begin
-      s_re_q <= s_re_q + S_W'(p_re_q);
-      s_im_q <= s_im_q + S_W'(p_im_q);
-    end else if (drop_q) begin
-      s_re_q <= s_re_q - S_W'(old_re_q);
-      s_im_q <= s_im_q - S_W'(old_im_q);
-    end
-    if (p_valid_q) begin
-      old_re_q <= p_full_q ? delayed[2*P_W-1:P_W] : '0;
-      old_im_q <= p_full_q ? delayed[P_W-1:0] : '0;
     end
   end
 
@@ -254,11 +208,12 @@ module mg_trk_refine
     outer_diff_im_q <= quarters_im_q[0] - quarters_im_q[3];
   end
 
-  // Four multipliers: p conj(S) while collecting, then the turned quarter sums
+  // Lag correlation A while collecting, then the turned quarter sums X
+  localparam int unsigned MUL_LATENCY = 3;
+
   logic [1:0] pass_q;
-  logic signed [P_W-1:0] mul_a[4];
-  logic signed [OP_W-1:0] mul_b[4];
-  logic signed [PROD_W-1:0] mul_p[4];
+  logic signed [P_W-1:0] pass_a[4];
+  logic signed [OP_W-1:0] pass_b[4];
   logic signed [P_W-1:0] cos1_q;
   logic signed [P_W-1:0] sin1_q;
   logic signed [P_W-1:0] cos3_q;
@@ -268,90 +223,16 @@ module mg_trk_refine
 
   always_comb begin
     if (pass_q == 2'd1) begin
-      mul_a = '{cos1_q, sin1_neg_q, cos1_q, sin1_q};
-      mul_b = '{inner_sum_re_q, inner_diff_im_q, inner_sum_im_q, inner_diff_re_q};
-    end else if (pass_q == 2'd2) begin
-      mul_a = '{cos3_q, sin3_neg_q, cos3_q, sin3_q};
-      mul_b = '{outer_sum_re_q, outer_diff_im_q, outer_sum_im_q, outer_diff_re_q};
+      pass_a = '{cos1_q, sin1_neg_q, cos1_q, sin1_q};
+      pass_b = '{inner_sum_re_q, inner_diff_im_q, inner_sum_im_q, inner_diff_re_q};
     end else begin
-      mul_a = '{p_re_q, p_im_q, p_im_q, p_re_neg_q};
-      mul_b = '{OP_W'(s_re_q), OP_W'(s_im_q), OP_W'(s_re_q), OP_W'(s_im_q)};
+      pass_a = '{cos3_q, sin3_neg_q, cos3_q, sin3_q};
+      pass_b = '{outer_sum_re_q, outer_diff_im_q, outer_sum_im_q, outer_diff_re_q};
     end
   end
 
-  for (genvar k = 0; k < 4; k++) begin : g_mul
-    mg_mult #(
-        .A_W   (P_W),
-        .B_W   (OP_W),
-        .STAGES(3)
-    ) u_mult (
-        .clk_i(clk_i),
-        .a_i  (mul_a[k]),
-        .b_i  (mul_b[k]),
-        .p_o  (mul_p[k])
-    );
-  end
-
-  // Accumulate A, later X, in halves
-  localparam int unsigned MUL_LATENCY = 3;
-
-  logic [MUL_LATENCY-1:0] acc_valid_q;
-  logic [MUL_LATENCY-1:0] acc_first_q;
-  logic acc_start;
-  logic [ACC_LO_W-1:0] acc_re_lo;
-  logic [ACC_W-ACC_LO_W-1:0] acc_re_hi;
-  logic [ACC_LO_W-1:0] acc_im_lo;
-  logic [ACC_W-ACC_LO_W-1:0] acc_im_hi;
-
-  assign acc_start = (p_valid_q && count_q == INDEX_W'(1)) || pass_q == 2'd1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_valid_q <= '0;
-      acc_first_q <= '0;
-    end else begin
-      acc_valid_q <= {acc_valid_q[MUL_LATENCY-2:0], p_valid_q || pass_q != '0};
-      acc_first_q <= {acc_first_q[MUL_LATENCY-2:0], acc_start};
-    end
-  end
-
-  mg_split_acc #(
-      .W     (ACC_W),
-      .LO_W  (ACC_LO_W),
-      .ADD_W (PROD_W),
-      .SIGNED(1'b1)
-  ) u_acc_re (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(acc_valid_q[MUL_LATENCY-1]),
-      .first_i(acc_first_q[MUL_LATENCY-1]),
-      .a_i    (mul_p[0]),
-      .b_i    (mul_p[1]),
-      .lo_o   (acc_re_lo),
-      .hi_o   (acc_re_hi)
-  );
-
-  mg_split_acc #(
-      .W     (ACC_W),
-      .LO_W  (ACC_LO_W),
-      .ADD_W (PROD_W),
-      .SIGNED(1'b1)
-  ) u_acc_im (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(acc_valid_q[MUL_LATENCY-1]),
-      .first_i(acc_first_q[MUL_LATENCY-1]),
-      .a_i    (mul_p[2]),
-      .b_i    (mul_p[3]),
-      .lo_o   (acc_im_lo),
-      .hi_o   (acc_im_hi)
-  );
-
-  // Angle of A, then of X, the sums scaled into the input of the angle unit
+  // Angle of A from the top of the sum, then of X from the bits below
   logic [MUL_LATENCY+2:0] done_q;
-  logic angle_valid;
-  logic signed [IN_W-1:0] angle_re;
-  logic signed [IN_W-1:0] angle_im;
   logic angle_out_valid;
   logic signed [ANGLE_W-1:0] angle;
   // The angle unit takes 28 bits of each sum
@@ -360,31 +241,36 @@ module mg_trk_refine
   logic signed [ACC_W-1:0] acc_im;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign acc_re = {acc_re_hi, acc_re_lo};
-  assign acc_im = {acc_im_hi, acc_im_lo};
-  assign angle_valid = done_q[MUL_LATENCY+2];
-
-  always_comb begin
-    if (step_q == PHASE_ANGLE) begin
-      angle_re = acc_re[IN_W+12:13];
-      angle_im = acc_im[IN_W+12:13];
-    end else begin
-      angle_re = acc_re[ACC_W-1:ACC_W-IN_W];
-      angle_im = acc_im[ACC_W-1:ACC_W-IN_W];
-    end
-  end
-
-  mg_angle #(
-      .IN_W   (IN_W),
-      .ANGLE_W(ANGLE_W)
-  ) u_angle (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(angle_valid),
-      .re_i   (angle_re),
-      .im_i   (angle_im),
-      .valid_o(angle_out_valid),
-      .angle_o(angle)
+  mg_lag_corr #(
+      .P_W        (P_W),
+      .S_W        (S_W),
+      .DEPTH      (LAGS),
+      .ACC_W      (ACC_W),
+      .ACC_LO_W   (ACC_LO_W),
+      .ANGLE_IN_W (IN_W),
+      .ANGLE_W    (ANGLE_W),
+      .OPERAND_REG(1'b0)
+  ) u_lag (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (1'b0),
+      .lags_i       (7'(LAGS)),
+      .valid_i      (p_valid_q),
+      .first_i      (count_q == INDEX_W'(1)),
+      .p_re_i       (p_re_q),
+      .p_im_i       (p_im_q),
+      .pass_valid_i (pass_q != '0),
+      .pass_first_i (pass_q == 2'd1),
+      .pass_a_i     (pass_a),
+      .pass_b_i     (pass_b),
+      .sum_re_o     (acc_re),
+      .sum_im_o     (acc_im),
+      .angle_valid_i(done_q[MUL_LATENCY+2]),
+      .angle_other_i(step_q == PHASE_ANGLE),
+      .other_re_i   (acc_re[IN_W+12:13]),
+      .other_im_i   (acc_im[IN_W+12:13]),
+      .angle_valid_o(angle_out_valid),
+      .angle_o      (angle)
   );
 
   // F_r and the turns of the quarter sums, W F_r / 8 and 3 W F_r / 8
@@ -476,7 +362,6 @@ module mg_trk_refine
       rotation_q <= '0;
       last_q <= 1'b0;
       p_valid_q <= 1'b0;
-      drop_q <= 1'b0;
       pass_q <= '0;
       done_q <= '0;
       freq_valid_q <= '0;
@@ -487,14 +372,12 @@ module mg_trk_refine
     end else if (start_i) begin
       step_q <= IDLE;
       p_valid_q <= 1'b0;
-      drop_q <= 1'b0;
       pass_q <= '0;
       done_q <= '0;
       freq_valid_q <= '0;
       refine_valid_o <= 1'b0;
     end else begin
       p_valid_q <= take;
-      drop_q <= p_valid_q;
       done_q <= {done_q[MUL_LATENCY+1:0], 1'b0};
       freq_valid_q <= {freq_valid_q[1:0], 1'b0};
       refine_valid_o <= 1'b0;
