@@ -1,7 +1,7 @@
 # Demapper and framer unit tests
 
 DMP_GEN := python3 dv/dmp_unit/gen_dmp_vectors.py
-DMP_INIT := mg_dmp mg_dmp_front mg_dmp_search mg_dmp_carrier mg_dmp_turn mg_dmp_hdr mg_dmp_est mg_dmp_llr
+DMP_INIT := mg_dmp mg_dmp_front mg_dmp_search mg_dmp_carrier mg_lag_corr mg_dmp_turn mg_dmp_hdr mg_dmp_est mg_dmp_llr
 
 # Marker search in every rotation of every modulation
 DMP_ROTATIONS := qpsk_0 qpsk_1 qpsk_2 qpsk_3 bpsk_0 bpsk_1 dbpsk_1 dqpsk_3

@@ -26,8 +26,8 @@ module mg_lag_corr #(
     input  logic signed [       P_W-1:0] p_im_i,
     input  logic                         pass_valid_i,
     input  logic                         pass_first_i,
-    input  logic signed [       P_W-1:0] pass_a_i    [4],
-    input  logic signed [       B_W-1:0] pass_b_i    [4],
+    input  logic signed [       P_W-1:0] pass_a_i     [4],
+    input  logic signed [       B_W-1:0] pass_b_i     [4],
     output logic signed [     ACC_W-1:0] sum_re_o,
     output logic signed [     ACC_W-1:0] sum_im_o,
     input  logic                         angle_valid_i,
@@ -79,7 +79,7 @@ module mg_lag_corr #(
     end
   end
 
-  // Choose p conj(S) or the second pass, S being the sum before this product
+  // Choose p conj(S), with S the sum before this product, or the second pass
   logic signed [P_W-1:0] mul_a[4];
   logic signed [B_W-1:0] mul_b[4];
   logic signed [B_W-1:0] lag_b_re;
@@ -186,7 +186,7 @@ module mg_lag_corr #(
   assign sum_re_o = $signed({sum_re_hi, sum_re_lo});
   assign sum_im_o = $signed({sum_im_hi, sum_im_lo});
 
-  // Angle of the top bits of the sum, or of another vector
+  // Take the angle of the top bits of the sum, or of another vector
   logic signed [ANGLE_IN_W-1:0] angle_re;
   logic signed [ANGLE_IN_W-1:0] angle_im;
 

@@ -238,7 +238,7 @@ module mg_dmp_carrier
     end
   end
 
-  // A = sum of p_k conj(S_k), and the angle of A and then of the turned segment sums
+  // Correlate the lags, then take the angle of A and of the turned segment sums
   logic angle_valid;
   logic angle_done;
   logic signed [ANGLE_W-1:0] angle;
@@ -255,8 +255,8 @@ module mg_dmp_carrier
   logic signed [LAG_W:0] no_pass_b[4];
 
   assign angle_valid = (state_q == LAG_ANGLE || state_q == PHASE_ANGLE) && step_q == '0;
-  assign no_pass_a = '{default: '0};
-  assign no_pass_b = '{default: '0};
+  assign no_pass_a   = '{default: '0};
+  assign no_pass_b   = '{default: '0};
 
   mg_lag_corr #(
       .P_W        (PROD_W),

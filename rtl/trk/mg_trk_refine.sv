@@ -208,7 +208,7 @@ module mg_trk_refine
     outer_diff_im_q <= quarters_im_q[0] - quarters_im_q[3];
   end
 
-  // Lag correlation A while collecting, then the turned quarter sums X
+  // Correlate the lags while collecting, then turn the quarter sums
   localparam int unsigned MUL_LATENCY = 3;
 
   logic [1:0] pass_q;
@@ -231,7 +231,7 @@ module mg_trk_refine
     end
   end
 
-  // Angle of A from the top of the sum, then of X from the bits below
+  // Take the angle of A from the top of the sum, then of X from the bits below
   logic [MUL_LATENCY+2:0] done_q;
   logic angle_out_valid;
   logic signed [ANGLE_W-1:0] angle;
