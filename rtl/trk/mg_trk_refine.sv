@@ -131,6 +131,7 @@ module mg_trk_refine
   logic signed [P_W-1:0] p_re_q;
   logic signed [P_W-1:0] p_im_q;
   logic p_valid_q;
+  logic p_first_q;
 
   function automatic logic signed [P_W+1:0] signed_term(logic signed [15:0] x,
                                                         logic signed [1:0] sign);
@@ -155,6 +156,7 @@ module mg_trk_refine
     if (take) begin
       p_re_q <= halve(prod_re);
       p_im_q <= halve(prod_im);
+      p_first_q <= count_q == '0;
     end
   end
 
@@ -256,7 +258,7 @@ module mg_trk_refine
       .clear_i      (1'b0),
       .lags_i       (7'(LAGS)),
       .valid_i      (p_valid_q),
-      .first_i      (count_q == INDEX_W'(1)),
+      .first_i      (p_first_q),
       .p_re_i       (p_re_q),
       .p_im_i       (p_im_q),
       .pass_valid_i (pass_q != '0),
