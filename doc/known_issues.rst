@@ -39,7 +39,6 @@ Features not yet built
 ----------------------
 
 * ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch, so renegotiation to a lower rate with 64 frames outstanding has no test.
-* A quarter-turn phase jump in coherent QPSK is not counted as a cycle slip. The slip detector of ``mg_trk`` watches the carrier loop, which moves to the nearest decision point, and the next marker resolves the new rotation without a count. The block hit by the jump fails and is dropped and counted as uncorrectable, and the next block decodes (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``). A count of rotation changes at the marker would cover it.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
 
@@ -55,7 +54,7 @@ Weaknesses of the checks
 ------------------------
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known. In a full run on a loaded machine ``top_large_counters`` once reported a PLCW Rx count above the peer's PLCW Tx count (37 against 35), and passed in other runs, and ``top_small_counters`` reported the same. The cause has not been found, so a PLCW may be counted twice on receipt, or the two counters may count different things.
-* The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. It was added after a receiver stayed in the track state without lock for 5 M clocks after a blind hand-off to noise, and it has no directed test of its own.
+* The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach 12 clocks from reset and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
@@ -64,5 +63,6 @@ Weaknesses of the checks
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * Coverage is not part of CI. The last ``make coverage`` gave 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each) before this round's RTL changes, and it has not been run since. Twelve unit tests do not build or pass under the coverage simulator, and ``link_arq`` and ``link_arq_upset`` stall there after the reset in mid-traffic although they pass in the simulator of ``make test``.
+* ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make scenario``, ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
