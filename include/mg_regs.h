@@ -14,6 +14,7 @@
 #define MG_IRQ_ENABLE           0x014u
 #define MG_END_CAUSE            0x018u
 #define MG_ARQ_STATE            0x01Cu
+#define MG_PHY_IN_USE           0x020u
 
 #define MG_ID_VALUE             0x4D470100u
 
@@ -39,6 +40,12 @@
 #define MG_STATUS_DETECT        (1u << 22)
 #define MG_STATUS_LEADIN        (1u << 23)
 #define MG_STATUS_ESN0(v)       (((v) >> 24) & 0xFFu)
+
+#define MG_PHY_IN_USE_TX_RATE_DIV(v)  (((v) >> 0) & 0xFFu)
+#define MG_PHY_IN_USE_TX_MOD(v)       (((v) >> 8) & 0x3u)
+#define MG_PHY_IN_USE_RX_RATE_DIV(v)  (((v) >> 16) & 0xFFu)
+#define MG_PHY_IN_USE_RX_MOD(v)       (((v) >> 24) & 0x3u)
+#define MG_PHY_IN_USE_COMMITTED       (1u << 28)
 
 #define MG_IRQ_SEQ_DONE         (1u << 0)
 #define MG_IRQ_EXP_DONE         (1u << 1)

@@ -622,6 +622,8 @@ module mg_modem
     .va_i                 (arq_va),
     .vr_i                 (arq_vr),
     .nr_i                 (arq_nr),
+    .tx_phy_i             (tx_phy),
+    .rx_phy_i             (rx_phy),
     .ldd_evt_i            (ldd_evt),
     .dmp_evt_i            (dmp_evt),
     .cs_evt_i             (cs_evt),

@@ -493,6 +493,7 @@ package mg_pkg;
     logic [ESN0_W-1:0]      adapt_up_esn0;
     logic [ESN0_W-1:0]      adapt_down_esn0;
     logic [3:0]             adapt_hold_blocks;
+    logic [7:0]             reneg_hold_ms;
   } mg_mac_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -149,8 +149,8 @@ The live copies drive the unit configuration without a register stage.
      - ``CFG_TURN`` [15:0] times 10
    * - ``mac_cfg_o.burst_blocks``
      - ``CFG_TURN`` [31:16]
-   * - ``mac_cfg_o.adapt_up_esn0``, ``adapt_down_esn0``, ``adapt_hold_blocks``
-     - ``CFG_ADAPT`` [7:0], [15:8], [19:16]
+   * - ``mac_cfg_o.adapt_up_esn0``, ``adapt_down_esn0``, ``adapt_hold_blocks``, ``reneg_hold_ms``
+     - ``CFG_ADAPT`` [7:0], [15:8], [19:16], [31:24]
 
 Backdoor
 ~~~~~~~~

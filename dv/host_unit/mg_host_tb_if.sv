@@ -118,6 +118,8 @@ interface mg_host_tb_if
   mg_seq_t                 va;
   mg_seq_t                 vr;
   mg_seq_t                 nr;
+  mg_phy_cfg_t             tx_phy;
+  mg_phy_cfg_t             rx_phy;
   mg_ldd_evt_t             ldd_evt;
   mg_dmp_evt_t             dmp_evt;
   mg_cs_evt_t              cs_evt;

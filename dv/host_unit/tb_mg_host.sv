@@ -152,6 +152,8 @@ module tb_mg_host;
       .va_i                (vif.va),
       .vr_i                (vif.vr),
       .nr_i                (vif.nr),
+      .tx_phy_i            (vif.tx_phy),
+      .rx_phy_i            (vif.rx_phy),
       .ldd_evt_i           (vif.ldd_evt),
       .dmp_evt_i           (vif.dmp_evt),
       .cs_evt_i            (vif.cs_evt),
@@ -1314,6 +1316,23 @@ module tb_mg_host;
     expect_reg(16'h01C, 32'h4433_2211, "sequence state");
     regs.read(IRQ_STATUS, value);
     if (value[IRQ_SESSION_END] != 1) fail("session end interrupt not raised");
+
+    note("parameters in use, committed and not");
+    vif.tx_phy <= '{chan_freq: 32'hFFFF_FFFF, rate_div: 8'h32, modulation: MOD_QPSK,
+                    rolloff: ROLLOFF_050};
+    vif.rx_phy <= '{chan_freq: 32'h1234_5678, rate_div: 8'hC8, modulation: MOD_DBPSK,
+                    rolloff: ROLLOFF_035};
+    clocks(2);
+    expect_reg(16'h020, (32'h1 << 28) | (32'(MOD_DBPSK) << 24) | (32'hC8 << 16)
+               | (32'(MOD_QPSK) << 8) | 32'h32, "parameters in use, committed");
+    vif.session.committed <= 0;
+    vif.tx_phy.rate_div <= 8'hFF;
+    vif.tx_phy.modulation <= MOD_DQPSK;
+    vif.rx_phy.rate_div <= 8'h01;
+    vif.rx_phy.modulation <= MOD_BPSK;
+    clocks(2);
+    expect_reg(16'h020, (32'(MOD_BPSK) << 24) | (32'h01 << 16) | (32'(MOD_DQPSK) << 8)
+               | 32'hFF, "parameters in use, switching");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1453,6 +1472,8 @@ module tb_mg_host;
     vif.va = 0;
     vif.vr = 0;
     vif.nr = 0;
+    vif.tx_phy = '0;
+    vif.rx_phy = '0;
     vif.ldd_evt = '0;
     vif.dmp_evt = '0;
     vif.cs_evt = '0;

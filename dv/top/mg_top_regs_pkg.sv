@@ -11,6 +11,7 @@ package mg_top_regs_pkg;
   localparam logic [15:0] IRQ_ENABLE = 16'h014;
   localparam logic [15:0] END_CAUSE = 16'h018;
   localparam logic [15:0] ARQ_STATE = 16'h01C;
+  localparam logic [15:0] PHY_IN_USE = 16'h020;
 
   localparam logic [31:0] ID_VALUE = 32'h4D47_0100;
 
@@ -50,6 +51,25 @@ package mg_top_regs_pkg;
 
   function automatic logic [31:0] status_esn0(logic [31:0] value);
     return (value >> 24) & 32'hFF;
+  endfunction
+
+  // Parameters in use
+  localparam logic [31:0] PHY_IN_USE_COMMITTED = 32'h1 << 28;
+
+  function automatic logic [31:0] phy_in_use_tx_rate_div(logic [31:0] value);
+    return value & 32'hFF;
+  endfunction
+
+  function automatic logic [31:0] phy_in_use_tx_mod(logic [31:0] value);
+    return (value >> 8) & 32'h3;
+  endfunction
+
+  function automatic logic [31:0] phy_in_use_rx_rate_div(logic [31:0] value);
+    return (value >> 16) & 32'hFF;
+  endfunction
+
+  function automatic logic [31:0] phy_in_use_rx_mod(logic [31:0] value);
+    return (value >> 24) & 32'h3;
   endfunction
 
   // Interrupt bits
@@ -297,7 +317,7 @@ package mg_top_regs_pkg;
     entries.push_back('{CFG_WATCHDOG, 32'd1000000, 32'h00FF_FFFF});
     entries.push_back('{CFG_SWITCH_DEADLINE, 32'd20000, 32'h00FF_FFFF});
     entries.push_back('{CFG_TURN, 32'h0010_2710, 32'hFFFF_FFFF});
-    entries.push_back('{CFG_ADAPT, 32'h0004_3040, 32'h000F_FFFF});
+    entries.push_back('{CFG_ADAPT, 32'hC804_3040, 32'hFF0F_FFFF});
     entries.push_back('{CFG_DFE, 32'h00C2_0B50, 32'h00FF_FFFF});
     entries.push_back('{CFG_ACQ0, 32'h2666_1400, 32'hFFFF_FFFF});
     entries.push_back('{CFG_ACQ1, 32'h05DC_0096, 32'hFFFF_FFFF});

@@ -389,7 +389,7 @@ task automatic register_test();
   end
 
   // Read-only and unmapped addresses ignore writes and answer OKAY
-  read_only = '{ID, BUILD, STATUS, END_CAUSE, ARQ_STATE, SEQ_RING + RING_TAIL, CNT_EXP_TX, CNT_PARITY,
+  read_only = '{ID, BUILD, STATUS, END_CAUSE, ARQ_STATE, PHY_IN_USE, SEQ_RING + RING_TAIL, CNT_EXP_TX, CNT_PARITY,
                 16'(live(CFG_ADDR)), SNAP_AGC};
   foreach (read_only[i]) begin
     logic [31:0] before_value;
@@ -401,7 +401,7 @@ task automatic register_test();
                      before_value, value));
     end
   end
-  unmapped = '{16'h020, 16'h03C, 16'h0A0, 16'h0FC, 16'h1A0, 16'h260, 16'h3FC, 16'h5FC, 16'h7FC,
+  unmapped = '{16'h024, 16'h03C, 16'h0A0, 16'h0FC, 16'h1A0, 16'h260, 16'h3FC, 16'h5FC, 16'h7FC,
                16'h840, 16'hA00, 16'hFFFC};
   foreach (unmapped[i]) begin
     regs[0].wr(unmapped[i], 32'hFFFF_FFFF);

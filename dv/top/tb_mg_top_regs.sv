@@ -8,10 +8,12 @@ module tb_mg_top_regs;
   int seen[string];
 
   // Every header name the package mirrors
-  localparam int NUM_NAMES = 152;
+  localparam int NUM_NAMES = 158;
   string names[NUM_NAMES] = '{
       "MG_ID", "MG_BUILD", "MG_CMD", "MG_STATUS", "MG_IRQ_STATUS", "MG_IRQ_ENABLE",
-      "MG_END_CAUSE", "MG_ARQ_STATE", "MG_ID_VALUE", "MG_CMD_CONNECT", "MG_CMD_TEARDOWN",
+      "MG_END_CAUSE", "MG_ARQ_STATE", "MG_PHY_IN_USE", "MG_PHY_IN_USE_TX_RATE_DIV",
+      "MG_PHY_IN_USE_TX_MOD", "MG_PHY_IN_USE_RX_RATE_DIV", "MG_PHY_IN_USE_RX_MOD",
+      "MG_PHY_IN_USE_COMMITTED", "MG_ID_VALUE", "MG_CMD_CONNECT", "MG_CMD_TEARDOWN",
       "MG_CMD_CLEAR_COUNTERS", "MG_CMD_CAPTURE", "MG_CMD_RELEASE", "MG_STATUS_ACTIVE",
       "MG_STATUS_COMMITTED", "MG_STATUS_HAILING", "MG_STATUS_CALLER", "MG_STATUS_SESSION",
       "MG_STATUS_STATE", "MG_STATUS_ACQ", "MG_STATUS_TRK_LOCK", "MG_STATUS_MARKER_LOCK",
@@ -64,6 +66,12 @@ module tb_mg_top_regs;
       "MG_IRQ_ENABLE": value = IRQ_ENABLE;
       "MG_END_CAUSE": value = END_CAUSE;
       "MG_ARQ_STATE": value = ARQ_STATE;
+      "MG_PHY_IN_USE": value = PHY_IN_USE;
+      "MG_PHY_IN_USE_TX_RATE_DIV": value = phy_in_use_tx_rate_div(a[0]);
+      "MG_PHY_IN_USE_TX_MOD": value = phy_in_use_tx_mod(a[0]);
+      "MG_PHY_IN_USE_RX_RATE_DIV": value = phy_in_use_rx_rate_div(a[0]);
+      "MG_PHY_IN_USE_RX_MOD": value = phy_in_use_rx_mod(a[0]);
+      "MG_PHY_IN_USE_COMMITTED": value = PHY_IN_USE_COMMITTED;
       "MG_ID_VALUE": value = ID_VALUE;
       "MG_CMD_CONNECT": value = CMD_CONNECT;
       "MG_CMD_TEARDOWN": value = CMD_TEARDOWN;

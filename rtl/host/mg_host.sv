@@ -113,6 +113,8 @@ module mg_host
     input  mg_seq_t                       va_i,
     input  mg_seq_t                       vr_i,
     input  mg_seq_t                       nr_i,
+    input  mg_phy_cfg_t                   tx_phy_i,
+    input  mg_phy_cfg_t                   rx_phy_i,
     input  mg_ldd_evt_t                   ldd_evt_i,
     input  mg_dmp_evt_t                   dmp_evt_i,
     input  mg_cs_evt_t                    cs_evt_i,
@@ -266,6 +268,8 @@ module mg_host
       .va_i            (va_i),
       .vr_i            (vr_i),
       .nr_i            (nr_i),
+      .tx_phy_i        (tx_phy_i),
+      .rx_phy_i        (rx_phy_i),
       .irq_event_i     (irq_event),
       .irq_o           (irq_o)
   );

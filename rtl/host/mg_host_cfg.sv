@@ -223,6 +223,7 @@ module mg_host_cfg
     mac_cfg_o.adapt_up_esn0 = live[cfg_index(REG_CFG_ADAPT)][7:0];
     mac_cfg_o.adapt_down_esn0 = live[cfg_index(REG_CFG_ADAPT)][15:8];
     mac_cfg_o.adapt_hold_blocks = live[cfg_index(REG_CFG_ADAPT)][19:16];
+    mac_cfg_o.reneg_hold_ms = live[cfg_index(REG_CFG_ADAPT)][31:24];
   end
 
   assign scrub_enable_o = cfg_mode[MODE_SCRUB_BIT];
@@ -244,7 +245,7 @@ module mg_host_cfg
       REG_CFG_SWITCH_DEADLINE
   )][31:24], live[cfg_index(
       REG_CFG_ADAPT
-  )][31:20], live[cfg_index(
+  )][23:20], live[cfg_index(
       REG_CFG_DFE
   )][31:24], live[cfg_index(
       REG_CFG_TRK0

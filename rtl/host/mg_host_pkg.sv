@@ -19,6 +19,7 @@ package mg_host_pkg;
   localparam mg_reg_addr_t REG_IRQ_ENABLE = 16'h014;
   localparam mg_reg_addr_t REG_END_CAUSE = 16'h018;
   localparam mg_reg_addr_t REG_ARQ_STATE = 16'h01C;
+  localparam mg_reg_addr_t REG_PHY_IN_USE = 16'h020;
 
   localparam logic [31:0] ID_VALUE = 32'h4D47_0100;
 
@@ -78,6 +79,17 @@ package mg_host_pkg;
   localparam int unsigned ARQ_STATE_VA_LSB = 8;
   localparam int unsigned ARQ_STATE_VR_LSB = 16;
   localparam int unsigned ARQ_STATE_NR_LSB = 24;
+
+  // PHY_IN_USE fields
+  localparam int unsigned PHY_IN_USE_TX_RATE_DIV_LSB = 0;
+  localparam int unsigned PHY_IN_USE_TX_RATE_DIV_W = 8;
+  localparam int unsigned PHY_IN_USE_TX_MOD_LSB = 8;
+  localparam int unsigned PHY_IN_USE_TX_MOD_W = 2;
+  localparam int unsigned PHY_IN_USE_RX_RATE_DIV_LSB = 16;
+  localparam int unsigned PHY_IN_USE_RX_RATE_DIV_W = 8;
+  localparam int unsigned PHY_IN_USE_RX_MOD_LSB = 24;
+  localparam int unsigned PHY_IN_USE_RX_MOD_W = 2;
+  localparam int unsigned PHY_IN_USE_COMMITTED_BIT = 28;
 
   // Configuration registers, shadow copies
   localparam mg_reg_addr_t REG_CFG_ADDR = 16'h040;
@@ -144,7 +156,7 @@ package mg_host_pkg;
     32'hFFFF_FFFF,  // ACQ1
     32'hFFFF_FFFF,  // ACQ0
     32'h00FF_FFFF,  // DFE
-    32'h000F_FFFF,  // ADAPT
+    32'hFF0F_FFFF,  // ADAPT
     32'hFFFF_FFFF,  // TURN
     32'h00FF_FFFF,  // SWITCH_DEADLINE
     32'h00FF_FFFF,  // WATCHDOG
@@ -175,7 +187,7 @@ package mg_host_pkg;
     32'h05DC_0096,  // ACQ1
     32'h2666_1400,  // ACQ0
     32'h00C2_0B50,  // DFE
-    32'h0004_3040,  // ADAPT
+    32'hC804_3040,  // ADAPT
     32'h0010_2710,  // TURN
     32'd20000,  // SWITCH_DEADLINE
     32'd1000000,  // WATCHDOG

@@ -59,6 +59,11 @@ module mg_host_regs
     input  mg_seq_t                                     va_i,
     input  mg_seq_t                                     vr_i,
     input  mg_seq_t                                     nr_i,
+    // channel and roll-off are not shown
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_phy_cfg_t                                 tx_phy_i,
+    input  mg_phy_cfg_t                                 rx_phy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [      IRQ_BITS-1:0]       irq_event_i,
     output logic                                        irq_o
 );
@@ -235,6 +240,13 @@ module mg_host_regs
         local_value[ARQ_STATE_VA_LSB+:SEQ_W] = va_i;
         local_value[ARQ_STATE_VR_LSB+:SEQ_W] = vr_i;
         local_value[ARQ_STATE_NR_LSB+:SEQ_W] = nr_i;
+      end
+      REG_PHY_IN_USE: begin
+        local_value[PHY_IN_USE_TX_RATE_DIV_LSB+:PHY_IN_USE_TX_RATE_DIV_W] = tx_phy_i.rate_div;
+        local_value[PHY_IN_USE_TX_MOD_LSB+:PHY_IN_USE_TX_MOD_W] = tx_phy_i.modulation;
+        local_value[PHY_IN_USE_RX_RATE_DIV_LSB+:PHY_IN_USE_RX_RATE_DIV_W] = rx_phy_i.rate_div;
+        local_value[PHY_IN_USE_RX_MOD_LSB+:PHY_IN_USE_RX_MOD_W] = rx_phy_i.modulation;
+        local_value[PHY_IN_USE_COMMITTED_BIT] = session_i.committed;
       end
       default:        local_value = '0;
     endcase
