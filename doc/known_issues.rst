@@ -38,7 +38,7 @@ Targets
 Features not yet built
 ----------------------
 
-* ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch, so renegotiation to a lower rate with 64 frames outstanding has no test.
+* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 17), with no frames in flight. It has no top-level test yet, so renegotiation to a lower rate with 64 frames outstanding has no test.
 * A quarter-turn phase jump in coherent QPSK is not counted as a cycle slip. The slip detector of ``mg_trk`` watches the carrier loop, which moves to the nearest decision point, and the next marker resolves the new rotation without a count. The block hit by the jump fails and is dropped and counted as uncorrectable, and the next block decodes (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``). A count of rotation changes at the marker would cover it.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
@@ -65,4 +65,6 @@ Weaknesses of the checks
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * Coverage is not part of CI. The last ``make coverage`` gave 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each) before this round's RTL changes, and it has not been run since. Twelve unit tests do not build or pass under the coverage simulator, and ``link_arq`` and ``link_arq_upset`` stall there after the reset in mid-traffic although they pass in the simulator of ``make test``.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make scenario``, ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
+* The session watchdog is not restarted when a renegotiation's switch reverts to the committed parameters, so every reverted switch adds up to one switch deadline to it. A link that stays low while every level down fails to switch would therefore end with cause 3 after about watchdog / deadline reverts (50 with the register defaults). No test reaches that count.
+* ``mg_mac`` alone meets the clock with 18 ps in the netlist (``make synth-unit U=mac``). Its latest path runs from the programmed rate divisors through the ladder of ``mg_mac_ladder`` into the parameters in use, and has not been pipelined.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.

@@ -733,9 +733,11 @@ and duplex mode stay as programmed.
      - R0 times 2^l
 
 R saturates at the build's largest divisor (200 in the large build, 32 in
-the small build). A level whose parameters equal those of the level above it
-is never proposed, so a direction at the bottom of its ladder stays there.
-Level 0 is the top, and no level above the programmed parameters exists.
+the small build). A programmed R0 above that divisor is kept on every level.
+A level whose parameters equal those of the level above it is never
+proposed, so a direction at the bottom of its ladder stays there, and step 1
+stops there too. Level 0 is the top, and no level above the programmed
+parameters exists.
 
 A direction is low while its code rate is at 1/2 and the Es/N0 seen is below
 the down threshold, and high while its code rate is uncoded and the Es/N0
@@ -754,14 +756,19 @@ Code rate).
 Only the caller renegotiates. ``CFG_ADAPT`` [31:24] gives the hold in
 milliseconds, and 0 turns renegotiation off. Each direction has a hold timer
 that counts milliseconds while the direction stays low, or stays high, and
-restarts at any other report or header and at every switch and commit. The
-caller renegotiates when the timer of either direction reaches the hold,
-while it is committed, not confirming, not waiting for an answer to an
-earlier renegotiation, at step 0 or 1, and with ``CFG_MODE`` bit 4 clear. At
-step 1 each direction's level is the one that step 1 proposed. The
-proposal moves every direction whose timer has reached the hold one level
-down (low) or up (high), and keeps the other at its level. When no
-direction can move, nothing is proposed and the timers go on.
+restarts at any other report or header and at every switch and commit. Both
+timers count the ticks of one millisecond prescaler on ``us_tick_i``, so a
+hold of N ms is reached between N - 1 and N ms after the direction became
+low or high. A switch or commit also forgets the last report and header,
+because they were seen on other parameters, and the direction is neither low
+nor high until the next one arrives. The caller renegotiates when the timer
+of either direction reaches the hold, while it is committed, not confirming,
+not waiting for an answer to an earlier renegotiation, at step 0 or 1, and
+with ``CFG_MODE`` bit 4 clear. At step 1 each direction's level is the one
+that step 1 proposed. The proposal moves every direction whose timer has
+reached the hold one level down (low) or up (high), and keeps the other at
+its level. When no direction can move, nothing is proposed and the timers go
+on.
 
 The caller sends the six proposal words with a new tag. In a full-duplex
 session they go out at once, in half duplex in its next turn. It stays
@@ -774,7 +781,11 @@ switch deadline, counted from the proposal.
 * A reject with cause 2 (parameters not supported) keeps the session on its
   parameters and restarts both timers. A reject with cause 1 ends the session
   as before.
-* No answer by the deadline is treated like a reject with cause 2.
+* No answer by the deadline is treated like a reject with cause 2. A reject
+  with any other cause is ignored, so the deadline then applies.
+
+The deadline counts from the clock in which the proposal words are queued,
+so in half duplex the wait for the turn does not shorten it.
 
 A renegotiation whose switch reverts does not change the step or the levels,
 and no renegotiation up follows in that session, so a level the link could
@@ -789,6 +800,11 @@ switch (see Link timers), and frames lost in the switch are recovered by
 go-back. ``session_start_o`` pulses at every commit, renegotiation included,
 so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
 use in each direction.
+
+Cases 7 to 17 of ``make test T=mac_unit`` check each rule of this section
+with a caller and a responder back to back, with the expected levels,
+parameters and airtime terms worked out in the testbench from the tables
+above.
 
 Teardown
 --------
@@ -867,11 +883,12 @@ rate or change the adaptation thresholds at any time (see Code rate).
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
        parameters in use, committed and proposed, the timers, the turn,
-       the answer to send and the transmit code rate
-     - 421
+       the answer to send, the transmit code rate and the renegotiation
+       in progress
+     - 423
    * - ``u_cfg``
      - the configuration copy described above
-     - 304
+     - 312
    * - ``u_words_out.u_state``
      - the 16 words waiting for ``mg_cs``, the head and the count
      - 522
@@ -888,13 +905,20 @@ rate or change the adaptation thresholds at any time (see Code rate).
    * - ``u_outputs``
      - the restart, session start, end and reset pulses and the end cause
      - 8
+   * - ``u_ladder.u_state``
+     - the ladder levels of the session and of the proposal, the last
+       report and header, the condition and hold timer of each direction,
+       the millisecond prescaler and the mark that stops renegotiation up
+     - 63
 
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
-that each of the 1,469 voted bits is held by three flip-flops of its own
-(4,407 in all), that each register above is present, and that no other
+that each of the 1,542 voted bits is held by three flip-flops of its own
+(4,626 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 153 ps of slack in the netlist and 341 ps by the layout
-estimate (``make synth-unit U=mac``). ``mac_unit_upset`` flips one bit of
+corner, with 18 ps of slack in the netlist and 107 ps by the layout
+estimate (``make synth-unit U=mac``). Its latest path runs from the
+programmed reverse rate divisor through the ladder into the parameters in
+use. ``mac_unit_upset`` flips one bit of
 one copy of a register above, drawn at random on either side, and
 ``mac_unit_netlist`` draws its upsets from the flip-flops of all of them.
 

@@ -7,7 +7,14 @@ module tb_mg_mac_unit;
   localparam int unsigned BLOCK_CLOCKS = 40;
   localparam int unsigned LEADIN_BLOCKS = 3;
   localparam int unsigned AIR_DELAY = 30;
-  localparam longint unsigned WATCHDOG_CLOCKS = 3_000_000;
+  localparam longint unsigned WATCHDOG_CLOCKS = 8_000_000;
+  localparam int unsigned MS_CLOCKS = 1000 * TICK_CLOCKS;
+  localparam int unsigned HOLD_MS = 2;
+
+  // Airtime of a maximum frame at rate 1/2, us per unit of R, by build and
+  // modulation (BPSK, QPSK), from the link timer table
+  localparam int unsigned AIRTIME_BPSK_US = IS_SMALL ? 8856 : 1417;
+  localparam int unsigned AIRTIME_QPSK_US = IS_SMALL ? 4428 : 709;
 
   typedef struct {
     logic [31:0] word;
@@ -50,6 +57,9 @@ module tb_mg_mac_unit;
   logic             [     3:0] state          [2];
   logic                        esn0_valid     [2];
   logic             [     7:0] esn0           [2];
+  // block header each side sends, and the one each side last heard
+  mg_rx_blk_t                  air_hdr        [2];
+  mg_rx_blk_t                  heard_hdr      [2];
 
   always #1 clk = !clk;
 
@@ -69,7 +79,7 @@ module tb_mg_mac_unit;
         .connect_i          (connect[side]),
         .teardown_i         (teardown[side]),
         .hdr_valid_i        (hdr_valid[side]),
-        .hdr_i              ('0),
+        .hdr_i              (heard_hdr[side]),
         .marker_lock_i      (1'b0),
         .rx_cw_valid_i      (rx_cw_valid[side]),
         .rx_cw_i            (rx_cw[side]),
@@ -138,10 +148,13 @@ module tb_mg_mac_unit;
           words_in_block[side] = 0;
           tx_evt[side].blk_done <= 1'b1;
           if (leadin_left[side] > 0) leadin_left[side]--;
-          if (heard_by_peer(side)) hdr_valid[1-side] <= 1'b1;
+          if (heard_by_peer(side)) begin
+            hdr_valid[1-side] <= 1'b1;
+            heard_hdr[1-side] <= air_hdr[side];
+          end
         end
         // A block with words is taken by the transmitter and starts just
-        // before its boundary, so the unit sees it leave in that block
+        // earlier its boundary, so the unit sees it leave in that block
         if (block_clock[side] == BLOCK_CLOCKS - 2 && words_in_block[side] > 0) begin
           tx_taken[side] <= 1'b1;
         end
@@ -156,7 +169,10 @@ module tb_mg_mac_unit;
       end
       if (cw_valid[side] && cw_ready[side]) begin
         words_in_block[side]++;
-        if (heard_by_peer(side)) air[side].push_back('{word: cw[side], due: cycle + AIR_DELAY});
+        if (heard_by_peer(side) && !(side == 0 && drop_proposals
+                                     && cw[side][31:28] == 4'(CW_PROPOSAL))) begin
+          air[side].push_back('{word: cw[side], due: cycle + AIR_DELAY});
+        end
       end
     end
 
@@ -236,14 +252,20 @@ module tb_mg_mac_unit;
     endcase
   endfunction
 
-  function automatic void model_report(int unsigned report, mg_mac_cfg_t c);
+  // Thresholds hold for QPSK, and are 12 codes lower for BPSK, not below 0
+  function automatic int model_threshold(int code, mg_mod_e modulation);
+    if (modulation == MOD_QPSK || modulation == MOD_DQPSK) return code;
+    return code >= 12 ? code - 12 : 0;
+  endfunction
+
+  function automatic void model_report(int unsigned report, mg_mac_cfg_t c, mg_mod_e modulation);
     int unsigned hold = c.adapt_hold_blocks == 0 ? 1 : c.adapt_hold_blocks;
     if (c.pin_code_rate) begin
       model_rate = c.pinned_code_rate;
-    end else if (report < c.adapt_down_esn0) begin
+    end else if (report < model_threshold(c.adapt_down_esn0, modulation)) begin
       model_rate = rate_down(model_rate);
       model_run  = 0;
-    end else if (report >= c.adapt_up_esn0) begin
+    end else if (report >= model_threshold(c.adapt_up_esn0, modulation)) begin
       model_run++;
       if (model_run >= hold) begin
         model_rate = rate_up(model_rate);
@@ -261,7 +283,7 @@ module tb_mg_mac_unit;
     esn0[0] = 8'(report);
     @(negedge clk);
     esn0_valid[0] = 1'b0;
-    model_report(report, cfg[0]);
+    model_report(report, cfg[0], tx_phy[0].modulation);
     clocks(3);
     rate_checks++;
     if (!session[0].committed) begin
@@ -281,6 +303,177 @@ module tb_mg_mac_unit;
 
   task automatic reports(int unsigned report, int unsigned count, string name);
     repeat (count) report_esn0(report, name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Renegotiation model: the ladder of one direction, the levels of the
+  // session and the proposals the caller sends
+  // ---------------------------------------------------------------------------
+
+  // drop the caller's proposal words on air
+  bit          drop_proposals = 1'b0;
+  int          model_fwd_level;
+  int          model_rev_level;
+  int unsigned proposals = 0;
+  longint      proposal_cycle;
+  logic [ 1:0] proposal_tag;
+  logic [15:0] proposal_part   [6];
+  bit          proposal_while_committed;
+
+  // A QPSK or DQPSK ladder steps to BPSK (DBPSK) at R0 first, then both
+  // double R per level, saturated at the build's largest divisor
+  function automatic mg_phy_cfg_t model_level(mg_phy_cfg_t programmed, int level);
+    mg_phy_cfg_t result = programmed;
+    int          rate = programmed.rate_div;
+    int          doublings = level;
+    if (programmed.modulation == MOD_QPSK || programmed.modulation == MOD_DQPSK) begin
+      if (level > 0) begin
+        result.modulation = programmed.modulation == MOD_QPSK ? MOD_BPSK : MOD_DBPSK;
+        doublings = level - 1;
+      end
+    end
+    repeat (doublings) rate = rate * 2;
+    if (rate > RATE_DIV_MAX) rate = RATE_DIV_MAX;
+    result.rate_div = 8'(rate);
+    return result;
+  endfunction
+
+  // Sender timeout terms from the airtime table
+  function automatic int unsigned model_airtime(mg_phy_cfg_t tx, mg_phy_cfg_t rx);
+    int unsigned tx_c = (tx.modulation == MOD_QPSK || tx.modulation == MOD_DQPSK)
+        ? AIRTIME_QPSK_US : AIRTIME_BPSK_US;
+    int unsigned rx_c = (rx.modulation == MOD_QPSK || rx.modulation == MOD_DQPSK)
+        ? AIRTIME_QPSK_US : AIRTIME_BPSK_US;
+    return tx_c * tx.rate_div + rx_c * rx.rate_div;
+  endfunction
+
+  task automatic check_airtime(string name);
+    clocks(10);
+    for (int side = 0; side < 2; side++) begin
+      if (airtime[side] != 24'(model_airtime(tx_phy[side], rx_phy[side]))) begin
+        fail($sformatf("%s: side %0d airtime terms %0d, the table gives %0d", name, side,
+                       airtime[side], model_airtime(tx_phy[side], rx_phy[side])));
+      end
+    end
+  endtask
+
+  // Follow the proposal words of the caller
+  always @(posedge clk) begin
+    if (cw_valid[0] && cw_ready[0] && cw[0][31:28] == 4'(CW_PROPOSAL)) begin
+      proposal_part[cw[0][21:19]] = cw[0][15:0];
+      if (cw[0][21:19] == 3'd0) begin
+        proposal_cycle = cycle;
+        proposal_tag = cw[0][23:22];
+        proposal_while_committed = session[0].committed;
+      end
+      if (cw[0][21:19] == 3'd5) proposals++;
+    end
+  end
+
+  function automatic bit proposal_is(mg_phy_cfg_t fwd, mg_phy_cfg_t rev);
+    return proposal_part[0][15:8] == fwd.rate_div && proposal_part[0][7:6] == fwd.modulation
+        && proposal_part[1][15:8] == rev.rate_div && proposal_part[1][7:6] == rev.modulation
+        && {proposal_part[3], proposal_part[2]} == fwd.chan_freq
+        && {proposal_part[5], proposal_part[4]} == rev.chan_freq;
+  endfunction
+
+  // Wait for the next proposal, and check its parameters against the levels
+  task automatic expect_proposal(string name, int fwd_level, int rev_level, longint limit);
+    automatic int unsigned earlier = proposals;
+    automatic longint start = cycle;
+    mg_phy_cfg_t fwd;
+    mg_phy_cfg_t rev;
+    fwd = model_level(cfg[0].proposal_fwd, fwd_level);
+    rev = model_level(cfg[0].proposal_rev, rev_level);
+    while (proposals == earlier && cycle - start < limit) clocks(10);
+    if (proposals == earlier) begin
+      fail($sformatf("%s: no proposal within %0d clocks", name, limit));
+      return;
+    end
+    if (!proposal_is(fwd, rev)) begin
+      fail($sformatf(
+           "%s: proposal R %0d mod %0d / R %0d mod %0d, levels %0d/%0d give R %0d mod %0d / R %0d mod %0d",
+           name, proposal_part[0][15:8], proposal_part[0][7:6], proposal_part[1][15:8],
+           proposal_part[1][7:6], fwd_level, rev_level, fwd.rate_div, fwd.modulation,
+           rev.rate_div, rev.modulation));
+    end
+    if (!proposal_while_committed) fail($sformatf("%s: the caller left its commit to propose", name));
+    $display("%s: proposal of levels %0d/%0d at cycle %0d", name, fwd_level, rev_level,
+             proposal_cycle);
+  endtask
+
+  // Wait for both sides to commit the proposed levels
+  task automatic expect_switch(string name, int fwd_level, int rev_level);
+    automatic int unsigned earlier[2] = '{starts[0], starts[1]};
+    automatic longint start = cycle;
+    mg_phy_cfg_t fwd;
+    mg_phy_cfg_t rev;
+    fwd = model_level(cfg[0].proposal_fwd, fwd_level);
+    rev = model_level(cfg[0].proposal_rev, rev_level);
+    while ((starts[0] == earlier[0] || starts[1] == earlier[1]) && cycle - start < 40_000) clocks(10);
+    if (starts[0] == earlier[0] || starts[1] == earlier[1]) begin
+      fail($sformatf("%s: no commit after the proposal", name));
+      return;
+    end
+    clocks(200);
+    if (!(session[0].committed && session[1].committed)) fail($sformatf("%s: not committed", name));
+    if (tx_phy[0] != fwd || rx_phy[1] != fwd || rx_phy[0] != rev || tx_phy[1] != rev) begin
+      fail($sformatf("%s: in use R %0d mod %0d / R %0d mod %0d, expected R %0d / R %0d", name,
+                     tx_phy[0].rate_div, tx_phy[0].modulation, rx_phy[0].rate_div,
+                     rx_phy[0].modulation, fwd.rate_div, rev.rate_div));
+    end
+    check_airtime(name);
+    model_fwd_level = fwd_level;
+    model_rev_level = rev_level;
+    model_rate = RATE_1_2;
+    model_run = 0;
+    $display("%s: committed levels %0d/%0d, R %0d/%0d at cycle %0d", name, fwd_level, rev_level,
+             fwd.rate_div, rev.rate_div, cycle);
+  endtask
+
+  // No proposal, no switch and no end for a while
+  task automatic expect_quiet(string name, longint length);
+    automatic int unsigned earlier = proposals;
+    automatic int unsigned ended = ends[0] + ends[1];
+    automatic longint start = cycle;
+    automatic bit dropped = 1'b0;
+    while (cycle - start < length) begin
+      clocks(10);
+      if (!(session[0].committed && session[1].committed)) dropped = 1'b1;
+    end
+    if (proposals != earlier) fail($sformatf("%s: %0d proposals", name, proposals - earlier));
+    if (dropped) fail($sformatf("%s: the session left its commit", name));
+    if (ends[0] + ends[1] != ended) fail($sformatf("%s: the session ended", name));
+  endtask
+
+  // Send a word to the caller as if the responder had sent it
+  task automatic inject(logic [31:0] word);
+    @(negedge clk);
+    air[1].push_back('{word: word, due: cycle + AIR_DELAY});
+  endtask
+
+  function automatic mg_rx_blk_t header(mg_blk_type_e btype, mg_rate_e rate, int esn0_code);
+    mg_rx_blk_t h;
+    h.hdr.size = SIZE_1024;
+    h.hdr.btype = btype;
+    h.hdr.rate = rate;
+    h.esn0 = 8'(esn0_code);
+    return h;
+  endfunction
+
+  // Headers that leave the reverse direction neither low nor high
+  function automatic mg_rx_blk_t neutral_header();
+    return header(BLK_CONTROL, RATE_1_2, 100);
+  endfunction
+
+  task automatic end_and_commit_again(string name, longint limit);
+    teardown[0] <= 1'b1;
+    clocks(1);
+    teardown[0] <= 1'b0;
+    clocks(200);
+    wait_committed(name, limit);
+    model_rate = RATE_1_2;
+    model_run = 0;
   endtask
 
   function automatic mg_mac_cfg_t base_cfg(bit is_caller);
@@ -399,23 +592,25 @@ module tb_mg_mac_unit;
     3: `TB_MAC_UPSET(side, u_words_out.u_state) \
     4: `TB_MAC_UPSET(side, u_track.u_state) \
     5: `TB_MAC_UPSET(side, u_words.u_collect) \
-    default: `TB_MAC_UPSET(side, u_words.u_airtime) \
+    6: `TB_MAC_UPSET(side, u_words.u_airtime) \
+    default: `TB_MAC_UPSET(side, u_ladder.u_state) \
   endcase
 
-  localparam string REGISTER_NAMES[7] = '{
+  localparam string REGISTER_NAMES[8] = '{
       "u_state",
       "u_cfg",
       "u_outputs",
       "u_words_out.u_state",
       "u_track.u_state",
       "u_words.u_collect",
-      "u_words.u_airtime"
+      "u_words.u_airtime",
+      "u_ladder.u_state"
   };
 
   task automatic upset_one();
     int unsigned side = $urandom_range(1);
     int unsigned copy = $urandom_range(2);
-    int unsigned register = $urandom_range(6);
+    int unsigned register = $urandom_range(7);
     int unsigned bit_index;
     logic [2:0] copies;
     logic voted;
@@ -474,6 +669,10 @@ module tb_mg_mac_unit;
     esn0_valid[1] = 1'b0;
     esn0[0] = '0;
     esn0[1] = '0;
+    air_hdr[0] = neutral_header();
+    air_hdr[1] = neutral_header();
+    heard_hdr[0] = neutral_header();
+    heard_hdr[1] = neutral_header();
     rst_n[0] = 1'b0;
     rst_n[1] = 1'b0;
     clocks(5);
@@ -491,10 +690,7 @@ module tb_mg_mac_unit;
     if (tx_phy[0].rate_div != 8'd1 || tx_phy[0].modulation != MOD_QPSK) begin
       fail("case 1: not at the programmed parameters");
     end
-    if (airtime[0] != 24'(2 * mg_mac_pkg::AIRTIME_QPSK)) begin
-      fail($sformatf(
-           "case 1: airtime terms %0d, expected %0d", airtime[0], 2 * mg_mac_pkg::AIRTIME_QPSK));
-    end
+    check_airtime("case 1");
 
     $display("case 2: host teardown, the caller hails again with the next session number");
     teardown[0] <= 1'b1;
@@ -570,7 +766,7 @@ module tb_mg_mac_unit;
     reports(40, 1, "case 6 fall within a run");
     reports(64, 4, "case 6 run after a fall");
     // Holds of 1 and 0 step at every report, longer holds count on. The unit
-    // takes the configuration a clock after it is written, so wait before the
+    // takes the configuration a clock after it is written, so wait earlier the
     // next report.
     cfg[0].adapt_hold_blocks = 4'd1;
     clocks(2);
@@ -612,7 +808,196 @@ module tb_mg_mac_unit;
       fail("case 6: a new session did not start at rate 1/2");
     $display("case 6: %0d code rates checked against the model", rate_checks);
 
-    $display("case 7: no responder, the watchdog ends the hailing");
+    $display("case 7: forward low, QPSK to BPSK at R0, then R doubled");
+    model_fwd_level = 0;
+    model_rev_level = 0;
+    cfg[0].reneg_hold_ms = 8'(HOLD_MS);
+    clocks(2);
+    begin
+      automatic longint low_since;
+      report_esn0(40, "case 7 low");
+      low_since = cycle;
+      expect_proposal("case 7 first", 1, 0, 3 * MS_CLOCKS);
+      if (proposal_cycle - low_since < (HOLD_MS - 1) * MS_CLOCKS
+          || proposal_cycle - low_since > HOLD_MS * MS_CLOCKS + 200) begin
+        fail($sformatf("case 7: proposal %0d clocks after the direction went low, hold %0d ms",
+                       proposal_cycle - low_since, HOLD_MS));
+      end
+    end
+    expect_switch("case 7 first", 1, 0);
+    // BPSK takes the down threshold 12 codes lower, so 40 is no longer low
+    report_esn0(40, "case 7 not low at BPSK");
+    expect_quiet("case 7 not low at BPSK", 3 * HOLD_MS * MS_CLOCKS);
+    report_esn0(30, "case 7 low at BPSK");
+    expect_proposal("case 7 second", 2, 0, 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 7 second", 2, 0);
+
+    $display("case 8: code rate steps at BPSK thresholds, hold 0 never renegotiates");
+    cfg[0].reneg_hold_ms = 8'd0;
+    clocks(2);
+    reports(52, 4, "case 8 up at the BPSK threshold");
+    if (session[0].tx_code_rate != RATE_2_3) fail("case 8: no step up at the BPSK up threshold");
+    reports(40, 1, "case 8 above the BPSK down threshold");
+    if (session[0].tx_code_rate != RATE_2_3) fail("case 8: stepped down above the BPSK threshold");
+    reports(35, 1, "case 8 below the BPSK down threshold");
+    if (session[0].tx_code_rate != RATE_1_2) fail("case 8: no step down below the BPSK threshold");
+    reports(0, 1, "case 8 low");
+    expect_quiet("case 8 hold 0", 3 * HOLD_MS * MS_CLOCKS);
+    report_esn0(45, "case 8 neither low nor high");
+
+    $display("case 9: reverse low from the headers, idle blocks ignored");
+    cfg[0].reneg_hold_ms = 8'(HOLD_MS);
+    air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 40);
+    clocks(MS_CLOCKS);
+    air_hdr[1] = header(BLK_IDLE, RATE_UNCODED, 100);
+    expect_proposal("case 9", 2, 1, 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    expect_switch("case 9", 2, 1);
+
+    $display("case 10: both directions low at once");
+    air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 30);
+    @(posedge hdr_valid[0]);
+    report_esn0(30, "case 10 forward low");
+    expect_proposal("case 10", 3, 2, 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    expect_switch("case 10", 3, 2);
+
+    $display("case 11: high with the margin steps up one level, below it nothing");
+    // BPSK up threshold 52, so high needs 64
+    air_hdr[1] = header(BLK_CONTROL, RATE_UNCODED, 64);
+    expect_proposal("case 11 reverse high", 3, 1, 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = header(BLK_CONTROL, RATE_UNCODED, 63);
+    expect_switch("case 11 reverse high", 3, 1);
+    expect_quiet("case 11 below the margin", 3 * HOLD_MS * MS_CLOCKS);
+    reports(70, 11, "case 11 forward climb");
+    if (session[0].tx_code_rate != RATE_4_5) fail("case 11: not at rate 4/5 before the last step");
+    reports(64, 1, "case 11 forward uncoded");
+    expect_proposal("case 11 forward high", 2, 1, 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 11 forward high", 2, 1);
+    air_hdr[1] = neutral_header();
+
+    $display("case 12: a reject with cause 2 keeps the session and restarts the timers");
+    drop_proposals = 1'b1;
+    begin
+      automatic int unsigned ended = ends[0] + ends[1];
+      automatic longint rejected;
+      automatic logic [1:0] first_tag;
+      report_esn0(30, "case 12 low");
+      expect_proposal("case 12 first", 3, 1, 3 * HOLD_MS * MS_CLOCKS);
+      first_tag = proposal_tag;
+      clocks(100);
+      inject({4'(CW_ACCEPT), session[0].session, 1'b0, first_tag, 3'd2, 18'd0});
+      rejected = cycle + AIR_DELAY;
+      expect_proposal("case 12 after the reject", 3, 1, 3 * HOLD_MS * MS_CLOCKS);
+      if (proposal_cycle - rejected < (HOLD_MS - 1) * MS_CLOCKS
+          || proposal_cycle - rejected > HOLD_MS * MS_CLOCKS + 200) begin
+        fail($sformatf("case 12: proposed again %0d clocks after the reject, hold %0d ms",
+                       proposal_cycle - rejected, HOLD_MS));
+      end
+      if (proposal_tag == first_tag) fail("case 12: the tag did not change");
+      if (ends[0] + ends[1] != ended) fail("case 12: the reject ended the session");
+
+      $display("case 13: no answer by the deadline is taken as a reject");
+      begin
+        automatic longint queued = proposal_cycle;
+        automatic logic [1:0] second_tag = proposal_tag;
+        expect_proposal("case 13 after no answer", 3, 1,
+                        2 * cfg[0].switch_deadline_us * TICK_CLOCKS + 3 * HOLD_MS * MS_CLOCKS);
+        if (proposal_cycle - queued
+            < cfg[0].switch_deadline_us * TICK_CLOCKS + (HOLD_MS - 1) * MS_CLOCKS
+            || proposal_cycle - queued
+            > cfg[0].switch_deadline_us * TICK_CLOCKS + HOLD_MS * MS_CLOCKS + 200) begin
+          fail($sformatf("case 13: proposed again %0d clocks after the last, deadline %0d us",
+                         proposal_cycle - queued, cfg[0].switch_deadline_us));
+        end
+        // a late accept of an earlier proposal is ignored
+        inject({4'(CW_ACCEPT), session[0].session, 1'b1, second_tag, 3'd0, 18'd0});
+        clocks(AIR_DELAY + 20);
+        if (!session[0].committed || tx_phy[0] != model_level(cfg[0].proposal_fwd, 2)) begin
+          fail("case 13: a late accept started a switch");
+        end
+      end
+      if (ends[0] + ends[1] != ended) fail("case 13: the session ended");
+    end
+    drop_proposals = 1'b0;
+    expect_proposal("case 13 answered", 3, 1,
+                    2 * cfg[0].switch_deadline_us * TICK_CLOCKS + 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 13 answered", 3, 1);
+
+    $display("case 14: a reverted switch stops renegotiation up, down still works");
+    begin
+      automatic mg_phy_cfg_t up_one = model_level(cfg[0].proposal_fwd, 2);
+      dead_rate[0][up_one.rate_div] = 1'b1;
+    end
+    reports(70, 12, "case 14 forward climb");
+    expect_proposal("case 14 up", 2, 1, 3 * HOLD_MS * MS_CLOCKS);
+    begin
+      automatic int unsigned earlier[2] = '{starts[0], starts[1]};
+      clocks(3 * cfg[0].switch_deadline_us * TICK_CLOCKS);
+      if (starts[0] != earlier[0] || starts[1] != earlier[1]) fail("case 14: the dead level committed");
+    end
+    if (!(session[0].committed && session[1].committed)) fail("case 14: not committed after the revert");
+    if (tx_phy[0] != model_level(cfg[0].proposal_fwd, 3) || tx_phy[1] != model_level(cfg[0].proposal_rev, 1))
+      fail("case 14: not back on the committed parameters");
+    check_airtime("case 14 revert");
+    reports(70, 1, "case 14 forward high again");
+    air_hdr[1] = header(BLK_CONTROL, RATE_UNCODED, 64);
+    expect_quiet("case 14 no renegotiation up", 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    reports(0, 3, "case 14 forward falls");
+    expect_proposal("case 14 down", 4, 1, 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 14 down", 4, 1);
+    foreach (dead_rate[s, r]) dead_rate[s][r] = 1'b0;
+
+    $display("case 15: renegotiation from step 1, then the levels are the session's at step 0");
+    dead_rate[0][1] = 1'b1;
+    dead_rate[1][1] = 1'b1;
+    begin
+      automatic int unsigned earlier = proposals;
+      teardown[0] <= 1'b1;
+      clocks(1);
+      teardown[0] <= 1'b0;
+      while (proposals == earlier) clocks(10);
+      if (!proposal_is(model_level(cfg[0].proposal_fwd, 0), model_level(cfg[0].proposal_rev, 0)))
+        fail("case 15: a new session did not start at level 0");
+      clocks(200);
+      wait_committed("case 15 step 1", 800_000);
+      model_rate = RATE_1_2;
+      model_run = 0;
+    end
+    if (tx_phy[0] != model_level(cfg[0].proposal_fwd, 2) || rx_phy[0] != model_level(cfg[0].proposal_rev, 2))
+      fail("case 15: step 1 is not level 2 of a QPSK ladder");
+    check_airtime("case 15 step 1");
+    report_esn0(30, "case 15 forward low");
+    expect_proposal("case 15 from step 1", 3, 2, 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 15 from step 1", 3, 2);
+    air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 30);
+    expect_proposal("case 15 at step 0", 3, 3, 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    expect_switch("case 15 at step 0", 3, 3);
+
+    $display("case 16: no renegotiation at step 2");
+    dead_rate[1][2] = 1'b1;
+    end_and_commit_again("case 16 step 2", 1_000_000);
+    if (tx_phy[0] != cfg[0].hail_phy) fail("case 16: not at the hailing parameters");
+    report_esn0(0, "case 16 forward low");
+    air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 0);
+    expect_quiet("case 16 step 2", 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    foreach (dead_rate[s, r]) dead_rate[s][r] = 1'b0;
+
+    $display("case 17: no renegotiation with pinned session parameters");
+    cfg[0].pin_params = 1'b1;
+    end_and_commit_again("case 17 pinned", 400_000);
+    if (tx_phy[0] != cfg[0].proposal_fwd) fail("case 17: not at the programmed parameters");
+    report_esn0(0, "case 17 forward low");
+    air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 0);
+    expect_quiet("case 17 pinned", 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    cfg[0].pin_params = 1'b0;
+    cfg[0].reneg_hold_ms = 8'd0;
+
+    $display("case 18: no responder, the watchdog ends the hailing");
     enabled[1] = 1'b0;
     cfg[1].enable = 1'b0;
     teardown[0] <= 1'b1;
@@ -621,8 +1006,8 @@ module tb_mg_mac_unit;
     begin
       automatic longint start = cycle;
       while (end_cause[0] != END_WATCHDOG && cycle - start < 600_000) clocks(100);
-      if (end_cause[0] != END_WATCHDOG) fail("case 7: no watchdog end");
-      else $display("case 7: watchdog ended the session at cycle %0d", cycle);
+      if (end_cause[0] != END_WATCHDOG) fail("case 18: no watchdog end");
+      else $display("case 18: watchdog ended the session at cycle %0d", cycle);
     end
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],

@@ -13,9 +13,8 @@ module mg_mac
     input  logic                          connect_i,
     input  logic                          teardown_i,
     input  logic                          hdr_valid_i,
-    // block details are not needed, a readable header is contact
-    /* verilator lint_off UNUSEDSIGNAL */
     input  mg_rx_blk_t                    hdr_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          marker_lock_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          rx_cw_valid_i,
@@ -76,6 +75,8 @@ module mg_mac
     params_t            committed;
     params_t            target;
     logic               revert_run;
+    logic               renegotiating;
+    logic               proposal_due;
     logic               heard;
     logic               confirming;
     logic               want;
@@ -149,6 +150,16 @@ module mg_mac
   logic                                     rx_ours;
   params_t                                  hail_params;
   params_t                                  proposal_params;
+  logic                                     renegotiate;
+  logic                                     new_session;
+  logic                                     ladder_due;
+  logic                                     ladder_restart;
+  logic                                     ladder_commit;
+  logic                                     ladder_revert;
+  mg_phy_cfg_t                              ladder_fwd;
+  mg_phy_cfg_t                              ladder_rev;
+  logic          [              ESN0_W-1:0] adapt_up;
+  logic          [              ESN0_W-1:0] adapt_down;
 
   assign caller = cfg_q.caller;
   assign rx_type = rx_cw_i[31:28];
@@ -158,29 +169,50 @@ module mg_mac
   assign fifo_empty = fifo_count == '0;
   assign holding = state_q.turn != TURN_NONE;
 
-  // Parameters of the hailing channel, and of the proposal step
+  // Parameters of the hailing channel, and of the proposal step or the
+  // renegotiation from the ladder
   always_comb begin
     hail_params = '{fwd: cfg_q.hail_phy, rev: cfg_q.hail_phy, full_duplex: 1'b0, hailing: 1'b1};
     proposal_params = '{
-        fwd: cfg_q.proposal_fwd,
-        rev: cfg_q.proposal_rev,
+        fwd: ladder_fwd,
+        rev: ladder_rev,
         full_duplex: cfg_q.full_duplex,
         hailing: 1'b0
     };
-    if (!cfg_q.pin_params && state_q.step == 2'd1) begin
-      proposal_params.fwd.modulation = MOD_BPSK;
-      proposal_params.rev.modulation = MOD_BPSK;
-      proposal_params.fwd.rate_div   = double_rate(cfg_q.proposal_fwd.rate_div);
-      proposal_params.rev.rate_div   = double_rate(cfg_q.proposal_rev.rate_div);
-    end else if (!cfg_q.pin_params && state_q.step >= 2'(STEP_HAIL)) begin
+    if (!cfg_q.pin_params && state_q.step >= 2'(STEP_HAIL) && !state_q.renegotiating) begin
       proposal_params = hail_params;
       proposal_params.hailing = 1'b0;
     end
   end
 
-  function automatic logic [7:0] double_rate(logic [7:0] rate);
-    return (32'(rate) * 2 > RATE_DIV_MAX) ? 8'(RATE_DIV_MAX) : {rate[6:0], 1'b0};
-  endfunction
+  mg_mac_ladder u_ladder (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .us_tick_i       (us_tick_i),
+      .cfg_i           (cfg_q),
+      .step_i          (state_q.step),
+      .renegotiating_i (state_q.renegotiating),
+      .tx_rate_i       (state_q.rate),
+      .report_valid_i  (peer_esn0_valid_i),
+      .report_i        (peer_esn0_i),
+      .hdr_valid_i     (hdr_valid_i),
+      .hdr_i           (hdr_i),
+      .fwd_modulation_i(state_q.in_use.fwd.modulation),
+      .rev_modulation_i(state_q.in_use.rev.modulation),
+      .new_session_i   (new_session),
+      .forget_i        (restart || start_pulse),
+      .restart_i       (ladder_restart),
+      .propose_i       (renegotiate),
+      .commit_i        (ladder_commit),
+      .revert_i        (ladder_revert),
+      .due_o           (ladder_due),
+      .fwd_o           (ladder_fwd),
+      .rev_o           (ladder_rev)
+  );
+
+  // Code rate thresholds of the transmit modulation
+  assign adapt_up   = threshold(cfg_q.adapt_up_esn0, tx_phy_o.modulation);
+  assign adapt_down = threshold(cfg_q.adapt_down_esn0, tx_phy_o.modulation);
 
   // The hailing flag stays local
   /* verilator lint_off UNUSEDSIGNAL */
@@ -259,6 +291,11 @@ module mg_mac
     adapt_now = 1'b0;
     send_burst = 1'b0;
     track = 1'b0;
+    renegotiate = 1'b0;
+    new_session = 1'b0;
+    ladder_restart = 1'b0;
+    ladder_commit = 1'b0;
+    ladder_revert = 1'b0;
 
     // Count contact, the phase timer and the watchdog. Silence adds up over
     // the turns of the peer, and the turn wait starts again at each pass.
@@ -317,6 +354,7 @@ module mg_mac
           state_d.next_session = state_q.next_session + 1'b1;
           state_d.step = '0;
           state_d.watchdog = '0;
+          new_session = 1'b1;
           take_turn = 1'b1;
         end
       end
@@ -368,10 +406,21 @@ module mg_mac
           state_d.rate_count = '0;
           start_pulse = 1'b1;
           if (!state_q.heard) state_d.heard = 1'b1;
+          // a renegotiation moves the session to its levels at step 0
+          if (state_q.renegotiating) begin
+            state_d.renegotiating = 1'b0;
+            state_d.step = '0;
+            ladder_commit = 1'b1;
+          end
         end else if (state_q.phase >= cfg_q.switch_deadline_us) begin
           // revert to what was in use before the switch
           restart = 1'b1;
-          if (caller && !state_q.in_use.hailing) state_d.step = bump(state_q.step);
+          if (state_q.renegotiating) begin
+            state_d.renegotiating = 1'b0;
+            ladder_revert = 1'b1;
+          end else if (caller && !state_q.in_use.hailing) begin
+            state_d.step = bump(state_q.step);
+          end
           if (state_q.revert_run) begin
             state_d.state = MAC_RUN;
             state_d.in_use = state_q.committed;
@@ -397,6 +446,37 @@ module mg_mac
         if (caller && rx_ours && rx_type == CW_HAIL_REPLY && !rx_cw_i[23]) begin
           // the responder waits at the hailing parameters
           repropose = 1'b1;
+        end
+
+        // Renegotiate when a hold timer has run out, staying committed
+        if (caller && !state_q.renegotiating && !state_q.confirming && !cfg_q.pin_params
+            && state_q.step < 2'(STEP_HAIL) && ladder_due) begin
+          renegotiate = 1'b1;
+          state_d.renegotiating = 1'b1;
+          state_d.proposal_due = 1'b1;
+          state_d.burst_words = 1'b1;
+          state_d.tag = state_q.tag + 1'b1;
+          state_d.phase = '0;
+        end
+
+        // Wait for the answer until the deadline, counted once the words are queued
+        if (caller && state_q.renegotiating && rx_ours && rx_type == CW_ACCEPT
+            && rx_cw_i[22:21] == state_q.tag) begin
+          if (rx_cw_i[23]) begin
+            state_d.state = MAC_SWITCH;
+            state_d.in_use = proposal_params;
+            state_d.revert_run = 1'b1;
+            state_d.heard = 1'b0;
+            state_d.phase = '0;
+            restart = 1'b1;
+          end else if (rx_cw_i[20:18] == REJECT_PARAMS) begin
+            state_d.renegotiating = 1'b0;
+            ladder_restart = 1'b1;
+          end
+        end else if (state_q.renegotiating && !state_q.proposal_due
+                     && state_q.phase >= cfg_q.switch_deadline_us) begin
+          state_d.renegotiating = 1'b0;
+          ladder_restart = 1'b1;
         end
       end
 
@@ -526,6 +606,8 @@ module mg_mac
       state_d.state = MAC_PROPOSE;
       state_d.revert_run = 1'b0;
       state_d.confirming = 1'b0;
+      state_d.renegotiating = 1'b0;
+      state_d.proposal_due = 1'b0;
       state_d.tag = state_q.tag + 1'b1;
       take_turn = 1'b1;
     end
@@ -534,14 +616,14 @@ module mg_mac
     if (adapt_now) begin
       if (cfg_q.pin_code_rate) begin
         state_d.rate = cfg_q.pinned_code_rate;
-      end else if (peer_esn0_i < cfg_q.adapt_down_esn0) begin
+      end else if (peer_esn0_i < adapt_down) begin
         state_d.rate_count = '0;
         unique case (state_q.rate)
           RATE_UNCODED: state_d.rate = RATE_4_5;
           RATE_4_5: state_d.rate = RATE_2_3;
           default: state_d.rate = RATE_1_2;
         endcase
-      end else if (peer_esn0_i >= cfg_q.adapt_up_esn0) begin
+      end else if (peer_esn0_i >= adapt_up) begin
         if (state_q.rate_count + 1'b1 >= cfg_q.adapt_hold_blocks) begin
           state_d.rate_count = '0;
           unique case (state_q.rate)
@@ -577,6 +659,10 @@ module mg_mac
           push_word = word(CW_HAIL, state_q.session, {1'b1, 7'd0, cfg_q.peer_addr});
         end else if (state_q.state == MAC_PROPOSE) begin
           state_d.prop_left = 3'd6;
+        end else if (state_q.proposal_due) begin
+          state_d.prop_left = 3'd6;
+          state_d.proposal_due = 1'b0;
+          state_d.phase = '0;
         end
       end else begin
         unique case (state_q.answer)
@@ -637,6 +723,12 @@ module mg_mac
       end
     end
     if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
+
+    // A renegotiation lives only in a committed session and its switch
+    if (!(state_d.state inside {MAC_RUN, MAC_SWITCH})) begin
+      state_d.renegotiating = 1'b0;
+      state_d.proposal_due  = 1'b0;
+    end
 
     // Hold no turn while off or silent before hailing. The parameters of an
     // ended full-duplex session are still in use in the clock that leaves it.
@@ -708,6 +800,7 @@ module mg_mac
       cfg_d.adapt_up_esn0 = cfg_i.adapt_up_esn0;
       cfg_d.adapt_down_esn0 = cfg_i.adapt_down_esn0;
       cfg_d.adapt_hold_blocks = cfg_i.adapt_hold_blocks;
+      cfg_d.reneg_hold_ms = cfg_i.reneg_hold_ms;
     end
   end
 

@@ -45,6 +45,23 @@ package mg_mac_pkg;
   localparam int unsigned LARGE_STEP = 25;
   localparam int unsigned SMALL_STEP = 4;
 
+  // renegotiation ladder of one direction, level 0 at the top
+  localparam int unsigned LEVELS = 8;
+  typedef logic [$clog2(LEVELS)-1:0] level_t;
+
+  // Es/N0 codes that BPSK needs less than QPSK, 3 dB
+  localparam int unsigned BPSK_OFFSET = 12;
+
+  function automatic logic is_bpsk(mg_mod_e modulation);
+    return modulation == MOD_BPSK || modulation == MOD_DBPSK;
+  endfunction
+
+  // Thresholds are given for QPSK and taken lower for BPSK, saturated at 0
+  function automatic logic [ESN0_W-1:0] threshold(logic [ESN0_W-1:0] code, mg_mod_e modulation);
+    if (!is_bpsk(modulation)) return code;
+    return (code > ESN0_W'(BPSK_OFFSET)) ? code - ESN0_W'(BPSK_OFFSET) : '0;
+  endfunction
+
   function automatic logic [CW_W-1:0] word(mg_cw_type_e kind, mg_session_t session,
                                            logic [23:0] body);
     return {kind, session, body};

@@ -105,8 +105,10 @@ In both builds two modems hail, negotiate, commit a full-duplex session (at
 EXP traffic both ways under the scoreboard, in the large build also through
 dropouts, a reset of one modem and DMA errors. The receive chain meets the acquisition and
 implementation-loss targets on the receive-chain testbench, and the full
-design meets the clock in synthesis (`doc/timing.rst`). Renegotiation of the
-symbol rate or modulation within a session is not built yet.
+design meets the clock in synthesis (`doc/timing.rst`). The caller
+renegotiates symbol rate and modulation within a committed session, which is
+checked between two session units (`make test T=mac_unit`) and has no
+top-level test yet.
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
