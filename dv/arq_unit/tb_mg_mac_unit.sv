@@ -319,6 +319,7 @@ module tb_mg_mac_unit;
   logic [ 1:0] proposal_tag;
   logic [15:0] proposal_part   [6];
   bit          proposal_while_committed;
+  bit          proposal_in_turn;
 
   // A QPSK or DQPSK ladder steps to BPSK (DBPSK) at R0 first, then both
   // double R per level, saturated at the build's largest divisor
@@ -365,6 +366,7 @@ module tb_mg_mac_unit;
         proposal_cycle = cycle;
         proposal_tag = cw[0][23:22];
         proposal_while_committed = session[0].committed;
+        proposal_in_turn = session[0].tx_turn;
       end
       if (cw[0][21:19] == 3'd5) proposals++;
     end
@@ -995,9 +997,20 @@ module tb_mg_mac_unit;
     expect_quiet("case 17 pinned", 3 * HOLD_MS * MS_CLOCKS);
     air_hdr[1] = neutral_header();
     cfg[0].pin_params = 1'b0;
+
+    $display("case 18: half duplex, the proposal goes out in the caller's turn");
+    cfg[0].full_duplex = 1'b0;
+    end_and_commit_again("case 18 half duplex", 400_000);
+    if (session[0].full_duplex || tx_phy[0] != cfg[0].proposal_fwd)
+      fail("case 18: not a half-duplex session at the programmed parameters");
+    report_esn0(40, "case 18 forward low");
+    expect_proposal("case 18", 1, 0, 3 * HOLD_MS * MS_CLOCKS + 20_000);
+    if (!proposal_in_turn) fail("case 18: proposal words queued without the turn");
+    expect_switch("case 18", 1, 0);
+    cfg[0].full_duplex = 1'b1;
     cfg[0].reneg_hold_ms = 8'd0;
 
-    $display("case 18: no responder, the watchdog ends the hailing");
+    $display("case 19: no responder, the watchdog ends the hailing");
     enabled[1] = 1'b0;
     cfg[1].enable = 1'b0;
     teardown[0] <= 1'b1;
@@ -1006,8 +1019,8 @@ module tb_mg_mac_unit;
     begin
       automatic longint start = cycle;
       while (end_cause[0] != END_WATCHDOG && cycle - start < 600_000) clocks(100);
-      if (end_cause[0] != END_WATCHDOG) fail("case 18: no watchdog end");
-      else $display("case 18: watchdog ended the session at cycle %0d", cycle);
+      if (end_cause[0] != END_WATCHDOG) fail("case 19: no watchdog end");
+      else $display("case 19: watchdog ended the session at cycle %0d", cycle);
     end
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],
