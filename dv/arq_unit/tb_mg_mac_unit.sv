@@ -952,6 +952,11 @@ module tb_mg_mac_unit;
     foreach (dead_rate[s, r]) dead_rate[s][r] = 1'b0;
 
     $display("case 15: renegotiation from step 1, then the levels are the session's at step 0");
+    // end the session while a renegotiation waits for its answer
+    drop_proposals = 1'b1;
+    report_esn0(0, "case 15 low before the end");
+    expect_proposal("case 15 ended while waiting", 5, 1, 3 * HOLD_MS * MS_CLOCKS);
+    drop_proposals = 1'b0;
     dead_rate[0][1] = 1'b1;
     dead_rate[1][1] = 1'b1;
     begin

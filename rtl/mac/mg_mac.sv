@@ -724,12 +724,6 @@ module mg_mac
     end
     if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
 
-    // A renegotiation lives only in a committed session and its switch
-    if (!(state_d.state inside {MAC_RUN, MAC_SWITCH})) begin
-      state_d.renegotiating = 1'b0;
-      state_d.proposal_due  = 1'b0;
-    end
-
     // Hold no turn while off or silent before hailing. The parameters of an
     // ended full-duplex session are still in use in the clock that leaves it.
     if (state_d.state inside {MAC_OFF, MAC_QUIET}) state_d.turn = TURN_NONE;
@@ -769,6 +763,12 @@ module mg_mac
       state_d.state = MAC_OFF;
       state_d.turn = TURN_NONE;
       state_d.want = 1'b0;
+    end
+
+    // A renegotiation lives only in a committed session and its switch
+    if (!(state_d.state inside {MAC_RUN, MAC_SWITCH})) begin
+      state_d.renegotiating = 1'b0;
+      state_d.proposal_due  = 1'b0;
     end
   end
 
@@ -881,5 +881,8 @@ module mg_mac
       state_q.state == MAC_SWITCH && state_d.state == MAC_RUN && !(rx_ours && rx_type == CW_CONFIRM) && !state_q.revert_run,
       clk_i, rst_ni)
   `MG_ASSERT_NEVER(end_twice, session_end_o && $past(session_end_o), clk_i, rst_ni)
+  `MG_ASSERT_NEVER(renegotiation_outside_session,
+                   state_q.renegotiating && !(caller && state_q.state inside {MAC_RUN, MAC_SWITCH}),
+                   clk_i, rst_ni)
 
 endmodule

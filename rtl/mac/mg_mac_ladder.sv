@@ -1,5 +1,7 @@
 // Renegotiation ladder and hold timers
 
+`include "mg_assert.svh"
+
 module mg_mac_ladder
   import mg_pkg::*;
   import mg_mac_pkg::*;
@@ -261,6 +263,11 @@ module mg_mac_ladder
   assign rev_o = level_phy(
       cfg_i.proposal_rev, renegotiating_i ? state_q.rev_proposed : rev_current
   );
+
+  `MG_ASSERT_NEVER(proposal_moves_nothing,
+                   propose_i && fwd_next == fwd_current && rev_next == rev_current, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(level_below_bottom,
+                   propose_i && (fwd_next > fwd_bottom || rev_next > rev_bottom), clk_i, rst_ni)
 
   // Block sizes do not matter here
   /* verilator lint_off UNUSEDSIGNAL */
