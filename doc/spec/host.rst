@@ -78,6 +78,10 @@ of the interface document.
 and ``teardown_o`` pulse for one clock, the counters clear, and the snapshot
 is captured or released.
 
+``PHY_IN_USE`` shows the rate divisor and modulation of ``tx_phy_i`` and
+``rx_phy_i``, the parameters ``mg_mac`` has in use, and
+``session_i.committed``. Channel and roll-off are not shown.
+
 Configuration
 -------------
 

@@ -765,7 +765,7 @@ module mg_mac
       state_d.want = 1'b0;
     end
 
-    // A renegotiation lives only in a committed session and its switch
+    // Drop a renegotiation outside a committed session and its switch
     if (!(state_d.state inside {MAC_RUN, MAC_SWITCH})) begin
       state_d.renegotiating = 1'b0;
       state_d.proposal_due  = 1'b0;

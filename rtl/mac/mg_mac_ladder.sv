@@ -231,7 +231,7 @@ module mg_mac_ladder
     end
     if (revert_i) state_d.no_up = 1'b1;
 
-    // What was seen belongs to the parameters before a switch
+    // Forget what was seen on the parameters before a switch
     if (forget_i || new_session_i) begin
       state_d.fwd = '0;
       state_d.rev = '0;
