@@ -78,7 +78,7 @@ First review
      - After renegotiation from 25 to 1 Msym/s one frame lasts longer than the sender timeout, so every frame is resent until the limit.
      - serious
      - The sender timeout in force is derived at each switch from the programmed allowance plus the airtime of a maximum-length frame in each direction.
-     - ``mac_unit`` case 1 and every switch of cases 7 to 18 (airtime terms of the sender timeout after each renegotiation); renegotiation with 64 frames outstanding at top level not built yet
+     - ``mac_unit`` case 1 and every switch of cases 7 to 19 (airtime terms of the sender timeout after each renegotiation); renegotiation with 64 frames outstanding at top level not built yet
    * - DR-13
      - A go-back resends a frame whose acknowledgment then arrives, and the buffer is freed and refilled while ``mg_cs`` still reads it.
      - minor

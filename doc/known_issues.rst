@@ -38,7 +38,7 @@ Targets
 Features not yet built
 ----------------------
 
-* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 18), with no frames in flight. It has no top-level test yet, so renegotiation to a lower rate with 64 frames outstanding has no test.
+* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. It has no top-level test yet, so renegotiation to a lower rate with 64 frames outstanding has no test.
 * A quarter-turn phase jump in coherent QPSK is not counted as a cycle slip. The slip detector of ``mg_trk`` watches the carrier loop, which moves to the nearest decision point, and the next marker resolves the new rotation without a count. The block hit by the jump fails and is dropped and counted as uncorrectable, and the next block decodes (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``). A count of rotation changes at the marker would cover it.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.

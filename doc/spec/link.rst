@@ -801,7 +801,7 @@ go-back. ``session_start_o`` pulses at every commit, renegotiation included,
 so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
 use in each direction.
 
-Cases 7 to 18 of ``make test T=mac_unit`` check each rule of this section
+Cases 7 to 19 of ``make test T=mac_unit`` check each rule of this section
 with a caller and a responder back to back, with the expected levels,
 parameters and airtime terms worked out in the testbench from the tables
 above.

@@ -334,7 +334,8 @@ module tb_mg_mac_unit;
       end
     end
     repeat (doublings) rate = rate * 2;
-    if (rate > RATE_DIV_MAX) rate = RATE_DIV_MAX;
+    // a programmed R0 above the largest divisor is kept
+    if (rate > RATE_DIV_MAX) rate = programmed.rate_div > RATE_DIV_MAX ? programmed.rate_div : RATE_DIV_MAX;
     result.rate_div = 8'(rate);
     return result;
   endfunction
@@ -1013,9 +1014,25 @@ module tb_mg_mac_unit;
     if (!proposal_in_turn) fail("case 18: proposal words queued without the turn");
     expect_switch("case 18", 1, 0);
     cfg[0].full_duplex = 1'b1;
+
+    $display("case 19: a direction at the bottom of its ladder stays there");
+    cfg[0].proposal_fwd.modulation = MOD_BPSK;
+    cfg[0].proposal_fwd.rate_div = 8'(RATE_DIV_MAX / 2);
+    end_and_commit_again("case 19 BPSK at half the largest divisor", 400_000);
+    if (tx_phy[0] != cfg[0].proposal_fwd) fail("case 19: not at the programmed parameters");
+    report_esn0(0, "case 19 forward low");
+    expect_proposal("case 19 to the bottom", 1, 0, 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 19 to the bottom", 1, 0);
+    report_esn0(0, "case 19 forward low at the bottom");
+    expect_quiet("case 19 at the bottom", 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 0);
+    expect_proposal("case 19 reverse alone", 1, 1, 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = neutral_header();
+    expect_switch("case 19 reverse alone", 1, 1);
+    cfg[0].proposal_fwd = base_cfg(1'b1).proposal_fwd;
     cfg[0].reneg_hold_ms = 8'd0;
 
-    $display("case 19: no responder, the watchdog ends the hailing");
+    $display("case 20: no responder, the watchdog ends the hailing");
     enabled[1] = 1'b0;
     cfg[1].enable = 1'b0;
     teardown[0] <= 1'b1;
@@ -1024,8 +1041,8 @@ module tb_mg_mac_unit;
     begin
       automatic longint start = cycle;
       while (end_cause[0] != END_WATCHDOG && cycle - start < 600_000) clocks(100);
-      if (end_cause[0] != END_WATCHDOG) fail("case 19: no watchdog end");
-      else $display("case 19: watchdog ended the session at cycle %0d", cycle);
+      if (end_cause[0] != END_WATCHDOG) fail("case 20: no watchdog end");
+      else $display("case 20: watchdog ended the session at cycle %0d", cycle);
     end
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],
