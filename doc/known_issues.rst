@@ -66,5 +66,4 @@ Weaknesses of the checks
 * Coverage is not part of CI. The last ``make coverage`` gave 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each) before this round's RTL changes, and it has not been run since. Twelve unit tests do not build or pass under the coverage simulator, and ``link_arq`` and ``link_arq_upset`` stall there after the reset in mid-traffic although they pass in the simulator of ``make test``.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make scenario``, ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 * The session watchdog is not restarted when a renegotiation's switch reverts to the committed parameters, so every reverted switch adds up to one switch deadline to it. A link that stays low while every level down fails to switch would therefore end with cause 3 after about watchdog / deadline reverts (50 with the register defaults). No test reaches that count.
-* ``mg_mac`` alone meets the clock with 18 ps in the netlist (``make synth-unit U=mac``). Its latest path runs from the programmed rate divisors through the ladder of ``mg_mac_ladder`` into the parameters in use, and has not been pipelined.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.

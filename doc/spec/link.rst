@@ -906,19 +906,21 @@ rate or change the adaptation thresholds at any time (see Code rate).
      - the restart, session start, end and reset pulses and the end cause
      - 8
    * - ``u_ladder.u_state``
-     - the ladder levels of the session and of the proposal, the last
-       report and header, the condition and hold timer of each direction,
-       the millisecond prescaler and the mark that stops renegotiation up
-     - 63
+     - the ladder levels of the session and of the proposal, the bottom of
+       each ladder and its rate divisor, the last report and header, the
+       condition and hold timer of each direction, the millisecond prescaler
+       and the mark that stops renegotiation up
+     - 85
 
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
-that each of the 1,542 voted bits is held by three flip-flops of its own
-(4,626 in all), that each register above is present, and that no other
+that each of the 1,564 voted bits is held by three flip-flops of its own
+(4,692 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 18 ps of slack in the netlist and 107 ps by the layout
-estimate (``make synth-unit U=mac``). Its latest path runs from the
-programmed reverse rate divisor through the ladder into the parameters in
-use. ``mac_unit_upset`` flips one bit of
+corner, with 160 ps of slack in the netlist and 287 ps by the layout
+estimate (``make synth-unit U=mac``). The bottom of each ladder and its
+divisor are registered, because the path from the programmed parameters
+through the ladder into the parameters in use missed the clock without
+them. ``mac_unit_upset`` flips one bit of
 one copy of a register above, drawn at random on either side, and
 ``mac_unit_netlist`` draws its upsets from the flip-flops of all of them.
 

@@ -62,6 +62,10 @@ module mg_mac_ladder
     level_t                rev_level;
     level_t                fwd_proposed;
     level_t                rev_proposed;
+    level_t                fwd_bottom;
+    level_t                rev_bottom;
+    logic [7:0]            fwd_bottom_rate;
+    logic [7:0]            rev_bottom_rate;
     logic                  no_up;
   } state_t;
 
@@ -72,8 +76,6 @@ module mg_mac_ladder
   condition_e              rev_condition;
   level_t                  fwd_current;
   level_t                  rev_current;
-  level_t                  fwd_bottom;
-  level_t                  rev_bottom;
   logic                    fwd_reached;
   logic                    rev_reached;
   logic       [ESN0_W-1:0] fwd_down_threshold;
@@ -128,6 +130,24 @@ module mg_mac_ladder
     return result;
   endfunction
 
+  // The same parameters on the path to those in use. No level above the
+  // bottom saturates, and the bottom's divisor is found a clock ahead.
+  function automatic mg_phy_cfg_t ladder_phy(mg_phy_cfg_t programmed, level_t level,
+                                             level_t bottom_level, logic [7:0] bottom_rate);
+    mg_phy_cfg_t       result;
+    logic        [2:0] doublings;
+    result = programmed;
+    doublings = level;
+    if (!is_bpsk(programmed.modulation) && level != '0) begin
+      result.modulation = (programmed.modulation == MOD_DQPSK) ? MOD_DBPSK : MOD_BPSK;
+      doublings = level - 1'b1;
+    end
+    if (level != '0) begin
+      result.rate_div = (level == bottom_level) ? bottom_rate : programmed.rate_div << doublings;
+    end
+    return result;
+  endfunction
+
   // Step 1 is BPSK with R doubled, two levels below a QPSK level 0
   function automatic level_t step_one(mg_mod_e modulation, level_t level, level_t limit);
     logic [3:0] lower;
@@ -176,21 +196,19 @@ module mg_mac_ladder
   );
 
   // Levels in force and the moves the timers allow
-  assign fwd_bottom = bottom(cfg_i.proposal_fwd);
-  assign rev_bottom = bottom(cfg_i.proposal_rev);
   assign fwd_current = (step_i == 2'd1 && !cfg_i.pin_params) ? step_one(
-      cfg_i.proposal_fwd.modulation, state_q.fwd_level, fwd_bottom
+      cfg_i.proposal_fwd.modulation, state_q.fwd_level, state_q.fwd_bottom
   ) : state_q.fwd_level;
   assign rev_current = (step_i == 2'd1 && !cfg_i.pin_params) ? step_one(
-      cfg_i.proposal_rev.modulation, state_q.rev_level, rev_bottom
+      cfg_i.proposal_rev.modulation, state_q.rev_level, state_q.rev_bottom
   ) : state_q.rev_level;
 
   assign fwd_reached = cfg_i.reneg_hold_ms != '0 && fwd_condition == state_q.fwd.condition
                        && state_q.fwd.timer >= cfg_i.reneg_hold_ms;
   assign rev_reached = cfg_i.reneg_hold_ms != '0 && rev_condition == state_q.rev.condition
                        && state_q.rev.timer >= cfg_i.reneg_hold_ms;
-  assign fwd_down = fwd_reached && fwd_condition == COND_LOW && fwd_current < fwd_bottom;
-  assign rev_down = rev_reached && rev_condition == COND_LOW && rev_current < rev_bottom;
+  assign fwd_down = fwd_reached && fwd_condition == COND_LOW && fwd_current < state_q.fwd_bottom;
+  assign rev_down = rev_reached && rev_condition == COND_LOW && rev_current < state_q.rev_bottom;
   assign fwd_up = fwd_reached && fwd_condition == COND_HIGH && fwd_current != '0 && !state_q.no_up;
   assign rev_up = rev_reached && rev_condition == COND_HIGH && rev_current != '0 && !state_q.no_up;
   assign fwd_next = fwd_down ? fwd_current + 1'b1 : fwd_up ? fwd_current - 1'b1 : fwd_current;
@@ -199,6 +217,14 @@ module mg_mac_ladder
 
   always_comb begin
     state_d = state_q;
+
+    // Find the bottom of each ladder a clock ahead, off the path to the
+    // parameters in use. The programmed parameters are held from the
+    // proposal on, and step 1 or a renegotiation comes far later.
+    state_d.fwd_bottom = bottom(cfg_i.proposal_fwd);
+    state_d.rev_bottom = bottom(cfg_i.proposal_rev);
+    state_d.fwd_bottom_rate = level_phy(cfg_i.proposal_fwd, state_d.fwd_bottom).rate_div;
+    state_d.rev_bottom_rate = level_phy(cfg_i.proposal_rev, state_d.rev_bottom).rate_div;
 
     // Count microseconds to the next millisecond
     if (us_tick_i) begin
@@ -257,17 +283,24 @@ module mg_mac_ladder
   );
 
   // Parameters of the proposal being made, or of the next one
-  assign fwd_o = level_phy(
-      cfg_i.proposal_fwd, renegotiating_i ? state_q.fwd_proposed : fwd_current
+  assign fwd_o = ladder_phy(
+      cfg_i.proposal_fwd,
+      renegotiating_i ? state_q.fwd_proposed : fwd_current,
+      state_q.fwd_bottom,
+      state_q.fwd_bottom_rate
   );
-  assign rev_o = level_phy(
-      cfg_i.proposal_rev, renegotiating_i ? state_q.rev_proposed : rev_current
+  assign rev_o = ladder_phy(
+      cfg_i.proposal_rev,
+      renegotiating_i ? state_q.rev_proposed : rev_current,
+      state_q.rev_bottom,
+      state_q.rev_bottom_rate
   );
 
   `MG_ASSERT_NEVER(proposal_moves_nothing,
                    propose_i && fwd_next == fwd_current && rev_next == rev_current, clk_i, rst_ni)
   `MG_ASSERT_NEVER(level_below_bottom,
-                   propose_i && (fwd_next > fwd_bottom || rev_next > rev_bottom), clk_i, rst_ni)
+                   propose_i && (fwd_next > state_q.fwd_bottom || rev_next > state_q.rev_bottom),
+                   clk_i, rst_ni)
 
   // Block sizes do not matter here
   /* verilator lint_off UNUSEDSIGNAL */
