@@ -872,7 +872,9 @@ register, never changes a parameter in use. The enable, ``CFG_MODE`` bit 2
 (hail again after an end) and the code rate controls (``CFG_MODE`` bit 5 and
 the pinned rate, ``CFG_ADAPT``) are the exception. They follow the
 configuration registers in a session too, because the host may pin the code
-rate or change the adaptation thresholds at any time (see Code rate).
+rate or change the adaptation thresholds and the renegotiation hold at any
+time (see Code rate). The programmed parameters that the ladder of
+renegotiation starts from are held with the rest.
 
 .. list-table:: Voted registers of ``mg_mac``
    :header-rows: 1

@@ -120,6 +120,7 @@ module tb_mg_mac_unit;
   int unsigned starts        [2];
   int unsigned ends          [2];
   int unsigned resets_seen   [2];
+  longint      last_restart  [2];
 
   // the peer hears this side when tuned alike and the rate works that way
   function automatic bit heard_by_peer(int side);
@@ -186,6 +187,7 @@ module tb_mg_mac_unit;
         end
       end
       if (session_start[side]) starts[side]++;
+      if (tx_restart[side]) last_restart[side] = cycle;
       if (session_end[side]) ends[side]++;
       if (session_reset[side]) resets_seen[side]++;
     end
@@ -1004,16 +1006,24 @@ module tb_mg_mac_unit;
     air_hdr[1] = neutral_header();
     cfg[0].pin_params = 1'b0;
 
-    $display("case 18: half duplex, the proposal goes out in the caller's turn");
+    $display("case 18: half duplex, no proposal while confirming, then one in the caller's turn");
+    // confirm for longer than the hold after the commit
     cfg[0].full_duplex = 1'b0;
+    cfg[0].switch_deadline_us = 24'(2 * HOLD_MS * 1000);
     end_and_commit_again("case 18 half duplex", 400_000);
     if (session[0].full_duplex || tx_phy[0] != cfg[0].proposal_fwd)
       fail("case 18: not a half-duplex session at the programmed parameters");
     report_esn0(40, "case 18 forward low");
     expect_proposal("case 18", 1, 0, 3 * HOLD_MS * MS_CLOCKS + 20_000);
     if (!proposal_in_turn) fail("case 18: proposal words queued without the turn");
+    // confirms go on until the deadline counted from the switch
+    if (proposal_cycle - last_restart[0] < cfg[0].switch_deadline_us * TICK_CLOCKS) begin
+      fail($sformatf("case 18: proposal %0d clocks after the switch, while still confirming",
+                     proposal_cycle - last_restart[0]));
+    end
     expect_switch("case 18", 1, 0);
     cfg[0].full_duplex = 1'b1;
+    cfg[0].switch_deadline_us = base_cfg(1'b1).switch_deadline_us;
 
     $display("case 19: a direction at the bottom of its ladder stays there");
     cfg[0].proposal_fwd.modulation = MOD_BPSK;
