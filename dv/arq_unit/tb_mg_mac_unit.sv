@@ -155,7 +155,7 @@ module tb_mg_mac_unit;
           end
         end
         // A block with words is taken by the transmitter and starts just
-        // earlier its boundary, so the unit sees it leave in that block
+        // before its boundary, so the unit sees it leave in that block
         if (block_clock[side] == BLOCK_CLOCKS - 2 && words_in_block[side] > 0) begin
           tx_taken[side] <= 1'b1;
         end
@@ -170,8 +170,9 @@ module tb_mg_mac_unit;
       end
       if (cw_valid[side] && cw_ready[side]) begin
         words_in_block[side]++;
-        if (heard_by_peer(side) && !(side == 0 && drop_proposals
-                                     && cw[side][31:28] == 4'(CW_PROPOSAL))) begin
+        if (heard_by_peer(
+                side
+            ) && !(side == 0 && drop_proposals && cw[side][31:28] == 4'(CW_PROPOSAL))) begin
           air[side].push_back('{word: cw[side], due: cycle + AIR_DELAY});
         end
       end
@@ -313,15 +314,15 @@ module tb_mg_mac_unit;
   // ---------------------------------------------------------------------------
 
   // drop the caller's proposal words on air
-  bit          drop_proposals = 1'b0;
-  int          model_fwd_level;
-  int          model_rev_level;
-  int unsigned proposals = 0;
-  longint      proposal_cycle;
-  logic [ 1:0] proposal_tag;
-  logic [15:0] proposal_part   [6];
-  bit          proposal_while_committed;
-  bit          proposal_in_turn;
+  bit                 drop_proposals = 1'b0;
+  int                 model_fwd_level;
+  int                 model_rev_level;
+  int unsigned        proposals = 0;
+  longint             proposal_cycle;
+  logic        [ 1:0] proposal_tag;
+  logic        [15:0] proposal_part            [6];
+  bit                 proposal_while_committed;
+  bit                 proposal_in_turn;
 
   // A QPSK or DQPSK ladder steps to BPSK (DBPSK) at R0 first, then both
   // double R per level, saturated at the build's largest divisor
@@ -337,7 +338,8 @@ module tb_mg_mac_unit;
     end
     repeat (doublings) rate = rate * 2;
     // a programmed R0 above the largest divisor is kept
-    if (rate > RATE_DIV_MAX) rate = programmed.rate_div > RATE_DIV_MAX ? programmed.rate_div : RATE_DIV_MAX;
+    if (rate > RATE_DIV_MAX)
+      rate = programmed.rate_div > RATE_DIV_MAX ? programmed.rate_div : RATE_DIV_MAX;
     result.rate_div = 8'(rate);
     return result;
   endfunction
@@ -355,8 +357,15 @@ module tb_mg_mac_unit;
     clocks(10);
     for (int side = 0; side < 2; side++) begin
       if (airtime[side] != 24'(model_airtime(tx_phy[side], rx_phy[side]))) begin
-        fail($sformatf("%s: side %0d airtime terms %0d, the table gives %0d", name, side,
-                       airtime[side], model_airtime(tx_phy[side], rx_phy[side])));
+        fail($sformatf(
+             "%s: side %0d airtime terms %0d, the table gives %0d",
+             name,
+             side,
+             airtime[side],
+             model_airtime(
+                 tx_phy[side], rx_phy[side]
+             )
+             ));
       end
     end
   endtask
@@ -384,48 +393,66 @@ module tb_mg_mac_unit;
 
   // Wait for the next proposal, and check its parameters against the levels
   task automatic expect_proposal(string name, int fwd_level, int rev_level, longint limit);
-    automatic int unsigned earlier = proposals;
+    automatic int unsigned proposals_then = proposals;
     automatic longint start = cycle;
     mg_phy_cfg_t fwd;
     mg_phy_cfg_t rev;
     fwd = model_level(cfg[0].proposal_fwd, fwd_level);
     rev = model_level(cfg[0].proposal_rev, rev_level);
-    while (proposals == earlier && cycle - start < limit) clocks(10);
-    if (proposals == earlier) begin
+    while (proposals == proposals_then && cycle - start < limit) clocks(10);
+    if (proposals == proposals_then) begin
       fail($sformatf("%s: no proposal within %0d clocks", name, limit));
       return;
     end
     if (!proposal_is(fwd, rev)) begin
       fail($sformatf(
            "%s: proposal R %0d mod %0d / R %0d mod %0d, levels %0d/%0d give R %0d mod %0d / R %0d mod %0d",
-           name, proposal_part[0][15:8], proposal_part[0][7:6], proposal_part[1][15:8],
-           proposal_part[1][7:6], fwd_level, rev_level, fwd.rate_div, fwd.modulation,
-           rev.rate_div, rev.modulation));
+           name,
+           proposal_part[0][15:8],
+           proposal_part[0][7:6],
+           proposal_part[1][15:8],
+           proposal_part[1][7:6],
+           fwd_level,
+           rev_level,
+           fwd.rate_div,
+           fwd.modulation,
+           rev.rate_div,
+           rev.modulation
+           ));
     end
-    if (!proposal_while_committed) fail($sformatf("%s: the caller left its commit to propose", name));
+    if (!proposal_while_committed)
+      fail($sformatf("%s: the caller left its commit to propose", name));
     $display("%s: proposal of levels %0d/%0d at cycle %0d", name, fwd_level, rev_level,
              proposal_cycle);
   endtask
 
   // Wait for both sides to commit the proposed levels
   task automatic expect_switch(string name, int fwd_level, int rev_level);
-    automatic int unsigned earlier[2] = '{starts[0], starts[1]};
+    automatic int unsigned starts_then[2] = '{starts[0], starts[1]};
     automatic longint start = cycle;
     mg_phy_cfg_t fwd;
     mg_phy_cfg_t rev;
     fwd = model_level(cfg[0].proposal_fwd, fwd_level);
     rev = model_level(cfg[0].proposal_rev, rev_level);
-    while ((starts[0] == earlier[0] || starts[1] == earlier[1]) && cycle - start < 40_000) clocks(10);
-    if (starts[0] == earlier[0] || starts[1] == earlier[1]) begin
+    while ((starts[0] == starts_then[0] || starts[1] == starts_then[1]) && cycle - start < 40_000)
+      clocks(10);
+    if (starts[0] == starts_then[0] || starts[1] == starts_then[1]) begin
       fail($sformatf("%s: no commit after the proposal", name));
       return;
     end
     clocks(200);
     if (!(session[0].committed && session[1].committed)) fail($sformatf("%s: not committed", name));
     if (tx_phy[0] != fwd || rx_phy[1] != fwd || rx_phy[0] != rev || tx_phy[1] != rev) begin
-      fail($sformatf("%s: in use R %0d mod %0d / R %0d mod %0d, expected R %0d / R %0d", name,
-                     tx_phy[0].rate_div, tx_phy[0].modulation, rx_phy[0].rate_div,
-                     rx_phy[0].modulation, fwd.rate_div, rev.rate_div));
+      fail($sformatf(
+           "%s: in use R %0d mod %0d / R %0d mod %0d, expected R %0d / R %0d",
+           name,
+           tx_phy[0].rate_div,
+           tx_phy[0].modulation,
+           rx_phy[0].rate_div,
+           rx_phy[0].modulation,
+           fwd.rate_div,
+           rev.rate_div
+           ));
     end
     check_airtime(name);
     model_fwd_level = fwd_level;
@@ -438,7 +465,7 @@ module tb_mg_mac_unit;
 
   // No proposal, no switch and no end for a while
   task automatic expect_quiet(string name, longint length);
-    automatic int unsigned earlier = proposals;
+    automatic int unsigned proposals_then = proposals;
     automatic int unsigned ended = ends[0] + ends[1];
     automatic longint start = cycle;
     automatic bit dropped = 1'b0;
@@ -446,7 +473,8 @@ module tb_mg_mac_unit;
       clocks(10);
       if (!(session[0].committed && session[1].committed)) dropped = 1'b1;
     end
-    if (proposals != earlier) fail($sformatf("%s: %0d proposals", name, proposals - earlier));
+    if (proposals != proposals_then)
+      fail($sformatf("%s: %0d proposals", name, proposals - proposals_then));
     if (dropped) fail($sformatf("%s: the session left its commit", name));
     if (ends[0] + ends[1] != ended) fail($sformatf("%s: the session ended", name));
   endtask
@@ -478,7 +506,7 @@ module tb_mg_mac_unit;
     clocks(200);
     wait_committed(name, limit);
     model_rate = RATE_1_2;
-    model_run = 0;
+    model_run  = 0;
   endtask
 
   function automatic mg_mac_cfg_t base_cfg(bit is_caller);
@@ -638,8 +666,12 @@ module tb_mg_mac_unit;
            ));
     end
     if (mismatch) begin
-      fail($sformatf("side %0d %s copy %0d not written back after its upset", side,
-                     REGISTER_NAMES[register], copy));
+      fail($sformatf(
+           "side %0d %s copy %0d not written back after its upset",
+           side,
+           REGISTER_NAMES[register],
+           copy
+           ));
     end
     upsets++;
   endtask
@@ -771,7 +803,7 @@ module tb_mg_mac_unit;
     reports(40, 1, "case 6 fall within a run");
     reports(64, 4, "case 6 run after a fall");
     // Holds of 1 and 0 step at every report, longer holds count on. The unit
-    // takes the configuration a clock after it is written, so wait earlier the
+    // takes the configuration a clock after it is written, so wait before the
     // next report.
     cfg[0].adapt_hold_blocks = 4'd1;
     clocks(2);
@@ -825,8 +857,11 @@ module tb_mg_mac_unit;
       expect_proposal("case 7 first", 1, 0, 3 * MS_CLOCKS);
       if (proposal_cycle - low_since < (HOLD_MS - 1) * MS_CLOCKS
           || proposal_cycle - low_since > HOLD_MS * MS_CLOCKS + 200) begin
-        fail($sformatf("case 7: proposal %0d clocks after the direction went low, hold %0d ms",
-                       proposal_cycle - low_since, HOLD_MS));
+        fail($sformatf(
+             "case 7: proposal %0d clocks after the direction went low, hold %0d ms",
+             proposal_cycle - low_since,
+             HOLD_MS
+             ));
       end
     end
     expect_switch("case 7 first", 1, 0);
@@ -896,8 +931,11 @@ module tb_mg_mac_unit;
       expect_proposal("case 12 after the reject", 3, 1, 3 * HOLD_MS * MS_CLOCKS);
       if (proposal_cycle - rejected < (HOLD_MS - 1) * MS_CLOCKS
           || proposal_cycle - rejected > HOLD_MS * MS_CLOCKS + 200) begin
-        fail($sformatf("case 12: proposed again %0d clocks after the reject, hold %0d ms",
-                       proposal_cycle - rejected, HOLD_MS));
+        fail($sformatf(
+             "case 12: proposed again %0d clocks after the reject, hold %0d ms",
+             proposal_cycle - rejected,
+             HOLD_MS
+             ));
       end
       if (proposal_tag == first_tag) fail("case 12: the tag did not change");
       if (ends[0] + ends[1] != ended) fail("case 12: the reject ended the session");
@@ -912,8 +950,11 @@ module tb_mg_mac_unit;
             < cfg[0].switch_deadline_us * TICK_CLOCKS + (HOLD_MS - 1) * MS_CLOCKS
             || proposal_cycle - queued
             > cfg[0].switch_deadline_us * TICK_CLOCKS + HOLD_MS * MS_CLOCKS + 200) begin
-          fail($sformatf("case 13: proposed again %0d clocks after the last, deadline %0d us",
-                         proposal_cycle - queued, cfg[0].switch_deadline_us));
+          fail($sformatf(
+               "case 13: proposed again %0d clocks after the last, deadline %0d us",
+               proposal_cycle - queued,
+               cfg[0].switch_deadline_us
+               ));
         end
         // a late accept of an earlier proposal is ignored
         inject({4'(CW_ACCEPT), session[0].session, 1'b1, second_tag, 3'd0, 18'd0});
@@ -937,12 +978,18 @@ module tb_mg_mac_unit;
     reports(70, 12, "case 14 forward climb");
     expect_proposal("case 14 up", 2, 1, 3 * HOLD_MS * MS_CLOCKS);
     begin
-      automatic int unsigned earlier[2] = '{starts[0], starts[1]};
+      automatic int unsigned starts_then[2] = '{starts[0], starts[1]};
       clocks(3 * cfg[0].switch_deadline_us * TICK_CLOCKS);
-      if (starts[0] != earlier[0] || starts[1] != earlier[1]) fail("case 14: the dead level committed");
+      if (starts[0] != starts_then[0] || starts[1] != starts_then[1])
+        fail("case 14: the dead level committed");
     end
-    if (!(session[0].committed && session[1].committed)) fail("case 14: not committed after the revert");
-    if (tx_phy[0] != model_level(cfg[0].proposal_fwd, 3) || tx_phy[1] != model_level(cfg[0].proposal_rev, 1))
+    if (!(session[0].committed && session[1].committed))
+      fail("case 14: not committed after the revert");
+    if (tx_phy[0] != model_level(
+            cfg[0].proposal_fwd, 3
+        ) || tx_phy[1] != model_level(
+            cfg[0].proposal_rev, 1
+        ))
       fail("case 14: not back on the committed parameters");
     check_airtime("case 14 revert");
     reports(70, 1, "case 14 forward high again");
@@ -959,23 +1006,27 @@ module tb_mg_mac_unit;
     drop_proposals = 1'b1;
     report_esn0(0, "case 15 low before the end");
     expect_proposal("case 15 ended while waiting", 5, 1, 3 * HOLD_MS * MS_CLOCKS);
-    drop_proposals = 1'b0;
+    drop_proposals  = 1'b0;
     dead_rate[0][1] = 1'b1;
     dead_rate[1][1] = 1'b1;
     begin
-      automatic int unsigned earlier = proposals;
+      automatic int unsigned proposals_then = proposals;
       teardown[0] <= 1'b1;
       clocks(1);
       teardown[0] <= 1'b0;
-      while (proposals == earlier) clocks(10);
+      while (proposals == proposals_then) clocks(10);
       if (!proposal_is(model_level(cfg[0].proposal_fwd, 0), model_level(cfg[0].proposal_rev, 0)))
         fail("case 15: a new session did not start at level 0");
       clocks(200);
       wait_committed("case 15 step 1", 800_000);
       model_rate = RATE_1_2;
-      model_run = 0;
+      model_run  = 0;
     end
-    if (tx_phy[0] != model_level(cfg[0].proposal_fwd, 2) || rx_phy[0] != model_level(cfg[0].proposal_rev, 2))
+    if (tx_phy[0] != model_level(
+            cfg[0].proposal_fwd, 2
+        ) || rx_phy[0] != model_level(
+            cfg[0].proposal_rev, 2
+        ))
       fail("case 15: step 1 is not level 2 of a QPSK ladder");
     check_airtime("case 15 step 1");
     report_esn0(30, "case 15 forward low");
@@ -1018,8 +1069,10 @@ module tb_mg_mac_unit;
     if (!proposal_in_turn) fail("case 18: proposal words queued without the turn");
     // confirms go on until the deadline counted from the switch
     if (proposal_cycle - last_restart[0] < cfg[0].switch_deadline_us * TICK_CLOCKS) begin
-      fail($sformatf("case 18: proposal %0d clocks after the switch, while still confirming",
-                     proposal_cycle - last_restart[0]));
+      fail($sformatf(
+           "case 18: proposal %0d clocks after the switch, while still confirming",
+           proposal_cycle - last_restart[0]
+           ));
     end
     expect_switch("case 18", 1, 0);
     cfg[0].full_duplex = 1'b1;
@@ -1027,7 +1080,7 @@ module tb_mg_mac_unit;
 
     $display("case 19: a direction at the bottom of its ladder stays there");
     cfg[0].proposal_fwd.modulation = MOD_BPSK;
-    cfg[0].proposal_fwd.rate_div = 8'(RATE_DIV_MAX / 2);
+    cfg[0].proposal_fwd.rate_div   = 8'(RATE_DIV_MAX / 2);
     end_and_commit_again("case 19 BPSK at half the largest divisor", 400_000);
     if (tx_phy[0] != cfg[0].proposal_fwd) fail("case 19: not at the programmed parameters");
     report_esn0(0, "case 19 forward low");
@@ -1039,7 +1092,7 @@ module tb_mg_mac_unit;
     expect_proposal("case 19 reverse alone", 1, 1, 3 * HOLD_MS * MS_CLOCKS);
     air_hdr[1] = neutral_header();
     expect_switch("case 19 reverse alone", 1, 1);
-    cfg[0].proposal_fwd = base_cfg(1'b1).proposal_fwd;
+    cfg[0].proposal_fwd  = base_cfg(1'b1).proposal_fwd;
     cfg[0].reneg_hold_ms = 8'd0;
 
     $display("case 20: no responder, the watchdog ends the hailing");

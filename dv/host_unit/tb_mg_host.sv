@@ -1318,21 +1318,31 @@ module tb_mg_host;
     if (value[IRQ_SESSION_END] != 1) fail("session end interrupt not raised");
 
     note("parameters in use, committed and not");
-    vif.tx_phy <= '{chan_freq: 32'hFFFF_FFFF, rate_div: 8'h32, modulation: MOD_QPSK,
-                    rolloff: ROLLOFF_050};
-    vif.rx_phy <= '{chan_freq: 32'h1234_5678, rate_div: 8'hC8, modulation: MOD_DBPSK,
-                    rolloff: ROLLOFF_035};
+    vif.tx_phy <= '{
+        chan_freq: 32'hFFFF_FFFF,
+        rate_div: 8'h32,
+        modulation: MOD_QPSK,
+        rolloff: ROLLOFF_050
+    };
+    vif.rx_phy <= '{
+        chan_freq: 32'h1234_5678,
+        rate_div: 8'hC8,
+        modulation: MOD_DBPSK,
+        rolloff: ROLLOFF_035
+    };
     clocks(2);
-    expect_reg(16'h020, (32'h1 << 28) | (32'(MOD_DBPSK) << 24) | (32'hC8 << 16)
-               | (32'(MOD_QPSK) << 8) | 32'h32, "parameters in use, committed");
+    expect_reg(
+        16'h020,
+        (32'h1 << 28) | (32'(MOD_DBPSK) << 24) | (32'hC8 << 16) | (32'(MOD_QPSK) << 8) | 32'h32,
+        "parameters in use, committed");
     vif.session.committed <= 0;
-    vif.tx_phy.rate_div <= 8'hFF;
+    vif.tx_phy.rate_div   <= 8'hFF;
     vif.tx_phy.modulation <= MOD_DQPSK;
-    vif.rx_phy.rate_div <= 8'h01;
+    vif.rx_phy.rate_div   <= 8'h01;
     vif.rx_phy.modulation <= MOD_BPSK;
     clocks(2);
-    expect_reg(16'h020, (32'(MOD_BPSK) << 24) | (32'h01 << 16) | (32'(MOD_DQPSK) << 8)
-               | 32'hFF, "parameters in use, switching");
+    expect_reg(16'h020, (32'(MOD_BPSK) << 24) | (32'h01 << 16) | (32'(MOD_DQPSK) << 8) | 32'hFF,
+               "parameters in use, switching");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1355,7 +1365,8 @@ module tb_mg_host;
     vif.s_wdata <= 32'h0000_0201;
     vif.s_wstrb <= 4'hF;
     @(posedge clk);
-    if (!(vif.s_arready && vif.s_awready && vif.s_wready)) fail("request not taken in the first clock");
+    if (!(vif.s_arready && vif.s_awready && vif.s_wready))
+      fail("request not taken in the first clock");
     waited = 0;
     while (vif.s_arvalid || vif.s_awvalid || vif.s_wvalid) begin
       if (vif.s_arvalid && vif.s_arready) vif.s_arvalid <= 1'b0;
