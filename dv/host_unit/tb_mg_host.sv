@@ -152,6 +152,8 @@ module tb_mg_host;
       .va_i                (vif.va),
       .vr_i                (vif.vr),
       .nr_i                (vif.nr),
+      .tx_phy_i            (vif.tx_phy),
+      .rx_phy_i            (vif.rx_phy),
       .ldd_evt_i           (vif.ldd_evt),
       .dmp_evt_i           (vif.dmp_evt),
       .cs_evt_i            (vif.cs_evt),
@@ -1314,6 +1316,33 @@ module tb_mg_host;
     expect_reg(16'h01C, 32'h4433_2211, "sequence state");
     regs.read(IRQ_STATUS, value);
     if (value[IRQ_SESSION_END] != 1) fail("session end interrupt not raised");
+
+    note("parameters in use, committed and not");
+    vif.tx_phy <= '{
+        chan_freq: 32'hFFFF_FFFF,
+        rate_div: 8'h32,
+        modulation: MOD_QPSK,
+        rolloff: ROLLOFF_050
+    };
+    vif.rx_phy <= '{
+        chan_freq: 32'h1234_5678,
+        rate_div: 8'hC8,
+        modulation: MOD_DBPSK,
+        rolloff: ROLLOFF_035
+    };
+    clocks(2);
+    expect_reg(
+        16'h020,
+        (32'h1 << 28) | (32'(MOD_DBPSK) << 24) | (32'hC8 << 16) | (32'(MOD_QPSK) << 8) | 32'h32,
+        "parameters in use, committed");
+    vif.session.committed <= 0;
+    vif.tx_phy.rate_div   <= 8'hFF;
+    vif.tx_phy.modulation <= MOD_DQPSK;
+    vif.rx_phy.rate_div   <= 8'h01;
+    vif.rx_phy.modulation <= MOD_BPSK;
+    clocks(2);
+    expect_reg(16'h020, (32'(MOD_BPSK) << 24) | (32'h01 << 16) | (32'(MOD_DQPSK) << 8) | 32'hFF,
+               "parameters in use, switching");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1336,7 +1365,8 @@ module tb_mg_host;
     vif.s_wdata <= 32'h0000_0201;
     vif.s_wstrb <= 4'hF;
     @(posedge clk);
-    if (!(vif.s_arready && vif.s_awready && vif.s_wready)) fail("request not taken in the first clock");
+    if (!(vif.s_arready && vif.s_awready && vif.s_wready))
+      fail("request not taken in the first clock");
     waited = 0;
     while (vif.s_arvalid || vif.s_awvalid || vif.s_wvalid) begin
       if (vif.s_arvalid && vif.s_arready) vif.s_arvalid <= 1'b0;
@@ -1453,6 +1483,8 @@ module tb_mg_host;
     vif.va = 0;
     vif.vr = 0;
     vif.nr = 0;
+    vif.tx_phy = '0;
+    vif.rx_phy = '0;
     vif.ldd_evt = '0;
     vif.dmp_evt = '0;
     vif.cs_evt = '0;
