@@ -65,5 +65,4 @@ Weaknesses of the checks
 * Coverage is not part of CI. The last ``make coverage`` gave 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each) before this round's RTL changes, and it has not been run since. Twelve unit tests do not build or pass under the coverage simulator, and ``link_arq`` and ``link_arq_upset`` stall there after the reset in mid-traffic although they pass in the simulator of ``make test``.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make scenario``, ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
-* The session watchdog is not restarted when a renegotiation's switch reverts to the committed parameters, so every reverted switch adds up to one switch deadline to it. A link that stays low while every level down fails to switch would therefore end with cause 3 after about watchdog / deadline reverts (50 with the register defaults). No test reaches that count.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.

@@ -587,9 +587,10 @@ renegotiation.
 
 With ``CFG_MODE`` bit 4 (pin session parameters) every proposal is step 0.
 The session watchdog runs while hailing and while a session is not
-committed. It restarts only when hailing starts and at commit. Contact at the
-hailing parameters does not restart it, so a session whose proposals keep
-failing ends with cause 3. The watchdog must be set longer than three switch
+committed. It restarts only when hailing starts, at commit and when a switch
+reverts to committed parameters, because the session is then committed
+again. Contact at the hailing parameters does not restart it, so a session
+whose proposals keep failing ends with cause 3. The watchdog must be set longer than three switch
 deadlines plus three recovery times, so that the steps are used up first.
 
 Proposals within a session carry no mark. A responder that does not hold the

@@ -425,6 +425,7 @@ module mg_mac
             state_d.state = MAC_RUN;
             state_d.in_use = state_q.committed;
             state_d.confirming = 1'b0;
+            state_d.watchdog = '0;
           end else begin
             state_d.in_use = hail_params;
             state_d.state  = caller ? MAC_PROPOSE : MAC_WAIT;
