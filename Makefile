@@ -47,8 +47,9 @@ TMR_UNITS := arq mac
 TMR_REGISTERS_arq := u_edge u_tx.u_state u_tx.u_seq_table u_tx.u_exp_table u_rx.u_state \
                      u_rx.u_rx_table u_rx.u_exp_table u_rx.u_release u_xfer.u_ops u_xfer.u_lengths \
                      u_xfer.u_issue u_xfer.u_request
-TMR_REGISTERS_mac := u_state u_cfg u_outputs u_words_out.u_state u_track.u_state u_words.u_collect \
-                     u_words.u_airtime u_ladder.u_state
+TMR_REGISTERS_mac := u_state u_cfg u_outputs u_turn.u_state u_turn.u_words_out.u_state \
+                     u_turn.u_track.u_state u_rate.u_state u_words.u_collect u_words.u_airtime \
+                     u_ladder.u_state
 TMR_COMPLETE := arq mac
 
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,

@@ -885,20 +885,27 @@ renegotiation starts from are held with the rest.
      - Bits
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
-       parameters in use, committed and proposed, the timers, the turn,
-       the answer to send, the transmit code rate and the renegotiation
-       in progress
-     - 423
+       parameters in use, committed and proposed, the silence, phase and
+       watchdog timers, and the renegotiation in progress
+     - 368
    * - ``u_cfg``
      - the configuration copy described above
      - 312
-   * - ``u_words_out.u_state``
+   * - ``u_turn.u_state``
+     - the turn, the blocks sent in it, the turn wait, the words due in the
+       next burst, the proposal words left to queue and the answer to send
+     - 49
+   * - ``u_turn.u_words_out.u_state``
      - the 16 words waiting for ``mg_cs``, the head and the count
      - 522
-   * - ``u_track.u_state``
+   * - ``u_turn.u_track.u_state``
      - the position of the word followed to the air, and the blocks counted
        since it left
      - 13
+   * - ``u_rate.u_state``
+     - the transmit code rate and the count of reports toward the next step
+       up
+     - 6
    * - ``u_words.u_collect``
      - the parts of a received proposal collected so far
      - 89

@@ -622,28 +622,32 @@ module tb_mg_mac_unit;
     0: `TB_MAC_UPSET(side, u_state) \
     1: `TB_MAC_UPSET(side, u_cfg) \
     2: `TB_MAC_UPSET(side, u_outputs) \
-    3: `TB_MAC_UPSET(side, u_words_out.u_state) \
-    4: `TB_MAC_UPSET(side, u_track.u_state) \
+    3: `TB_MAC_UPSET(side, u_turn.u_words_out.u_state) \
+    4: `TB_MAC_UPSET(side, u_turn.u_track.u_state) \
     5: `TB_MAC_UPSET(side, u_words.u_collect) \
     6: `TB_MAC_UPSET(side, u_words.u_airtime) \
-    default: `TB_MAC_UPSET(side, u_ladder.u_state) \
+    7: `TB_MAC_UPSET(side, u_ladder.u_state) \
+    8: `TB_MAC_UPSET(side, u_turn.u_state) \
+    default: `TB_MAC_UPSET(side, u_rate.u_state) \
   endcase
 
-  localparam string REGISTER_NAMES[8] = '{
+  localparam string REGISTER_NAMES[10] = '{
       "u_state",
       "u_cfg",
       "u_outputs",
-      "u_words_out.u_state",
-      "u_track.u_state",
+      "u_turn.u_words_out.u_state",
+      "u_turn.u_track.u_state",
       "u_words.u_collect",
       "u_words.u_airtime",
-      "u_ladder.u_state"
+      "u_ladder.u_state",
+      "u_turn.u_state",
+      "u_rate.u_state"
   };
 
   task automatic upset_one();
     int unsigned side = $urandom_range(1);
     int unsigned copy = $urandom_range(2);
-    int unsigned register = $urandom_range(7);
+    int unsigned register = $urandom_range(9);
     int unsigned bit_index;
     logic [2:0] copies;
     logic voted;

@@ -12,7 +12,7 @@ arq_unit_RANDOM_INIT := mg_arq_tx mg_arq_rx mg_arq_xfer
 TESTS += mac_unit
 mac_unit_TOP := tb_mg_mac_unit
 mac_unit_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/mac/mac.f dv/arq_unit/tb_mg_mac_unit.sv
-mac_unit_RANDOM_INIT := mg_mac mg_mac_words mg_mac_ladder
+mac_unit_RANDOM_INIT := mg_mac mg_mac_words mg_mac_ladder mg_mac_turn mg_mac_rate
 
 # Single upsets in one copy of the voted session state of either side
 TESTS += mac_unit_upset
@@ -20,7 +20,7 @@ mac_unit_upset_TOP := tb_mg_mac_unit
 mac_unit_upset_FILES := $(mac_unit_FILES)
 mac_unit_upset_ARGS := +upsets=200
 mac_unit_upset_SEEDS := 2
-mac_unit_upset_RANDOM_INIT := mg_mac mg_mac_words mg_mac_ladder
+mac_unit_upset_RANDOM_INIT := mg_mac mg_mac_words mg_mac_ladder mg_mac_turn mg_mac_rate
 
 # The same upsets in the synthesized netlists (large build) with the ASAP7
 # cell models, started from X, by name outside CI. The first step synthesizes

@@ -46,23 +46,7 @@ module mg_mac
 );
 
   localparam int unsigned TIMER_W = 24;
-  localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned STEP_HAIL = 2;
-
-  typedef enum logic [2:0] {
-    ANS_NONE    = 3'd0,
-    ANS_REPLY   = 3'd1,
-    ANS_WAITING = 3'd2,
-    ANS_ACCEPT  = 3'd3,
-    ANS_REJECT  = 3'd4
-  } answer_e;
-
-  typedef enum logic [1:0] {
-    TURN_NONE    = 2'd0,
-    TURN_SENDING = 2'd1,
-    TURN_PASSING = 2'd2,
-    TURN_DRAIN   = 2'd3
-  } turn_e;
 
   // session state, voted
   typedef struct packed {
@@ -81,17 +65,9 @@ module mg_mac
     logic               confirming;
     logic               want;
     logic [TIMER_W-1:0] silence;
-    logic [TIMER_W-1:0] turn_wait;
     logic [TIMER_W-1:0] phase;
     logic [TIMER_W-1:0] watchdog;
-    turn_e              turn;
-    logic [15:0]        blocks;
-    logic [2:0]         prop_left;
     logic               switch_after_send;
-    answer_e            answer;
-    logic               burst_words;
-    mg_rate_e           rate;
-    logic [3:0]         rate_count;
     mg_end_cause_e      cause;
   } state_t;
 
@@ -105,69 +81,67 @@ module mg_mac
     mg_end_cause_e end_cause;
   } outputs_t;
 
-  mg_mac_cfg_t                              cfg_q;
-  mg_mac_cfg_t                              cfg_d;
-  state_t                                   state_q;
-  state_t                                   state_d;
-  outputs_t                                 outputs_q;
-  outputs_t                                 outputs_d;
+  mg_mac_cfg_t          cfg_q;
+  mg_mac_cfg_t          cfg_d;
+  state_t               state_q;
+  state_t               state_d;
+  outputs_t             outputs_q;
+  outputs_t             outputs_d;
 
   // An upset copy is outvoted and written back by the register itself
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     state_mismatch;
-  logic                                     cfg_mismatch;
-  logic                                     outputs_mismatch;
+  logic                 state_mismatch;
+  logic                 cfg_mismatch;
+  logic                 outputs_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                     push;
-  logic          [                CW_W-1:0] push_word;
-  logic                                     push_ready;
-  logic          [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  logic                                     fifo_empty;
-  logic                                     proposal_valid;
-  proposal_t                                proposal;
-  logic          [                    23:0] airtime;
-  logic                                     in_session;
-  logic                                     holding;
-  logic                                     restart;
-  logic                                     end_now;
-  mg_end_cause_e                            end_cause;
-  logic                                     start_pulse;
-  logic                                     reset_pulse;
-  logic                                     take_turn;
-  logic                                     repropose;
-  logic                                     adapt_now;
-  logic                                     send_burst;
-  logic                                     track;
-  logic                                     word_sent;
-  logic                                     word_on_air;
-  logic                                     responder_pause;
-  logic                                     ending_send;
-  logic          [                     1:0] blocks_after;
-  logic                                     caller;
-  logic          [                     3:0] rx_type;
-  mg_session_t                              rx_session;
-  logic                                     rx_ours;
-  params_t                                  hail_params;
-  params_t                                  proposal_params;
-  logic                                     renegotiate;
-  logic                                     new_session;
-  logic                                     ladder_due;
-  logic                                     ladder_restart;
-  logic                                     ladder_commit;
-  logic                                     ladder_revert;
-  mg_phy_cfg_t                              ladder_fwd;
-  mg_phy_cfg_t                              ladder_rev;
-  logic          [              ESN0_W-1:0] adapt_up;
-  logic          [              ESN0_W-1:0] adapt_down;
+  logic                 fifo_empty;
+  logic                 proposal_valid;
+  proposal_t            proposal;
+  logic          [23:0] airtime;
+  logic                 in_session;
+  logic                 holding;
+  logic                 restart;
+  logic                 end_now;
+  mg_end_cause_e        end_cause;
+  logic                 start_pulse;
+  logic                 reset_pulse;
+  logic                 take_turn;
+  logic                 repropose;
+  logic                 word_sent;
+  logic                 sending;
+  logic                 confirm;
+  answer_e              answer;
+  logic                 propose;
+  logic                 ending;
+  logic                 hold;
+  logic                 accept_sent;
+  logic                 renegotiation_sent;
+  logic                 caller;
+  logic          [ 3:0] rx_type;
+  mg_session_t          rx_session;
+  logic                 rx_ours;
+  params_t              hail_params;
+  params_t              proposal_params;
+  logic                 renegotiate;
+  logic                 new_session;
+  logic                 ladder_due;
+  logic                 ladder_restart;
+  logic                 ladder_commit;
+  logic                 ladder_revert;
+  mg_phy_cfg_t          ladder_fwd;
+  mg_phy_cfg_t          ladder_rev;
+  mg_rate_e             rate;
 
   assign caller = cfg_q.caller;
   assign rx_type = rx_cw_i[31:28];
   assign rx_session = rx_cw_i[27:24];
   assign in_session = state_q.state inside {MAC_WAIT, MAC_PROPOSE, MAC_SWITCH, MAC_RUN};
   assign rx_ours = rx_cw_valid_i && in_session && rx_session == state_q.session;
-  assign fifo_empty = fifo_count == '0;
-  assign holding = state_q.turn != TURN_NONE;
+  assign ending = end_now && (in_session || state_q.state == MAC_HAIL);
+  assign hold = !cfg_q.enable && state_q.state != MAC_OFF;
+  assign confirm = state_q.state == MAC_SWITCH && state_q.heard
+                   || state_q.state == MAC_RUN && state_q.confirming;
 
   // Parameters of the hailing channel, and of the proposal step or the
   // renegotiation from the ladder
@@ -192,7 +166,7 @@ module mg_mac
       .cfg_i           (cfg_q),
       .step_i          (state_q.step),
       .renegotiating_i (state_q.renegotiating),
-      .tx_rate_i       (state_q.rate),
+      .tx_rate_i       (rate),
       .report_valid_i  (peer_esn0_valid_i),
       .report_i        (peer_esn0_i),
       .hdr_valid_i     (hdr_valid_i),
@@ -210,27 +184,18 @@ module mg_mac
       .rev_o           (ladder_rev)
   );
 
-  // Code rate thresholds of the transmit modulation
-  assign adapt_up   = threshold(cfg_q.adapt_up_esn0, tx_phy_o.modulation);
-  assign adapt_down = threshold(cfg_q.adapt_down_esn0, tx_phy_o.modulation);
-
-  // The hailing flag stays local
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [15:0] part_data(params_t p, int unsigned part);
-    unique case (part)
-      0: return {p.fwd.rate_div, p.fwd.modulation, p.fwd.rolloff, p.full_duplex, IS_SMALL, 2'b00};
-      1: return {p.rev.rate_div, p.rev.modulation, p.rev.rolloff, 4'b0000};
-      2: return p.fwd.chan_freq[15:0];
-      3: return p.fwd.chan_freq[31:16];
-      4: return p.rev.chan_freq[15:0];
-      default: return p.rev.chan_freq[31:16];
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [23:0] reply_body(logic mark);
-    return {mark, IS_SMALL, 1'b1, 5'd0, cfg_q.local_addr};
-  endfunction
+  mg_mac_rate u_rate (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_q),
+      .modulation_i  (tx_phy_o.modulation),
+      .start_i       (start_pulse),
+      .run_i         (state_q.state == MAC_RUN),
+      .hold_i        (hold),
+      .report_valid_i(peer_esn0_valid_i),
+      .report_i      (peer_esn0_i),
+      .rate_o        (rate)
+  );
 
   mg_mac_words u_words (
       .clk_i           (clk_i),
@@ -244,43 +209,50 @@ module mg_mac
       .airtime_us_o    (airtime)
   );
 
-  // Words to send, and when the last word followed has left on air
-  mg_mac_queue #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(CW_W)
-  ) u_words_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push),
-      .push_ready_o(push_ready),
-      .push_data_i (push_word),
-      .pop_valid_o (mac_cw_valid_o),
-      .pop_ready_i (mac_cw_ready_i),
-      .pop_data_o  (mac_cw_o),
-      .count_o     (fifo_count)
-  );
-
-  mg_mac_track #(
-      .FIFO_DEPTH(FIFO_DEPTH)
-  ) u_track (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .track_i        (track),
-      .fifo_count_i   (fifo_count),
-      .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
-      .tx_taken_i     (tx_taken_i),
-      .tx_taken_ctrl_i(tx_taken_ctrl_i),
-      .blk_start_i    (tx_evt_i.blk_start),
-      .blk_done_i     (tx_evt_i.blk_done),
-      .sent_o         (word_sent),
-      .on_air_o       (word_on_air),
-      .blocks_after_o (blocks_after)
+  mg_mac_turn u_turn (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .us_tick_i           (us_tick_i),
+      .cfg_i               (cfg_q),
+      .state_i             (state_q.state),
+      .next_state_i        (state_d.state),
+      .session_i           (state_q.session),
+      .tag_i               (state_q.tag),
+      .params_i            (proposal_params),
+      .full_duplex_i       (state_q.in_use.full_duplex),
+      .next_full_duplex_i  (state_d.in_use.full_duplex),
+      .heard_i             (state_q.heard),
+      .confirm_i           (confirm),
+      .switch_pending_i    (state_q.switch_after_send),
+      .renegotiation_due_i (state_q.proposal_due),
+      .take_turn_i         (take_turn),
+      .restart_i           (restart),
+      .renegotiate_i       (renegotiate),
+      .answer_i            (answer),
+      .propose_i           (propose),
+      .end_i               (ending),
+      .end_cause_i         (end_cause),
+      .hold_i              (hold),
+      .hdr_valid_i         (hdr_valid_i),
+      .rx_cw_valid_i       (rx_cw_valid_i),
+      .rx_cw_i             (rx_cw_i),
+      .mac_cw_valid_o      (mac_cw_valid_o),
+      .mac_cw_ready_i      (mac_cw_ready_i),
+      .mac_cw_o            (mac_cw_o),
+      .tx_evt_i            (tx_evt_i),
+      .tx_taken_i          (tx_taken_i),
+      .tx_taken_ctrl_i     (tx_taken_ctrl_i),
+      .holding_o           (holding),
+      .sending_o           (sending),
+      .tx_enable_o         (tx_enable_o),
+      .accept_sent_o       (accept_sent),
+      .renegotiation_sent_o(renegotiation_sent),
+      .queue_empty_o       (fifo_empty),
+      .word_sent_o         (word_sent)
   );
 
   always_comb begin
     state_d = state_q;
-    push = 1'b0;
-    push_word = '0;
     restart = 1'b0;
     end_now = 1'b0;
     end_cause = END_NONE;
@@ -288,9 +260,8 @@ module mg_mac
     reset_pulse = 1'b0;
     take_turn = 1'b0;
     repropose = 1'b0;
-    adapt_now = 1'b0;
-    send_burst = 1'b0;
-    track = 1'b0;
+    answer = ANS_NONE;
+    propose = 1'b0;
     renegotiate = 1'b0;
     new_session = 1'b0;
     ladder_restart = 1'b0;
@@ -298,16 +269,11 @@ module mg_mac
     ladder_revert = 1'b0;
 
     // Count contact, the phase timer and the watchdog. Silence adds up over
-    // the turns of the peer, and the turn wait starts again at each pass.
+    // the turns of the peer.
     if (hdr_valid_i) begin
       state_d.silence = '0;
     end else if (us_tick_i && state_q.silence != '1 && !(holding && !state_q.in_use.full_duplex)) begin
       state_d.silence = state_q.silence + 1'b1;
-    end
-    if (hdr_valid_i) begin
-      state_d.turn_wait = '0;
-    end else if (us_tick_i && state_q.turn_wait != '1 && !holding) begin
-      state_d.turn_wait = state_q.turn_wait + 1'b1;
     end
     if (us_tick_i && state_q.phase != '1) state_d.phase = state_q.phase + 1'b1;
     if (us_tick_i && (in_session || state_q.state == MAC_HAIL) && state_q.state != MAC_RUN
@@ -317,22 +283,6 @@ module mg_mac
 
     // Host connect, remembered until the unit can act on it
     if (connect_i) state_d.want = 1'b1;
-
-    // Send the proposal words one per clock
-    if (state_q.prop_left != '0 && push_ready) begin
-      push = 1'b1;
-      push_word = word(
-        CW_PROPOSAL,
-        state_q.session,
-        {
-          state_q.tag,
-          3'(6 - 32'(state_q.prop_left)),
-          3'b000,
-          part_data(proposal_params, 6 - 32'(state_q.prop_left))
-        }
-      );
-      state_d.prop_left = state_q.prop_left - 1'b1;
-    end
 
     unique case (state_q.state)
       MAC_OFF: begin
@@ -368,14 +318,7 @@ module mg_mac
           state_d.tag = state_q.tag + 1'b1;
           // Send the proposal in the next burst. Words queued without the turn
           // would wait in the framer and delay the confirm after a switch.
-          if (holding) state_d.prop_left = 3'd6;
-        end
-      end
-
-      MAC_LISTEN: begin
-        if (rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_cw_i[21:19] == 3'd0 && push_ready) begin
-          push = 1'b1;
-          push_word = word(CW_ACCEPT, rx_session, {1'b0, rx_cw_i[23:22], REJECT_SESSION, 18'd0});
+          propose = holding;
         end
       end
 
@@ -402,8 +345,6 @@ module mg_mac
           state_d.committed = state_q.in_use;
           state_d.confirming = 1'b1;
           state_d.watchdog = '0;
-          state_d.rate = cfg_q.pin_code_rate ? cfg_q.pinned_code_rate : RATE_1_2;
-          state_d.rate_count = '0;
           start_pulse = 1'b1;
           if (!state_q.heard) state_d.heard = 1'b1;
           // a renegotiation moves the session to its levels at step 0
@@ -431,7 +372,7 @@ module mg_mac
             state_d.state  = caller ? MAC_PROPOSE : MAC_WAIT;
             if (caller) begin
               state_d.tag = state_q.tag + 1'b1;
-              state_d.prop_left = 3'd6;
+              propose = 1'b1;
             end
           end
         end
@@ -440,9 +381,6 @@ module mg_mac
       MAC_RUN: begin
         if (state_q.confirming && state_q.phase >= cfg_q.switch_deadline_us) begin
           state_d.confirming = 1'b0;
-        end
-        if (peer_esn0_valid_i) begin
-          adapt_now = 1'b1;
         end
         if (caller && rx_ours && rx_type == CW_HAIL_REPLY && !rx_cw_i[23]) begin
           // the responder waits at the hailing parameters
@@ -455,7 +393,6 @@ module mg_mac
           renegotiate = 1'b1;
           state_d.renegotiating = 1'b1;
           state_d.proposal_due = 1'b1;
-          state_d.burst_words = 1'b1;
           state_d.tag = state_q.tag + 1'b1;
           state_d.phase = '0;
         end
@@ -481,7 +418,7 @@ module mg_mac
         end
       end
 
-      MAC_WAIT: begin
+      MAC_LISTEN, MAC_WAIT: begin
       end
 
       // Leave once the teardown word is on air, or after a recovery time
@@ -490,7 +427,6 @@ module mg_mac
             || state_q.phase >= cfg_q.recovery_us) begin
           state_d.state = MAC_OFF;
           state_d.want  = cfg_q.auto_rehail || !caller;
-          state_d.turn  = TURN_NONE;
         end
       end
 
@@ -515,21 +451,19 @@ module mg_mac
         state_d.in_use = hail_params;
         restart = 1'b1;
       end
-      state_d.answer = ANS_REPLY;
+      answer = ANS_REPLY;
       state_d.switch_after_send = 1'b0;
-      state_d.burst_words = 1'b1;
     end
 
     // Responder: answer a proposal of the session
     if (!caller && proposal_valid && in_session && proposal.session == state_q.session) begin
-      state_d.burst_words = 1'b1;
       if (proposal.usable) begin
-        state_d.answer = ANS_ACCEPT;
+        answer = ANS_ACCEPT;
         state_d.tag = proposal.tag;
         state_d.target = proposal.params;
         if (state_q.state != MAC_SWITCH) state_d.revert_run = state_q.state == MAC_RUN;
       end else begin
-        state_d.answer = ANS_REJECT;
+        answer = ANS_REJECT;
       end
     end
 
@@ -544,13 +478,6 @@ module mg_mac
       restart = 1'b1;
     end
 
-    // Confirm while switching once blocks are heard, and until the deadline
-    if ((state_q.state == MAC_SWITCH && state_q.heard || state_q.state == MAC_RUN
-         && state_q.confirming) && fifo_empty && !push && tx_evt_i.blk_done) begin
-      push = 1'b1;
-      push_word = word(CW_CONFIRM, state_q.session, {state_q.tag, 22'd0});
-    end
-
     // Silence: move to the hailing parameters within the session
     if (in_session && state_q.silence >= cfg_q.recovery_us
         && !(state_q.in_use.hailing && (state_q.state == MAC_WAIT || caller))) begin
@@ -561,8 +488,7 @@ module mg_mac
         state_d.state = MAC_WAIT;
         state_d.in_use = hail_params;
         state_d.switch_after_send = 1'b0;
-        state_d.answer = ANS_WAITING;
-        state_d.burst_words = 1'b1;
+        answer = ANS_WAITING;
         restart = 1'b1;
       end
     end
@@ -613,129 +539,12 @@ module mg_mac
       take_turn = 1'b1;
     end
 
-    // Step the transmit code rate from the peer's Es/N0 report
-    if (adapt_now) begin
-      if (cfg_q.pin_code_rate) begin
-        state_d.rate = cfg_q.pinned_code_rate;
-      end else if (peer_esn0_i < adapt_down) begin
-        state_d.rate_count = '0;
-        unique case (state_q.rate)
-          RATE_UNCODED: state_d.rate = RATE_4_5;
-          RATE_4_5: state_d.rate = RATE_2_3;
-          default: state_d.rate = RATE_1_2;
-        endcase
-      end else if (peer_esn0_i >= adapt_up) begin
-        if (state_q.rate_count + 1'b1 >= cfg_q.adapt_hold_blocks) begin
-          state_d.rate_count = '0;
-          unique case (state_q.rate)
-            RATE_1_2: state_d.rate = RATE_2_3;
-            RATE_2_3: state_d.rate = RATE_4_5;
-            default:  state_d.rate = RATE_UNCODED;
-          endcase
-        end else begin
-          state_d.rate_count = state_q.rate_count + 1'b1;
-        end
-      end else begin
-        state_d.rate_count = '0;
-      end
+    // Take the words queued for this burst
+    if (accept_sent) state_d.switch_after_send = 1'b1;
+    if (renegotiation_sent) begin
+      state_d.proposal_due = 1'b0;
+      state_d.phase = '0;
     end
-
-    // Half-duplex turn: send the words of this burst, pass the turn, let it go
-    if (take_turn) begin
-      state_d.turn = TURN_SENDING;
-      state_d.blocks = '0;
-      state_d.burst_words = 1'b1;
-    end
-    if (holding && tx_evt_i.blk_done) state_d.blocks = state_q.blocks + 1'b1;
-    if (state_q.burst_words && holding && state_q.prop_left == '0 && !push && push_ready) begin
-      state_d.burst_words = 1'b0;
-      send_burst = 1'b1;
-    end
-
-    // Words of one burst: the caller's hail or proposal, the responder's answer
-    if (send_burst) begin
-      if (caller) begin
-        if (state_q.state == MAC_HAIL) begin
-          push = 1'b1;
-          push_word = word(CW_HAIL, state_q.session, {1'b1, 7'd0, cfg_q.peer_addr});
-        end else if (state_q.state == MAC_PROPOSE) begin
-          state_d.prop_left = 3'd6;
-        end else if (state_q.proposal_due) begin
-          state_d.prop_left = 3'd6;
-          state_d.proposal_due = 1'b0;
-          state_d.phase = '0;
-        end
-      end else begin
-        unique case (state_q.answer)
-          ANS_REPLY: begin
-            push = 1'b1;
-            push_word = word(CW_HAIL_REPLY, state_q.session, reply_body(1'b1));
-            state_d.answer = ANS_NONE;
-          end
-          ANS_WAITING: begin
-            push = 1'b1;
-            push_word = word(CW_HAIL_REPLY, state_q.session, reply_body(1'b0));
-          end
-          ANS_ACCEPT: begin
-            push = 1'b1;
-            push_word = word(CW_ACCEPT, state_q.session, {1'b1, state_q.tag, 3'd0, 18'd0});
-            state_d.answer = ANS_NONE;
-            state_d.switch_after_send = 1'b1;
-            track = 1'b1;
-          end
-          ANS_REJECT: begin
-            push = 1'b1;
-            push_word = word(CW_ACCEPT, state_q.session, {1'b0, state_q.tag, REJECT_PARAMS, 18'd0});
-            state_d.answer = ANS_NONE;
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-    if (state_q.turn == TURN_SENDING && !state_q.in_use.full_duplex && fifo_empty && !push
-        && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
-        && word_sent && !state_q.switch_after_send
-        && (state_q.state != MAC_RUN || state_q.blocks >= cfg_q.burst_blocks)) begin
-      push = 1'b1;
-      push_word = word(CW_TURN, state_q.session, 24'h80_0000);
-      track = 1'b1;
-      state_d.turn = TURN_PASSING;
-      state_d.blocks = '0;
-    end
-    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && word_sent
-        && blocks_after >= 2'd2) begin
-      state_d.turn = TURN_NONE;
-      state_d.turn_wait = '0;
-    end
-    if (state_q.turn == TURN_NONE && !state_q.in_use.full_duplex
-        && state_q.state inside {MAC_HAIL, MAC_PROPOSE, MAC_WAIT, MAC_SWITCH, MAC_RUN, MAC_LISTEN})
-    begin
-      if (rx_cw_valid_i && rx_type == CW_TURN
-          && (rx_session == state_q.session || state_q.state == MAC_LISTEN)) begin
-        state_d.turn = TURN_SENDING;
-        state_d.blocks = '0;
-        state_d.burst_words = state_q.burst_words
-                            || state_q.state inside {MAC_WAIT, MAC_HAIL, MAC_PROPOSE};
-      end else if (caller && state_q.turn_wait >= cfg_q.turn_timeout_us) begin
-        state_d.turn = TURN_SENDING;
-        state_d.blocks = '0;
-        state_d.burst_words = 1'b1;
-      end
-    end
-    if (state_q.in_use.full_duplex) state_d.turn = TURN_SENDING;
-
-    // Hold no turn while off or silent before hailing. The parameters of an
-    // ended full-duplex session are still in use in the clock that leaves it.
-    if (state_d.state inside {MAC_OFF, MAC_QUIET}) state_d.turn = TURN_NONE;
-
-    // A caller that switches holds the turn first on the new parameters, but
-    // keeps silent before it hails
-    if (restart && caller && state_d.state != MAC_QUIET) begin
-      state_d.turn   = TURN_SENDING;
-      state_d.blocks = '0;
-    end
-    if (restart && !caller && !state_d.in_use.full_duplex) state_d.turn = TURN_NONE;
 
     // Count silence from the restart of the receiver
     if (restart) state_d.silence = '0;
@@ -745,24 +554,17 @@ module mg_mac
       state_d.state = MAC_ENDING;
       state_d.cause = end_cause;
       state_d.phase = '0;
-      state_d.prop_left = '0;
       state_d.switch_after_send = 1'b0;
       state_d.confirming = 1'b0;
-      if (end_cause != END_PEER && end_cause != END_NEW_SESSION && push_ready && !push) begin
-        push = 1'b1;
-        push_word = word(CW_TEARDOWN, state_q.session, {end_cause, 21'd0});
-        track = 1'b1;
-      end
       // a new session follows at once on the responder
       if (end_cause == END_NEW_SESSION) begin
         state_d.state = MAC_WAIT;
         state_d.cause = END_NEW_SESSION;
       end
     end
-    if (!cfg_q.enable && state_q.state != MAC_OFF) begin
+    if (hold) begin
       state_d = state_q;
       state_d.state = MAC_OFF;
-      state_d.turn = TURN_NONE;
       state_d.want = 1'b0;
     end
 
@@ -822,7 +624,7 @@ module mg_mac
     outputs_d.tx_restart = restart;
     outputs_d.rx_restart = restart;
     outputs_d.session_reset = reset_pulse;
-    outputs_d.session_end = end_now && (in_session || state_q.state == MAC_HAIL);
+    outputs_d.session_end = ending;
     outputs_d.session_start = start_pulse;
     if (outputs_d.session_end) outputs_d.end_cause = end_cause;
   end
@@ -847,18 +649,6 @@ module mg_mac
 
   assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
   assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
-  // A responder stops transmitting at the end of the block that carries its
-  // accept, and after the switch stays off until it hears the caller on the
-  // new parameters. An ending side stops at the end of the block that carries
-  // its teardown word. The caller's receiver then restarts on silence and detects
-  // the responder's lead-in as the start of a burst. The enable falls while
-  // that block is on air, because the transmitter samples it at boundaries.
-  assign responder_pause = !caller && (state_q.switch_after_send && word_on_air
-                                       || state_q.state == MAC_SWITCH && !state_q.heard);
-  assign ending_send = state_q.state == MAC_ENDING && !(fifo_empty && (word_sent || word_on_air));
-  assign tx_enable_o = !responder_pause
-                       && (state_q.in_use.full_duplex ? in_session || ending_send
-                           : state_q.turn != TURN_NONE && state_q.state != MAC_ENDING || ending_send);
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
 
@@ -870,13 +660,10 @@ module mg_mac
     session_o.caller = caller;
     session_o.session = state_q.session;
     session_o.full_duplex = state_q.in_use.full_duplex;
-    session_o.tx_turn = state_q.in_use.full_duplex || state_q.turn == TURN_SENDING;
-    session_o.tx_code_rate = state_q.state == MAC_RUN ? state_q.rate : RATE_1_2;
+    session_o.tx_turn = state_q.in_use.full_duplex || sending;
+    session_o.tx_code_rate = state_q.state == MAC_RUN ? rate : RATE_1_2;
   end
 
-  `MG_ASSERT_NEVER(push_full, push && !push_ready, clk_i, rst_ni)
-  `MG_ASSERT(cw_stable, mac_cw_valid_o && !mac_cw_ready_i |=> mac_cw_valid_o && $stable(mac_cw_o),
-             clk_i, rst_ni)
   `MG_ASSERT_NEVER(
       commit_without_confirm,
       state_q.state == MAC_SWITCH && state_d.state == MAC_RUN && !(rx_ours && rx_type == CW_CONFIRM) && !state_q.revert_run,

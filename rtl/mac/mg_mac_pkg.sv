@@ -32,6 +32,15 @@ package mg_mac_pkg;
     logic        usable;
   } proposal_t;
 
+  // answer a responder sends in its next burst
+  typedef enum logic [2:0] {
+    ANS_NONE    = 3'd0,
+    ANS_REPLY   = 3'd1,
+    ANS_WAITING = 3'd2,
+    ANS_ACCEPT  = 3'd3,
+    ANS_REJECT  = 3'd4
+  } answer_e;
+
   // reject causes
   localparam logic [2:0] REJECT_SESSION = 3'd1;
   localparam logic [2:0] REJECT_PARAMS = 3'd2;

@@ -1,0 +1,392 @@
+// Session words, bursts and turns
+
+`include "mg_assert.svh"
+
+module mg_mac_turn
+  import mg_pkg::*;
+  import mg_mac_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     us_tick_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_mac_cfg_t              cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // session state in use, and its next value
+    input  mac_state_e               state_i,
+    input  mac_state_e               next_state_i,
+    input  mg_session_t              session_i,
+    input  logic          [     1:0] tag_i,
+    input  params_t                  params_i,
+    input  logic                     full_duplex_i,
+    input  logic                     next_full_duplex_i,
+    input  logic                     heard_i,
+    input  logic                     confirm_i,
+    input  logic                     switch_pending_i,
+    input  logic                     renegotiation_due_i,
+    // requests of the session, for one clock
+    input  logic                     take_turn_i,
+    input  logic                     restart_i,
+    input  logic                     renegotiate_i,
+    input  answer_e                  answer_i,
+    input  logic                     propose_i,
+    input  logic                     end_i,
+    input  mg_end_cause_e            end_cause_i,
+    input  logic                     hold_i,
+    // link
+    input  logic                     hdr_valid_i,
+    input  logic                     rx_cw_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [CW_W-1:0] rx_cw_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                     mac_cw_valid_o,
+    input  logic                     mac_cw_ready_i,
+    output logic          [CW_W-1:0] mac_cw_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mg_tx_evt_t               tx_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     tx_taken_i,
+    input  logic                     tx_taken_ctrl_i,
+    // turn and words
+    output logic                     holding_o,
+    output logic                     sending_o,
+    output logic                     tx_enable_o,
+    output logic                     accept_sent_o,
+    output logic                     renegotiation_sent_o,
+    output logic                     queue_empty_o,
+    output logic                     word_sent_o
+);
+
+  localparam int unsigned TIMER_W = 24;
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned PARTS = 6;
+
+  typedef enum logic [1:0] {
+    TURN_NONE    = 2'd0,
+    TURN_SENDING = 2'd1,
+    TURN_PASSING = 2'd2,
+    TURN_DRAIN   = 2'd3
+  } turn_e;
+
+  typedef struct packed {
+    turn_e              turn;
+    logic [15:0]        blocks;
+    logic               burst_words;
+    logic [2:0]         prop_left;
+    answer_e            answer;
+    logic [TIMER_W-1:0] turn_wait;
+  } state_t;
+
+  state_t                                 state_q;
+  state_t                                 state_d;
+
+  // An upset copy is outvoted and written back by the register itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                   caller;
+  logic                                   holding;
+  logic                                   in_session;
+  logic        [                     3:0] rx_type;
+  mg_session_t                            rx_session;
+  logic                                   push;
+  logic        [                CW_W-1:0] push_word;
+  logic                                   track;
+  logic                                   turn_push;
+  logic        [                CW_W-1:0] turn_word;
+  logic                                   turn_track;
+  logic                                   push_ready;
+  logic        [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic                                   fifo_empty;
+  logic                                   send_burst;
+  logic                                   pass_turn;
+  logic                                   word_sent;
+  logic                                   word_on_air;
+  logic        [                     1:0] blocks_after;
+  logic                                   responder_pause;
+  logic                                   ending_send;
+
+  assign caller = cfg_i.caller;
+  assign holding = state_q.turn != TURN_NONE;
+  assign in_session = state_i inside {MAC_WAIT, MAC_PROPOSE, MAC_SWITCH, MAC_RUN};
+  assign rx_type = rx_cw_i[31:28];
+  assign rx_session = rx_cw_i[27:24];
+  assign fifo_empty = fifo_count == '0;
+
+  // The hailing flag stays local
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [15:0] part_data(params_t p, int unsigned part);
+    unique case (part)
+      0: return {p.fwd.rate_div, p.fwd.modulation, p.fwd.rolloff, p.full_duplex, IS_SMALL, 2'b00};
+      1: return {p.rev.rate_div, p.rev.modulation, p.rev.rolloff, 4'b0000};
+      2: return p.fwd.chan_freq[15:0];
+      3: return p.fwd.chan_freq[31:16];
+      4: return p.rev.chan_freq[15:0];
+      default: return p.rev.chan_freq[31:16];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [23:0] reply_body(logic mark);
+    return {mark, IS_SMALL, 1'b1, 5'd0, cfg_i.local_addr};
+  endfunction
+
+  // Words in order of priority: proposal, reject, confirm, burst, turn
+  always_comb begin
+    turn_push = 1'b0;
+    turn_word = '0;
+    turn_track = 1'b0;
+    send_burst = 1'b0;
+    pass_turn = 1'b0;
+    accept_sent_o = 1'b0;
+    renegotiation_sent_o = 1'b0;
+
+    // Send the proposal words one per clock
+    if (state_q.prop_left != '0 && push_ready) begin
+      turn_push = 1'b1;
+      turn_word = word(
+        CW_PROPOSAL,
+        session_i,
+        {
+          tag_i,
+          3'(PARTS - 32'(state_q.prop_left)),
+          3'b000,
+          part_data(params_i, PARTS - 32'(state_q.prop_left))
+        }
+      );
+    end
+
+    // Reject a proposal heard while listening, for a session not held
+    if (state_i == MAC_LISTEN && rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_cw_i[21:19] == 3'd0
+        && push_ready) begin
+      turn_push = 1'b1;
+      turn_word = word(CW_ACCEPT, rx_session, {1'b0, rx_cw_i[23:22], REJECT_SESSION, 18'd0});
+    end
+
+    // Confirm in every block while no other word waits
+    if (confirm_i && fifo_empty && !turn_push && tx_evt_i.blk_done) begin
+      turn_push = 1'b1;
+      turn_word = word(CW_CONFIRM, session_i, {tag_i, 22'd0});
+    end
+
+    // Start the words of this burst once the proposal words are queued
+    if (state_q.burst_words && holding && state_q.prop_left == '0 && !turn_push && push_ready) begin
+      send_burst = 1'b1;
+    end
+
+    // Words of one burst: the caller's hail or proposal, the responder's answer
+    if (send_burst) begin
+      if (caller) begin
+        if (state_i == MAC_HAIL) begin
+          turn_push = 1'b1;
+          turn_word = word(CW_HAIL, session_i, {1'b1, 7'd0, cfg_i.peer_addr});
+        end else if (state_i != MAC_PROPOSE && renegotiation_due_i) begin
+          renegotiation_sent_o = 1'b1;
+        end
+      end else begin
+        unique case (state_q.answer)
+          ANS_REPLY: begin
+            turn_push = 1'b1;
+            turn_word = word(CW_HAIL_REPLY, session_i, reply_body(1'b1));
+          end
+          ANS_WAITING: begin
+            turn_push = 1'b1;
+            turn_word = word(CW_HAIL_REPLY, session_i, reply_body(1'b0));
+          end
+          ANS_ACCEPT: begin
+            turn_push = 1'b1;
+            turn_word = word(CW_ACCEPT, session_i, {1'b1, tag_i, 3'd0, 18'd0});
+            turn_track = 1'b1;
+            accept_sent_o = 1'b1;
+          end
+          ANS_REJECT: begin
+            turn_push = 1'b1;
+            turn_word = word(CW_ACCEPT, session_i, {1'b0, tag_i, REJECT_PARAMS, 18'd0});
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+
+    // Pass the turn once the burst has left and lasted long enough
+    if (state_q.turn == TURN_SENDING && !full_duplex_i && fifo_empty && !turn_push
+        && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
+        && word_sent && !switch_pending_i
+        && (state_i != MAC_RUN || state_q.blocks >= cfg_i.burst_blocks)) begin
+      turn_push  = 1'b1;
+      turn_word  = word(CW_TURN, session_i, 24'h80_0000);
+      turn_track = 1'b1;
+      pass_turn  = 1'b1;
+    end
+  end
+
+  // Queue a teardown word where the cause asks for one
+  always_comb begin
+    push = turn_push;
+    push_word = turn_word;
+    track = turn_track;
+    if (end_i && end_cause_i != END_PEER && end_cause_i != END_NEW_SESSION && push_ready
+        && !turn_push) begin
+      push = 1'b1;
+      push_word = word(CW_TEARDOWN, session_i, {end_cause_i, 21'd0});
+      track = 1'b1;
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+
+    // Restart the turn wait at every header, hold it while this side has the turn
+    if (hdr_valid_i) begin
+      state_d.turn_wait = '0;
+    end else if (us_tick_i && state_q.turn_wait != '1 && !holding) begin
+      state_d.turn_wait = state_q.turn_wait + 1'b1;
+    end
+
+    // Count the proposal words out, or start them again
+    if (state_q.prop_left != '0 && push_ready) state_d.prop_left = state_q.prop_left - 1'b1;
+    if (propose_i) state_d.prop_left = 3'(PARTS);
+
+    // Note the answer or the renegotiation for the next burst
+    if (answer_i != ANS_NONE) state_d.answer = answer_i;
+    if (answer_i != ANS_NONE || renegotiate_i) state_d.burst_words = 1'b1;
+
+    // Take the turn to hail or propose
+    if (take_turn_i) begin
+      state_d.turn = TURN_SENDING;
+      state_d.blocks = '0;
+      state_d.burst_words = 1'b1;
+    end
+    if (holding && tx_evt_i.blk_done) state_d.blocks = state_q.blocks + 1'b1;
+
+    // Take the words of this burst
+    if (send_burst) begin
+      state_d.burst_words = 1'b0;
+      if (caller) begin
+        if (state_i == MAC_PROPOSE || state_i != MAC_HAIL && renegotiation_due_i) begin
+          state_d.prop_left = 3'(PARTS);
+        end
+      end else if (state_q.answer inside {ANS_REPLY, ANS_ACCEPT, ANS_REJECT}) begin
+        state_d.answer = ANS_NONE;
+      end
+    end
+
+    // Pass the turn, and let it go two blocks after the turn word
+    if (pass_turn) begin
+      state_d.turn   = TURN_PASSING;
+      state_d.blocks = '0;
+    end
+    if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && word_sent
+        && blocks_after >= 2'd2) begin
+      state_d.turn = TURN_NONE;
+      state_d.turn_wait = '0;
+    end
+
+    // Take the turn from the peer, or back after the turn timeout
+    if (state_q.turn == TURN_NONE && !full_duplex_i
+        && state_i inside {MAC_HAIL, MAC_PROPOSE, MAC_WAIT, MAC_SWITCH, MAC_RUN, MAC_LISTEN}) begin
+      if (rx_cw_valid_i && rx_type == CW_TURN
+          && (rx_session == session_i || state_i == MAC_LISTEN)) begin
+        state_d.turn = TURN_SENDING;
+        state_d.blocks = '0;
+        state_d.burst_words = state_q.burst_words
+                            || state_i inside {MAC_WAIT, MAC_HAIL, MAC_PROPOSE};
+      end else if (caller && state_q.turn_wait >= cfg_i.turn_timeout_us) begin
+        state_d.turn = TURN_SENDING;
+        state_d.blocks = '0;
+        state_d.burst_words = 1'b1;
+      end
+    end
+    if (full_duplex_i) state_d.turn = TURN_SENDING;
+
+    // Hold no turn while off or silent before hailing. The parameters of an
+    // ended full-duplex session are still in use in the clock that leaves it.
+    if (next_state_i inside {MAC_OFF, MAC_QUIET}) state_d.turn = TURN_NONE;
+
+    // A caller that switches holds the turn first on the new parameters, but
+    // keeps silent before it hails
+    if (restart_i && caller && next_state_i != MAC_QUIET) begin
+      state_d.turn   = TURN_SENDING;
+      state_d.blocks = '0;
+    end
+    if (restart_i && !caller && !next_full_duplex_i) state_d.turn = TURN_NONE;
+
+    // Drop the proposal words at the end of a session
+    if (end_i) state_d.prop_left = '0;
+
+    // Keep everything but the turn while the session unit is switched off
+    if (hold_i) begin
+      state_d = state_q;
+      state_d.turn = TURN_NONE;
+    end
+  end
+
+  mg_tmr_reg #(
+      .WIDTH($bits(state_t))
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (state_d),
+      .q_o       (state_q),
+      .mismatch_o(state_mismatch)
+  );
+
+  // Words to send, and when the last word followed has left on air
+  mg_mac_queue #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(CW_W)
+  ) u_words_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push),
+      .push_ready_o(push_ready),
+      .push_data_i (push_word),
+      .pop_valid_o (mac_cw_valid_o),
+      .pop_ready_i (mac_cw_ready_i),
+      .pop_data_o  (mac_cw_o),
+      .count_o     (fifo_count)
+  );
+
+  mg_mac_track #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_track (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .track_i        (track),
+      .fifo_count_i   (fifo_count),
+      .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
+      .tx_taken_i     (tx_taken_i),
+      .tx_taken_ctrl_i(tx_taken_ctrl_i),
+      .blk_start_i    (tx_evt_i.blk_start),
+      .blk_done_i     (tx_evt_i.blk_done),
+      .sent_o         (word_sent),
+      .on_air_o       (word_on_air),
+      .blocks_after_o (blocks_after)
+  );
+
+  // A responder stops transmitting at the end of the block that carries its
+  // accept, and after the switch stays off until it hears the caller on the
+  // new parameters. An ending side stops at the end of the block that carries
+  // its teardown word. The caller's receiver then restarts on silence and detects
+  // the responder's lead-in as the start of a burst. The enable falls while
+  // that block is on air, because the transmitter samples it at boundaries.
+  assign responder_pause = !caller && (switch_pending_i && word_on_air
+                                       || state_i == MAC_SWITCH && !heard_i);
+  assign ending_send = state_i == MAC_ENDING && !(fifo_empty && (word_sent || word_on_air));
+  assign tx_enable_o = !responder_pause
+                       && (full_duplex_i ? in_session || ending_send
+                           : holding && state_i != MAC_ENDING || ending_send);
+
+  assign holding_o = holding;
+  assign sending_o = state_q.turn == TURN_SENDING;
+  assign queue_empty_o = fifo_empty;
+  assign word_sent_o = word_sent;
+
+  `MG_ASSERT_NEVER(push_full, push && !push_ready, clk_i, rst_ni)
+  `MG_ASSERT(cw_stable, mac_cw_valid_o && !mac_cw_ready_i |=> mac_cw_valid_o && $stable(mac_cw_o),
+             clk_i, rst_ni)
+
+endmodule
