@@ -615,7 +615,10 @@ at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
 [31:16] blocks) a turn word, once the words before it have left. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
-turn, so it queues no word while it does not hold the turn. A side
+turn, so it queues no word while it does not hold the turn. Words that fall
+due while a side passes the turn (its turn word queued, and until two blocks
+after it) wait for its next turn, because behind the turn word they would
+reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
@@ -802,7 +805,7 @@ go-back. ``session_start_o`` pulses at every commit, renegotiation included,
 so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
 use in each direction.
 
-Cases 7 to 19 of ``make test T=mac_unit`` check each rule of this section
+Cases 7 to 21 of ``make test T=mac_unit`` check each rule of this section
 with a caller and a responder back to back, with the expected levels,
 parameters and airtime terms worked out in the testbench from the tables
 above.

@@ -164,7 +164,8 @@ module tb_mg_mac_unit;
         end
         // words go into the control block after the lead-in, 15 a block
         if (leadin_left[side] == 0 && words_in_block[side] < 15 && cw_valid[side]
-            && !cw_ready[side] && block_clock[side] < BLOCK_CLOCKS - 3) begin
+            && !cw_ready[side] && block_clock[side] < BLOCK_CLOCKS - 3
+            && !(side == 0 && hold_turn_word && cw[side][31:28] == 4'(CW_TURN))) begin
           cw_ready[side] <= 1'b1;
         end
       end
@@ -313,8 +314,11 @@ module tb_mg_mac_unit;
   // session and the proposals the caller sends
   // ---------------------------------------------------------------------------
 
-  // drop the caller's proposal words on air
+  // drop the caller's proposal words on air, or keep its turn word queued
   bit                 drop_proposals = 1'b0;
+  bit                 hold_turn_word = 1'b0;
+  longint             turn_word_held = 0;
+  longint             turn_to_caller = 0;
   int                 model_fwd_level;
   int                 model_rev_level;
   int unsigned        proposals = 0;
@@ -382,6 +386,10 @@ module tb_mg_mac_unit;
       end
       if (cw[0][21:19] == 3'd5) proposals++;
     end
+    if (hold_turn_word && turn_word_held == 0 && cw_valid[0] && cw[0][31:28] == 4'(CW_TURN)) begin
+      turn_word_held = cycle;
+    end
+    if (rx_cw_valid[0] && rx_cw[0][31:28] == 4'(CW_TURN)) turn_to_caller = cycle;
   end
 
   function automatic bit proposal_is(mg_phy_cfg_t fwd, mg_phy_cfg_t rev);
@@ -1099,7 +1107,88 @@ module tb_mg_mac_unit;
     cfg[0].proposal_fwd  = base_cfg(1'b1).proposal_fwd;
     cfg[0].reneg_hold_ms = 8'd0;
 
-    $display("case 20: no responder, the watchdog ends the hailing");
+    $display("case 20: reverted renegotiations restart the watchdog, the session goes on");
+    // Ten reverts switch for longer than the watchdog in all
+    cfg[0].watchdog_us   = 24'd5000;
+    cfg[1].watchdog_us   = 24'd5000;
+    cfg[0].reneg_hold_ms = 8'(HOLD_MS);
+    end_and_commit_again("case 20", 400_000);
+    report_esn0(40, "case 20 forward low");
+    expect_proposal("case 20 down", 1, 0, 3 * HOLD_MS * MS_CLOCKS);
+    expect_switch("case 20 down", 1, 0);
+    begin
+      automatic mg_phy_cfg_t dead = model_level(cfg[0].proposal_fwd, 2);
+      automatic int unsigned ended = ends[0] + ends[1];
+      automatic longint first = cycle;
+      dead_rate[0][dead.rate_div] = 1'b1;
+      for (int revert = 0; revert < 10; revert++) begin
+        automatic int unsigned starts_then[2] = '{starts[0], starts[1]};
+        report_esn0(30, $sformatf("case 20 low before revert %0d", revert));
+        expect_proposal($sformatf("case 20 revert %0d", revert), 2, 0, 3 * HOLD_MS * MS_CLOCKS);
+        clocks(3 * cfg[0].switch_deadline_us * TICK_CLOCKS);
+        if (starts[0] != starts_then[0] || starts[1] != starts_then[1])
+          fail($sformatf("case 20: the dead level committed at revert %0d", revert));
+        if (!(session[0].committed && session[1].committed))
+          fail($sformatf("case 20: not committed after revert %0d", revert));
+        if (tx_phy[0] != model_level(
+                cfg[0].proposal_fwd, 1
+            ) || rx_phy[0] != model_level(
+                cfg[0].proposal_rev, 0
+            ))
+          fail($sformatf("case 20: not back on the committed parameters after revert %0d", revert));
+        if (ends[0] + ends[1] != ended)
+          fail($sformatf(
+               "case 20: the session ended at revert %0d, causes %0d %0d",
+               revert,
+               end_cause[0],
+               end_cause[1]
+               ));
+      end
+      if ((cycle - first) / TICK_CLOCKS < cfg[0].watchdog_us * 2)
+        fail("case 20: the reverts did not last two watchdog times");
+      $display("case 20: 10 reverts over %0d us, watchdog %0d us", (cycle - first) / TICK_CLOCKS,
+               cfg[0].watchdog_us);
+    end
+    foreach (dead_rate[s, r]) dead_rate[s][r] = 1'b0;
+    cfg[0].watchdog_us = base_cfg(1'b1).watchdog_us;
+    cfg[1].watchdog_us = base_cfg(1'b0).watchdog_us;
+
+    $display("case 21: half duplex, a renegotiation due while the caller passes the turn waits");
+    // Renegotiation waits for the end of confirming, a switch deadline after
+    // the switch. Keep the caller's turn word queued across that clock.
+    cfg[0].full_duplex = 1'b0;
+    cfg[0].switch_deadline_us = 24'(2 * HOLD_MS * 1000);
+    end_and_commit_again("case 21 half duplex", 400_000);
+    report_esn0(40, "case 21 forward low");
+    begin
+      automatic longint due = last_restart[0] + cfg[0].switch_deadline_us * TICK_CLOCKS;
+      if (cycle + HOLD_MS * MS_CLOCKS > due - 1500) fail("case 21: the hold ends after confirming");
+      while (cycle < due - 1500) clocks(1);
+      turn_word_held = 0;
+      hold_turn_word = 1'b1;
+      while (cycle < due + 400) clocks(1);
+      hold_turn_word = 1'b0;
+      if (turn_word_held == 0 || turn_word_held > due - 20) begin
+        fail($sformatf("case 21: no turn word held from before the renegotiation at cycle %0d", due
+             ));
+      end
+      expect_proposal("case 21", 1, 0, 3 * HOLD_MS * MS_CLOCKS);
+      if (!proposal_in_turn) fail("case 21: proposal words queued without the turn");
+      if (turn_to_caller < turn_word_held || proposal_cycle < turn_to_caller) begin
+        fail($sformatf(
+             "case 21: proposal at cycle %0d, turn word held at %0d, turn back at %0d",
+             proposal_cycle,
+             turn_word_held,
+             turn_to_caller
+             ));
+      end
+    end
+    expect_switch("case 21", 1, 0);
+    cfg[0].full_duplex = 1'b1;
+    cfg[0].switch_deadline_us = base_cfg(1'b1).switch_deadline_us;
+    cfg[0].reneg_hold_ms = 8'd0;
+
+    $display("case 22: no responder, the watchdog ends the hailing");
     enabled[1] = 1'b0;
     cfg[1].enable = 1'b0;
     teardown[0] <= 1'b1;
@@ -1108,8 +1197,8 @@ module tb_mg_mac_unit;
     begin
       automatic longint start = cycle;
       while (end_cause[0] != END_WATCHDOG && cycle - start < 600_000) clocks(100);
-      if (end_cause[0] != END_WATCHDOG) fail("case 20: no watchdog end");
-      else $display("case 20: watchdog ended the session at cycle %0d", cycle);
+      if (end_cause[0] != END_WATCHDOG) fail("case 22: no watchdog end");
+      else $display("case 22: watchdog ended the session at cycle %0d", cycle);
     end
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],

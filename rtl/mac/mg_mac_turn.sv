@@ -170,8 +170,11 @@ module mg_mac_turn
       turn_word = word(CW_CONFIRM, session_i, {tag_i, 22'd0});
     end
 
-    // Start the words of this burst once the proposal words are queued
-    if (state_q.burst_words && holding && state_q.prop_left == '0 && !turn_push && push_ready) begin
+    // Start the words of a burst while sending. Words due while the turn is
+    // passed wait for the next turn, because behind the turn word they would
+    // reach the peer in its own turn.
+    if (state_q.burst_words && state_q.turn == TURN_SENDING && state_q.prop_left == '0 && !turn_push
+        && push_ready) begin
       send_burst = 1'b1;
     end
 
