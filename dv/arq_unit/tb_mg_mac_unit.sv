@@ -1201,6 +1201,35 @@ module tb_mg_mac_unit;
       else $display("case 22: watchdog ended the session at cycle %0d", cycle);
     end
 
+    $display("case 23: a hail reply heard while the caller passes the turn, the proposal waits");
+    begin
+      automatic longint start = cycle;
+      automatic longint released;
+      automatic int unsigned proposals_then;
+      while (state[0] != 4'(mg_mac_pkg::MAC_HAIL) && cycle - start < 100_000) clocks(10);
+      turn_word_held = 0;
+      hold_turn_word = 1'b1;
+      while (turn_word_held == 0 && cycle - start < 200_000) clocks(1);
+      if (turn_word_held == 0) fail("case 23: the caller passed no turn while hailing");
+      proposals_then = proposals;
+      inject({
+             4'(CW_HAIL_REPLY), session[0].session, 1'b1, 1'(IS_SMALL), 1'b1, 5'd0, cfg[0].peer_addr
+             });
+      clocks(AIR_DELAY + 200);
+      if (state[0] != 4'(mg_mac_pkg::MAC_PROPOSE)) fail("case 23: the hail reply was not taken");
+      released = cycle;
+      hold_turn_word = 1'b0;
+      while (proposals == proposals_then && cycle - released < 20_000) clocks(10);
+      if (proposals == proposals_then) begin
+        fail("case 23: no proposal after the hail reply");
+      end else if (!proposal_in_turn) begin
+        fail("case 23: proposal words queued without the turn");
+      end else begin
+        $display("case 23: proposal %0d clocks after the turn word was let go",
+                 proposal_cycle - released);
+      end
+    end
+
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],
              ends[1]);
     if (upset_period != 0) begin

@@ -316,9 +316,11 @@ module mg_mac
           state_d.state = MAC_PROPOSE;
           state_d.revert_run = 1'b0;
           state_d.tag = state_q.tag + 1'b1;
-          // Send the proposal in the next burst. Words queued without the turn
-          // would wait in the framer and delay the confirm after a switch.
-          propose = holding;
+          // Queue the proposal now only while sending, else in the next turn.
+          // Words queued without the turn would wait in the framer and delay
+          // the confirm after a switch, and behind a turn word they would
+          // reach the responder in its own turn.
+          propose = sending;
         end
       end
 
