@@ -867,18 +867,21 @@ Voted state of mg_mac
 ---------------------
 
 Every flip-flop of ``mg_mac`` sits in a triplicated register, as in
-``mg_arq``. The parameters in use (``in_use``, ``committed`` and ``target``)
-are part of the session state. The unit keeps its own voted copy of the
-configuration, which follows ``CFG_*`` only while no session is held (states
-0 to 3). From the start of a session to the end of its teardown the copy
-holds the values it had, so a write, or a parity upset of a configuration
-register, never changes a parameter in use. The enable, ``CFG_MODE`` bit 2
-(hail again after an end) and the code rate controls (``CFG_MODE`` bit 5 and
-the pinned rate, ``CFG_ADAPT``) are the exception. They follow the
-configuration registers in a session too, because the host may pin the code
-rate or change the adaptation thresholds and the renegotiation hold at any
-time (see Code rate). The programmed parameters that the ladder of
-renegotiation starts from are held with the rest.
+``mg_arq``. The session state machine is placed in ``mg_mac`` itself. The
+words it queues for ``mg_cs``, the bursts and the turn are kept in
+``mg_mac_turn``, and the transmit code rate in ``mg_mac_rate``, each with a
+voted register of its own. The parameters in use (``in_use``, ``committed``
+and ``target``) are part of the session state. The unit keeps its own voted
+copy of the configuration, which follows ``CFG_*`` only while no session is
+held (states 0 to 3). From the start of a session to the end of its teardown
+the copy holds the values it had, so a write, or a parity upset of a
+configuration register, never changes a parameter in use. The enable,
+``CFG_MODE`` bit 2 (hail again after an end) and the code rate controls
+(``CFG_MODE`` bit 5 and the pinned rate, ``CFG_ADAPT``) are the exception.
+They follow the configuration registers in a session too, because the host
+may pin the code rate or change the adaptation thresholds and the
+renegotiation hold at any time (see Code rate). The programmed parameters
+that the ladder of renegotiation starts from are held with the rest.
 
 .. list-table:: Voted registers of ``mg_mac``
    :header-rows: 1
@@ -929,7 +932,7 @@ renegotiation starts from are held with the rest.
 that each of the 1,564 voted bits is held by three flip-flops of its own
 (4,692 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 160 ps of slack in the netlist and 287 ps by the layout
+corner, with 72 ps of slack in the netlist and 307 ps by the layout
 estimate (``make synth-unit U=mac``). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
