@@ -615,7 +615,10 @@ at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
 [31:16] blocks) a turn word, once the words before it have left. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
-turn, so it queues no word while it does not hold the turn. A side
+turn, so it queues no word while it does not hold the turn. Words that fall
+due while a side passes the turn (its turn word queued, and until two blocks
+after it) wait for its next turn, because behind the turn word they would
+reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
@@ -802,7 +805,7 @@ go-back. ``session_start_o`` pulses at every commit, renegotiation included,
 so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
 use in each direction.
 
-Cases 7 to 19 of ``make test T=mac_unit`` check each rule of this section
+Cases 7 to 21 of ``make test T=mac_unit`` check each rule of this section
 with a caller and a responder back to back, with the expected levels,
 parameters and airtime terms worked out in the testbench from the tables
 above.
@@ -864,18 +867,21 @@ Voted state of mg_mac
 ---------------------
 
 Every flip-flop of ``mg_mac`` sits in a triplicated register, as in
-``mg_arq``. The parameters in use (``in_use``, ``committed`` and ``target``)
-are part of the session state. The unit keeps its own voted copy of the
-configuration, which follows ``CFG_*`` only while no session is held (states
-0 to 3). From the start of a session to the end of its teardown the copy
-holds the values it had, so a write, or a parity upset of a configuration
-register, never changes a parameter in use. The enable, ``CFG_MODE`` bit 2
-(hail again after an end) and the code rate controls (``CFG_MODE`` bit 5 and
-the pinned rate, ``CFG_ADAPT``) are the exception. They follow the
-configuration registers in a session too, because the host may pin the code
-rate or change the adaptation thresholds and the renegotiation hold at any
-time (see Code rate). The programmed parameters that the ladder of
-renegotiation starts from are held with the rest.
+``mg_arq``. The session state machine is placed in ``mg_mac`` itself. The
+words it queues for ``mg_cs``, the bursts and the turn are kept in
+``mg_mac_turn``, and the transmit code rate in ``mg_mac_rate``, each with a
+voted register of its own. The parameters in use (``in_use``, ``committed``
+and ``target``) are part of the session state. The unit keeps its own voted
+copy of the configuration, which follows ``CFG_*`` only while no session is
+held (states 0 to 3). From the start of a session to the end of its teardown
+the copy holds the values it had, so a write, or a parity upset of a
+configuration register, never changes a parameter in use. The enable,
+``CFG_MODE`` bit 2 (hail again after an end) and the code rate controls
+(``CFG_MODE`` bit 5 and the pinned rate, ``CFG_ADAPT``) are the exception.
+They follow the configuration registers in a session too, because the host
+may pin the code rate or change the adaptation thresholds and the
+renegotiation hold at any time (see Code rate). The programmed parameters
+that the ladder of renegotiation starts from are held with the rest.
 
 .. list-table:: Voted registers of ``mg_mac``
    :header-rows: 1
@@ -885,20 +891,27 @@ renegotiation starts from are held with the rest.
      - Bits
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
-       parameters in use, committed and proposed, the timers, the turn,
-       the answer to send, the transmit code rate and the renegotiation
-       in progress
-     - 423
+       parameters in use, committed and proposed, the silence, phase and
+       watchdog timers, and the renegotiation in progress
+     - 368
    * - ``u_cfg``
      - the configuration copy described above
      - 312
-   * - ``u_words_out.u_state``
+   * - ``u_turn.u_state``
+     - the turn, the blocks sent in it, the turn wait, the words due in the
+       next burst, the proposal words left to queue and the answer to send
+     - 49
+   * - ``u_turn.u_words_out.u_state``
      - the 16 words waiting for ``mg_cs``, the head and the count
      - 522
-   * - ``u_track.u_state``
+   * - ``u_turn.u_track.u_state``
      - the position of the word followed to the air, and the blocks counted
        since it left
      - 13
+   * - ``u_rate.u_state``
+     - the transmit code rate and the count of reports toward the next step
+       up
+     - 6
    * - ``u_words.u_collect``
      - the parts of a received proposal collected so far
      - 89
@@ -919,7 +932,7 @@ renegotiation starts from are held with the rest.
 that each of the 1,564 voted bits is held by three flip-flops of its own
 (4,692 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 160 ps of slack in the netlist and 287 ps by the layout
+corner, with 72 ps of slack in the netlist and 307 ps by the layout
 estimate (``make synth-unit U=mac``). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
