@@ -524,7 +524,9 @@ channel.
    the accept and starts its own deadline.
 #. After the switch each side sends a lead-in and then, once it has heard a
    readable block header on the new parameters, a confirm with the proposal
-   tag in every control block until its deadline passes.
+   tag in every block it sends until its deadline passes. A side that has
+   committed sends the confirm in every fourth block only, because each
+   confirm opens a control block, which goes ahead of frame blocks.
 #. A side commits when it has heard a confirm with the tag from its peer.
    SEQ and EXP frames flow only while committed.
 
@@ -680,6 +682,8 @@ when acquisition meets its target.
      - an unmarked hail reply, in every burst
    * - any side switching, having heard a block
      - one confirm per block sent, while no other word waits
+   * - any side committed, until its switch deadline
+     - one confirm per four blocks sent, while no other word waits
 
 A responder that has sent an accept sends no turn word, because its switch
 ends the burst. In a full-duplex session both sides transmit continuously

@@ -111,6 +111,7 @@ module mg_mac
   logic                 word_sent;
   logic                 sending;
   logic                 confirm;
+  logic                 confirm_sparse;
   answer_e              answer;
   logic                 propose;
   logic                 ending;
@@ -142,6 +143,7 @@ module mg_mac
   assign hold = !cfg_q.enable && state_q.state != MAC_OFF;
   assign confirm = state_q.state == MAC_SWITCH && state_q.heard
                    || state_q.state == MAC_RUN && state_q.confirming;
+  assign confirm_sparse = state_q.state == MAC_RUN;
 
   // Parameters of the hailing channel, and of the proposal step or the
   // renegotiation from the ladder
@@ -223,6 +225,7 @@ module mg_mac
       .next_full_duplex_i  (state_d.in_use.full_duplex),
       .heard_i             (state_q.heard),
       .confirm_i           (confirm),
+      .confirm_sparse_i    (confirm_sparse),
       .switch_pending_i    (state_q.switch_after_send),
       .renegotiation_due_i (state_q.proposal_due),
       .take_turn_i         (take_turn),

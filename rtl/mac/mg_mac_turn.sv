@@ -22,6 +22,7 @@ module mg_mac_turn
     input  logic                     next_full_duplex_i,
     input  logic                     heard_i,
     input  logic                     confirm_i,
+    input  logic                     confirm_sparse_i,
     input  logic                     switch_pending_i,
     input  logic                     renegotiation_due_i,
     // requests of the session, for one clock
@@ -164,8 +165,11 @@ module mg_mac_turn
       turn_word = word(CW_ACCEPT, rx_session, {1'b0, rx_cw_i[23:22], REJECT_SESSION, 18'd0});
     end
 
-    // Confirm in every block while no other word waits
-    if (confirm_i && fifo_empty && !turn_push && tx_evt_i.blk_done) begin
+    // Confirm in every block while no other word waits. Once committed,
+    // confirm in every fourth block only, because each confirm opens a
+    // control block and frames would otherwise wait for the deadline.
+    if (confirm_i && fifo_empty && !turn_push && tx_evt_i.blk_done
+        && (!confirm_sparse_i || state_q.blocks[1:0] == 2'd3)) begin
       turn_push = 1'b1;
       turn_word = word(CW_CONFIRM, session_i, {tag_i, 22'd0});
     end
