@@ -2,18 +2,24 @@
 
 const
   SEQ_MOD: 8;
-  WINDOW: 3;
-  FRAMES: 3;
+  WINDOW: 2;
+  FRAMES: 2;
   FRAMES_LATER: 1;
-  SEQ_START: 6;
+  SEQ_START: 7;
   RETX_LIMIT: 1;
   CHAN_DEPTH: 3;
   BACK_DEPTH: 2;
   FAULTS: 1;
-  RENEGS: 1;
+  RENEGS: 2;
   SESSIONS: 2;
   SESSION_MOD: 2;
-  TOP_LEVEL: 1;
+  TAG_MOD: 2;
+  HAILING: 0;
+  BOTTOM_LEVEL: 1;
+  TOP_LEVEL: 2;
+  LAST_STEP: 2;
+  CAUSE_SESSION: 1;
+  CAUSE_PARAMS: 2;
   AB: 0;
   BA: 1;
 
@@ -21,6 +27,9 @@ type
   seq_t: 0..SEQ_MOD-1;
   frame_t: 0..FRAMES;
   level_t: 0..TOP_LEVEL;
+  step_t: 0..LAST_STEP;
+  tag_t: 0..TAG_MOD-1;
+  cause_t: CAUSE_SESSION..CAUSE_PARAMS;
   session_t: 0..SESSION_MOD-1;
   epoch_t: 0..SESSIONS;
   dir_t: 0..1;
@@ -30,13 +39,16 @@ type
     HAIL, HAIL_REPLY, PROPOSAL, ACCEPT, REJECT, CONFIRM, TEARDOWN, PLCW, FRAME
   };
 
-  -- Fields that a kind does not use stay undefined.
+  -- Fields that a kind does not use stay undefined. The param of an accept
+  -- or confirm is a ghost, because the words carry only the tag.
   msg_t: record
     kind: kind_t;
     level: level_t;
     session: session_t;
     mark: boolean;
+    tag: tag_t;
     param: level_t;
+    cause: cause_t;
     seq: seq_t;
     nr: seq_t;
     flag: boolean;
@@ -59,7 +71,10 @@ type
     prev: level_t;
     prev_run: boolean;
     prop: level_t;
-    ceiling: level_t;
+    base: level_t;
+    step: step_t;
+    no_up: boolean;
+    tag: tag_t;
     heard: boolean;
     confirming: boolean;
     session: session_t;
@@ -79,6 +94,7 @@ type
     level: level_t;
     prev: level_t;
     prev_run: boolean;
+    tag: tag_t;
     heard: boolean;
     confirming: boolean;
     session: session_t;
@@ -94,12 +110,14 @@ var
   a: caller_t;
   b: responder_t;
   chan: array [dir_t] of chan_t;
-  quality: array [level_t] of array [dir_t] of boolean;
+  reach: array [dir_t] of level_t;
+  refused: level_t;
   faults: 0..FAULTS;
   renegs: 0..RENEGS;
   next_epoch: epoch_t;
   delivered: array [epoch_t] of frame_t;
   sent_retx: 0..RETX_LIMIT;
+  reverted: boolean;
   idle: boolean;
 
 -- Channel helpers
@@ -143,6 +161,12 @@ begin
   return chan[AB].count = 0 & chan[BA].count = 0;
 end;
 
+-- A level works in a direction up to the most robust level that fails
+function works(l: level_t; d: dir_t): boolean;
+begin
+  return l <= reach[d];
+end;
+
 -- Later sessions carry fewer frames
 function frames_of(e: epoch_t): frame_t;
 begin
@@ -155,11 +179,16 @@ begin
   return a.state = A_RUN | a.state = A_PROPOSE & a.prev_run;
 end;
 
+function a_renegotiating(): boolean;
+begin
+  return a.state = A_PROPOSE & a.prev_run;
+end;
+
 -- Hail reply without the new-session mark: waiting at the hailing parameters
 function waiting(s: session_t): msg_t;
 var m: msg_t;
 begin
-  m := word(HAIL_REPLY, 0, s);
+  m := word(HAIL_REPLY, HAILING, s);
   m.mark := false;
   return m;
 end;
@@ -177,12 +206,12 @@ end;
 -- No valid block heard: the peer sends nothing on this level or the level fails
 function a_silent(): boolean;
 begin
-  return b.state = B_IDLE | b.level != a.level | !quality[a.level][BA];
+  return b.state = B_IDLE | b.level != a.level | !works(a.level, BA);
 end;
 
 function b_silent(): boolean;
 begin
-  return a.state = A_IDLE | a.level != b.level | !quality[b.level][AB];
+  return a.state = A_IDLE | a.level != b.level | !works(b.level, AB);
 end;
 
 function dist(x: seq_t; y: seq_t): seq_t;
@@ -196,9 +225,34 @@ begin
   return (f + SEQ_START) % SEQ_MOD;
 end;
 
-function lower(l: level_t): level_t;
+-- Level of each proposal step, with the bottom of the ladder held at step 1
+function step_level(base: level_t; s: step_t): level_t;
 begin
-  if l = 0 then return 0; else return l - 1; endif;
+  if s = 0 then
+    return base;
+  elsif s = 1 & base > BOTTOM_LEVEL then
+    return base - 1;
+  elsif s = 1 then
+    return base;
+  else
+    return HAILING;
+  end;
+end;
+
+function bump(s: step_t): step_t;
+begin
+  if s = LAST_STEP then return s; else return s + 1; end;
+end;
+
+-- Parameters the caller returns to if the switch in hand fails
+function a_committed(): boolean;
+begin
+  return a.state = A_RUN | (a.state = A_PROPOSE | a.state = A_SWITCH) & a.prev_run;
+end;
+
+function a_committed_level(): level_t;
+begin
+  if a.state = A_SWITCH then return a.prev; else return a.level; end;
 end;
 
 -- Caller actions
@@ -218,16 +272,29 @@ end;
 procedure a_end();
 begin
   a.state := A_IDLE;
-  a.level := 0;
+  a.level := HAILING;
   undefine a.prev;
   undefine a.prev_run;
   undefine a.prop;
+  undefine a.base;
+  undefine a.step;
+  undefine a.no_up;
+  undefine a.tag;
   undefine a.heard;
   undefine a.confirming;
   undefine a.session;
   undefine a.epoch;
-  undefine a.ceiling;
   a_clear_sender();
+end;
+
+-- A word from the peer ends the session. It must never end one that both
+-- sides still hold committed on the same parameters.
+procedure a_end_by_peer();
+begin
+  assert !(a_committed() & b.state = B_RUN & b.epoch = a.epoch &
+           b.level = a_committed_level())
+    "session given up while both sides hold it";
+  a_end();
 end;
 
 procedure a_teardown();
@@ -243,16 +310,42 @@ begin
   a.state := A_PROPOSE;
   undefine a.prev;
   undefine a.heard;
-  a.confirming := false;
   m := word(PROPOSAL, a.level, a.session);
+  m.tag := a.tag;
   m.param := p;
   send(AB, m);
+end;
+
+procedure a_new_proposal(p: level_t);
+begin
+  a.tag := (a.tag + 1) % TAG_MOD;
+  a.confirming := false;
+  a_propose(p);
+end;
+
+-- Propose again from the hailing parameters
+procedure a_repropose();
+begin
+  a.level := HAILING;
+  a.prev_run := false;
+  a_new_proposal(step_level(a.base, a.step));
+end;
+
+procedure a_back_to_committed();
+begin
+  a.state := A_RUN;
+  a.confirming := false;
+  undefine a.prev_run;
+  undefine a.prop;
+  undefine a.prev;
+  undefine a.heard;
 end;
 
 procedure a_confirm();
 var m: msg_t;
 begin
   m := word(CONFIRM, a.level, a.session);
+  m.tag := a.tag;
   m.param := a.level;
   send(AB, m);
 end;
@@ -282,9 +375,10 @@ end;
 procedure b_end();
 begin
   b.state := B_IDLE;
-  b.level := 0;
+  b.level := HAILING;
   undefine b.prev;
   undefine b.prev_run;
+  undefine b.tag;
   undefine b.heard;
   undefine b.confirming;
   undefine b.session;
@@ -296,7 +390,17 @@ procedure b_confirm();
 var m: msg_t;
 begin
   m := word(CONFIRM, b.level, b.session);
+  m.tag := b.tag;
   m.param := b.level;
+  send(BA, m);
+end;
+
+procedure b_reject(c: cause_t; s: session_t; t: tag_t);
+var m: msg_t;
+begin
+  m := word(REJECT, b.level, s);
+  m.cause := c;
+  m.tag := t;
   send(BA, m);
 end;
 
@@ -314,7 +418,7 @@ end;
 
 rule "undecodable at responder"
   chan[AB].count > 0 &
-  (chan[AB].slot[0].level != b.level | !quality[b.level][AB])
+  (chan[AB].slot[0].level != b.level | !works(b.level, AB))
 ==>
 begin
   pop(AB);
@@ -322,7 +426,7 @@ end;
 
 rule "undecodable at caller"
   chan[BA].count > 0 &
-  (chan[BA].slot[0].level != a.level | !quality[a.level][BA])
+  (chan[BA].slot[0].level != a.level | !works(a.level, BA))
 ==>
 begin
   pop(BA);
@@ -342,11 +446,15 @@ begin
   a.epoch := next_epoch;
   a.session := a.next_session;
   a.next_session := (a.next_session + 1) % SESSION_MOD;
-  a.ceiling := TOP_LEVEL;
-  a.level := 0;
+  a.base := TOP_LEVEL;
+  a.step := 0;
+  a.no_up := false;
+  a.tag := 0;
+  reverted := false;
+  a.level := HAILING;
   a.state := A_HAIL;
   a_clear_sender();
-  m := word(HAIL, 0, a.session);
+  m := word(HAIL, HAILING, a.session);
   m.mark := true;
   m.ghost_epoch := a.epoch;
   send(AB, m);
@@ -357,30 +465,43 @@ rule "caller repeats hail"
 ==>
 var m: msg_t;
 begin
-  m := word(HAIL, 0, a.session);
+  m := word(HAIL, HAILING, a.session);
   m.mark := true;
   m.ghost_epoch := a.epoch;
   send(AB, m);
 end;
 
+-- A renegotiation proposal is sent once and ends at its deadline
 rule "caller repeats proposal"
-  a.state = A_PROPOSE & chan[AB].count = 0 & chan[BA].count = 0
+  a.state = A_PROPOSE & !a.prev_run & chan[AB].count = 0 & chan[BA].count = 0
 ==>
 begin
   a_propose(a.prop);
 end;
 
-rule "caller renegotiates"
-  a.state = A_RUN & !a.confirming & renegs > 0
+-- Keep confirming as it was, so that the invariant below sees a
+-- renegotiation started during the confirm phase. The budget gives the
+-- first session one renegotiation, and a second one after a revert.
+ruleset up: boolean do
+  rule "caller renegotiates"
+    a.state = A_RUN & !a.confirming & a.level != HAILING &
+    a.epoch = 1 & (renegs = RENEGS | renegs > 0 & reverted) &
+    (up & a.level < TOP_LEVEL & !a.no_up | !up & a.level > BOTTOM_LEVEL)
+  ==>
+  begin
+    renegs := renegs - 1;
+    a.prev_run := true;
+    a.tag := (a.tag + 1) % TAG_MOD;
+    if up then a_propose(a.level + 1); else a_propose(a.level - 1); end;
+  end;
+end;
+
+-- The deadline may pass before the answer arrives, so it waits for nothing
+rule "caller drops renegotiation"
+  a_renegotiating()
 ==>
 begin
-  renegs := renegs - 1;
-  a.prev_run := true;
-  if a.level = a.ceiling then
-    a_propose(lower(a.level));
-  else
-    a_propose(a.ceiling);
-  end;
+  a_back_to_committed();
 end;
 
 rule "caller hears lead-in"
@@ -405,18 +526,15 @@ rule "caller switch deadline"
 begin
   if a.state = A_RUN then
     a.confirming := false;
-  else
-    a.ceiling := lower(a.prop);
+  elsif a.prev_run then
+    -- A renegotiation that reverts keeps the step and levels, and forbids up
     a.level := a.prev;
-    if a.prev_run then
-      a.state := A_RUN;
-      a.confirming := false;
-      undefine a.prop;
-      undefine a.prev;
-      undefine a.heard;
-    else
-      a_propose(a.ceiling);
-    end;
+    a.no_up := true;
+    reverted := true;
+    a_back_to_committed();
+  else
+    if a.level != HAILING then a.step := bump(a.step); end;
+    a_repropose();
   end;
 end;
 
@@ -425,17 +543,15 @@ rule "caller recovers to hailing parameters"
 ==>
 begin
   if !a_silent() then faults := faults - 1; end;
-  if a.level > 0 & a.ceiling >= a.level then a.ceiling := a.level - 1; end;
-  a.level := 0;
-  a.prev_run := false;
-  a_propose(a.ceiling);
+  if a.level != HAILING then a.step := bump(a.step); end;
+  a_repropose();
 end;
 
 -- The watchdog time covers every step of the proposal ladder, so that
 -- negotiation ends by the watchdog only once the ladder is used up
 function ladder_used(): boolean;
 begin
-  return !a_in_session() | a.ceiling = 0;
+  return !a_in_session() | a.step = LAST_STEP;
 end;
 
 rule "caller watchdog"
@@ -491,7 +607,7 @@ end;
 
 rule "caller receives"
   chan[BA].count > 0 & chan[BA].slot[0].level = a.level &
-  quality[a.level][BA]
+  works(a.level, BA)
 ==>
 var m: msg_t;
     acked: frame_t;
@@ -506,7 +622,7 @@ begin
   elsif a.state = A_HAIL then
     if m.kind = HAIL_REPLY & m.session = a.session & m.mark then
       a.prev_run := false;
-      a_propose(a.ceiling);
+      a_new_proposal(step_level(a.base, a.step));
     else
       -- words of the peer's old session
     end;
@@ -549,30 +665,44 @@ begin
   elsif m.kind = HAIL_REPLY then
     -- The responder waits at the hailing parameters, so propose again
     if a.state != A_PROPOSE & !m.mark then
-      if a.level > 0 & a.ceiling >= a.level then a.ceiling := a.level - 1; end;
-      a.prev_run := false;
-      a_propose(a.ceiling);
+      a_repropose();
     end;
 
   elsif m.kind = ACCEPT then
-    if a.state = A_PROPOSE & m.param = a.prop then
+    if a.state = A_PROPOSE & m.tag = a.tag then
+      assert m.param = a.prop "accept names another proposal";
       a.prev := a.level;
       a.level := a.prop;
       a.heard := false;
-      a.confirming := false;
       a.state := A_SWITCH;
     else
       -- answer to a proposal that is no longer outstanding
     end;
 
   elsif m.kind = REJECT then
-    a_end();
+    if m.cause = CAUSE_SESSION then
+      a_end_by_peer();
+    elsif a.state = A_PROPOSE & m.tag = a.tag then
+      if a.prev_run then
+        a_back_to_committed();
+      else
+        a_end_by_peer();
+      end;
+    else
+      -- answer to a proposal that is no longer outstanding
+    end;
 
   elsif m.kind = CONFIRM then
-    if a.state = A_SWITCH & m.param = a.level then
+    if a.state = A_SWITCH & m.tag = a.tag then
+      assert m.param = a.level "confirm names another level";
       if !a.heard then
         a.heard := true;
         a_confirm();
+      end;
+      -- A renegotiation commit makes its levels the session's levels
+      if a.prev_run then
+        a.base := a.level;
+        a.step := 0;
       end;
       a.state := A_RUN;
       a.confirming := true;
@@ -580,13 +710,15 @@ begin
       undefine a.prev;
       undefine a.prev_run;
       undefine a.heard;
+    elsif a.state = A_RUN & m.tag = a.tag then
+      -- repeated confirm of the switch just decided
+      assert m.param = a.level "confirm names another level";
     else
-      -- repeated confirm of a switch already decided
-      assert m.param = a.level "confirm for another level";
+      -- confirm of a switch no longer in hand
     end;
 
   elsif m.kind = TEARDOWN then
-    a_end();
+    a_end_by_peer();
 
   else
     error "unexpected word at caller";
@@ -623,20 +755,22 @@ begin
     undefine b.heard;
   end;
   b.confirming := false;
+  undefine b.tag;
 end;
 
 rule "responder recovers to hailing parameters"
-  b_in_session() & !(b.state = B_WAIT & b.level = 0) &
+  b_in_session() & !(b.state = B_WAIT & b.level = HAILING) &
   (b_silent() | faults > 0) & quiet()
 ==>
 begin
   if !b_silent() then faults := faults - 1; end;
-  b.level := 0;
+  b.level := HAILING;
   b.state := B_WAIT;
   send(BA, waiting(b.session));
   b.confirming := false;
   undefine b.prev;
   undefine b.prev_run;
+  undefine b.tag;
   undefine b.heard;
 end;
 
@@ -716,7 +850,7 @@ end;
 
 rule "responder receives"
   chan[AB].count > 0 & chan[AB].slot[0].level = b.level &
-  quality[b.level][AB]
+  works(b.level, AB)
 ==>
 var m: msg_t;
     r: msg_t;
@@ -733,20 +867,20 @@ begin
     b.session := m.session;
     b.epoch := m.ghost_epoch;
     b.confirming := false;
-    r := word(HAIL_REPLY, 0, b.session);
+    r := word(HAIL_REPLY, HAILING, b.session);
     r.mark := true;
     send(BA, r);
 
   elsif b.state = B_IDLE then
     if m.kind = PROPOSAL then
-      send(BA, word(REJECT, b.level, m.session));
+      b_reject(CAUSE_SESSION, m.session, m.tag);
     else
       -- no session to match
     end;
 
   elsif m.session != b.session then
     if m.kind = PROPOSAL then
-      send(BA, word(REJECT, b.level, m.session));
+      b_reject(CAUSE_SESSION, m.session, m.tag);
     elsif m.kind = TEARDOWN then
       -- ends a session this side never joined
     else
@@ -775,8 +909,13 @@ begin
       end;
     end;
 
+  elsif m.kind = PROPOSAL & refused != HAILING & m.param = refused then
+    -- Parameters this responder does not support leave its state as it is
+    b_reject(CAUSE_PARAMS, b.session, m.tag);
+
   elsif m.kind = PROPOSAL then
     r := word(ACCEPT, b.level, b.session);
+    r.tag := m.tag;
     r.param := m.param;
     send(BA, r);
     -- A switch that is not committed keeps its revert target
@@ -785,23 +924,31 @@ begin
       b.prev_run := b.state = B_RUN;
     end;
     b.level := m.param;
+    b.tag := m.tag;
     b.heard := false;
     b.confirming := false;
     b.state := B_SWITCH;
 
   elsif m.kind = CONFIRM then
-    if b.state = B_SWITCH & m.param = b.level then
-      if !b.heard then
-        b_confirm();
+    if b.state = B_SWITCH then
+      if m.tag = b.tag then
+        assert m.param = b.level "confirm names another level";
+        if !b.heard then
+          b_confirm();
+        end;
+        b.state := B_RUN;
+        b.confirming := true;
+        undefine b.prev;
+        undefine b.prev_run;
+        undefine b.heard;
       end;
-      b.state := B_RUN;
-      b.confirming := true;
-      undefine b.prev;
-      undefine b.prev_run;
-      undefine b.heard;
+    elsif b.state = B_RUN & b.confirming then
+      if m.tag = b.tag then
+        -- repeated confirm of the switch just decided
+        assert m.param = b.level "confirm names another level";
+      end;
     else
-      -- repeated confirm of a switch already decided
-      assert m.param = b.level "confirm for another level";
+      -- confirm of a switch no longer in hand
     end;
 
   elsif m.kind = TEARDOWN then
@@ -823,8 +970,12 @@ begin
   idle := !idle;
 end;
 
-ruleset q2ab: boolean do
-ruleset q2ba: boolean do
+-- Levels from a chosen one up fail in one direction or both, and the
+-- responder may refuse one level of the ladder (none when refused is the
+-- hailing level)
+ruleset weak: 0..2 do
+ruleset failing: 1..TOP_LEVEL+1 do
+ruleset refuse: level_t do
   startstate "link quality"
   begin
     undefine a;
@@ -832,21 +983,26 @@ ruleset q2ba: boolean do
     undefine chan;
     chan[AB].count := 0;
     chan[BA].count := 0;
-    quality[0][AB] := true;
-    quality[0][BA] := true;
-    quality[1][AB] := q2ab;
-    quality[1][BA] := q2ba;
+    for d: dir_t do
+      if weak = d | weak = 2 then
+        reach[d] := failing - 1;
+      else
+        reach[d] := TOP_LEVEL;
+      end;
+    end;
+    refused := refuse;
     faults := FAULTS;
     renegs := RENEGS;
     next_epoch := 0;
     for e: epoch_t do delivered[e] := 0; end;
     sent_retx := 0;
+    reverted := false;
     idle := false;
     a.next_session := 0;
     a_end();
     b_end();
   end;
-end; end;
+end; end; end;
 
 invariant "window bound"
   a.state = A_IDLE | a.na <= a.ns & a.ns <= a.vs & a.vs <= a.na + WINDOW
@@ -858,8 +1014,14 @@ invariant "ack never passes V(S)"
   !(a_in_session() & b_in_session() & a.epoch = b.epoch) | b.vr <= a.vs
 
 invariant "committed parameters work both ways"
-  (a.state != A_RUN | quality[a.level][AB] & quality[a.level][BA]) &
-  (b.state != B_RUN | quality[b.level][AB] & quality[b.level][BA])
+  (a.state != A_RUN | works(a.level, AB) & works(a.level, BA)) &
+  (b.state != B_RUN | works(b.level, AB) & works(b.level, BA))
+
+invariant "renegotiation only from ladder parameters"
+  !a_renegotiating() | a.level != HAILING & !a.confirming
+
+invariant "no renegotiation up after a revert"
+  !(a_renegotiating() & reverted & a.prop > a.level)
 
 liveness "run settles"
   a.state = A_IDLE & next_epoch = SESSIONS |
