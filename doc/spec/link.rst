@@ -902,6 +902,9 @@ Protocol models
 ---------------
 
 Two Murphi models check the protocol with rumur (``make model``). Both pass.
+The time is the one the target prints, on the shared 8-core machine with a
+load average of about 30. The memory is the largest resident size of the
+checker, read with GNU time around the same run.
 
 .. list-table::
    :header-rows: 1
@@ -909,12 +912,15 @@ Two Murphi models check the protocol with rumur (``make model``). Both pass.
    * - Model
      - States
      - Time
+     - Memory
    * - ``model/gbn_session.m``
-     - 7,244,696
-     - 173 s, 549 MB
+     - 5,937,135
+     - 161 s
+     - 396 MB
    * - ``model/rx_pipeline.m``
      - 18,989
-     - 5 s
+     - 3 s
+     - 3 MB
 
 ``gbn_session.m`` holds a caller and a responder joined by two ordered,
 lossy channels. Words sent on parameters the receiver is not using, or that
@@ -923,23 +929,52 @@ exactly once and in order, that no frame of another session is accepted,
 that a sender releases nothing its peer has not delivered, that the
 retransmission limit is reached only by retransmissions actually sent, that
 committed parameters work both ways, that every word arrives where a state
-expects it, and that from every state a settled session with every frame
-acknowledged, or the end of the run, can be reached. It uses 3-bit sequence
-numbers starting at 6, a window of 3, three frames in the first session and
-one in the second, a retransmission limit of 1, one proposed parameter set
-that fails in each way, and one fault shared among a lost word, a caller or
-responder reset, a fade and a receive rewind.
+expects it, that an accept or confirm carrying the tag in hand names the
+parameters proposed, and that from every state a settled session with every
+frame acknowledged, or the end of the run, can be reached. For renegotiation
+it also checks that the caller never ends a session on a word from the
+responder while both hold it committed on the same parameters, that a
+renegotiation starts only from ladder parameters and outside the confirm
+phase, and that no renegotiation up follows a revert in the same session.
+
+The levels of the model are the hailing parameters and a ladder of two
+levels. In each run the ladder fails from a chosen level upwards in one
+direction or both, or not at all, and the responder refuses one ladder level
+with cause 2, or none. A failed step 0 therefore leads to step 1 one level
+down, and a refused level to a reject. The caller may renegotiate one level
+up or down once in the first session, and once more after a renegotiation
+whose switch reverted. Its renegotiation proposal is sent once, and the
+deadline may pass at any time while the answer is outstanding, so a late
+accept or reject can reach a caller that has already given up the proposal.
+The model uses 3-bit sequence numbers starting at 7, a window of 2, two
+frames in the first session and one in the second, a retransmission limit of
+1, one-bit tags that start again at every session, and one fault shared
+among a lost word, a caller or responder reset, a fade and a receive rewind.
+The window and the frames of the first session were 3 before renegotiation
+was added, and they were cut to 2 to keep the run under five minutes.
+
+The renegotiation rules as specified produced no counterexample. A late
+accept after the deadline is ignored, the responder that switched on it
+reverts at its own deadline, and the frames lost meanwhile are resent by
+go-back.
 
 It leaves out:
 
 * data from the responder to the caller, which is the same protocol;
 * timing. A timer may expire at any time its condition holds, except that
-  the long timers (switch deadline, recovery, watchdog, PLCW timer) wait for
-  empty channels and the sender timeout waits until no frame is on its way;
+  the long timers (switch deadline of a switch, recovery, watchdog, PLCW
+  timer) wait for empty channels and the sender timeout waits until no frame
+  is on its way. The hold timers are not modelled, so the caller may
+  renegotiate whenever the rules allow it;
 * lead-ins and the responder's silence after its switch, which only delay
   words;
 * EXP frames, half duplex, the code rate and the proposal contents;
-* the ladder beyond one step, and a ceiling that never rises again.
+* separate ladders for the two directions (both move together), levels
+  below the second, and renegotiation in a later session;
+* tags of two bits, and tags that run on from one session to the next. The
+  silent time before a hail keeps the words of an earlier session out of a
+  new one. With one bit a stale answer matches the tag in hand more often,
+  and no such match named other parameters.
 
 ``rx_pipeline.m`` steps ``mg_arq``'s receiver one clock per rule against a
 delivery engine and a scrub: frame records within the window, upsets in
@@ -953,21 +988,60 @@ and three receive buffers, frames of two words, six frames and two upsets. It
 leaves out EXP deliveries and the buffer transfers, which it takes as
 immediate.
 
-Each check was tried against faults put into the models. These were caught:
-a receiver that keeps its state on a marked hail, a count taken at the go-
-back, a commit on hearing the lead-in alone, a hailing caller that takes an
-unmarked hail reply, a caller that never proposes a more robust step, a
-responder that never sends the unmarked hail reply, acceptance in a rewind
-clock, a capture that wins over a new flag, a rewind of the frame handed
-over, an answer of not ok that is ignored, a rewind to N(R), and a sender
-timeout that waits while a resume point is held. The last fails "run
+Each check was tried against faults put into copies of the models. These
+were caught: a receiver that keeps its state on a marked hail, a count taken
+at the go-back, a commit on hearing the lead-in alone, a hailing caller that
+takes an unmarked hail reply, a caller that never proposes a more robust
+step, a responder that never sends the unmarked hail reply, acceptance in a
+rewind clock, a capture that wins over a new flag, a rewind of the frame
+handed over, an answer of not ok that is ignored, a rewind to N(R), and a
+sender timeout that waits while a resume point is held. The last fails "run
 settles" after a rewind to the held frame whose resend is lost in a
 renegotiation, because the hold then never ends. The step rule and the
 waiting reply each have two sites in the model, and removing only one of
 them is not caught. Dropping the silent time before a hail is not caught
 either, because counterexample 1 needs a PLCW sent between two hails and the
 PLCW timer of the model waits for empty channels. The rule stays, because
-the real timer does not wait.
+the real timer does not wait. On the present model, with its
+smaller window, renegotiation between ladder levels only and the new checks,
+five of these faults were planted again. A count taken at the go-back, a
+hailing caller that takes an unmarked hail reply, a caller that never
+proposes a more robust step and a sender timeout that waits while a resume
+point is held are still caught. A responder that never sends the unmarked
+hail reply is no longer caught. Renegotiation no longer reaches the hailing
+parameters, so a responder left waiting there is reached only at step 2,
+where its watchdog ends the session, and the checks accept an end of the
+run. The other faults of this list were not planted again.
+
+The renegotiation rules were planted as faults the same way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - a reject with cause 2 of a renegotiation ends the session
+     - "session given up while both sides hold it"
+   * - the caller never gives up an unanswered renegotiation
+     - "run settles" (a proposal lost on its way leaves the caller waiting
+       for good)
+   * - a revert does not forbid renegotiation up
+     - "no renegotiation up after a revert"
+   * - renegotiation from the hailing parameters
+     - "renegotiation only from ladder parameters"
+   * - renegotiation during the confirm phase
+     - "renegotiation only from ladder parameters"
+   * - an accept taken without checking its tag
+     - not caught. With the budget of the model no proposal follows a
+       dropped renegotiation while its answer can still arrive, so no answer
+       with another tag reaches a proposing caller, and the fault leaves the
+       state count unchanged. A second renegotiation after a drop would
+       exercise the tag here. It was left out because that run passed 9 M
+       states, half as many again as the model, and was stopped there.
+
+A second renegotiation while one is unanswered is not planted, because the
+caller of the model holds one proposal at a time and its budget allows the
+second renegotiation only after a revert.
 
 Counterexamples found
 ---------------------
@@ -1036,6 +1110,15 @@ Decisions
   restart and adds up over the peer's turns. The turn timeout starts again
   at each pass. The ending state lasts at most one recovery time.
 * Proposals, accepts and confirms carry a 2-bit tag.
+* A reject with cause 2 of a proposal made from the hailing parameters ends
+  the session with cause 5, as a reject with cause 1 does. Only a
+  renegotiation, which the caller makes while committed, outlives a reject
+  with cause 2. Note that a session whose step 1 parameters the responder
+  refuses therefore ends at that reject, although the hailing parameters of
+  step 2 would serve.
+* A renegotiation proposal is sent once. An answer that arrives after its
+  deadline is ignored by the tag rule. A responder that switched on such an
+  accept reverts to the committed parameters at its own deadline.
 
 Test cases
 ----------
@@ -1113,6 +1196,29 @@ session or pipeline model that the row guards against.
        V(R)
      - one sender timeout after the last request or move of V(A), a go-back
        to V(A), no go-back on the repeated flags
+   * - session model
+     - renegotiation down to a level that the responder refuses
+     - reject with cause 2, the caller stays committed and frames keep
+       flowing, no session end
+   * - session model
+     - renegotiation whose accept is delayed past the caller's deadline
+     - the caller ignores the late accept and stays committed, the responder
+       switches, hears nothing and reverts at its deadline, the frames lost
+       meanwhile are resent by go-back, no session end
+   * - session model
+     - renegotiation up whose new level fails one way, then the hold timer
+       of a high direction reaches the hold again
+     - both sides revert to the committed parameters, no further
+       renegotiation up in that session, a renegotiation down is still
+       proposed
+   * - session model
+     - the hold timer reaches the hold at step 2 (hailing parameters) and
+       during the confirm phase after a commit
+     - no proposal in either case
+   * - session model
+     - the step 0 switch fails and the responder refuses the step 1
+       parameters
+     - the caller ends the session with cause 5 at the reject
    * - pipeline
      - a double error report and a frame record in the same clock
      - the record is dropped, V(R) is the bad frame's number
