@@ -117,6 +117,7 @@ var
   next_epoch: epoch_t;
   delivered: array [epoch_t] of frame_t;
   sent_retx: 0..RETX_LIMIT;
+  -- Ghost of a renegotiation switch that reverted in this session
   reverted: boolean;
   idle: boolean;
 
