@@ -259,7 +259,8 @@ model:
 # proof that ends in anything but a pass, including an undecided induction
 # or a time-out, fails the target.
 FORMAL_PROOFS := mg_buf.core mg_buf.ownership mg_arq.sender mg_arq.receiver mg_arq.progress \
-                 mg_arq.bounded mg_arq.wrap
+                 mg_arq.bounded mg_arq.wrap mg_arq.lead_bounded mg_arq.lead_wrap \
+                 mg_arq.lead_rx_bounded mg_arq.lead_rx_wrap
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true

@@ -6,6 +6,10 @@ receiver
 progress
 bounded
 wrap
+lead_bounded
+lead_wrap
+lead_rx_bounded
+lead_rx_wrap
 
 [options]
 sender: mode prove
@@ -18,11 +22,26 @@ bounded: mode bmc
 bounded: depth 12
 wrap: mode cover
 wrap: depth 26
+lead_bounded: mode bmc
+lead_bounded: depth 30
+lead_wrap: mode cover
+lead_wrap: depth 30
+lead_rx_bounded: mode bmc
+lead_rx_bounded: depth 54
+lead_rx_wrap: mode cover
+lead_rx_wrap: depth 54
 timeout 600
 
 [engines]
-~wrap: smtbmc bitwuzla
+sender: smtbmc bitwuzla
+receiver: smtbmc bitwuzla
+progress: smtbmc bitwuzla
+bounded: smtbmc bitwuzla
+lead_bounded: smtbmc bitwuzla
 wrap: smtbmc yices
+lead_wrap: smtbmc yices
+lead_rx_bounded: smtbmc bitwuzla
+lead_rx_wrap: smtbmc yices
 
 [script]
 sender: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
@@ -30,11 +49,19 @@ receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_RECEIVER_ENV
 progress: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_PROGRESS --no-implicit-memories -I. --top mg_arq_formal \
 bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
 wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
+lead_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=22 --no-implicit-memories -I. --top mg_arq_formal \
+lead_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=22 -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
+lead_rx_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX --no-implicit-memories -I. --top mg_arq_formal \
+lead_rx_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
   mg_pkg.sv mg_arq_pkg.sv mg_arq_xfer.sv mg_arq_tx.sv mg_arq_rx.sv mg_arq.sv \
   mg_tmr_reg.sv mg_arq_props.sv mg_arq_bind.sv mg_arq_formal.sv
 prep -top mg_arq_formal
-# Each unbounded task keeps its own checks. The bounded task keeps the
-# receiver and buffer checks and runs them without the receiver assumptions.
+# Each unbounded task keeps its own checks. The bounded tasks keep the
+# receiver and buffer checks and run them without the receiver assumptions.
+# The lead tasks narrow the first clocks to a lossless session and leave the
+# inputs free after it: lead_bounded leads 22 clocks and wraps V(S) and V(A)
+# within its 30, lead_rx_bounded leads 44 clocks with receive traffic alone
+# and wraps V(R) and N(R) within its 54.
 select -set sender t:$check n:*window_kept* n:*new_frame_in_window* %u n:*vs_steps_on_send* %u n:*request_* %u n:*lemma_tx_* %u %i
 select -set receiver t:$check n:*accept_in_order* n:*vr_* %u n:*nr_* %u n:*deliver_in_order* %u n:*lemma_rx_* %u %i
 select -set buffers t:$check n:*ack_only_sent* n:*free_only_held* %u n:*deliver_once* %u %i
@@ -42,7 +69,11 @@ sender: chformal -assert -remove @receiver @buffers %u
 receiver: chformal -assert -remove @sender @buffers %u
 progress: chformal -assert -remove @receiver @buffers %u
 bounded: chformal -assert -remove @sender
+lead_bounded: chformal -assert -remove @sender
+lead_rx_bounded: chformal -assert -remove @sender
 wrap: chformal -assert -remove t:$check
+lead_wrap: chformal -assert -remove t:$check
+lead_rx_wrap: chformal -assert -remove t:$check
 
 [files]
 rtl/mg_pkg.sv

@@ -279,23 +279,128 @@ module mg_arq_formal
       || u_dut.u_props.request_ahead <= u_dut.u_props.back_ahead
       || u_dut.u_props.request_behind);
 
-`ifdef MG_ARQ_WRAP
-  // Find the first clock at which V(S) passes the top of the sequence space
-  logic vs_wrapped_q;
-  seq_t last_vs_q;
+`ifdef MG_ARQ_LEAD
+  // Run a lossless committed session for the first LEAD_CLOCKS clocks, so
+  // that the free clocks after it start close to sequence wrap. The lead
+  // offers a frame on both queues whenever it can, answers everything in the
+  // next clock and takes the lowest free buffer for the sender and the
+  // highest for the receiver. It only narrows the inputs, so every trace it
+  // allows is a trace of the free harness. With MG_ARQ_LEAD_RX the lead
+  // sends nothing, because the sender's transfers would hold up the
+  // receiver's on the one frame-store port.
+  localparam int unsigned LEAD_CLOCKS = `MG_ARQ_LEAD;
+
+  logic [5:0]  lead_clock_q = '0;
+  logic        leading;
+  mg_session_t lead_session;
+  seq_t        lead_peer_vr_q;
+  logic [NUM_BUFS-1:0] lead_free;
+  logic [COUNT_W-1:0]  lead_free_count;
+  mg_buf_id_t  lead_low;
+  mg_buf_id_t  lead_high;
+
+  always_ff @(posedge clk_i) begin
+    if (lead_clock_q != '1) lead_clock_q <= lead_clock_q + 1'b1;
+    lead_session <= lead_session;
+  end
+
+  assign leading = 32'(lead_clock_q) < LEAD_CLOCKS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vs_wrapped_q <= 1'b0;
-      last_vs_q    <= '0;
-    end else begin
-      last_vs_q <= seq_t'(vs);
-      if (last_vs_q == '1 && seq_t'(vs) == '0) vs_wrapped_q <= 1'b1;
+      lead_peer_vr_q <= '0;
+    end else if (frame_done_valid_i && frame_req_seq == lead_peer_vr_q) begin
+      lead_peer_vr_q <= lead_peer_vr_q + 1'b1;
     end
   end
 
+  // Find the lowest and highest free buffer
+  always_comb begin
+    lead_free = ~held;
+    lead_free_count = '0;
+    lead_low = '0;
+    lead_high = '0;
+    for (int index = NUM_BUFS - 1; index >= 0; index--) begin
+      if (lead_free[index]) lead_low = BUF_ID_W'(index);
+    end
+    for (int index = 0; index < NUM_BUFS; index++) begin
+      if (lead_free[index]) lead_high = BUF_ID_W'(index);
+      lead_free_count += COUNT_W'(lead_free[index]);
+    end
+  end
+
+  always_comb begin
+    if (leading) begin
+      if (started_q) assume (rst_ni);
+      assume (session_i.active && session_i.committed && session_i.full_duplex
+              && session_i.session == lead_session);
+      assume (!session_end_i && !session_reset_i && !us_tick_i && !ded_valid_i);
+      assume (tx_done_ready_i && rxq_ready_i && xfer_req_ready_i && frame_req_ready_i);
+      assume (frame_done_valid_i == sending_q && rx_delivered_valid_i == handed_q);
+      assume (rx_cw_valid_i == (lead_peer_vr_q != seq_t'(va)));
+`ifdef MG_ARQ_LEAD_RX
+      assume (!txq_valid_i);
+`else
+      assume (txq_valid_i == (lead_free_count != '0));
+`endif
+      assume (rx_frame_valid_i == (lead_free_count >= COUNT_W'(2) && rx_count < COUNT_W'(BUFS_RX)));
+      if (txq_valid_i) begin
+        assume (txq_i.ftype == FRAME_SEQ && txq_i.buf_id == lead_low);
+      end
+      if (frame_done_valid_i) begin
+        assume (!frame_done_i.aborted);
+      end
+      if (rx_delivered_valid_i) begin
+        assume (rx_delivered_i.ok);
+      end
+      if (rx_cw_valid_i) begin
+        assume (rx_cw_i == {
+          CW_PLCW, lead_session, mg_seq_t'(lead_peer_vr_q), mg_seq_t'(lead_peer_vr_q), 1'b0, 7'd0
+        });
+      end
+      if (rx_frame_valid_i) begin
+        assume (rx_frame_i.ftype == FRAME_SEQ && rx_frame_i.buf_id == lead_high
+                && rx_frame_i.session == lead_session && seq_t'(rx_frame_i.seq) == seq_t'(vr));
+      end
+    end
+  end
+`endif
+
+`ifdef MG_ARQ_WRAP
+  // Find the first clocks at which V(S), V(A), V(R) and N(R) pass the top of
+  // the sequence space
+  logic [3:0] wrapped_q;
+  seq_t [3:0] last_q;
+  seq_t [3:0] pointer;
+
+  assign pointer = {seq_t'(nr), seq_t'(vr), seq_t'(va), seq_t'(vs)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrapped_q <= '0;
+      last_q    <= '0;
+    end else begin
+      last_q <= pointer;
+      for (int index = 0; index < 4; index++) begin
+        if (last_q[index] == '1 && pointer[index] == '0) wrapped_q[index] <= 1'b1;
+      end
+    end
+  end
+
+  // Cover only the wraps that each harness reaches within its depth
+`ifdef MG_ARQ_LEAD_RX
+  wrap_vr :
+  cover property (@(posedge clk_i) rst_ni && wrapped_q[2]);
+  wrap_nr :
+  cover property (@(posedge clk_i) rst_ni && wrapped_q[3]);
+`else
   wrap_vs :
-  cover property (@(posedge clk_i) rst_ni && vs_wrapped_q);
+  cover property (@(posedge clk_i) rst_ni && wrapped_q[0]);
+`ifdef MG_ARQ_LEAD
+  wrap_va :
+  cover property (@(posedge clk_i) rst_ni && wrapped_q[1]);
+`endif
+`endif
 `endif
 
 `ifdef MG_ARQ_RECEIVER_ENV
