@@ -998,7 +998,9 @@ It leaves out:
   the long timers (switch deadline of a switch, recovery, watchdog, PLCW
   timer) wait for empty channels and the sender timeout waits until no frame
   is on its way. The hold timers are not modelled, so the caller may
-  renegotiate whenever the rules allow it;
+  renegotiate whenever the rules allow it. The watchdog expires only once the
+  steps are used up, so the model cannot show watchdog time adding up over
+  renegotiations whose switches revert;
 * lead-ins and the responder's silence after its switch, which only delay
   words;
 * EXP frames, half duplex, the code rate and the proposal contents;
