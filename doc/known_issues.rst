@@ -55,7 +55,7 @@ Weaknesses of the checks
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known. In a full run on a loaded machine ``top_large_counters`` once reported a PLCW Rx count above the peer's PLCW Tx count (37 against 35), and passed in other runs, and ``top_small_counters`` reported the same. The cause has not been found, so a PLCW may be counted twice on receipt, or the two counters may count different things.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
-* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 8 free clocks around the wrap of V(S) and V(A) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
+* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 10 free clocks around the wrap of V(S), V(A) and V(C) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. No property checks that every buffer given to ``mg_arq`` is freed, and a planted completion that names the buffer of the previous frame at the wrap of V(C) was not caught. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.

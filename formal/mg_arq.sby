@@ -23,9 +23,9 @@ bounded: depth 12
 wrap: mode cover
 wrap: depth 26
 lead_bounded: mode bmc
-lead_bounded: depth 30
+lead_bounded: depth 34
 lead_wrap: mode cover
-lead_wrap: depth 30
+lead_wrap: depth 34
 lead_rx_bounded: mode bmc
 lead_rx_bounded: depth 54
 lead_rx_wrap: mode cover
@@ -49,8 +49,8 @@ receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_RECEIVER_ENV
 progress: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_PROGRESS --no-implicit-memories -I. --top mg_arq_formal \
 bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
 wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
-lead_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=22 --no-implicit-memories -I. --top mg_arq_formal \
-lead_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=22 -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
+lead_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=24 --no-implicit-memories -I. --top mg_arq_formal \
+lead_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=24 -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
 lead_rx_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX --no-implicit-memories -I. --top mg_arq_formal \
 lead_rx_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
   mg_pkg.sv mg_arq_pkg.sv mg_arq_xfer.sv mg_arq_tx.sv mg_arq_rx.sv mg_arq.sv \
@@ -59,9 +59,9 @@ prep -top mg_arq_formal
 # Each unbounded task keeps its own checks. The bounded tasks keep the
 # receiver and buffer checks and run them without the receiver assumptions.
 # The lead tasks narrow the first clocks to a lossless session and leave the
-# inputs free after it: lead_bounded leads 22 clocks and wraps V(S) and V(A)
-# within its 30, lead_rx_bounded leads 44 clocks with receive traffic alone
-# and wraps V(R) and N(R) within its 54.
+# inputs free after it: lead_bounded leads 24 clocks and wraps V(S), V(A)
+# and V(C) within its 34, lead_rx_bounded leads 44 clocks with receive
+# traffic alone and wraps V(R) and N(R) within its 54.
 select -set sender t:$check n:*window_kept* n:*new_frame_in_window* %u n:*vs_steps_on_send* %u n:*request_* %u n:*lemma_tx_* %u %i
 select -set receiver t:$check n:*accept_in_order* n:*vr_* %u n:*nr_* %u n:*deliver_in_order* %u n:*lemma_rx_* %u %i
 select -set buffers t:$check n:*ack_only_sent* n:*free_only_held* %u n:*deliver_once* %u %i

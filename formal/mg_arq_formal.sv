@@ -367,13 +367,13 @@ module mg_arq_formal
 `endif
 
 `ifdef MG_ARQ_WRAP
-  // Find the first clocks at which V(S), V(A), V(R) and N(R) pass the top of
-  // the sequence space
-  logic [3:0] wrapped_q;
-  seq_t [3:0] last_q;
-  seq_t [3:0] pointer;
+  // Find the first clocks at which V(S), V(A), V(C), V(R) and N(R) pass the
+  // top of the sequence space
+  logic [4:0] wrapped_q;
+  seq_t [4:0] last_q;
+  seq_t [4:0] pointer;
 
-  assign pointer = {seq_t'(nr), seq_t'(vr), seq_t'(va), seq_t'(vs)};
+  assign pointer = {tx_vc, seq_t'(nr), seq_t'(vr), seq_t'(va), seq_t'(vs)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,7 +381,7 @@ module mg_arq_formal
       last_q    <= '0;
     end else begin
       last_q <= pointer;
-      for (int index = 0; index < 4; index++) begin
+      for (int index = 0; index < 5; index++) begin
         if (last_q[index] == '1 && pointer[index] == '0) wrapped_q[index] <= 1'b1;
       end
     end
@@ -399,6 +399,8 @@ module mg_arq_formal
 `ifdef MG_ARQ_LEAD
   wrap_va :
   cover property (@(posedge clk_i) rst_ni && wrapped_q[1]);
+  wrap_vc :
+  cover property (@(posedge clk_i) rst_ni && wrapped_q[4]);
 `endif
 `endif
 `endif

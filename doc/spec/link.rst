@@ -496,9 +496,9 @@ V(R) and delivers in order, N(R) never passes V(R), and a queued frame is
 requested within a bound when the peer answers in time. These proofs are
 unbounded. The buffer checks (only sent frames are acknowledged, only held
 buffers are freed, a frame is delivered once) are bounded. One run covers 12
-clocks from reset with free inputs. A second covers 30 clocks, of which the
-first 22 carry a lossless committed session and the last 8 are free, and in
-it V(S) wraps at clock 28 and V(A) at clock 29. A third covers 54 clocks, of
+clocks from reset with free inputs. A second covers 34 clocks, of which the
+first 24 carry a lossless committed session and the last 10 are free, and in
+it V(S), V(A) and V(C) wrap at clocks 28, 29 and 30. A third covers 54 clocks, of
 which the first 44 carry receive traffic alone, and in it V(R) wraps at clock
 34 and N(R) at clock 50. Each property also runs as a concurrent assertion in
 the simulator. The proofs, their assumptions and their results are described
