@@ -686,6 +686,9 @@ begin
     elsif a.state = A_PROPOSE & m.tag = a.tag then
       if a.prev_run then
         a_back_to_committed();
+      elsif a.step != LAST_STEP then
+        a.step := bump(a.step);
+        a_repropose();
       else
         a_end_by_peer();
       end;

@@ -601,7 +601,8 @@ deadlines plus three recovery times, so that the steps are used up first.
 
 Proposals within a session carry no mark. A responder that does not hold the
 session named in a proposal rejects it with cause 1, and the caller then ends
-its session with cause 5. A responder ignores a teardown for a session it
+its session with cause 5. A responder that cannot use the proposed
+parameters rejects them with cause 2, and the caller proposes the next step. A responder ignores a teardown for a session it
 does not hold. A caller ignores an accept or confirm whose tag is not that of
 its outstanding proposal, and a confirm outside a switch.
 
@@ -835,7 +836,8 @@ Teardown
    * - 4
      - read error while fetching a held SEQ frame again
    * - 5
-     - peer: teardown word, or reject of an unknown session
+     - peer: teardown word, reject of an unknown session, or reject with
+       cause 2 of the step 2 or pinned parameters
    * - 6
      - new session: a marked hail arrived while a session was held
 
@@ -954,7 +956,9 @@ Protocol models
 Two Murphi models check the protocol with rumur (``make model``). Both pass.
 The time is the one the target prints, on the shared 8-core machine with a
 load average of about 30. The memory is the largest resident size of the
-checker, read with GNU time around the same run.
+checker, read with GNU time around an earlier run of 5,937,135 states, before
+a reject with cause 2 from the hailing parameters moved the caller to the next
+step. It was not read again.
 
 .. list-table::
    :header-rows: 1
@@ -964,9 +968,9 @@ checker, read with GNU time around the same run.
      - Time
      - Memory
    * - ``model/gbn_session.m``
-     - 5,937,135
-     - 161 s
-     - 396 MB
+     - 8,902,467
+     - 162 s
+     - not measured
    * - ``model/rx_pipeline.m``
      - 18,989
      - 3 s
@@ -991,7 +995,8 @@ The levels of the model are the hailing parameters and a ladder of two
 levels. In each run the ladder fails from a chosen level upwards in one
 direction or both, or not at all, and the responder refuses one ladder level
 with cause 2, or none. A failed step 0 therefore leads to step 1 one level
-down, and a refused level to a reject. The caller may renegotiate one level
+down, and a refused level to a reject, after which the caller proposes the
+next step. The caller may renegotiate one level
 up or down once in the first session, and once more after a renegotiation
 whose switch reverted. Its renegotiation proposal is sent once, and the
 deadline may pass at any time while the answer is outstanding, so a late
@@ -1162,12 +1167,11 @@ Decisions
   restart and adds up over the peer's turns. The turn timeout starts again
   at each pass. The ending state lasts at most one recovery time.
 * Proposals, accepts and confirms carry a 2-bit tag.
-* A reject with cause 2 of a proposal made from the hailing parameters ends
-  the session with cause 5, as a reject with cause 1 does. Only a
-  renegotiation, which the caller makes while committed, outlives a reject
-  with cause 2. Note that a session whose step 1 parameters the responder
-  refuses therefore ends at that reject, although the hailing parameters of
-  step 2 would serve.
+* A reject with cause 2 of a proposal made from the hailing parameters moves
+  the caller to the next step, which it proposes in its next burst. At step 2,
+  or with pinned parameters, the reject ends the session with cause 5, as a
+  reject with cause 1 does. A renegotiation, which the caller makes while
+  committed, keeps the committed parameters at a reject with cause 2.
 * A renegotiation proposal is sent once. An answer that arrives after its
   deadline is ignored by the tag rule. A responder that switched on such an
   accept reverts to the committed parameters at its own deadline.
@@ -1270,7 +1274,8 @@ session or pipeline model that the row guards against.
    * - session model
      - the step 0 switch fails and the responder refuses the step 1
        parameters
-     - the caller ends the session with cause 5 at the reject
+     - the caller proposes step 2 (``mac_unit`` case 24 rejects steps 0, 1
+       and 2 in turn, and only the last reject ends the session)
    * - pipeline
      - a double error report and a frame record in the same clock
      - the record is dropped, V(R) is the bad frame's number

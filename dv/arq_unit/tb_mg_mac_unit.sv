@@ -330,6 +330,11 @@ module tb_mg_mac_unit;
 
   // A QPSK or DQPSK ladder steps to BPSK (DBPSK) at R0 first, then both
   // double R per level, saturated at the build's largest divisor
+  // Ladder level that step 1 proposes from level 0
+  function automatic int step1_level(mg_phy_cfg_t programmed);
+    return (programmed.modulation == MOD_QPSK || programmed.modulation == MOD_DQPSK) ? 2 : 1;
+  endfunction
+
   function automatic mg_phy_cfg_t model_level(mg_phy_cfg_t programmed, int level);
     mg_phy_cfg_t result = programmed;
     int          rate = programmed.rate_div;
@@ -1227,6 +1232,39 @@ module tb_mg_mac_unit;
       end else begin
         $display("case 23: proposal %0d clocks after the turn word was let go",
                  proposal_cycle - released);
+      end
+    end
+
+    $display("case 24: rejects with cause 2 of proposals from the hailing parameters step on");
+    begin
+      automatic int unsigned ended = ends[0];
+      mg_phy_cfg_t fwd_expected[3];
+      mg_phy_cfg_t rev_expected[3];
+      fwd_expected = '{cfg[0].proposal_fwd, model_level(cfg[0].proposal_fwd, step1_level(cfg[0].proposal_fwd)),
+                       cfg[0].hail_phy};
+      rev_expected = '{cfg[0].proposal_rev, model_level(cfg[0].proposal_rev, step1_level(cfg[0].proposal_rev)),
+                       cfg[0].hail_phy};
+      for (int step = 0; step < 3 && errors == 0; step++) begin
+        automatic int unsigned proposals_then = proposals;
+        automatic longint start = cycle;
+        while (proposals == proposals_then && cycle - start < 200_000) clocks(10);
+        if (proposals == proposals_then) begin
+          fail($sformatf("case 24: no proposal of step %0d", step));
+        end else if (!proposal_is(fwd_expected[step], rev_expected[step])) begin
+          fail($sformatf("case 24: step %0d proposed R %0d mod %0d / R %0d mod %0d, expected R %0d mod %0d / R %0d mod %0d",
+                         step, proposal_part[0][15:8], proposal_part[0][7:6], proposal_part[1][15:8],
+                         proposal_part[1][7:6], fwd_expected[step].rate_div, fwd_expected[step].modulation,
+                         rev_expected[step].rate_div, rev_expected[step].modulation));
+        end
+        inject({4'(CW_ACCEPT), session[0].session, 1'b0, proposal_tag, 3'd2, 18'd0});
+        clocks(AIR_DELAY + 50);
+        if (step < 2 && ends[0] != ended) fail($sformatf("case 24: the reject of step %0d ended the session", step));
+      end
+      if (ends[0] != ended + 1 || end_cause[0] != END_PEER) begin
+        fail($sformatf("case 24: the reject of the hailing parameters gave %0d ends, cause %0d",
+                       ends[0] - ended, end_cause[0]));
+      end else begin
+        $display("case 24: steps 0, 1 and 2 proposed, the last reject ended the session with cause 5");
       end
     end
 

@@ -336,6 +336,11 @@ module mg_mac
             state_d.heard = 1'b0;
             state_d.phase = '0;
             restart = 1'b1;
+          end else if (rx_cw_i[20:18] == REJECT_PARAMS && !cfg_q.pin_params
+                       && state_q.step != 2'(STEP_HAIL)) begin
+            // propose the next step in the next burst
+            state_d.step = bump(state_q.step);
+            state_d.tag  = state_q.tag + 1'b1;
           end else begin
             end_now   = 1'b1;
             end_cause = END_PEER;
