@@ -36,24 +36,28 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_TOP := tb_mg_t
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_FILES := $(E2E_MODEL)))
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=e2e_model_fault +fault=$(fault)))
 
-# Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes and two
-# dropouts per phase, the first of which often hits the EXP frame that goes
-# first (rate 4/5 and up to 300 bytes in the small build, whose blocks take
-# six times longer). The large build runs at Es/N0 15 dB, because at 12 dB
-# uncoded frames of 2 KB are lost often enough that sender timeouts of 1.6 ms
-# each take most of the run; the long forms keep 12 dB. The window fills in the PLCW loss test; the long forms fill it
-# over a delayed channel.
+# Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes (rate
+# 4/5 and up to 600 bytes in the small build, whose blocks take six times
+# longer). In each phase one dropout per direction is aimed at the longest
+# SEQ frame, at its continuation blocks one way and its start block the
+# other, and two random dropouts follow. The small build's longest frame
+# takes five blocks, the fewest that leave room to aim past the blocks the
+# transmitter may still hold. The large build runs at Es/N0 15 dB, because
+# at 12 dB uncoded frames of 2 KB are lost often enough that sender timeouts
+# of 1.6 ms each take most of the run; the long forms keep 12 dB. The window
+# fills in the PLCW loss test; the long forms fill it over a delayed channel.
 TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
 top_large_e2e_duplex_ARGS := +test=e2e_duplex +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
-                             +div=1 +window=64 +rates=9 +frames=3 +exp_frames=1 +drops=2 +drop_spacing=60000 +fill=0
+                             +div=1 +window=64 +rates=9 +frames=3 +exp_frames=1 +aimed=1 +drops=2 +drop_spacing=60000 \
+                             +fill=0
 
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
 top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=300 +drops=2 \
+                             +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=600 +aimed=1 +drops=2 \
                              +drop_spacing=100000 +fill=0
 
 # PLCWs lost until the window is full, then restored. The recovery time is
@@ -64,6 +68,24 @@ top_large_e2e_plcw_loss_TOP := tb_mg_top
 top_large_e2e_plcw_loss_FILES := $(E2E_LARGE)
 top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +recovery_us=4000 $(TOP_CHANNEL) \
                                 $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 +window=64 +hold=50000
+
+# Cycle slips in coherent QPSK at rate 1/2: a quarter and a half turn in
+# each direction, aimed at continuation blocks of frames of 1,000 to 1,600
+# bytes. A jump that meets a control block between them is aimed again at the
+# next frame, so each direction queues seven frames. The small build's form
+# takes frames of five and six blocks and runs by name.
+TESTS += top_large_cycle_slip
+top_large_cycle_slip_TOP := tb_mg_top
+top_large_cycle_slip_FILES := $(E2E_LARGE)
+top_large_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
+                             +mod=1 +rate=1 +window=64 +frames=7 +exp_frames=1 +min_len=1000 +max_len=1600 \
+                             +slips=2
+
+LONG_TESTS += top_small_cycle_slip
+top_small_cycle_slip_TOP := tb_mg_top
+top_small_cycle_slip_FILES := $(E2E_SMALL)
+top_small_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+                             +mod=1 +rate=1 +window=8 +frames=7 +exp_frames=1 +min_len=600 +max_len=700 +slips=2
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates

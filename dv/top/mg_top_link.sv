@@ -17,6 +17,9 @@ class mg_top_link;
   // The whole link is silent while cut, noise included
   bit cut = 1'b0;
 
+  // Transmitter samples put into the channel since it was tuned, delay included
+  longint unsigned inputs = 0;
+
   function new(string name, real fs, real rs, int unsigned delay_samples, longint unsigned seed);
     this.name = name;
     channel = new(fs, rs, seed);
@@ -30,6 +33,7 @@ class mg_top_link;
     channel.ppm = ppm;
     channel.reset();
     repeat (delay_samples) channel.put(0.0, 0.0);
+    inputs = delay_samples;
   endfunction
 
   // Noise is present from the first sample, set from the expected transmit
@@ -48,11 +52,33 @@ class mg_top_link;
     channel.add_dropout(outputs, length);
   endfunction
 
+  // Phase jump of every sample from the next output on
+  function void jump_now(real radians);
+    channel.add_phase_jump(outputs, radians);
+  endfunction
+
+  // Receiver output that carries the transmitter sample sent the given
+  // number of samples after the one put last. Outputs are counted from the
+  // tune, as in drop_now, so the link must be tuned before it first steps.
+  function longint unsigned output_of(longint unsigned later);
+    return longint'($floor(real'(inputs - 1 + later) / channel.ratio()));
+  endfunction
+
+  // Dropout or phase jump that meets the signal sent some samples from now
+  function void drop_sent(longint unsigned later, longint unsigned length);
+    channel.add_dropout(output_of(later), length);
+  endfunction
+
+  function void jump_sent(longint unsigned later, real radians);
+    channel.add_phase_jump(output_of(later), radians);
+  endfunction
+
   function mg_pkg::mg_conv_t step(mg_pkg::mg_conv_t sample, bit on);
     mg_pkg::mg_conv_t out;
     real re;
     real im;
     channel.put(real'(sample.re), real'(sample.im));
+    inputs++;
 
     // Follow the transmit power, so Es/N0 holds whatever the gain
     if (on) begin

@@ -74,9 +74,15 @@ endfunction
 mg_top_frame queued_seq[2][$];
 mg_top_frame queued_exp[2][$];
 
+// V(S) of each sender when the frames of the phase were queued
+int unsigned seq_base[2];
+
 // SEQ frames first, then EXP frames, so the EXP frames must overtake. The
 // first two SEQ frames take the shortest and longest lengths of the phase.
 task automatic e2e_queue(int unsigned m, int unsigned seq_frames, int unsigned exp_frames);
+  logic [31:0] state;
+  regs[m].rd(ARQ_STATE, state);
+  seq_base[m] = state[7:0];
   for (int i = 0; i < seq_frames; i++) begin
     int unsigned length = i == 0 ? lengths.min_length : i == 1 ? lengths.max_length : lengths.pick();
     queued_seq[m].push_back(e2e_frame(1'b0, m, length));
@@ -108,6 +114,326 @@ function automatic void check_exp_ahead(int unsigned m);
   else note($sformatf("EXP priority checked on %0d frames behind %0d SEQ frames", checked, queued_seq[m].size()));
 endfunction
 
+// ---------------------------------------------------------------------------
+// Hits aimed at SEQ frame blocks on air
+// ---------------------------------------------------------------------------
+
+localparam int unsigned AIM_START = 0;
+localparam int unsigned AIM_CONTINUATION = 1;
+localparam real TURN = 2.0 * 3.14159265358979323846;
+
+int unsigned aimed_phases = 0;
+int unsigned traffic_epoch = 0;
+
+// Block kind a dropout was seen to hit, and the quarter turns of a slip
+// with the go-back that resent its frame
+int unsigned cover_block;
+int unsigned cover_turn;
+bit cover_go_back;
+
+covergroup corner_drop_cover;
+  block: coverpoint cover_block {bins start = {AIM_START}; bins continuation = {AIM_CONTINUATION};}
+endgroup
+
+covergroup corner_slip_cover;
+  turn: coverpoint cover_turn {bins quarter = {1}; bins half = {2};}
+  go_back: coverpoint cover_go_back {bins across = {1};}
+  turn_by_go_back: cross turn, go_back;
+endgroup
+
+corner_drop_cover drop_cover = new();
+corner_slip_cover slip_cover = new();
+
+// Symbols of one block on air
+function automatic int unsigned block_symbols(int unsigned rate, int unsigned size);
+  int unsigned information = 512 + 256 * size;
+  int unsigned modulation = arg("mod", MOD_QPSK);
+  int unsigned coded;
+  case (rate)
+    RATE_1_2: coded = 2 * information;
+    RATE_2_3: coded = 3 * information / 2;
+    RATE_4_5: coded = 5 * information / 4;
+    default: coded = information;
+  endcase
+  return (96 + coded) / ((modulation == MOD_QPSK || modulation == MOD_DQPSK) ? 2 : 1);
+endfunction
+
+// Symbols of each block of a frame, segmented by the link model
+function automatic void frame_symbols(mg_top_frame frame, int unsigned rate, ref int unsigned symbols[$]);
+  mg_link_model_pkg::link_frame model = new();
+  mg_link_model_pkg::link_block blocks[$];
+  model.fill_random(frame.length());
+  model.to_blocks(mg_pkg::mg_rate_e'(rate), blocks);
+  symbols.delete();
+  foreach (blocks[i]) symbols.push_back(block_symbols(rate, int'(blocks[i].hdr.size)));
+endfunction
+
+// Span of symbols after a frame's first send that holds the part aimed at.
+// When the send is seen, the transmitter can still hold two full blocks
+// ahead of the frame and a control block can go in front, so only the span
+// from the latest start of block 1 to the earliest end of the frame surely
+// carries its continuation blocks (control blocks may still fall between
+// them). The start block is aimed where it falls with the transmitter full,
+// which is an estimate.
+function automatic bit aim_span(int unsigned rate, int unsigned part, ref int unsigned symbols[$],
+                                output int unsigned first, output int unsigned last);
+  int unsigned full = block_symbols(rate, 2);
+  int unsigned control = block_symbols(rate, 0);
+  int unsigned total = 0;
+  foreach (symbols[i]) total += symbols[i];
+  if (part == AIM_START) begin
+    first = 2 * full;
+    last = first + symbols[0];
+    return symbols.size() > 1;
+  end
+  first = 2 * full + control + symbols[0];
+  last = total;
+  return last > first + full;
+endfunction
+
+// Wait for the first send of the next SEQ frame of sender m that holds the
+// part aimed at, then drop its signal for half a block there, or turn its
+// carrier phase there when radians is not zero. The settle cycle is when
+// the whole frame and two more blocks have reached the receiver.
+task automatic aim_hit(int unsigned m, int unsigned part, real radians, output mg_top_frame target,
+                       output longint unsigned hit_cycle, output longint unsigned settle_cycle);
+  real samples_per_symbol = real'(SAMPLE_HZ) * real'(session_div) / real'(SYM_RATE_MAX_HZ);
+  int unsigned rate = setup[m].code_rate;
+  int unsigned full = block_symbols(rate, 2);
+  longint unsigned length = longint'(real'(full) * samples_per_symbol / 2.0);
+  int unsigned epoch = traffic_epoch;
+  int unsigned taken;
+  logic [31:0] value;
+  target = null;
+  hit_cycle = 0;
+  settle_cycle = 0;
+  regs[m].rd(ARQ_STATE, value);
+  taken = 8'(value[7:0] - seq_base[m]);
+  while (traffic && epoch == traffic_epoch && taken < queued_seq[m].size()) begin
+    int unsigned symbols[$];
+    int unsigned first;
+    int unsigned last;
+    int unsigned now_taken;
+    int unsigned total = 0;
+    longint unsigned later;
+
+    // Poll V(S) until it steps past a frame
+    repeat (64) @(posedge clk);
+    regs[m].rd(ARQ_STATE, value);
+    if (!traffic || epoch != traffic_epoch) break;
+    now_taken = 8'(value[7:0] - seq_base[m]);
+    if (now_taken == taken || now_taken > queued_seq[m].size()) continue;
+    taken = now_taken;
+    frame_symbols(queued_seq[m][taken-1], rate, symbols);
+    if (!aim_span(rate, part, symbols, first, last)) continue;
+
+    // Hit the middle of the span
+    later = longint'(real'(first + last) / 2.0 * samples_per_symbol);
+    if (radians == 0.0) channel[m].drop_sent(later - length / 2, length);
+    else channel[m].jump_sent(later, radians);
+    target = queued_seq[m][taken-1];
+    foreach (symbols[i]) total += symbols[i];
+    hit_cycle = cycle + (channel[m].output_of(later) - channel[m].outputs) * CLKS_PER_SAMPLE;
+    settle_cycle = hit_cycle + longint'(real'(total + 2 * full) * samples_per_symbol) * CLKS_PER_SAMPLE;
+    note($sformatf("%s first sent with V(S) %0d, %0d blocks: %s aimed %0d symbols on at its %s, reaching %s at clock %0d",
+                   target.describe(), 8'(value[7:0] - 1), symbols.size(),
+                   radians == 0.0 ? $sformatf("dropout of %0d samples", length) :
+                                    $sformatf("phase jump of %0.2f turn", radians / TURN),
+                   (first + last) / 2, part == AIM_START ? "start block" : "continuation blocks",
+                   modem_name[1-m], hit_cycle));
+    return;
+  end
+endtask
+
+// Counter changes between two readings
+function automatic int unsigned delta(int unsigned earlier[NUM_COUNTERS], int unsigned later[NUM_COUNTERS],
+                                      logic [15:0] addr);
+  return later[counter_index(addr)] - earlier[counter_index(addr)];
+endfunction
+
+// One dropout aimed at a SEQ frame of sender m, sorted by the receiver's
+// counters. A continuation block lost drops the frame being assembled, as a
+// partial drop, or as a length error when its header was misread. A start
+// block lost drops nothing that is counted, because the continuation blocks
+// that follow find no frame, so it shows only as a coded block failing its
+// syndrome with no frame dropped and no bad control block. An uncoded start
+// block is not told apart.
+task automatic aimed_dropout(int unsigned m, int unsigned part, output bit seq_hit);
+  int unsigned peer = 1 - m;
+  int unsigned earlier[NUM_COUNTERS];
+  int unsigned later[NUM_COUNTERS];
+  mg_top_frame target;
+  longint unsigned hit_cycle;
+  longint unsigned settle_cycle;
+  int unsigned epoch = traffic_epoch;
+  int unsigned partial;
+  int unsigned uncorrectable;
+  int unsigned header_bad;
+  int unsigned length_error;
+  int unsigned crc_error;
+  int unsigned control;
+  bit coded = setup[m].code_rate != RATE_UNCODED;
+  seq_hit = 1'b0;
+  aim_hit(m, part, 0.0, target, hit_cycle, settle_cycle);
+  if (target == null) begin
+    note($sformatf("no SEQ frame from %s left to aim a dropout at", modem_name[m]));
+    return;
+  end
+  host[peer].read_counters(earlier);
+  while (cycle < settle_cycle && traffic && epoch == traffic_epoch) @(posedge clk);
+  host[peer].read_counters(later);
+
+  // Sort by the receiver's counters
+  partial = delta(earlier, later, CNT_PARTIAL_DROP);
+  uncorrectable = delta(earlier, later, CNT_BLK_UNCORRECTABLE);
+  header_bad = delta(earlier, later, CNT_HDR_BAD);
+  length_error = delta(earlier, later, CNT_LEN_ERROR) + delta(earlier, later, CNT_ADDR_MISMATCH);
+  crc_error = delta(earlier, later, CNT_CRC_ERROR);
+  control = delta(earlier, later, CNT_CTRL_BAD);
+  note($sformatf("%s after the aimed dropout: %0d partial drops, %0d uncorrectable blocks, %0d bad headers, %0d length or address errors, %0d CRC errors, %0d bad control blocks",
+                 modem_name[peer], partial, uncorrectable, header_bad, length_error, crc_error, control));
+  if (partial > 0 || length_error > 0 || (!coded && part == AIM_CONTINUATION && crc_error > 0)) begin
+    cover_block = AIM_CONTINUATION;
+    seq_hit = 1'b1;
+  end else if (coded && uncorrectable > 0 && crc_error == 0 && control == 0) begin
+    cover_block = AIM_START;
+    seq_hit = 1'b1;
+  end
+  if (seq_hit) drop_cover.sample();
+  note($sformatf("aimed dropout from %s %s", modem_name[m],
+                 !seq_hit ? "met no SEQ frame block that the counters show" :
+                 cover_block == AIM_START ? "met a frame start block" : "met a frame continuation block"));
+endtask
+
+// Aimed dropouts of one phase, each direction on its own. The part aimed
+// at alternates between directions and phases.
+task automatic e2e_aimed(int unsigned count);
+  int unsigned phase = aimed_phases++;
+  if (count == 0) return;
+  fork
+    for (int i = 0; i < count; i++) begin
+      bit seq_hit;
+      aimed_dropout(0, (phase + i) % 2 == 0 ? AIM_CONTINUATION : AIM_START, seq_hit);
+    end
+    for (int i = 0; i < count; i++) begin
+      bit seq_hit;
+      aimed_dropout(1, (phase + i) % 2 == 0 ? AIM_START : AIM_CONTINUATION, seq_hit);
+    end
+  join
+endtask
+
+// One phase jump of the given turn aimed at continuation blocks of a SEQ
+// frame of sender m. Control blocks can fall between the blocks of a frame,
+// so the jump is aimed again at the next frame until a frame was lost.
+task automatic slip_one(int unsigned m, real turns);
+  int unsigned peer = 1 - m;
+  int unsigned attempts = arg("slip_attempts", 3);
+  for (int attempt = 1; attempt <= attempts; attempt++) begin
+    int unsigned receiver_before[NUM_COUNTERS];
+    int unsigned receiver_after[NUM_COUNTERS];
+    int unsigned sender_before[NUM_COUNTERS];
+    int unsigned sender_after[NUM_COUNTERS];
+    mg_top_frame target;
+    longint unsigned hit_cycle;
+    longint unsigned settle_cycle;
+    longint unsigned start;
+    int unsigned slips;
+    int unsigned failed;
+    int unsigned control;
+    int unsigned partial;
+    int unsigned header_bad;
+    int unsigned marker_lost;
+    int unsigned lock_lost;
+    int unsigned go_backs;
+    int unsigned resent;
+
+    aim_hit(m, AIM_CONTINUATION, turns * TURN, target, hit_cycle, settle_cycle);
+    if (target == null) begin
+      fail($sformatf("no SEQ frame from %s left to aim a phase jump of %0.2f turn at", modem_name[m], turns));
+      return;
+    end
+    host[peer].read_counters(receiver_before);
+    host[m].read_counters(sender_before);
+
+    // Wait for the frame to arrive, resent if it was lost
+    start = cycle;
+    while (target.delivered == 0 || cycle < settle_cycle) begin
+      @(posedge clk);
+      if (cycle - start > arg("slip_limit", 8_000_000)) break;
+    end
+    host[peer].read_counters(receiver_after);
+    host[m].read_counters(sender_after);
+    slips = delta(receiver_before, receiver_after, CNT_CYCLE_SLIP);
+    failed = delta(receiver_before, receiver_after, CNT_BLK_UNCORRECTABLE);
+    if (setup[m].code_rate == RATE_UNCODED) failed = delta(receiver_before, receiver_after, CNT_CRC_ERROR);
+    control = delta(receiver_before, receiver_after, CNT_CTRL_BAD);
+    header_bad = delta(receiver_before, receiver_after, CNT_HDR_BAD);
+    partial = delta(receiver_before, receiver_after, CNT_PARTIAL_DROP);
+    marker_lost = delta(receiver_before, receiver_after, CNT_MARKER_LOST);
+    lock_lost = delta(receiver_before, receiver_after, CNT_LOSS_OF_LOCK);
+    go_backs = delta(sender_before, sender_after, CNT_GO_BACK);
+    resent = delta(sender_before, sender_after, CNT_SEQ_RETX);
+    progress($sformatf("%s after a %0.2f turn jump from %s: %0d cycle slips, %0d failed blocks, %0d bad control blocks, %0d bad headers, %0d partial drops, %0d marker losses, %0d losses of lock; %s: %0d go-backs, %0d frames resent; %s delivered at clock %0d",
+                       modem_name[peer], turns, modem_name[m], slips, failed, control, header_bad, partial,
+                       marker_lost, lock_lost, modem_name[m], go_backs, resent, target.describe(),
+                       target.deliver_cycle));
+
+    // Every jump: one slip counted, a block lost, the marker kept
+    if (slips != 1) begin
+      fail($sformatf("%s counted %0d cycle slips for one phase jump of %0.2f turn", modem_name[peer], slips, turns));
+    end
+    if (failed + control + header_bad == 0) fail($sformatf("no block failed at %s after a phase jump of %0.2f turn", modem_name[peer], turns));
+    if (header_bad == 0 && marker_lost != 0) begin
+      fail($sformatf("%s lost marker lock %0d times after a phase jump of %0.2f turn", modem_name[peer], marker_lost, turns));
+    end
+    if (target.delivered == 0) begin
+      fail($sformatf("%s not delivered within %0d clocks of the phase jump", target.describe(), cycle - start));
+      return;
+    end
+
+    // A frame lost: it is resent by go-back-n and arrives after the jump
+    if (partial > 0) begin
+      if (go_backs == 0) fail($sformatf("%s did not go back after losing %s", modem_name[m], target.describe()));
+      if (resent == 0) fail($sformatf("%s resent no SEQ frame after losing %s", modem_name[m], target.describe()));
+      if (target.deliver_cycle < hit_cycle) begin
+        fail($sformatf("%s was delivered at clock %0d, before the phase jump reached %s", target.describe(),
+                       target.deliver_cycle, modem_name[peer]));
+      end
+      cover_turn = turns == 0.5 || turns == -0.5 ? 2 : 1;
+      cover_go_back = go_backs > 0 && target.delivered == 1 && target.deliver_cycle > hit_cycle;
+      slip_cover.sample();
+      return;
+    end
+    note($sformatf("the phase jump from %s lost no frame block, so it met a control block; aiming again", modem_name[m]));
+  end
+  fail($sformatf("no phase jump from %s met a SEQ frame block in %0d attempts", modem_name[m], attempts));
+endtask
+
+// Cycle slips in coherent QPSK: phase jumps of a quarter and a half turn in
+// mid-codeword of SEQ frames, both ways at once
+task automatic e2e_cycle_slip_test();
+  real turns[2][2] = '{'{0.25, 0.5}, '{0.5, -0.25}};
+  int unsigned slips = arg("slips", 2);
+  modem_setup();
+  e2e_bring_up();
+  for (int m = 0; m < 2; m++) begin
+    setup[m].code_rate = arg("rate", RATE_1_2);
+    regs[m].wr(CFG_MODE, setup[m].mode());
+  end
+  traffic = 1'b1;
+  for (int m = 0; m < 2; m++) e2e_queue(m, arg("frames", 6), arg("exp_frames", 1));
+  fork
+    for (int i = 0; i < slips; i++) slip_one(0, turns[0][i%2]);
+    for (int i = 0; i < slips; i++) slip_one(1, turns[1][i%2]);
+  join
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended after a cycle slip");
+  progress($sformatf("cover: slips %0.0f%%, aimed dropouts %0.0f%%", slip_cover.get_inst_coverage(),
+                     drop_cover.get_inst_coverage()));
+  e2e_finish(1'b1);
+endtask
+
 // One phase at a pinned code rate, traffic both ways unless told otherwise
 task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned exp_frames,
                          int unsigned drops, int unsigned sources = 3);
@@ -119,13 +445,19 @@ task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned ex
     regs[m].wr(CFG_MODE, setup[m].mode());
   end
   traffic = 1'b1;
+  traffic_epoch++;
   for (int m = 0; m < 2; m++) begin
     queued_seq[m].delete();
     queued_exp[m].delete();
     if (sources[m]) e2e_queue(m, frames, exp_frames);
   end
+
+  // Aimed dropouts first, while the long frames go out, then the random ones
   fork
-    dropouts(drops, arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_spacing", 150_000));
+    begin
+      e2e_aimed(arg("aimed", 0));
+      dropouts(drops, arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_spacing", 150_000));
+    end
   join_none
   wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
@@ -202,6 +534,7 @@ task automatic e2e_duplex_test();
     if (rates[i]) e2e_phase(rate_order[i], arg("frames", 4), arg("exp_frames", 2), drops);
   end
   if (arg("fill", 1)) e2e_fill_phase(arg("fill_rate", RATE_UNCODED));
+  if (arg("aimed", 0) > 0) progress($sformatf("cover: aimed dropouts %0.0f%%", drop_cover.get_inst_coverage()));
   e2e_finish(drops > 0);
 endtask
 
@@ -615,6 +948,7 @@ task automatic e2e_group(string name, output bit found);
     "e2e_seq_wrap": e2e_seq_wrap_test();
     "e2e_one_loss": e2e_one_loss_test();
     "e2e_max_frame": e2e_max_frame_test();
+    "e2e_cycle_slip": e2e_cycle_slip_test();
     "scenario": e2e_scenario_test();
 `ifdef MG_TOP_E2E_MODEL
     "e2e_model_fault": e2e_model_fault_test();
