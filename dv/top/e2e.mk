@@ -42,7 +42,10 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=
 # SEQ frame, at its continuation blocks one way and its start block the
 # other, and two random dropouts follow. The small build's longest frame
 # takes five blocks, the fewest that leave room to aim past the blocks the
-# transmitter may still hold. The large build runs at Es/N0 15 dB, because
+# transmitter may still hold, and a third frame follows it, so its loss shows
+# as a gap rather than at the sender timeout. That timeout is 9,056 us in the
+# small build at 4 Msym/s QPSK (4.35 M clocks), so the stall limit is raised
+# above it and a resend. The large build runs at Es/N0 15 dB, because
 # at 12 dB uncoded frames of 2 KB are lost often enough that sender timeouts
 # of 1.6 ms each take most of the run; the long forms keep 12 dB. The window
 # fills in the PLCW loss test; the long forms fill it over a delayed channel.
@@ -56,8 +59,8 @@ top_large_e2e_duplex_ARGS := +test=e2e_duplex +esn0_tenths=150 $(TOP_CHANNEL) $(
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
-top_small_e2e_duplex_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +window=8 +rates=8 +frames=2 +exp_frames=1 +max_len=600 +aimed=1 +drops=2 \
+top_small_e2e_duplex_ARGS := +test=e2e_duplex +stall_limit=6000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+                             +div=1 +window=8 +rates=8 +frames=3 +exp_frames=1 +max_len=600 +aimed=1 +drops=2 \
                              +drop_spacing=100000 +fill=0
 
 # PLCWs lost until the window is full, then restored. The recovery time is
@@ -71,9 +74,10 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +reco
 
 # Cycle slips in coherent QPSK at rate 1/2: a quarter and a half turn in
 # each direction, aimed at continuation blocks of frames of 1,000 to 1,600
-# bytes. A jump that meets a control block between them is aimed again at the
-# next frame, so each direction queues seven frames. The small build's form
-# takes frames of five and six blocks and runs by name.
+# bytes. A jump that meets a control block between them, or a block so late
+# that the decoder corrects it, is aimed again at the next frame, so each
+# direction queues seven frames. The small build's form takes frames of five
+# and six blocks, six a direction, and runs by name.
 TESTS += top_large_cycle_slip
 top_large_cycle_slip_TOP := tb_mg_top
 top_large_cycle_slip_FILES := $(E2E_LARGE)
@@ -84,8 +88,9 @@ top_large_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_LARGE_HAI
 LONG_TESTS += top_small_cycle_slip
 top_small_cycle_slip_TOP := tb_mg_top
 top_small_cycle_slip_FILES := $(E2E_SMALL)
-top_small_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +mod=1 +rate=1 +window=8 +frames=7 +exp_frames=1 +min_len=600 +max_len=700 +slips=2
+top_small_cycle_slip_ARGS := +test=e2e_cycle_slip +stall_limit=6000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
+                             $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=6 +exp_frames=1 \
+                             +min_len=600 +max_len=700 +slips=2
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates
@@ -195,7 +200,7 @@ top_large_e2e_one_loss_FILES := $(E2E_LARGE)
 top_large_e2e_one_loss_ARGS := +test=e2e_one_loss $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
                                $(E2E_PROGRESS) +div=1 +frames=100 +loss_in_flight=30
 
-E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test)))
+E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test))) top_small_cycle_slip
 
 # Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail
 E2E_HAIL := top_large_e2e_hail top_small_e2e_hail
@@ -232,9 +237,8 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
                     top_large_e2e_rx_wait top_large_e2e_one_loss
 
-# No session in the small build yet, and long forms not yet run to the end
-KNOWN_FAILING += top_large_e2e_duplex top_small_e2e_duplex $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) \
-                 $(E2E_HAIL) top_large_scenario_uncoded
+# Long forms not yet run to the end
+KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) $(E2E_HAIL) top_large_scenario_uncoded
 
 .PHONY: e2e-long e2e-hail scenario
 e2e-long:

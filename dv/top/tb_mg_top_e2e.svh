@@ -323,8 +323,9 @@ task automatic e2e_aimed(int unsigned count);
 endtask
 
 // One phase jump of the given turn aimed at continuation blocks of a SEQ
-// frame of sender m. Control blocks can fall between the blocks of a frame,
-// so the jump is aimed again at the next frame until a frame was lost.
+// frame of sender m. The jump can meet a control block between two blocks of
+// the frame, or the last part of a block, whose turned symbols the decoder
+// corrects, so it is aimed again at the next frame until a frame was lost.
 task automatic slip_one(int unsigned m, real turns);
   int unsigned peer = 1 - m;
   int unsigned attempts = arg("slip_attempts", 3);
@@ -378,11 +379,10 @@ task automatic slip_one(int unsigned m, real turns);
                        marker_lost, lock_lost, modem_name[m], go_backs, resent, target.describe(),
                        target.deliver_cycle));
 
-    // Every jump: one slip counted, a block lost, the marker kept
+    // Every jump: one slip counted and the marker kept
     if (slips != 1) begin
       fail($sformatf("%s counted %0d cycle slips for one phase jump of %0.2f turn", modem_name[peer], slips, turns));
     end
-    if (failed + control + header_bad == 0) fail($sformatf("no block failed at %s after a phase jump of %0.2f turn", modem_name[peer], turns));
     if (header_bad == 0 && marker_lost != 0) begin
       fail($sformatf("%s lost marker lock %0d times after a phase jump of %0.2f turn", modem_name[peer], marker_lost, turns));
     end
@@ -391,8 +391,9 @@ task automatic slip_one(int unsigned m, real turns);
       return;
     end
 
-    // A frame lost: it is resent by go-back-n and arrives after the jump
+    // A frame lost: its block failed, and go-back-n resent it after the jump
     if (partial > 0) begin
+      if (failed + header_bad == 0) fail($sformatf("%s dropped a frame with no failed block", modem_name[peer]));
       if (go_backs == 0) fail($sformatf("%s did not go back after losing %s", modem_name[m], target.describe()));
       if (resent == 0) fail($sformatf("%s resent no SEQ frame after losing %s", modem_name[m], target.describe()));
       if (target.deliver_cycle < hit_cycle) begin
@@ -404,7 +405,8 @@ task automatic slip_one(int unsigned m, real turns);
       slip_cover.sample();
       return;
     end
-    note($sformatf("the phase jump from %s lost no frame block, so it met a control block; aiming again", modem_name[m]));
+    note($sformatf("the phase jump from %s lost no frame block, so it met a control block or so late a part of a block that the decoder corrected it; aiming again",
+                   modem_name[m]));
   end
   fail($sformatf("no phase jump from %s met a SEQ frame block in %0d attempts", modem_name[m], attempts));
 endtask
