@@ -431,8 +431,7 @@ task automatic e2e_cycle_slip_test();
   wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended after a cycle slip");
-  progress($sformatf("cover: slips %0.0f%%, aimed dropouts %0.0f%%", slip_cover.get_inst_coverage(),
-                     drop_cover.get_inst_coverage()));
+  progress($sformatf("cover: slips %0.0f%%", slip_cover.get_inst_coverage()));
   e2e_finish(1'b1);
 endtask
 

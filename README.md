@@ -103,7 +103,11 @@ for the model and the RTL alike.
 In both builds two modems hail, negotiate, commit a full-duplex session (at
 25 Msym/s in the large build and 4 Msym/s in the small one) and carry SEQ and
 EXP traffic both ways under the scoreboard, in the large build also through
-dropouts, a reset of one modem and DMA errors. The receive chain meets the acquisition and
+dropouts, a reset of one modem and DMA errors. Dropouts aimed at SEQ frames
+on air force go-back-n in both builds (`top_large_e2e_duplex`,
+`top_small_e2e_duplex`), and in the large build in coherent QPSK a carrier
+phase jump of a quarter or half turn in mid-frame is counted once as a cycle slip, its frame
+is resent and the session goes on (`make test T=top_large_cycle_slip`). The receive chain meets the acquisition and
 implementation-loss targets on the receive-chain testbench, and the full
 design meets the clock in synthesis (`doc/timing.rst`). Renegotiation of the
 symbol rate or modulation within a session is not built yet.
