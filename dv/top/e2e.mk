@@ -77,7 +77,10 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +reco
 # bytes. A jump that meets a control block between them, or a block so late
 # that the decoder corrects it, is aimed again at the next frame, so each
 # direction queues seven frames. The small build's form takes frames of five
-# and six blocks, six a direction, and runs by name.
+# and six blocks, six a direction, and runs by name. A block at rate 1/2 lasts
+# 268 us there, longer than the PLCW timer of 200 us, so nearly every other
+# block would be a control block. Its PLCW timer is raised to 1 ms, so fewer
+# jumps meet control blocks.
 TESTS += top_large_cycle_slip
 top_large_cycle_slip_TOP := tb_mg_top
 top_large_cycle_slip_FILES := $(E2E_LARGE)
@@ -88,9 +91,9 @@ top_large_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_LARGE_HAI
 LONG_TESTS += top_small_cycle_slip
 top_small_cycle_slip_TOP := tb_mg_top
 top_small_cycle_slip_FILES := $(E2E_SMALL)
-top_small_cycle_slip_ARGS := +test=e2e_cycle_slip +stall_limit=6000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
-                             $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=6 +exp_frames=1 \
-                             +min_len=600 +max_len=700 +slips=2
+top_small_cycle_slip_ARGS := +test=e2e_cycle_slip +stall_limit=6000000 +plcw_timer_us=1000 $(TOP_CHANNEL) \
+                             $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=6 \
+                             +exp_frames=1 +min_len=600 +max_len=700 +slips=2
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates

@@ -379,9 +379,14 @@ task automatic slip_one(int unsigned m, real turns);
                        marker_lost, lock_lost, modem_name[m], go_backs, resent, target.describe(),
                        target.deliver_cycle));
 
-    // Every jump: one slip counted and the marker kept
-    if (slips != 1) begin
+    // Every jump: one slip counted and the marker kept. A jump that makes a
+    // header unreadable sends the framer to Search, and a marker found there
+    // is not a marker check, so that slip may go uncounted.
+    if (marker_lost == 0 && slips != 1 || marker_lost != 0 && slips > 1) begin
       fail($sformatf("%s counted %0d cycle slips for one phase jump of %0.2f turn", modem_name[peer], slips, turns));
+    end
+    if (marker_lost != 0 && slips == 0) begin
+      note($sformatf("%s lost the marker at the jump and took up the new rotation in Search, uncounted", modem_name[peer]));
     end
     if (header_bad == 0 && marker_lost != 0) begin
       fail($sformatf("%s lost marker lock %0d times after a phase jump of %0.2f turn", modem_name[peer], marker_lost, turns));
