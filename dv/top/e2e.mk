@@ -75,24 +75,25 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +reco
 # Cycle slips in coherent QPSK at rate 1/2: a quarter and a half turn in
 # each direction, aimed at continuation blocks of frames of 1,000 to 1,600
 # bytes. A jump that meets a control block between them, or a block so late
-# that the decoder corrects it, is aimed again at the next frame, so each
-# direction queues seven frames. The small build's form takes frames of five
-# and six blocks, six a direction, and runs by name. A block at rate 1/2 lasts
-# 268 us there, longer than the PLCW timer of 200 us, so nearly every other
-# block would be a control block. Its PLCW timer is raised to 1 ms, so fewer
-# jumps meet control blocks.
+# that the decoder corrects it, is aimed again at the next frame that goes out
+# after the miss is known, which can be two frames on, so each direction
+# queues eight frames. The small build's form takes frames of five and six
+# blocks and runs by name. A block at rate 1/2 lasts 268 us there, longer
+# than the PLCW timer of 200 us, so nearly every other block would be a
+# control block. Its PLCW timer is raised to 1 ms, so fewer jumps meet
+# control blocks.
 TESTS += top_large_cycle_slip
 top_large_cycle_slip_TOP := tb_mg_top
 top_large_cycle_slip_FILES := $(E2E_LARGE)
 top_large_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +mod=1 +rate=1 +window=64 +frames=7 +exp_frames=1 +min_len=1000 +max_len=1600 \
+                             +mod=1 +rate=1 +window=64 +frames=8 +exp_frames=1 +min_len=1000 +max_len=1600 \
                              +slips=2
 
 LONG_TESTS += top_small_cycle_slip
 top_small_cycle_slip_TOP := tb_mg_top
 top_small_cycle_slip_FILES := $(E2E_SMALL)
 top_small_cycle_slip_ARGS := +test=e2e_cycle_slip +stall_limit=6000000 +plcw_timer_us=1000 $(TOP_CHANNEL) \
-                             $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=6 \
+                             $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=8 \
                              +exp_frames=1 +min_len=600 +max_len=700 +slips=2
 
 # Long forms, outside the per-landing set: make e2e-long
