@@ -36,7 +36,7 @@ Targets
 Features not yet built
 ----------------------
 
-* ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch, so renegotiation to a lower rate with 64 frames outstanding has no test.
+* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. It has no top-level test yet, so renegotiation to a lower rate with 64 frames outstanding has no test.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
 

@@ -109,8 +109,10 @@ on air force go-back-n in both builds (`top_large_e2e_duplex`,
 phase jump of a quarter or half turn in mid-frame is counted once as a cycle slip, its frame
 is resent and the session goes on (`make test T=top_large_cycle_slip`). The receive chain meets the acquisition and
 implementation-loss targets on the receive-chain testbench, and the full
-design meets the clock in synthesis (`doc/timing.rst`). Renegotiation of the
-symbol rate or modulation within a session is not built yet.
+design meets the clock in synthesis (`doc/timing.rst`). The caller
+renegotiates symbol rate and modulation within a committed session, which is
+checked between two session units (`make test T=mac_unit`) and has no
+top-level test yet.
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
