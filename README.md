@@ -105,10 +105,11 @@ In both builds two modems hail, negotiate, commit a full-duplex session (at
 EXP traffic both ways under the scoreboard, in the large build also through
 dropouts, a reset of one modem and DMA errors. Dropouts aimed at SEQ frames
 on air force go-back-n in both builds (`top_large_e2e_duplex`,
-`top_small_e2e_duplex`), and in the large build in coherent QPSK a carrier
-phase jump of a quarter or half turn in mid-frame is counted once as a cycle slip, its frame
-is resent and the session goes on (`make test T=top_large_cycle_slip`). The receive chain meets the acquisition and
-implementation-loss targets on the receive-chain testbench, and the full
+`top_small_e2e_duplex`). In coherent QPSK a carrier phase jump of a quarter
+or half turn in mid-frame is counted once as a cycle slip, its frame is
+resent and the session goes on (`make test T=top_large_cycle_slip`, and
+`top_small_cycle_slip` of `make e2e-long`). The receive chain meets the
+acquisition and implementation-loss targets on the receive-chain testbench, and the full
 design meets the clock in synthesis (`doc/timing.rst`). The caller
 renegotiates symbol rate and modulation within a committed session, which is
 checked between two session units (`make test T=mac_unit`) and has no
