@@ -540,10 +540,10 @@ same clock is lost.
      - frames received with a good CRC
    * - 0x424
      - ``PLCW_TX``
-     - PLCWs sent
+     - PLCWs taken into a control block
    * - 0x428
      - ``PLCW_RX``
-     - PLCWs received
+     - PLCWs of the session in use received
    * - 0x42C
      - ``BLK_OK``
      - blocks decoded
@@ -603,6 +603,16 @@ same clock is lost.
      - cycle slips of the carrier loop
 
 The first eleven are the rows of the reference scenario's counter table.
+
+The PLCW rows of the two modems count at different times. ``PLCW_TX`` steps
+when ``mg_cs`` takes a PLCW for a control block, and the peer's ``PLCW_RX``
+steps when that block has been decoded, an airtime or more later. A PLCW on
+air when one side's counters are cleared or read is therefore counted by one
+side only. After both sides clear their counters, the peer's ``PLCW_RX`` can
+exceed ``PLCW_TX`` by the PLCWs that were on air at the clear. In the small
+build at 4 Msym/s several can be on air at once, because a control block
+waits behind the blocks that ``mg_tx`` already holds (three and four at the
+clear in ``make test T=top_small_counters``).
 
 Snapshot
 --------

@@ -17,8 +17,6 @@ Failing tests
      - Reason
    * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``
      - Both sessions come up and every SEQ frame is delivered exactly once and acknowledged, but the dropouts of seed 1 hit the EXP frame that goes first, control blocks or idle blocks and never a SEQ frame, so the test's check that a go-back was exercised fails. ``top_large_e2e_duplex`` passed before the receive chain's revised acquisition moved the timing of the run. The dropouts need to be aimed at a SEQ frame.
-   * - ``top_small_counters``
-     - The small-build session comes up after about 4.2 M clocks and every frame is delivered, but A's PLCW Rx count ends above B's PLCW Tx count (as ``top_large_counters`` once did, see below), and the dropouts of seed 1 force no go-back, so the check that retransmission was exercised fails too.
    * - ``top_large_reset_each``
      - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is refused and ends its session with cause 5, then hails again, but no new session forms within 1.5 M clocks.
    * - ``top_large_teardown_retx``
@@ -54,7 +52,8 @@ Settings that differ from the specified defaults
 Weaknesses of the checks
 ------------------------
 
-* The top-level tests run seed 1 only, so their margins against the channel draws are not known. In a full run on a loaded machine ``top_large_counters`` once reported a PLCW Rx count above the peer's PLCW Tx count (37 against 35), and passed in other runs, and ``top_small_counters`` reported the same. The cause has not been found, so a PLCW may be counted twice on receipt, or the two counters may count different things.
+* The top-level tests run seed 1 only, so their margins against the channel draws are not known.
+* The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. It was added after a receiver stayed in the track state without lock for 5 M clocks after a blind hand-off to noise, and it has no directed test of its own.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach 12 clocks from reset and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.

@@ -6,6 +6,8 @@ int unsigned leadin;
 real hail_clocks_per_symbol;
 bit counters_exact = 1'b1;
 bit counters_restarted = 1'b0;
+// Set by a test that clears the counters and checks the PLCW rows against the ports
+bit counters_cleared = 1'b0;
 
 // Mean power of the shaped transmit signal per converter sample. A lone pulse
 // peaks at half the transmit gain, and the pulse has unit energy, so the mean
@@ -127,7 +129,7 @@ task automatic check_counters(bit expect_go_back);
       fail($sformatf("%s: Total Rx %0d above the peer's Total Tx %0d", modem_name[m], values[m][8],
                      values[p][3]));
     end
-    if (values[m][10] > values[p][9] && !counters_restarted) begin
+    if (values[m][10] > values[p][9] && !counters_restarted && !counters_cleared) begin
       fail($sformatf("%s: PLCW Rx %0d above the peer's PLCW Tx %0d", modem_name[m],
                      values[m][10], values[p][9]));
     end

@@ -1413,6 +1413,188 @@ task automatic periphery_reset_each_test();
 endtask
 
 // ---------------------------------------------------------------------------
+// PLCWs and SEQ frames at the ports of each modem
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  longint unsigned cycle;
+  logic [31:0] word;
+} periphery_plcw_t;
+
+// PLCW rows in counter order
+localparam int unsigned PLCW_TX_ROW = 9;
+localparam int unsigned PLCW_RX_ROW = 10;
+
+// Clocks from a PLCW at the port to the counter, through the registered
+// events of mg_arq and mg_host
+localparam int unsigned PLCW_TX_LATENCY = 2;
+localparam int unsigned PLCW_RX_LATENCY = 3;
+
+periphery_plcw_t plcw_sent[2][$];
+periphery_plcw_t plcw_heard[2][$];
+longint unsigned counters_cleared_at[2];
+longint unsigned plcw_row_read_at[2][2];
+bit frame_is_seq[2][$];
+int unsigned seq_starts[2];
+
+logic plcw_taken_now[2];
+logic [31:0] plcw_word_now[2];
+logic rx_cw_now[2];
+logic [31:0] rx_cw_word_now[2];
+logic session_active_now[2];
+logic [3:0] session_now[2];
+logic counters_clear_now[2];
+logic counters_read_now[2];
+logic [7:0] counters_index_now[2];
+logic frame_req_now[2];
+logic frame_seq_now[2];
+logic block_start_now[2];
+logic frame_block_now[2];
+
+always_comb begin
+  plcw_taken_now[0] = g_modem[0].u_modem.plcw_valid && g_modem[0].u_modem.plcw_ready;
+  plcw_taken_now[1] = g_modem[1].u_modem.plcw_valid && g_modem[1].u_modem.plcw_ready;
+  plcw_word_now[0] = g_modem[0].u_modem.plcw;
+  plcw_word_now[1] = g_modem[1].u_modem.plcw;
+  rx_cw_now[0] = g_modem[0].u_modem.rx_cw_valid;
+  rx_cw_now[1] = g_modem[1].u_modem.rx_cw_valid;
+  rx_cw_word_now[0] = g_modem[0].u_modem.rx_cw;
+  rx_cw_word_now[1] = g_modem[1].u_modem.rx_cw;
+  session_active_now[0] = g_modem[0].u_modem.session.active;
+  session_active_now[1] = g_modem[1].u_modem.session.active;
+  session_now[0] = g_modem[0].u_modem.session.session;
+  session_now[1] = g_modem[1].u_modem.session.session;
+  counters_clear_now[0] = g_modem[0].u_modem.u_host.u_counters.clear_i;
+  counters_clear_now[1] = g_modem[1].u_modem.u_host.u_counters.clear_i;
+  counters_read_now[0] = g_modem[0].u_modem.u_host.u_counters.rd_valid_i;
+  counters_read_now[1] = g_modem[1].u_modem.u_host.u_counters.rd_valid_i;
+  counters_index_now[0] = 8'(g_modem[0].u_modem.u_host.u_counters.rd_index_i);
+  counters_index_now[1] = 8'(g_modem[1].u_modem.u_host.u_counters.rd_index_i);
+  frame_req_now[0] = g_modem[0].u_modem.frame_req_valid && g_modem[0].u_modem.frame_req_ready;
+  frame_req_now[1] = g_modem[1].u_modem.frame_req_valid && g_modem[1].u_modem.frame_req_ready;
+  frame_seq_now[0] = g_modem[0].u_modem.frame_req.ftype == mg_pkg::FRAME_SEQ;
+  frame_seq_now[1] = g_modem[1].u_modem.frame_req.ftype == mg_pkg::FRAME_SEQ;
+  block_start_now[0] = g_modem[0].u_modem.tx_evt.blk_start;
+  block_start_now[1] = g_modem[1].u_modem.tx_evt.blk_start;
+  frame_block_now[0] = g_modem[0].u_modem.u_tx.u_framer.hdr_q.btype == mg_pkg::BLK_FRAME_START;
+  frame_block_now[1] = g_modem[1].u_modem.u_tx.u_framer.hdr_q.btype == mg_pkg::BLK_FRAME_START;
+end
+
+// Frames leave mg_cs in the order they were requested, so the first blocks of
+// frames on air pop the requests in order
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (rst_n[m] !== 1'b1) begin
+      frame_is_seq[m].delete();
+      counters_cleared_at[m] = cycle;
+      continue;
+    end
+    if (plcw_taken_now[m] === 1'b1) plcw_sent[m].push_back('{cycle, plcw_word_now[m]});
+    if (rx_cw_now[m] === 1'b1 && rx_cw_word_now[m][31:28] == mg_pkg::CW_PLCW && session_active_now[m] === 1'b1
+        && rx_cw_word_now[m][27:24] == session_now[m]) begin
+      plcw_heard[m].push_back('{cycle, rx_cw_word_now[m]});
+    end
+    if (counters_clear_now[m] === 1'b1) counters_cleared_at[m] = cycle;
+    if (counters_read_now[m] === 1'b1 && counters_index_now[m] == PLCW_TX_ROW) plcw_row_read_at[m][0] = cycle;
+    if (counters_read_now[m] === 1'b1 && counters_index_now[m] == PLCW_RX_ROW) plcw_row_read_at[m][1] = cycle;
+    if (frame_req_now[m] === 1'b1) frame_is_seq[m].push_back(frame_seq_now[m] === 1'b1);
+    if (block_start_now[m] === 1'b1 && frame_block_now[m] === 1'b1 && frame_is_seq[m].size() > 0) begin
+      if (frame_is_seq[m].pop_front()) seq_starts[m]++;
+    end
+  end
+end
+
+function automatic bit plcw_counted(longint unsigned at, int unsigned latency, longint unsigned cleared,
+                                    longint unsigned read);
+  return at + latency > cleared && at + latency < read;
+endfunction
+
+// PLCW rows of both modems against the words at their ports. Each row must
+// equal the words seen between its clear and its read. Every PLCW heard must
+// be one the peer sent, in order, and none may be heard twice. The rows of
+// the two sides differ by the PLCWs on air at the clears and the reads.
+function automatic void check_plcw_rows(int unsigned values[2][NUM_COUNTERS], string when);
+  for (int m = 0; m < 2; m++) begin
+    int unsigned p = 1 - m;
+    int unsigned sent = 0;
+    int unsigned heard = 0;
+    int unsigned before_clear = 0;
+    int unsigned unheard = 0;
+    int unsigned next = 0;
+    bit matched[$];
+
+    foreach (plcw_sent[m][i]) begin
+      if (plcw_counted(plcw_sent[m][i].cycle, PLCW_TX_LATENCY, counters_cleared_at[m], plcw_row_read_at[m][0])) sent++;
+    end
+    if (values[m][PLCW_TX_ROW] != sent) begin
+      fail($sformatf("%s: PLCW Tx %0d after %s, %0d PLCWs taken for control blocks", modem_name[m],
+                     values[m][PLCW_TX_ROW], when, sent));
+    end
+
+    foreach (plcw_sent[m][i]) matched.push_back(1'b0);
+    foreach (plcw_heard[p][i]) begin
+      bit counted = plcw_counted(plcw_heard[p][i].cycle, PLCW_RX_LATENCY, counters_cleared_at[p], plcw_row_read_at[p][1]);
+      bit found = 1'b0;
+      if (counted) heard++;
+      while (next < plcw_sent[m].size() && plcw_sent[m][next].cycle < plcw_heard[p][i].cycle) begin
+        if (plcw_sent[m][next].word == plcw_heard[p][i].word) begin
+          found = 1'b1;
+          matched[next] = 1'b1;
+          if (counted && !plcw_counted(plcw_sent[m][next].cycle, PLCW_TX_LATENCY, counters_cleared_at[m],
+                                       plcw_row_read_at[m][0])) begin
+            before_clear++;
+          end
+          next++;
+          break;
+        end
+        next++;
+      end
+      if (!found) begin
+        fail($sformatf("%s: PLCW 0x%08h heard at clock %0d, not sent by %s since its previous one", modem_name[p],
+                       plcw_heard[p][i].word, plcw_heard[p][i].cycle, modem_name[m]));
+      end
+    end
+    if (values[p][PLCW_RX_ROW] != heard) begin
+      fail($sformatf("%s: PLCW Rx %0d after %s, %0d PLCWs of the session heard", modem_name[p],
+                     values[p][PLCW_RX_ROW], when, heard));
+    end
+    foreach (plcw_sent[m][i]) begin
+      if (!matched[i] && plcw_counted(plcw_sent[m][i].cycle, PLCW_TX_LATENCY, counters_cleared_at[m],
+                                      plcw_row_read_at[m][0])) begin
+        unheard++;
+      end
+    end
+    progress($sformatf("%s PLCW Tx %0d, %s PLCW Rx %0d (%s): %0d heard from before the clear, %0d lost or still on air",
+                       modem_name[m], values[m][PLCW_TX_ROW], modem_name[p], values[p][PLCW_RX_ROW], when,
+                       before_clear, unheard));
+  end
+endfunction
+
+// Dropouts aimed at SEQ frames. Each waits for the first block of a SEQ frame
+// to start on air from either modem, after skipping up to one, and cuts that
+// signal for the length drawn.
+task automatic aimed_dropouts(int unsigned count, int unsigned min_samples, int unsigned max_samples,
+                              longint unsigned limit);
+  for (int i = 0; i < count && traffic; i++) begin
+    int unsigned length = $urandom_range(max_samples, min_samples);
+    int unsigned skip = $urandom_range(1);
+    int unsigned seen[2] = '{seq_starts[0], seq_starts[1]};
+    longint unsigned start = cycle;
+    int m = -1;
+    while (m < 0) begin
+      @(posedge clk);
+      if (!traffic) return;
+      if (cycle - start > limit) stall("no SEQ frame went on air for an aimed dropout");
+      for (int k = 0; k < 2; k++) begin
+        if (m < 0 && seq_starts[k] > seen[k] + skip) m = k;
+      end
+    end
+    channel[m].drop_now(length);
+    note($sformatf("dropout of %0d samples from %s, aimed at the first block of a SEQ frame", length, modem_name[m]));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // Counters and snapshot in a session
 // ---------------------------------------------------------------------------
 
@@ -1462,16 +1644,27 @@ task automatic periphery_counters_test();
                      values[p][4] + values[p][5] + values[p][6] + values[p][7]));
     end
     if (values[p][8] > values[m][3]) fail($sformatf("%s: Total Rx %0d above the peer's Total Tx %0d", modem_name[p], values[p][8], values[m][3]));
-    if (values[p][10] > values[m][9]) fail($sformatf("%s: PLCW Rx above the peer's PLCW Tx", modem_name[p]));
     if (values[m][9] == 0) fail($sformatf("%s: no PLCW sent while frames were acknowledged", modem_name[m]));
     for (int k = 21; k <= 23; k++) if (values[m][k] != 0) fail($sformatf("%s: %s %0d with no upset", modem_name[m], COUNTER_NAMES[k], values[m][k]));
     if (values[m][27] != 0) fail($sformatf("%s: Parity %0d with no upset", modem_name[m], values[m][27]));
   end
+  check_plcw_rows(values, "the clean phase");
   progress("counter rows match the scoreboard after the clean phase");
   start_hosts();
 
-  // Dropouts: go-backs and retransmissions counted
-  traffic_phase(setup[0].code_rate, arg("frames", 6), arg("exp_frames", 2), arg("drops", 2));
+  // Dropouts aimed at SEQ frames, so go-backs and retransmissions are counted
+  traffic = 1'b1;
+  queue_traffic(arg("frames", 6), arg("exp_frames", 2));
+  fork
+    aimed_dropouts(arg("drops", 2), arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_limit", 4_000_000));
+  join_none
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  check_code_rate(setup[0].code_rate);
+  halt_hosts();
+  for (int m = 0; m < 2; m++) host[m].read_counters(values[m]);
+  check_plcw_rows(values, "the dropouts");
+  counters_cleared = 1'b1;
   modem_finish(arg("drops", 2) > 0);
 endtask
 
