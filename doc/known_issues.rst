@@ -17,8 +17,6 @@ Failing tests
      - Reason
    * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``
      - Both sessions come up and every SEQ frame is delivered exactly once and acknowledged, but the dropouts of seed 1 hit the EXP frame that goes first, control blocks or idle blocks and never a SEQ frame, so the test's check that a go-back was exercised fails. ``top_large_e2e_duplex`` passed before the receive chain's revised acquisition moved the timing of the run. The dropouts need to be aimed at a SEQ frame.
-   * - ``top_large_reset_each``
-     - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is refused and ends its session with cause 5, then hails again, but no new session forms within 1.5 M clocks.
    * - ``top_large_teardown_retx``
      - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``

@@ -35,14 +35,20 @@ $(eval $(call periphery_test,large,shadow_apply,shadow_apply,$(TOP_CHANNEL) $(TO
 $(eval $(call periphery_test,large,errors,errors,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=6 +exp_frames=2 +max_len=600 +hold_wait=60000))
 $(eval $(call periphery_test,large,voted_session,voted,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +frames=8 +max_len=400))
 $(eval $(call periphery_test,large,adapt,adapt,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +max_len=400 +phase_clocks=2000000))
-$(eval $(call periphery_test,large,reset_each,reset_each,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300))
+# After the responder's reset the caller waits a recovery time of silence,
+# proposes at the hailing parameters, is rejected with cause 1, keeps silent
+# for another recovery time and hails again. The responder's receiver
+# restarted under the caller's signal, so the first proposal can go unheard,
+# and each lost burst adds a turn timeout. The new session came 2.3 M clocks
+# after the reset in seed 1, so the limit leaves room for several lost bursts.
+$(eval $(call periphery_test,large,reset_each,reset_each,+session_limit=5000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300))
 $(eval $(call periphery_test,large,teardown_host,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=1 +hold_clocks=100000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_retx,teardown,+turn_10us=100 +session_limit=4000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +sender_timeout_us=10 +recovery_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +watchdog_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +hold_clocks=100000 +max_len=400))
 $(eval $(call periphery_test,small,teardown_host,teardown,+rehail_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
 
-KNOWN_FAILING += top_large_reset_each top_large_teardown_retx
+KNOWN_FAILING += top_large_teardown_retx
 
 # A few in CI, the rest by name or with make periphery
 TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports

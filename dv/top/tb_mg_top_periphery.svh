@@ -1367,6 +1367,7 @@ endtask
 // delivers everything once
 task automatic periphery_reset_each_test();
   int unsigned frames = arg("frames", 8);
+  int unsigned values[2][NUM_COUNTERS];
   modem_setup();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
@@ -1375,6 +1376,10 @@ task automatic periphery_reset_each_test();
   setup[0].auto_rehail = 1'b1;
   bring_up();
   counters_exact = 1'b0;
+
+  // Each reset clears that modem's counters, so rows of the two sides are not
+  // compared, except the PLCW rows against the ports
+  counters_restarted = 1'b1;
   traffic = 1'b1;
 
   for (int round = 0; round < 2; round++) begin
@@ -1409,6 +1414,10 @@ task automatic periphery_reset_each_test();
     progress($sformatf("new session %0d clocks after the reset of %s", cycle - start, modem_name[victim]));
     wait_idle(arg("phase_limit", 100_000_000));
   end
+  traffic = 1'b0;
+  halt_hosts();
+  for (int m = 0; m < 2; m++) host[m].read_counters(values[m]);
+  check_plcw_rows(values, "both resets");
   modem_finish(1'b0);
 endtask
 
