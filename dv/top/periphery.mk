@@ -29,8 +29,8 @@ top_small_reset_ports_random_init_RANDOM_INIT := mg_modem
 # In a session
 $(eval $(call periphery_test,large,irq_session,irq,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +rx_supply=2))
 $(eval $(call periphery_test,large,parity_session,parity,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +rounds=4))
-$(eval $(call periphery_test,large,counters,counters,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 +exp_frames=1 +max_len=400 +drops=2 +drop_spacing=30000 +drop_min=3000 +drop_max=6000 +snapshot_wait=100000))
-$(eval $(call periphery_test,small,counters,counters,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +window=8 +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000))
+$(eval $(call periphery_test,large,counters,counters,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 +exp_frames=1 +max_len=400 +drops=2 +drop_min=3000 +drop_max=6000 +snapshot_wait=100000))
+$(eval $(call periphery_test,small,counters,counters,$(TOP_CHANNEL) $(TOP_SMALL_HAIL) +window=8 +frames=3 +exp_frames=1 +max_len=120 +drops=1))
 $(eval $(call periphery_test,large,shadow_apply,shadow_apply,$(TOP_CHANNEL) $(TOP_LARGE_HAIL)))
 $(eval $(call periphery_test,large,errors,errors,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=6 +exp_frames=2 +max_len=600 +hold_wait=60000))
 $(eval $(call periphery_test,large,voted_session,voted,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) +session=1 +frames=8 +max_len=400))
