@@ -17,8 +17,6 @@ Failing tests
      - Reason
    * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``
      - Both sessions come up and every SEQ frame is delivered exactly once and acknowledged, but the dropouts of seed 1 hit the EXP frame that goes first, control blocks or idle blocks and never a SEQ frame, so the test's check that a go-back was exercised fails. ``top_large_e2e_duplex`` passed before the receive chain's revised acquisition moved the timing of the run. The dropouts need to be aimed at a SEQ frame.
-   * - ``top_large_teardown_retx``
-     - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 

@@ -566,6 +566,14 @@ turn timeout starts again at every pass. A committed half-duplex session
 whose peer has gone therefore also reaches the hailing parameters, and from
 there the watchdog.
 
+No SEQ frame is sent away from committed parameters, so a go-back found there
+stays pending and the retransmission count stands still. With a
+retransmission limit L, a side whose peer has gone ends the session with
+cause 2 only if its recovery time is longer than L + 1 sender timeouts and
+the resends between them. With a shorter recovery time, silence takes it to
+the hailing parameters first, and a peer that stays silent ends the session
+at the watchdog (cause 3).
+
 After a failed switch (a revert), or a loss of contact on parameters other
 than the hailing ones, the caller's next proposal is one step more robust. A
 successful commit keeps the step reached, and a new session starts again at
