@@ -46,8 +46,8 @@ always @(posedge clk) begin
   end
 end
 
-// Control words of the session unit, readable headers and frames for another
-// address, printed with +trace_words=1. PLCWs are left out.
+// Control words of the session unit, readable headers, frames for another
+// address and go-back events, printed with +trace_words=1. PLCWs are left out.
 bit trace_words;
 logic mac_word_now[2];
 logic [31:0] mac_word_value[2];
@@ -55,6 +55,8 @@ logic heard_word_now[2];
 logic [31:0] heard_word_value[2];
 logic header_now[2];
 logic other_address_now[2];
+mg_pkg::mg_arq_evt_t link_events_now[2];
+logic retx_limit_now[2];
 int unsigned headers_since_word[2] = '{0, 0};
 logic [3:0] trace_state_was[2] = '{4'hF, 4'hF};
 
@@ -73,6 +75,10 @@ always_comb begin
   header_now[1] = g_modem[1].u_modem.hdr_valid;
   other_address_now[0] = g_modem[0].u_modem.cs_evt.rx_addr_mismatch;
   other_address_now[1] = g_modem[1].u_modem.cs_evt.rx_addr_mismatch;
+  link_events_now[0] = g_modem[0].u_modem.arq_evt;
+  link_events_now[1] = g_modem[1].u_modem.arq_evt;
+  retx_limit_now[0] = g_modem[0].u_modem.retx_limit;
+  retx_limit_now[1] = g_modem[1].u_modem.retx_limit;
 end
 
 always @(posedge clk) begin
@@ -83,6 +89,10 @@ always @(posedge clk) begin
       trace_state_was[m] = mac_state_now[m];
       if (header_now[m] === 1'b1) headers_since_word[m]++;
       if (other_address_now[m] === 1'b1) note($sformatf("%s drops a frame addressed to another modem", modem_name[m]));
+      if (link_events_now[m].timeout === 1'b1) note($sformatf("%s sender timeout", modem_name[m]));
+      if (link_events_now[m].go_back === 1'b1) note($sformatf("%s goes back", modem_name[m]));
+      if (link_events_now[m].seq_retx === 1'b1) note($sformatf("%s sends a SEQ frame again", modem_name[m]));
+      if (retx_limit_now[m] === 1'b1) note($sformatf("%s reaches its retransmission limit", modem_name[m]));
       if (mac_word_now[m] === 1'b1) note($sformatf("%s queues word 0x%08h", modem_name[m], mac_word_value[m]));
       if (heard_word_now[m] === 1'b1 && heard_word_value[m][31:28] != mg_pkg::CW_PLCW) begin
         note($sformatf("%s hears word 0x%08h, %0d headers since the last", modem_name[m], heard_word_value[m],
