@@ -43,13 +43,16 @@ $(eval $(call periphery_test,large,adapt,adapt,$(TOP_CHANNEL) $(TOP_LARGE_HAIL) 
 # after the reset in seed 1, so the limit leaves room for several lost bursts.
 $(eval $(call periphery_test,large,reset_each,reset_each,+session_limit=5000000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 +max_len=300))
 $(eval $(call periphery_test,large,teardown_host,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=1 +hold_clocks=100000 +max_len=400))
-# A retransmission limit of 1 is reached at the second sender timeout, 2 x
-# 1,428 us at 25 Msym/s QPSK with a 10 us allowance, so the recovery time must
-# be longer than that, or silence moves the caller to the hailing parameters
-# first and no frame is sent again. Plusargs take their first value, so the
-# recovery time goes ahead of the shared settings. It is also the caller's
-# silent time before each hail, which the session limit covers.
-$(eval $(call periphery_test,large,teardown_retx,teardown,+turn_10us=100 +session_limit=4000000 +recovery_us=4000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +sender_timeout_us=10 +max_len=400))
+# A retransmission limit of 1 is reached at the second sender timeout (1,428 us
+# each at 25 Msym/s QPSK with a 10 us allowance). The recovery time must be
+# longer than the time from the cut to that timeout, or silence moves the
+# caller to the hailing parameters first and no frame is sent again. In seed 1
+# the limit came 4.0 ms after the cut, so the recovery time is 6 ms. It is
+# also the caller's silent time before each hail, which the session limit
+# covers, and the watchdog is raised above three switch deadlines and three
+# recovery times. Plusargs take their first value, so these settings go ahead
+# of the shared ones.
+$(eval $(call periphery_test,large,teardown_retx,teardown,+turn_10us=100 +session_limit=6000000 +recovery_us=6000 +watchdog_us=25000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +sender_timeout_us=10 +max_len=400))
 $(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +watchdog_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +hold_clocks=100000 +max_len=400))
 $(eval $(call periphery_test,small,teardown_host,teardown,+rehail_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
