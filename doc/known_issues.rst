@@ -32,7 +32,7 @@ Targets
 Features not yet built
 ----------------------
 
-* ``mg_mac`` does not renegotiate symbol rate or modulation when the code rate has stayed at its lowest or highest. Proposals come only from the programmed parameters and the steps after a failed switch, so renegotiation to a lower rate with 64 frames outstanding has no test.
+* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. It has no top-level test yet, so renegotiation to a lower rate with 64 frames outstanding has no test.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
 
@@ -52,7 +52,7 @@ Weaknesses of the checks
 * In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The cause has not been analysed. The host model's idle check covers only the transmit side, so it is not known whether the frames were in host memory uncollected at the end of the test or were acknowledged without delivery.
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
-* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach 12 clocks from reset and do not reach sequence wrap, which takes 25 clocks for V(S) at 3-bit sequence numbers (``make formal``, task ``wrap``). The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
+* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 10 free clocks around the wrap of V(S), V(A) and V(C) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. No property checks that every buffer given to ``mg_arq`` is freed, and a planted completion that names the buffer of the previous frame at the wrap of V(C) was not caught. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.

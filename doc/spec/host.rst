@@ -78,6 +78,10 @@ of the interface document.
 and ``teardown_o`` pulse for one clock, the counters clear, and the snapshot
 is captured or released.
 
+``PHY_IN_USE`` shows the rate divisor and modulation of ``tx_phy_i`` and
+``rx_phy_i``, the parameters ``mg_mac`` has in use, and
+``session_i.committed``. Channel and roll-off are not shown.
+
 Configuration
 -------------
 
@@ -149,8 +153,8 @@ The live copies drive the unit configuration without a register stage.
      - ``CFG_TURN`` [15:0] times 10
    * - ``mac_cfg_o.burst_blocks``
      - ``CFG_TURN`` [31:16]
-   * - ``mac_cfg_o.adapt_up_esn0``, ``adapt_down_esn0``, ``adapt_hold_blocks``
-     - ``CFG_ADAPT`` [7:0], [15:8], [19:16]
+   * - ``mac_cfg_o.adapt_up_esn0``, ``adapt_down_esn0``, ``adapt_hold_blocks``, ``reneg_hold_ms``
+     - ``CFG_ADAPT`` [7:0], [15:8], [19:16], [31:24]
 
 Backdoor
 ~~~~~~~~

@@ -495,10 +495,14 @@ unacknowledged frame and follow every go-back, the receiver accepts only
 V(R) and delivers in order, N(R) never passes V(R), and a queued frame is
 requested within a bound when the peer answers in time. These proofs are
 unbounded. The buffer checks (only sent frames are acknowledged, only held
-buffers are freed, a frame is delivered once) are bounded at 12 clocks from
-reset, which does not reach sequence wrap (see the known issues). Each
-property also runs as a concurrent assertion in the simulator. The proofs,
-their assumptions and their results are described in ``formal/README.rst``.
+buffers are freed, a frame is delivered once) are bounded. One run covers 12
+clocks from reset with free inputs. A second covers 34 clocks, of which the
+first 24 carry a lossless committed session and the last 10 are free, and in
+it V(S), V(A) and V(C) wrap at clocks 28, 29 and 30. A third covers 54 clocks, of
+which the first 44 carry receive traffic alone, and in it V(R) wraps at clock
+34 and N(R) at clock 50. Each property also runs as a concurrent assertion in
+the simulator. The proofs, their assumptions and their results are described
+in ``formal/README.rst``.
 
 Sessions
 --------
@@ -524,7 +528,9 @@ channel.
    the accept and starts its own deadline.
 #. After the switch each side sends a lead-in and then, once it has heard a
    readable block header on the new parameters, a confirm with the proposal
-   tag in every control block until its deadline passes.
+   tag in every block it sends until its deadline passes. A side that has
+   committed sends the confirm in every fourth block only, because each
+   confirm opens a control block, which goes ahead of frame blocks.
 #. A side commits when it has heard a confirm with the tag from its peer.
    SEQ and EXP frames flow only while committed.
 
@@ -595,9 +601,10 @@ renegotiation.
 
 With ``CFG_MODE`` bit 4 (pin session parameters) every proposal is step 0.
 The session watchdog runs while hailing and while a session is not
-committed. It restarts only when hailing starts and at commit. Contact at the
-hailing parameters does not restart it, so a session whose proposals keep
-failing ends with cause 3. The watchdog must be set longer than three switch
+committed. It restarts only when hailing starts, at commit and when a switch
+reverts to committed parameters, because the session is then committed
+again. Contact at the hailing parameters does not restart it, so a session
+whose proposals keep failing ends with cause 3. The watchdog must be set longer than three switch
 deadlines plus three recovery times, so that the steps are used up first.
 
 Proposals within a session carry no mark. A responder that does not hold the
@@ -622,7 +629,10 @@ at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
 [31:16] blocks) a turn word, once the words before it have left. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
-turn, so it queues no word while it does not hold the turn. A side
+turn, so it queues no word while it does not hold the turn. Words that fall
+due while a side passes the turn (its turn word queued, and until two blocks
+after it) wait for its next turn, because behind the turn word they would
+reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
@@ -684,6 +694,8 @@ when acquisition meets its target.
      - an unmarked hail reply, in every burst
    * - any side switching, having heard a block
      - one confirm per block sent, while no other word waits
+   * - any side committed, until its switch deadline
+     - one confirm per four blocks sent, while no other word waits
 
 A responder that has sent an accept sends no turn word, because its switch
 ends the burst. In a full-duplex session both sides transmit continuously
@@ -741,9 +753,11 @@ and duplex mode stay as programmed.
      - R0 times 2^l
 
 R saturates at the build's largest divisor (200 in the large build, 32 in
-the small build). A level whose parameters equal those of the level above it
-is never proposed, so a direction at the bottom of its ladder stays there.
-Level 0 is the top, and no level above the programmed parameters exists.
+the small build). A programmed R0 above that divisor is kept on every level.
+A level whose parameters equal those of the level above it is never
+proposed, so a direction at the bottom of its ladder stays there, and step 1
+stops there too. Level 0 is the top, and no level above the programmed
+parameters exists.
 
 A direction is low while its code rate is at 1/2 and the Es/N0 seen is below
 the down threshold, and high while its code rate is uncoded and the Es/N0
@@ -762,14 +776,19 @@ Code rate).
 Only the caller renegotiates. ``CFG_ADAPT`` [31:24] gives the hold in
 milliseconds, and 0 turns renegotiation off. Each direction has a hold timer
 that counts milliseconds while the direction stays low, or stays high, and
-restarts at any other report or header and at every switch and commit. The
-caller renegotiates when the timer of either direction reaches the hold,
-while it is committed, not confirming, not waiting for an answer to an
-earlier renegotiation, at step 0 or 1, and with ``CFG_MODE`` bit 4 clear. At
-step 1 each direction's level is the one that step 1 proposed. The
-proposal moves every direction whose timer has reached the hold one level
-down (low) or up (high), and keeps the other at its level. When no
-direction can move, nothing is proposed and the timers go on.
+restarts at any other report or header and at every switch and commit. Both
+timers count the ticks of one millisecond prescaler on ``us_tick_i``, so a
+hold of N ms is reached between N - 1 and N ms after the direction became
+low or high. A switch or commit also forgets the last report and header,
+because they were seen on other parameters, and the direction is neither low
+nor high until the next one arrives. The caller renegotiates when the timer
+of either direction reaches the hold, while it is committed, not confirming,
+not waiting for an answer to an earlier renegotiation, at step 0 or 1, and
+with ``CFG_MODE`` bit 4 clear. At step 1 each direction's level is the one
+that step 1 proposed. The proposal moves every direction whose timer has
+reached the hold one level down (low) or up (high), and keeps the other at
+its level. When no direction can move, nothing is proposed and the timers go
+on.
 
 The caller sends the six proposal words with a new tag. In a full-duplex
 session they go out at once, in half duplex in its next turn. It stays
@@ -782,7 +801,11 @@ switch deadline, counted from the proposal.
 * A reject with cause 2 (parameters not supported) keeps the session on its
   parameters and restarts both timers. A reject with cause 1 ends the session
   as before.
-* No answer by the deadline is treated like a reject with cause 2.
+* No answer by the deadline is treated like a reject with cause 2. A reject
+  with any other cause is ignored, so the deadline then applies.
+
+The deadline counts from the clock in which the proposal words are queued,
+so in half duplex the wait for the turn does not shorten it.
 
 A renegotiation whose switch reverts does not change the step or the levels,
 and no renegotiation up follows in that session, so a level the link could
@@ -797,6 +820,11 @@ switch (see Link timers), and frames lost in the switch are recovered by
 go-back. ``session_start_o`` pulses at every commit, renegotiation included,
 so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
 use in each direction.
+
+Cases 7 to 21 of ``make test T=mac_unit`` check each rule of this section
+with a caller and a responder back to back, with the expected levels,
+parameters and airtime terms worked out in the testbench from the tables
+above.
 
 Teardown
 --------
@@ -855,16 +883,21 @@ Voted state of mg_mac
 ---------------------
 
 Every flip-flop of ``mg_mac`` sits in a triplicated register, as in
-``mg_arq``. The parameters in use (``in_use``, ``committed`` and ``target``)
-are part of the session state. The unit keeps its own voted copy of the
-configuration, which follows ``CFG_*`` only while no session is held (states
-0 to 3). From the start of a session to the end of its teardown the copy
-holds the values it had, so a write, or a parity upset of a configuration
-register, never changes a parameter in use. The enable, ``CFG_MODE`` bit 2
-(hail again after an end) and the code rate controls (``CFG_MODE`` bit 5 and
-the pinned rate, ``CFG_ADAPT``) are the exception. They follow the
-configuration registers in a session too, because the host may pin the code
-rate or change the adaptation thresholds at any time (see Code rate).
+``mg_arq``. The session state machine is placed in ``mg_mac`` itself. The
+words it queues for ``mg_cs``, the bursts and the turn are kept in
+``mg_mac_turn``, and the transmit code rate in ``mg_mac_rate``, each with a
+voted register of its own. The parameters in use (``in_use``, ``committed``
+and ``target``) are part of the session state. The unit keeps its own voted
+copy of the configuration, which follows ``CFG_*`` only while no session is
+held (states 0 to 3). From the start of a session to the end of its teardown
+the copy holds the values it had, so a write, or a parity upset of a
+configuration register, never changes a parameter in use. The enable,
+``CFG_MODE`` bit 2 (hail again after an end) and the code rate controls
+(``CFG_MODE`` bit 5 and the pinned rate, ``CFG_ADAPT``) are the exception.
+They follow the configuration registers in a session too, because the host
+may pin the code rate or change the adaptation thresholds and the
+renegotiation hold at any time (see Code rate). The programmed parameters
+that the ladder of renegotiation starts from are held with the rest.
 
 .. list-table:: Voted registers of ``mg_mac``
    :header-rows: 1
@@ -874,19 +907,27 @@ rate or change the adaptation thresholds at any time (see Code rate).
      - Bits
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
-       parameters in use, committed and proposed, the timers, the turn,
-       the answer to send and the transmit code rate
-     - 421
+       parameters in use, committed and proposed, the silence, phase and
+       watchdog timers, and the renegotiation in progress
+     - 368
    * - ``u_cfg``
      - the configuration copy described above
-     - 304
-   * - ``u_words_out.u_state``
+     - 312
+   * - ``u_turn.u_state``
+     - the turn, the blocks sent in it, the turn wait, the words due in the
+       next burst, the proposal words left to queue and the answer to send
+     - 49
+   * - ``u_turn.u_words_out.u_state``
      - the 16 words waiting for ``mg_cs``, the head and the count
      - 522
-   * - ``u_track.u_state``
+   * - ``u_turn.u_track.u_state``
      - the position of the word followed to the air, and the blocks counted
        since it left
      - 13
+   * - ``u_rate.u_state``
+     - the transmit code rate and the count of reports toward the next step
+       up
+     - 6
    * - ``u_words.u_collect``
      - the parts of a received proposal collected so far
      - 89
@@ -896,13 +937,22 @@ rate or change the adaptation thresholds at any time (see Code rate).
    * - ``u_outputs``
      - the restart, session start, end and reset pulses and the end cause
      - 8
+   * - ``u_ladder.u_state``
+     - the ladder levels of the session and of the proposal, the bottom of
+       each ladder and its rate divisor, the last report and header, the
+       condition and hold timer of each direction, the millisecond prescaler
+       and the mark that stops renegotiation up
+     - 85
 
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
-that each of the 1,469 voted bits is held by three flip-flops of its own
-(4,407 in all), that each register above is present, and that no other
+that each of the 1,564 voted bits is held by three flip-flops of its own
+(4,692 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 153 ps of slack in the netlist and 341 ps by the layout
-estimate (``make synth-unit U=mac``). ``mac_unit_upset`` flips one bit of
+corner, with 72 ps of slack in the netlist and 307 ps by the layout
+estimate (``make synth-unit U=mac``). The bottom of each ladder and its
+divisor are registered, because the path from the programmed parameters
+through the ladder into the parameters in use missed the clock without
+them. ``mac_unit_upset`` flips one bit of
 one copy of a register above, drawn at random on either side, and
 ``mac_unit_netlist`` draws its upsets from the flip-flops of all of them.
 
@@ -910,6 +960,9 @@ Protocol models
 ---------------
 
 Two Murphi models check the protocol with rumur (``make model``). Both pass.
+The time is the one the target prints, on the shared 8-core machine with a
+load average of about 30. The memory is the largest resident size of the
+checker, read with GNU time around the same run.
 
 .. list-table::
    :header-rows: 1
@@ -917,12 +970,15 @@ Two Murphi models check the protocol with rumur (``make model``). Both pass.
    * - Model
      - States
      - Time
+     - Memory
    * - ``model/gbn_session.m``
-     - 7,244,696
-     - 173 s, 549 MB
+     - 5,937,135
+     - 161 s
+     - 396 MB
    * - ``model/rx_pipeline.m``
      - 18,989
-     - 5 s
+     - 3 s
+     - 3 MB
 
 ``gbn_session.m`` holds a caller and a responder joined by two ordered,
 lossy channels. Words sent on parameters the receiver is not using, or that
@@ -931,23 +987,54 @@ exactly once and in order, that no frame of another session is accepted,
 that a sender releases nothing its peer has not delivered, that the
 retransmission limit is reached only by retransmissions actually sent, that
 committed parameters work both ways, that every word arrives where a state
-expects it, and that from every state a settled session with every frame
-acknowledged, or the end of the run, can be reached. It uses 3-bit sequence
-numbers starting at 6, a window of 3, three frames in the first session and
-one in the second, a retransmission limit of 1, one proposed parameter set
-that fails in each way, and one fault shared among a lost word, a caller or
-responder reset, a fade and a receive rewind.
+expects it, that an accept or confirm carrying the tag in hand names the
+parameters proposed, and that from every state a settled session with every
+frame acknowledged, or the end of the run, can be reached. For renegotiation
+it also checks that the caller never ends a session on a word from the
+responder while both hold it committed on the same parameters, that a
+renegotiation starts only from ladder parameters and outside the confirm
+phase, and that no renegotiation up follows a revert in the same session.
+
+The levels of the model are the hailing parameters and a ladder of two
+levels. In each run the ladder fails from a chosen level upwards in one
+direction or both, or not at all, and the responder refuses one ladder level
+with cause 2, or none. A failed step 0 therefore leads to step 1 one level
+down, and a refused level to a reject. The caller may renegotiate one level
+up or down once in the first session, and once more after a renegotiation
+whose switch reverted. Its renegotiation proposal is sent once, and the
+deadline may pass at any time while the answer is outstanding, so a late
+accept or reject can reach a caller that has already given up the proposal.
+The model uses 3-bit sequence numbers starting at 7, a window of 2, two
+frames in the first session and one in the second, a retransmission limit of
+1, one-bit tags that start again at every session, and one fault shared
+among a lost word, a caller or responder reset, a fade and a receive rewind.
+The window and the frames of the first session were 3 before renegotiation
+was added, and they were cut to 2 to keep the run under five minutes.
+
+The renegotiation rules as specified produced no counterexample. A late
+accept after the deadline is ignored, the responder that switched on it
+reverts at its own deadline, and the frames lost meanwhile are resent by
+go-back.
 
 It leaves out:
 
 * data from the responder to the caller, which is the same protocol;
 * timing. A timer may expire at any time its condition holds, except that
-  the long timers (switch deadline, recovery, watchdog, PLCW timer) wait for
-  empty channels and the sender timeout waits until no frame is on its way;
+  the long timers (switch deadline of a switch, recovery, watchdog, PLCW
+  timer) wait for empty channels and the sender timeout waits until no frame
+  is on its way. The hold timers are not modelled, so the caller may
+  renegotiate whenever the rules allow it. The watchdog expires only once the
+  steps are used up, so the model cannot show watchdog time adding up over
+  renegotiations whose switches revert;
 * lead-ins and the responder's silence after its switch, which only delay
   words;
 * EXP frames, half duplex, the code rate and the proposal contents;
-* the ladder beyond one step, and a ceiling that never rises again.
+* separate ladders for the two directions (both move together), levels
+  below the second, and renegotiation in a later session;
+* tags of two bits, and tags that run on from one session to the next. The
+  silent time before a hail keeps the words of an earlier session out of a
+  new one. With one bit a stale answer matches the tag in hand more often,
+  and no such match named other parameters.
 
 ``rx_pipeline.m`` steps ``mg_arq``'s receiver one clock per rule against a
 delivery engine and a scrub: frame records within the window, upsets in
@@ -961,21 +1048,60 @@ and three receive buffers, frames of two words, six frames and two upsets. It
 leaves out EXP deliveries and the buffer transfers, which it takes as
 immediate.
 
-Each check was tried against faults put into the models. These were caught:
-a receiver that keeps its state on a marked hail, a count taken at the go-
-back, a commit on hearing the lead-in alone, a hailing caller that takes an
-unmarked hail reply, a caller that never proposes a more robust step, a
-responder that never sends the unmarked hail reply, acceptance in a rewind
-clock, a capture that wins over a new flag, a rewind of the frame handed
-over, an answer of not ok that is ignored, a rewind to N(R), and a sender
-timeout that waits while a resume point is held. The last fails "run
+Each check was tried against faults put into copies of the models. These
+were caught: a receiver that keeps its state on a marked hail, a count taken
+at the go-back, a commit on hearing the lead-in alone, a hailing caller that
+takes an unmarked hail reply, a caller that never proposes a more robust
+step, a responder that never sends the unmarked hail reply, acceptance in a
+rewind clock, a capture that wins over a new flag, a rewind of the frame
+handed over, an answer of not ok that is ignored, a rewind to N(R), and a
+sender timeout that waits while a resume point is held. The last fails "run
 settles" after a rewind to the held frame whose resend is lost in a
 renegotiation, because the hold then never ends. The step rule and the
 waiting reply each have two sites in the model, and removing only one of
 them is not caught. Dropping the silent time before a hail is not caught
 either, because counterexample 1 needs a PLCW sent between two hails and the
 PLCW timer of the model waits for empty channels. The rule stays, because
-the real timer does not wait.
+the real timer does not wait. On the present model, with its
+smaller window, renegotiation between ladder levels only and the new checks,
+five of these faults were planted again. A count taken at the go-back, a
+hailing caller that takes an unmarked hail reply, a caller that never
+proposes a more robust step and a sender timeout that waits while a resume
+point is held are still caught. A responder that never sends the unmarked
+hail reply is no longer caught. Renegotiation no longer reaches the hailing
+parameters, so a responder left waiting there is reached only at step 2,
+where its watchdog ends the session, and the checks accept an end of the
+run. The other faults of this list were not planted again.
+
+The renegotiation rules were planted as faults the same way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - a reject with cause 2 of a renegotiation ends the session
+     - "session given up while both sides hold it"
+   * - the caller never gives up an unanswered renegotiation
+     - "run settles" (a proposal lost on its way leaves the caller waiting
+       for good)
+   * - a revert does not forbid renegotiation up
+     - "no renegotiation up after a revert"
+   * - renegotiation from the hailing parameters
+     - "renegotiation only from ladder parameters"
+   * - renegotiation during the confirm phase
+     - "renegotiation only from ladder parameters"
+   * - an accept taken without checking its tag
+     - not caught. With the budget of the model no proposal follows a
+       dropped renegotiation while its answer can still arrive, so no answer
+       with another tag reaches a proposing caller, and the fault leaves the
+       state count unchanged. A second renegotiation after a drop would
+       exercise the tag here. It was left out because that run passed 9 M
+       states, half as many again as the model, and was stopped there.
+
+A second renegotiation while one is unanswered is not planted, because the
+caller of the model holds one proposal at a time and its budget allows the
+second renegotiation only after a revert.
 
 Counterexamples found
 ---------------------
@@ -1044,6 +1170,15 @@ Decisions
   restart and adds up over the peer's turns. The turn timeout starts again
   at each pass. The ending state lasts at most one recovery time.
 * Proposals, accepts and confirms carry a 2-bit tag.
+* A reject with cause 2 of a proposal made from the hailing parameters ends
+  the session with cause 5, as a reject with cause 1 does. Only a
+  renegotiation, which the caller makes while committed, outlives a reject
+  with cause 2. Note that a session whose step 1 parameters the responder
+  refuses therefore ends at that reject, although the hailing parameters of
+  step 2 would serve.
+* A renegotiation proposal is sent once. An answer that arrives after its
+  deadline is ignored by the tag rule. A responder that switched on such an
+  accept reverts to the committed parameters at its own deadline.
 
 Test cases
 ----------
@@ -1121,6 +1256,29 @@ session or pipeline model that the row guards against.
        V(R)
      - one sender timeout after the last request or move of V(A), a go-back
        to V(A), no go-back on the repeated flags
+   * - session model
+     - renegotiation down to a level that the responder refuses
+     - reject with cause 2, the caller stays committed and frames keep
+       flowing, no session end
+   * - session model
+     - renegotiation whose accept is delayed past the caller's deadline
+     - the caller ignores the late accept and stays committed, the responder
+       switches, hears nothing and reverts at its deadline, the frames lost
+       meanwhile are resent by go-back, no session end
+   * - session model
+     - renegotiation up whose new level fails one way, then the hold timer
+       of a high direction reaches the hold again
+     - both sides revert to the committed parameters, no further
+       renegotiation up in that session, a renegotiation down is still
+       proposed
+   * - session model
+     - the hold timer reaches the hold at step 2 (hailing parameters) and
+       during the confirm phase after a commit
+     - no proposal in either case
+   * - session model
+     - the step 0 switch fails and the responder refuses the step 1
+       parameters
+     - the caller ends the session with cause 5 at the reject
    * - pipeline
      - a double error report and a frame record in the same clock
      - the record is dropped, V(R) is the bad frame's number
