@@ -17,6 +17,8 @@ Failing tests
      - Reason
    * - ``top_large_e2e_duplex``, ``top_small_e2e_duplex``
      - Both sessions come up and every SEQ frame is delivered exactly once and acknowledged, but the dropouts of seed 1 hit the EXP frame that goes first, control blocks or idle blocks and never a SEQ frame, so the test's check that a go-back was exercised fails. ``top_large_e2e_duplex`` passed before the receive chain's revised acquisition moved the timing of the run. The dropouts need to be aimed at a SEQ frame.
+   * - ``top_large_reset_each``
+     - Both new sessions form within the test's limit (1.1 M clocks after the caller's reset, 2.3 M after the responder's), but after the merge of the split session unit the scoreboard reports, in the session after the caller's reset, that B's host received a SEQ frame from A past eight frames (20 to 27) whose descriptors A had completed as acknowledged. The test passed twice on the session unit before the split, with the same timings of both resets. The cause has not been analysed.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 
