@@ -157,7 +157,8 @@ s = 0 to N/8 - 1:
 
   P = sum over k of (Re x_k)^2 + (Im x_k)^2
 
-A marker is found when M^2 >= ``marker_threshold`` x P. The normalized
+A marker is found when M^2 >= ``marker_threshold`` x P and M > 0, so a
+window of exact zeros (a silent converter) finds none. The normalized
 metric M^2 / (64 P) is 1 for a clean marker, so ``marker_threshold`` is 64
 times the normalized threshold. You set it to 32 (a normalized threshold of
 0.5) for the figures below. The test is exact on the full products (48
@@ -319,7 +320,7 @@ negated where ``HDR_MASK`` has a 1, and the 32 values r_j go through a
 The decoded header is u[5:1] = a*, the index of the largest abs(R(a)) (the
 lowest index on a tie), and u[0] = 1 when R(a*) is negative. The fields are
 {size, type, rate} = u[5:0]. The header is unreadable when
-2 abs(R(a*)) < sum of abs(r_j), or when size is 3. A readable header pulses
+2 abs(R(a*)) < sum of abs(r_j), when that sum is zero, or when size is 3. A readable header pulses
 ``hdr_valid_o`` and ``evt_o.hdr_ok``. An unreadable one pulses
 ``evt_o.hdr_bad`` and the block is skipped. Idle blocks raise ``hdr_valid_o``
 but not ``blk_valid_o``, and their LLRs are not sent.

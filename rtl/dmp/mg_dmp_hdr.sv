@@ -117,10 +117,12 @@ module mg_dmp_hdr
             energy_q <= '0;
             done_o   <= 1'b1;
             if (scan_mag > best_mag_q) begin
-              readable_o <= (scan_mag << 1) >= energy_q && step_q[4:3] != 2'(SIZE_RSVD);
+              readable_o <= (scan_mag << 1) >= energy_q && energy_q != '0
+                            && step_q[4:3] != 2'(SIZE_RSVD);
               hdr_o <= {step_q, scan_value[OUT_W-1]};
             end else begin
-              readable_o <= (best_mag_q << 1) >= energy_q && best_index_q[4:3] != 2'(SIZE_RSVD);
+              readable_o <= (best_mag_q << 1) >= energy_q && energy_q != '0
+                            && best_index_q[4:3] != 2'(SIZE_RSVD);
               hdr_o <= {best_index_q, best_negative_q};
             end
           end

@@ -471,13 +471,16 @@ module mg_dmp_search
   logic [BINS-1:0] high_above_q;
   logic [BINS-1:0] high_equal_q;
   logic [BINS-1:0] low_reach_q;
+  logic [BINS-1:0] nonzero_q;
 
+  // A window of exact zeros meets any bound, so a metric of zero never counts
   always_ff @(posedge clk_i) begin
     if (step_q[12]) begin
       for (int b = 0; b < BINS; b++) begin
         high_above_q[b] <= square[b][SQUARE_W-1:HALF_W] > bound[SQUARE_W-1:HALF_W];
         high_equal_q[b] <= square[b][SQUARE_W-1:HALF_W] == bound[SQUARE_W-1:HALF_W];
         low_reach_q[b]  <= square[b][HALF_W-1:0] >= bound[HALF_W-1:0];
+        nonzero_q[b]    <= square[b] != '0;
       end
     end
   end
@@ -491,7 +494,8 @@ module mg_dmp_search
       found_o <= 1'b0;
     end else begin
       done_o  <= step_q[13];
-      found_o <= step_q[13] && filled_q && |(high_above_q | (high_equal_q & low_reach_q));
+      found_o <= step_q[13] && filled_q
+                 && |((high_above_q | (high_equal_q & low_reach_q)) & nonzero_q);
     end
   end
 
