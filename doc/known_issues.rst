@@ -48,7 +48,7 @@ Weaknesses of the checks
 ------------------------
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known.
-* The testbench's cut of a channel delivers exact zeros, and the header check of ``mg_dmp`` (``(mag << 1) >= energy``) passes when both sides are zero, so a silent input yields readable headers (index 0, a first block of a frame, uncoded). In ``top_large_teardown_retx`` with ``+trace_words=1`` the caller reported more than 300 readable headers and ``mg_cs`` dropped 326 frames for another address while the responder's signal was cut (clocks 2.77 M to 4.66 M). These headers restart the caller's silence count, so the teardown tests that cut a channel do not exercise the move to the hailing parameters, and ``ADDR_MISMATCH`` is not checked there. ``top_large_teardown_retx`` reaches the retransmission limit 4.0 ms after the cut and programs a recovery time of 6 ms, so it does not depend on these headers.
+* A window of exact zeros, which the testbench's cut of a channel delivers, used to meet the marker and header tests of ``mg_dmp`` (both sides zero), so a cut channel yielded readable headers that restarted the silence count. The marker test now needs a nonzero metric and the header test a nonzero sum. The dmp unit tests and the receive-chain short forms pass with the change, but no directed test feeds zeros, and the teardown tests that cut a channel have not been run again since, so they have not yet exercised the move to the hailing parameters after a cut.
 * In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The cause has not been analysed. The host model's idle check covers only the transmit side, so it is not known whether the frames were in host memory uncollected at the end of the test or were acknowledged without delivery.
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
