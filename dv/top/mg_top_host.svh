@@ -138,6 +138,12 @@ class mg_top_host;
   longint unsigned state_seen[16];
   int unsigned polls = 0;
 
+  // A commit that keeps the session number and follows no session end is a
+  // renegotiation, which leaves the sequence numbers running
+  bit follow_commits = 1'b0;
+  int unsigned up_session = 0;
+  int unsigned up_ends = 0;
+
   bit stop = 1'b0;
   bit running = 1'b0;
   bit kick = 1'b0;
@@ -432,7 +438,11 @@ class mg_top_host;
 
     if (pending & IRQ_SESSION_UP) begin
       session_ups++;
-      board.new_epoch();
+      if (!(follow_commits && session_ups > 1 && status_session(status) == up_session && session_ends == up_ends)) begin
+        board.new_epoch();
+      end
+      up_session = status_session(status);
+      up_ends = session_ends;
       note($sformatf("%s session up, STATUS 0x%08h", name, status));
     end
     if (pending & IRQ_SESSION_END) begin

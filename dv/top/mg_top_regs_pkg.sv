@@ -11,6 +11,7 @@ package mg_top_regs_pkg;
   localparam logic [15:0] IRQ_ENABLE = 16'h014;
   localparam logic [15:0] END_CAUSE = 16'h018;
   localparam logic [15:0] ARQ_STATE = 16'h01C;
+  localparam logic [15:0] PHY_IN_USE = 16'h020;
 
   localparam logic [31:0] ID_VALUE = 32'h4D47_0100;
 

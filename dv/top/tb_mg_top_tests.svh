@@ -105,6 +105,7 @@ endtask
 `ifndef MG_TOP_E2E_MODEL
 `include "tb_mg_top_session.svh"
 `include "tb_mg_top_periphery.svh"
+`include "tb_mg_top_reneg.svh"
 `endif
 `endif
 
@@ -131,6 +132,7 @@ task automatic run_test(string name);
 `ifndef MG_TOP_E2E_MODEL
       if (!found) session_group(name, found);
       if (!found) periphery_group(name, found);
+      if (!found) reneg_group(name, found);
 `endif
 `endif
       if (!found) $fatal(1, "no test %s", name);

@@ -1,0 +1,56 @@
+# Renegotiation tests
+
+# Thresholds and channel plan shared by the renegotiation tests. The session
+# comes up at Es/N0 16 dB both ways, which is neither low nor high. The
+# forward channel then falls to 10 dB, which is low for QPSK and for BPSK at
+# the session rate but not for BPSK at half of it, and later rises to 18 dB,
+# which is high at both BPSK levels once the code rate is uncoded. The test
+# works the levels out from these figures and stops if any comes within four
+# codes of a threshold.
+RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=90 +adapt_up=96 +down_forward_tenths=100 \
+              +up_forward_tenths=180
+
+# Renegotiation to a lower rate with 64 frames outstanding, then back up. The
+# delay is raised by 1.5 ms each way once the session is up, so A holds a full
+# window of one-block frames at BPSK too when it switches. The timers hold the
+# 3 ms round trip: the recovery time covers the silence after a switch (two
+# one-way delays and an acquisition), the switch deadline four one-way delays
+# and two lead-ins, and the sender timeout allowance one round trip.
+RENEG_LARGE_DELAY := +extra_delay=180000 +recovery_us=5000 +switch_deadline_us=10000 +sender_timeout_us=4000 \
+                     +watchdog_us=60000 +session_limit=5000000
+LONG_TESTS += top_large_reneg_64
+top_large_reneg_64_TOP := tb_mg_top
+top_large_reneg_64_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_reneg_64_ARGS := +test=reneg_ladder $(RENEG_PLAN) $(RENEG_LARGE_DELAY) +div=1 +window=64 +fill_len=60 \
+                           $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+
+# The same fall of the channel with CFG_MODE bit 4 set, and separately with a
+# hold of 0, gives no renegotiation
+TESTS += top_large_reneg_pinned
+top_large_reneg_pinned_TOP := tb_mg_top
+top_large_reneg_pinned_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_reneg_pinned_ARGS := +test=reneg_still +pin=1 $(RENEG_PLAN) +div=1 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
+                               $(E2E_PROGRESS)
+
+LONG_TESTS += top_large_reneg_hold0
+top_large_reneg_hold0_TOP := tb_mg_top
+top_large_reneg_hold0_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_reneg_hold0_ARGS := +test=reneg_still +pin=0 +reneg_hold_ms=0 $(RENEG_PLAN) +div=1 $(TOP_CHANNEL) \
+                              $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+
+# Small build, both directions down two levels and back up, without the
+# full window. At BPSK with R = 2 each way the sender timeout in force is
+# about 36 ms, which a switch with a full window would wait for. The recovery
+# time and switch deadline hold two acquisitions at 2 Msym/s.
+LONG_TESTS += top_small_reneg_ladder
+top_small_reneg_ladder_TOP := tb_mg_top
+top_small_reneg_ladder_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_tenths=100 +up_reverse_tenths=180 \
+                               $(RENEG_PLAN) +recovery_us=3000 +switch_deadline_us=6000 +watchdog_us=60000 \
+                               +div=1 +window=8 +fill_len=60 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
+
+RENEG_LONG := top_large_reneg_64 top_large_reneg_hold0 top_small_reneg_ladder
+
+.PHONY: reneg-long
+reneg-long:
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(RENEG_LONG)"
