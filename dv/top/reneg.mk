@@ -1,28 +1,30 @@
 # Renegotiation tests
 
 # Thresholds and channel plan shared by the renegotiation tests. The session
-# comes up at Es/N0 16 dB both ways, which is neither low nor high. The
-# forward channel then falls to 10 dB, which is low for QPSK and for BPSK at
-# the session rate but not for BPSK at half of it, and later rises to 18 dB,
-# which is high at both BPSK levels once the code rate is uncoded. The test
-# works the levels out from these figures and stops if any comes within four
-# codes of a threshold.
-RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=90 +adapt_up=96 +down_forward_tenths=100 \
+# comes up at Es/N0 16 dB both ways, which is neither low nor high; the
+# receivers have been seen to read it up to 7 codes low. The forward channel
+# then falls to 8 dB, which is low for QPSK and for BPSK at the session rate
+# but not for BPSK at half of it, and later rises to 18 dB, which is high at
+# both BPSK levels once the code rate is uncoded. The test works the levels
+# out from these figures and stops if any comes within four codes of a
+# threshold.
+RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=80 +adapt_up=90 +down_forward_tenths=80 \
               +up_forward_tenths=180
 
 # Renegotiation to a lower rate with 64 frames outstanding, then back up. The
-# delay is raised by 1.5 ms each way once the session is up, so A holds a full
-# window of one-block frames at BPSK too when it switches. The timers hold the
-# 3 ms round trip: the recovery time covers the silence after a switch (two
-# one-way delays and an acquisition), the switch deadline four one-way delays
-# and two lead-ins, and the sender timeout allowance one round trip.
-RENEG_LARGE_DELAY := +extra_delay=180000 +recovery_us=5000 +switch_deadline_us=10000 +sender_timeout_us=4000 \
-                     +watchdog_us=60000 +session_limit=5000000
+# delay is raised by 2 ms each way once the session is up, so A holds a full
+# window of one-block frames (about 26 us each at QPSK and 52 us at BPSK) when
+# it switches. The timers hold the 4 ms round trip: the recovery time covers
+# the silence after a switch (two one-way delays and an acquisition), the
+# switch deadline four one-way delays and two lead-ins, and the sender
+# timeout allowance one round trip.
+RENEG_LARGE_DELAY := +extra_delay=240000 +recovery_us=6000 +switch_deadline_us=12000 +sender_timeout_us=5000 \
+                     +watchdog_us=80000 +session_limit=6000000
 LONG_TESTS += top_large_reneg_64
 top_large_reneg_64_TOP := tb_mg_top
 top_large_reneg_64_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_reneg_64_ARGS := +test=reneg_ladder $(RENEG_PLAN) $(RENEG_LARGE_DELAY) +div=1 +window=64 +fill_len=60 \
-                           $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+                           +backlog=96 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
 
 # The same fall of the channel with CFG_MODE bit 4 set, and separately with a
 # hold of 0, gives no renegotiation
@@ -45,7 +47,7 @@ top_large_reneg_hold0_ARGS := +test=reneg_still +pin=0 +reneg_hold_ms=0 $(RENEG_
 LONG_TESTS += top_small_reneg_ladder
 top_small_reneg_ladder_TOP := tb_mg_top
 top_small_reneg_ladder_FILES := rtl/mg_small.f $(TOP_TB)
-top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_tenths=100 +up_reverse_tenths=180 \
+top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_tenths=80 +up_reverse_tenths=180 \
                                $(RENEG_PLAN) +recovery_us=3000 +switch_deadline_us=6000 +watchdog_us=60000 \
                                +div=1 +window=8 +fill_len=60 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
 

@@ -243,7 +243,9 @@ task automatic reneg_feed();
     begin
       int unsigned backlog = arg("backlog", 24);
       while (reneg_feeding) begin
-        while (host[0].seq_pending.size() < backlog) void'(e2e_frame(1'b0, 0, lengths.pick()));
+        while (host[0].seq_pending.size() + host[0].seq_ring.handed < backlog) begin
+          void'(e2e_frame(1'b0, 0, lengths.pick()));
+        end
         host[0].kick = 1'b1;
         repeat (2000) @(posedge clk);
       end
@@ -385,8 +387,18 @@ function automatic void reneg_cover_commits(bit require_full);
   end
 endfunction
 
-// Gaps in the SEQ delivery of one direction while frames were outstanding
-function automatic longint unsigned reneg_gaps(int unsigned s, longint unsigned bound);
+// Gaps in the SEQ delivery of one direction while frames were outstanding.
+// A switch takes at most one switch deadline, and the go-back that follows
+// at most one sender timeout, so a gap across n commits may last n switch
+// deadlines and n + 2 sender timeouts. The second ladder step can begin
+// before the first has recovered its frames, and one gap then spans both.
+function automatic longint unsigned reneg_gap_bound(int unsigned commits, longint unsigned deadline,
+                                                    longint unsigned timeout);
+  int unsigned n = commits == 0 ? 1 : commits;
+  return n * (deadline + timeout) + 2 * timeout;
+endfunction
+
+function automatic longint unsigned reneg_gaps(int unsigned s, longint unsigned deadline, longint unsigned timeout);
   mg_top_stream stream = board.streams[s][0];
   longint unsigned previous = 0;
   longint unsigned worst = 0;
@@ -394,15 +406,19 @@ function automatic longint unsigned reneg_gaps(int unsigned s, longint unsigned 
     mg_top_frame frame = stream.sent[i];
     longint unsigned from;
     longint unsigned gap;
+    int unsigned commits = 0;
+    longint unsigned bound;
     if (frame.delivered == 0) continue;
     from = previous > frame.submit_cycle ? previous : frame.submit_cycle;
     gap = frame.deliver_cycle > from ? frame.deliver_cycle - from : 0;
-    if (gap > worst) worst = gap;
     foreach (reneg_log[0][k]) begin
-      if (reneg_log[0][k].cycle >= from && reneg_log[0][k].cycle < frame.deliver_cycle) begin
-        note($sformatf("%s: gap of %0.1f us across commit %0d, from clock %0d to %0d", stream.name,
-                       to_us(gap), k + 1, from, frame.deliver_cycle));
-      end
+      if (reneg_log[0][k].cycle >= from && reneg_log[0][k].cycle < frame.deliver_cycle) commits++;
+    end
+    bound = reneg_gap_bound(commits, deadline, timeout);
+    if (gap > worst) worst = gap;
+    if (commits > 0) begin
+      note($sformatf("%s: gap of %0.1f us across %0d commits, from clock %0d to %0d, bound %0.1f us", stream.name,
+                     to_us(gap), commits, from, frame.deliver_cycle, to_us(bound)));
     end
     if (gap > bound) begin
       fail($sformatf("%s: no SEQ delivery for %0.1f us before %s, bound %0.1f us", stream.name, to_us(gap),
@@ -410,8 +426,7 @@ function automatic longint unsigned reneg_gaps(int unsigned s, longint unsigned 
     end
     previous = frame.deliver_cycle;
   end
-  progress($sformatf("%s: longest gap in delivery %0.1f us, bound %0.1f us", stream.name, to_us(worst),
-                     to_us(bound)));
+  progress($sformatf("%s: longest gap in delivery %0.1f us", stream.name, to_us(worst)));
   return worst;
 endfunction
 
@@ -506,7 +521,8 @@ task automatic reneg_ladder_test();
   int unsigned one_way_us;
   longint unsigned step_us;
   longint unsigned timeout_us;
-  longint unsigned bound;
+  longint unsigned deadline;
+  longint unsigned timeout;
   longint unsigned start;
   bit require_full = arg("require_full", 1);
 
@@ -519,10 +535,11 @@ task automatic reneg_ladder_test();
   step_us = arg("step_us", 1000 * longint'(reneg_adapt[31:24]) + 2 * longint'(setup[0].switch_deadline_us) +
                            longint'(setup[0].recovery_us) + 4 * one_way_us);
   timeout_us = reneg_sender_timeout(down_target[0], down_target[1]);
-  bound = (longint'(setup[0].switch_deadline_us) + arg("gap_timeouts", 3) * timeout_us) * CLOCKS_PER_US;
-  stall_limit = bound + 2_000_000;
-  progress($sformatf("one-way delay %0d us, sender timeout in force up to %0d us, delivery gap bound %0.1f us",
-                     one_way_us, timeout_us, to_us(bound)));
+  deadline = longint'(setup[0].switch_deadline_us) * CLOCKS_PER_US;
+  timeout = timeout_us * CLOCKS_PER_US;
+  stall_limit = reneg_gap_bound(2, deadline, timeout) + 2_000_000;
+  progress($sformatf("one-way delay %0d us, sender timeout in force up to %0d us, delivery gap bound %0.1f us across one commit",
+                     one_way_us, timeout_us, to_us(reneg_gap_bound(1, deadline, timeout))));
 
   e2e_bring_up();
   reneg_watch();
@@ -567,8 +584,8 @@ task automatic reneg_ladder_test();
 
   reneg_check_log(up_from);
   reneg_cover_commits(require_full);
-  void'(reneg_gaps(0, bound));
-  void'(reneg_gaps(1, bound));
+  void'(reneg_gaps(0, deadline, timeout));
+  void'(reneg_gaps(1, deadline, timeout));
   reneg_check_exp();
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended during renegotiation");
   progress($sformatf("cover: renegotiation %0.0f%%", renegotiation_cover.get_inst_coverage()));
