@@ -65,6 +65,7 @@ make mutants            # the drawn RTL faults against their tests
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5
+make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`,
