@@ -40,6 +40,15 @@ top_large_reneg_hold0_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_reneg_hold0_ARGS := +test=reneg_still +pin=0 +reneg_hold_ms=0 $(RENEG_PLAN) +div=1 $(TOP_CHANNEL) \
                               $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
 
+# Frames flow as soon as both sides have committed, and not only when the
+# switch deadline has passed. The deadline is raised to 5 ms so the two
+# differ by more than the one sender timeout allowed.
+TESTS += top_large_commit_resume
+top_large_commit_resume_TOP := tb_mg_top
+top_large_commit_resume_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_commit_resume_ARGS := +test=reneg_resume +switch_deadline_us=5000 +div=1 +max_len=300 $(TOP_CHANNEL) \
+                                $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+
 # Small build, both directions down two levels and back up, without the
 # full window. At BPSK with R = 2 each way the sender timeout in force is
 # about 36 ms, which a switch with a full window would wait for. The recovery

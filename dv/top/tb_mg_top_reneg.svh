@@ -163,6 +163,13 @@ function automatic longint unsigned reneg_sender_timeout(int unsigned forward, i
   return total > 24'hFF_FFFF ? 24'hFF_FFFF : total;
 endfunction
 
+// Sender timeout in force at the programmed parameters
+function automatic longint unsigned reneg_timeout_level0();
+  reneg_forward_phy = setup[0].fwd_phy;
+  reneg_reverse_phy = setup[0].rev_phy;
+  return reneg_sender_timeout(0, 0);
+endfunction
+
 function automatic string reneg_show(logic [31:0] value);
   reneg_phy_t tx = '{value[7:0], value[9:8]};
   reneg_phy_t rx = '{value[23:16], value[25:24]};
@@ -448,6 +455,32 @@ function automatic void reneg_check_exp();
   end
 endfunction
 
+// EXP frames from A flow again soon after every commit. Once both sides
+// have committed, a waiting EXP frame goes at the next frame boundary, so it
+// arrives within the one-way delay, the EXP queueing period and a few blocks.
+function automatic void reneg_check_resume(longint unsigned bound);
+  mg_top_stream stream = board.streams[0][1];
+  foreach (reneg_log[0][i]) begin
+    longint unsigned commit = reneg_log[0][i].cycle;
+    longint unsigned first = 0;
+    if (i < reneg_log[1].size() && reneg_log[1][i].cycle > commit) commit = reneg_log[1][i].cycle;
+    foreach (stream.sent[k]) begin
+      if (stream.sent[k].delivered > 0 && stream.sent[k].deliver_cycle >= commit &&
+          (first == 0 || stream.sent[k].deliver_cycle < first)) first = stream.sent[k].deliver_cycle;
+    end
+    if (first == 0) begin
+      fail($sformatf("commit %0d: no EXP frame from A arrived after both modems committed", i + 1));
+    end else begin
+      note($sformatf("commit %0d: first EXP frame from A %0.1f us after both modems committed, bound %0.1f us", i + 1,
+                     to_us(first - commit), to_us(bound)));
+      if (first - commit > bound) begin
+        fail($sformatf("commit %0d: EXP traffic from A resumed %0.1f us after both modems committed, bound %0.1f us",
+                       i + 1, to_us(first - commit), to_us(bound)));
+      end
+    end
+  end
+endfunction
+
 // Common setup: thresholds from the plusargs, both modems free to
 // renegotiate, and the Es/N0 of each phase checked against the ladder
 task automatic reneg_setup(bit pinned, output int unsigned start_tenths[2], output int unsigned down_tenths[2],
@@ -587,6 +620,7 @@ task automatic reneg_ladder_test();
   void'(reneg_gaps(0, deadline, timeout));
   void'(reneg_gaps(1, deadline, timeout));
   reneg_check_exp();
+  reneg_check_resume((longint'(one_way_us) + 1000) * CLOCKS_PER_US + 2 * arg("exp_period", 100_000));
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended during renegotiation");
   progress($sformatf("cover: renegotiation %0.0f%%", renegotiation_cover.get_inst_coverage()));
   e2e_finish(1'b1);
@@ -634,11 +668,49 @@ task automatic reneg_still_test();
   e2e_finish(1'b0);
 endtask
 
+// Frames flow as soon as both sides have committed. Traffic is queued when
+// both hosts have seen session_up, and the first frame each way must arrive
+// within one sender timeout in force, well inside the switch deadline.
+task automatic reneg_resume_test();
+  longint unsigned start;
+  longint unsigned first[2] = '{0, 0};
+  longint unsigned bound;
+  modem_setup();
+  e2e_bring_up();
+  bound = reneg_timeout_level0() * CLOCKS_PER_US;
+  start = cycle;
+  progress($sformatf("both modems committed, switch deadline %0d us; first frames expected within %0.1f us",
+                     setup[0].switch_deadline_us, to_us(bound)));
+  traffic = 1'b1;
+  for (int m = 0; m < 2; m++) e2e_queue(m, arg("frames", 8), arg("exp_frames", 2));
+  while (first[0] == 0 || first[1] == 0) begin
+    @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      if (first[s] == 0 && board.streams[s][0].delivered + board.streams[s][1].delivered > 0) begin
+        first[s] = cycle;
+        progress($sformatf("first frame from %s arrived %0.1f us after both modems committed", modem_name[s],
+                           to_us(cycle - start)));
+      end
+    end
+    if (cycle - start > 10 * bound + 4_000_000) stall("no frame arrived after the commit");
+  end
+  for (int s = 0; s < 2; s++) begin
+    if (first[s] - start > bound) begin
+      fail($sformatf("frames from %s waited %0.1f us after both modems had committed, bound %0.1f us", modem_name[s],
+                     to_us(first[s] - start), to_us(bound)));
+    end
+  end
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  e2e_finish(1'b0);
+endtask
+
 task automatic reneg_group(string name, output bit found);
   found = 1'b1;
   case (name)
     "reneg_ladder": reneg_ladder_test();
     "reneg_still": reneg_still_test();
+    "reneg_resume": reneg_resume_test();
     default: found = 1'b0;
   endcase
 endtask
