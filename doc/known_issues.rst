@@ -23,6 +23,8 @@ Failing tests
      - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is refused and ends its session with cause 5, then hails again, but no new session forms within 1.5 M clocks.
    * - ``top_large_teardown_retx``
      - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
+   * - ``top_large_commit_resume``
+     - Neither modem sends a SEQ or EXP frame after it has committed until the switch deadline has passed since its switch, although ``STATUS`` shows both committed. With the deadline at 5 ms the first frames arrive 4,757 us (from A) and 4,747 us (from B) after both hosts saw ``session_up``, against one sender timeout in force (1,618 us). The same wait follows every commit of a renegotiation. With the 1 ms deadline of the other two-modem tests it hides inside the bring-up.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 
