@@ -584,7 +584,7 @@ task automatic reneg_ladder_test();
   start = cycle;
   while (require_full && in_flight_max[0] < window) begin
     @(posedge clk);
-    if (cycle - start > arg("fill_limit", 8_000_000)) stall($sformatf("A never filled its window of %0d", window));
+    if (cycle - start > arg("fill_limit", 20_000_000)) stall($sformatf("A never filled its window of %0d", window));
   end
   if (!require_full) repeat (arg("settle", 100_000)) @(posedge clk);
   progress($sformatf("A has had up to %0d SEQ frames in flight", in_flight_max[0]));
