@@ -295,6 +295,26 @@ function automatic void reneg_set_channel(int unsigned m, int unsigned tenths);
   progress($sformatf("channel from %s at Es/N0 %0.1f dB", modem_name[m], esn0));
 endfunction
 
+// The pinned code rate reaches the transmitters, which the up phase needs
+task automatic reneg_wait_code_rate(int unsigned rate, longint unsigned limit);
+  longint unsigned start = cycle;
+  for (int m = 0; m < 2; m++) begin
+    logic [31:0] value;
+    logic [31:0] mode;
+    do begin
+      repeat (1000) @(posedge clk);
+      regs[m].rd(STATUS, value);
+    end while (status_code_rate(value) != rate && cycle - start < limit);
+    regs[m].rd(16'(live(CFG_MODE)), mode);
+    if (status_code_rate(value) != rate) begin
+      fail($sformatf("%s: transmit code rate %0d %0.1f us after CFG_MODE pinned %0d (live CFG_MODE 0x%08h)",
+                     modem_name[m], status_code_rate(value), to_us(cycle - start), rate, mode));
+    end else begin
+      progress($sformatf("%s transmits at code rate %0d", modem_name[m], rate));
+    end
+  end
+endtask
+
 // Both modems must show the given levels committed, and each commit must
 // have raised session_up
 task automatic reneg_wait_levels(int unsigned forward, int unsigned reverse, longint unsigned limit);
@@ -601,6 +621,7 @@ task automatic reneg_ladder_test();
     setup[m].code_rate = RATE_UNCODED;
     regs[m].wr(CFG_MODE, setup[m].mode());
   end
+  reneg_wait_code_rate(RATE_UNCODED, arg("rate_wait", 1_000_000));
   reneg_set_channel(0, up_tenths[0]);
   if (up_tenths[1] != down_tenths[1]) reneg_set_channel(1, up_tenths[1]);
   steps = down_target[0] - up_target[0] > down_target[1] - up_target[1] ? down_target[0] - up_target[0]
