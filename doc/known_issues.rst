@@ -25,6 +25,8 @@ Failing tests
      - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
    * - ``top_large_commit_resume``
      - Neither modem sends a SEQ or EXP frame after it has committed until the switch deadline has passed since its switch, although ``STATUS`` shows both committed. With the deadline at 5 ms the first frames arrive 4,757 us (from A) and 4,747 us (from B) after both hosts saw ``session_up``, against one sender timeout in force (1,618 us). The same wait follows every commit of a renegotiation. With the 1 ms deadline of the other two-modem tests it hides inside the bring-up.
+   * - ``top_small_reneg_ladder``
+     - Both directions step down from QPSK to BPSK and then to BPSK at R = 2 in the same two renegotiations, and at each commit both modems show the expected ``PHY_IN_USE`` and raise ``session_up``. SEQ and EXP frames hardly flow. Over the 62 ms run each modem sends one SEQ frame, A one EXP frame and B none, while 24 and 127 SEQ frames wait in the rings, and no frame is sent after the first renegotiation's commit. After the forward and reverse channels rise to 18 dB and ``CFG_MODE`` pins the code rate uncoded, no renegotiation up follows within 32 ms. The run predates the test's check that the pinned code rate reaches the transmitters, which live ``CFG_MODE`` takes at a transmit frame boundary, so the missing frames may also be why the ladder never goes up.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 
