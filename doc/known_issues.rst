@@ -25,6 +25,8 @@ Failing tests
      - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
    * - ``top_large_commit_resume``
      - Neither modem sends a SEQ or EXP frame after it has committed until the switch deadline has passed since its switch, although ``STATUS`` shows both committed. With the deadline at 5 ms the first frames arrive 4,757 us (from A) and 4,747 us (from B) after both hosts saw ``session_up``, against one sender timeout in force (1,618 us). The same wait follows every commit of a renegotiation. With the 1 ms deadline of the other two-modem tests it hides inside the bring-up.
+   * - ``top_large_reneg_64``
+     - The forward direction steps down from QPSK to BPSK and to BPSK at R = 2 in two renegotiations, A switches each time with 64 SEQ frames in flight (and B with 21 and 64), and both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit. After the first commit A sends no SEQ frame again. V(A) stays at the first frame lost in the switch (94) with 64 frames outstanding, no go-back or sender timeout follows within 12 ms of A's commit (the sender timeout in force is 7,126 us), and of about 90 EXP frames queued at A two arrive. B, whose transmit parameters did not change, goes on sending and delivering. The ladder does not go up again within the run.
    * - ``top_small_reneg_ladder``
      - Both directions step down from QPSK to BPSK and then to BPSK at R = 2 in the same two renegotiations, and at each commit both modems show the expected ``PHY_IN_USE`` and raise ``session_up``. SEQ and EXP frames hardly flow. Over the 62 ms run each modem sends one SEQ frame, A one EXP frame and B none, while 24 and 127 SEQ frames wait in the rings, and no frame is sent after the first renegotiation's commit. After the forward and reverse channels rise to 18 dB and ``CFG_MODE`` pins the code rate uncoded, no renegotiation up follows within 32 ms. The run predates the test's check that the pinned code rate reaches the transmitters, which live ``CFG_MODE`` takes at a transmit frame boundary, so the missing frames may also be why the ladder never goes up.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
@@ -42,7 +44,7 @@ Targets
 Features not yet built
 ----------------------
 
-* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. It has no top-level test yet, so renegotiation to a lower rate with 64 frames outstanding has no test.
+* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. At the top level, ``top_large_reneg_64`` and ``top_small_reneg_ladder`` (``make reneg-long``) renegotiate with frames in flight and fail, see above. ``top_large_reneg_pinned`` (in ``make test``) and ``top_large_reneg_hold0`` check that no renegotiation starts with ``CFG_MODE`` bit 4 set or a hold of 0.
 * A quarter-turn phase jump in coherent QPSK is not counted as a cycle slip. The slip detector of ``mg_trk`` watches the carrier loop, which moves to the nearest decision point, and the next marker resolves the new rotation without a count. The block hit by the jump fails and is dropped and counted as uncorrectable, and the next block decodes (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``). A count of rotation changes at the marker would cover it.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
@@ -68,6 +70,7 @@ Weaknesses of the checks
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * Coverage is not part of CI. The last ``make coverage`` gave 90.2% of the RTL's lines and 89.4% of its branches (goal 90% each) before this round's RTL changes, and it has not been run since. Twelve unit tests do not build or pass under the coverage simulator, and ``link_arq`` and ``link_arq_upset`` stall there after the reset in mid-traffic although they pass in the simulator of ``make test``.
+* The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and the large-build test reaches a 4 ms round trip by adding silence to both channels after the bring-up, which the receivers take as one 2 ms dropout.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make scenario``, ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 * The session watchdog is not restarted when a renegotiation's switch reverts to the committed parameters, so every reverted switch adds up to one switch deadline to it. A link that stays low while every level down fails to switch would therefore end with cause 3 after about watchdog / deadline reverts (50 with the register defaults). No test reaches that count.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
