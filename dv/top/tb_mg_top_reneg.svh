@@ -24,8 +24,8 @@ localparam int unsigned RENEG_COMMITTED_STATE = 7;
 logic [31:0] reneg_adapt;
 logic [31:0] reneg_forward_phy;
 logic [31:0] reneg_reverse_phy;
-int unsigned reneg_level_now[2];
-int unsigned reneg_level_deepest[2];
+longint unsigned reneg_deadline;
+longint unsigned reneg_timeout;
 
 // Parameters in use, switches and frames in flight seen through the registers
 bit reneg_watching = 1'b0;
@@ -315,6 +315,13 @@ task automatic reneg_wait_code_rate(int unsigned rate, longint unsigned limit);
   end
 endtask
 
+// Commits, frames in flight at each switch and delivery gaps so far
+function automatic void reneg_summary();
+  reneg_cover_commits(1'b0);
+  void'(reneg_gaps(0, reneg_deadline, reneg_timeout));
+  void'(reneg_gaps(1, reneg_deadline, reneg_timeout));
+endfunction
+
 // Both modems must show the given levels committed, and each commit must
 // have raised session_up
 task automatic reneg_wait_levels(int unsigned forward, int unsigned reverse, longint unsigned limit);
@@ -327,14 +334,12 @@ task automatic reneg_wait_levels(int unsigned forward, int unsigned reverse, lon
            host[0].session_ups >= 1 + reneg_log[0].size() && host[1].session_ups >= 1 + reneg_log[1].size())) begin
     repeat (100) @(posedge clk);
     if (cycle - start > limit) begin
+      reneg_summary();
       stall($sformatf("no renegotiation to forward level %0d and reverse level %0d within %0d clocks: A %s, B %s, %0d and %0d session_up",
                       forward, reverse, limit, reneg_show(reneg_committed[0]), reneg_show(reneg_committed[1]),
                       host[0].session_ups, host[1].session_ups));
     end
   end
-  reneg_level_now = '{forward, reverse};
-  if (forward > reneg_level_deepest[0]) reneg_level_deepest[0] = forward;
-  if (reverse > reneg_level_deepest[1]) reneg_level_deepest[1] = reverse;
   progress($sformatf("both modems committed to forward level %0d and reverse level %0d after %0.1f us",
                      forward, reverse, to_us(cycle - start)));
 endtask
@@ -574,8 +579,6 @@ task automatic reneg_ladder_test();
   int unsigned one_way_us;
   longint unsigned step_us;
   longint unsigned timeout_us;
-  longint unsigned deadline;
-  longint unsigned timeout;
   longint unsigned start;
   bit require_full = arg("require_full", 1);
 
@@ -588,11 +591,11 @@ task automatic reneg_ladder_test();
   step_us = arg("step_us", 1000 * longint'(reneg_adapt[31:24]) + 2 * longint'(setup[0].switch_deadline_us) +
                            longint'(setup[0].recovery_us) + 4 * one_way_us);
   timeout_us = reneg_sender_timeout(down_target[0], down_target[1]);
-  deadline = longint'(setup[0].switch_deadline_us) * CLOCKS_PER_US;
-  timeout = timeout_us * CLOCKS_PER_US;
-  stall_limit = reneg_gap_bound(2, deadline, timeout) + 2_000_000;
+  reneg_deadline = longint'(setup[0].switch_deadline_us) * CLOCKS_PER_US;
+  reneg_timeout = timeout_us * CLOCKS_PER_US;
+  stall_limit = reneg_gap_bound(2, reneg_deadline, reneg_timeout) + 2_000_000;
   progress($sformatf("one-way delay %0d us, sender timeout in force up to %0d us, delivery gap bound %0.1f us across one commit",
-                     one_way_us, timeout_us, to_us(reneg_gap_bound(1, deadline, timeout))));
+                     one_way_us, timeout_us, to_us(reneg_gap_bound(1, reneg_deadline, reneg_timeout))));
 
   e2e_bring_up();
   reneg_watch();
@@ -638,8 +641,8 @@ task automatic reneg_ladder_test();
 
   reneg_check_log(up_from);
   reneg_cover_commits(require_full);
-  void'(reneg_gaps(0, deadline, timeout));
-  void'(reneg_gaps(1, deadline, timeout));
+  void'(reneg_gaps(0, reneg_deadline, reneg_timeout));
+  void'(reneg_gaps(1, reneg_deadline, reneg_timeout));
   reneg_check_exp();
   reneg_check_resume((longint'(one_way_us) + 1000) * CLOCKS_PER_US + 2 * arg("exp_period", 100_000));
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended during renegotiation");
