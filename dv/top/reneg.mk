@@ -26,6 +26,15 @@ top_large_reneg_64_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_reneg_64_ARGS := +test=reneg_ladder $(RENEG_PLAN) $(RENEG_LARGE_DELAY) +div=1 +window=64 +fill_len=60 \
                            +backlog=96 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
 
+# Both directions down two levels and back up, without the delay and the full
+# window, so the reverse direction moves too
+LONG_TESTS += top_large_reneg_both
+top_large_reneg_both_TOP := tb_mg_top
+top_large_reneg_both_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_reneg_both_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_tenths=80 +up_reverse_tenths=180 \
+                             $(RENEG_PLAN) +recovery_us=2000 +switch_deadline_us=3000 +watchdog_us=40000 \
+                             +session_limit=3000000 +div=1 +fill_len=60 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+
 # The same fall of the channel with CFG_MODE bit 4 set, and separately with a
 # hold of 0, gives no renegotiation
 TESTS += top_large_reneg_pinned
@@ -64,7 +73,7 @@ top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_
 # renegotiation that changes the sender's transmit parameters
 KNOWN_FAILING += top_large_commit_resume top_large_reneg_64 top_small_reneg_ladder
 
-RENEG_LONG := top_large_reneg_64 top_large_reneg_hold0 top_small_reneg_ladder
+RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder
 
 .PHONY: reneg-long
 reneg-long:
