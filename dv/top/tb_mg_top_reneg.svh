@@ -647,7 +647,9 @@ task automatic reneg_ladder_test();
   reneg_check_resume((longint'(one_way_us) + 1000) * CLOCKS_PER_US + 2 * arg("exp_period", 100_000));
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended during renegotiation");
   progress($sformatf("cover: renegotiation %0.0f%%", renegotiation_cover.get_inst_coverage()));
-  e2e_finish(1'b1);
+
+  // Frames lost in a switch with the window full come back only by go-back
+  e2e_finish(require_full);
 endtask
 
 // With CFG_MODE bit 4 set, or a hold of 0, the same fall of the channel
