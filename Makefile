@@ -47,8 +47,9 @@ TMR_UNITS := arq mac
 TMR_REGISTERS_arq := u_edge u_tx.u_state u_tx.u_seq_table u_tx.u_exp_table u_rx.u_state \
                      u_rx.u_rx_table u_rx.u_exp_table u_rx.u_release u_xfer.u_ops u_xfer.u_lengths \
                      u_xfer.u_issue u_xfer.u_request
-TMR_REGISTERS_mac := u_state u_cfg u_outputs u_words_out.u_state u_track.u_state u_words.u_collect \
-                     u_words.u_airtime u_ladder.u_state
+TMR_REGISTERS_mac := u_state u_cfg u_outputs u_turn.u_state u_turn.u_words_out.u_state \
+                     u_turn.u_track.u_state u_rate.u_state u_words.u_collect u_words.u_airtime \
+                     u_ladder.u_state
 TMR_COMPLETE := arq mac
 
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,
@@ -259,7 +260,8 @@ model:
 # proof that ends in anything but a pass, including an undecided induction
 # or a time-out, fails the target.
 FORMAL_PROOFS := mg_buf.core mg_buf.ownership mg_arq.sender mg_arq.receiver mg_arq.progress \
-                 mg_arq.bounded mg_arq.wrap
+                 mg_arq.bounded mg_arq.wrap mg_arq.lead_bounded mg_arq.lead_wrap \
+                 mg_arq.lead_rx_bounded mg_arq.lead_rx_wrap
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true

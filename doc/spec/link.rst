@@ -495,10 +495,14 @@ unacknowledged frame and follow every go-back, the receiver accepts only
 V(R) and delivers in order, N(R) never passes V(R), and a queued frame is
 requested within a bound when the peer answers in time. These proofs are
 unbounded. The buffer checks (only sent frames are acknowledged, only held
-buffers are freed, a frame is delivered once) are bounded at 12 clocks from
-reset, which does not reach sequence wrap (see the known issues). Each
-property also runs as a concurrent assertion in the simulator. The proofs,
-their assumptions and their results are described in ``formal/README.rst``.
+buffers are freed, a frame is delivered once) are bounded. One run covers 12
+clocks from reset with free inputs. A second covers 34 clocks, of which the
+first 24 carry a lossless committed session and the last 10 are free, and in
+it V(S), V(A) and V(C) wrap at clocks 28, 29 and 30. A third covers 54 clocks, of
+which the first 44 carry receive traffic alone, and in it V(R) wraps at clock
+34 and N(R) at clock 50. Each property also runs as a concurrent assertion in
+the simulator. The proofs, their assumptions and their results are described
+in ``formal/README.rst``.
 
 Sessions
 --------
@@ -524,7 +528,9 @@ channel.
    the accept and starts its own deadline.
 #. After the switch each side sends a lead-in and then, once it has heard a
    readable block header on the new parameters, a confirm with the proposal
-   tag in every control block until its deadline passes.
+   tag in every block it sends until its deadline passes. A side that has
+   committed sends the confirm in every fourth block only, because each
+   confirm opens a control block, which goes ahead of frame blocks.
 #. A side commits when it has heard a confirm with the tag from its peer.
    SEQ and EXP frames flow only while committed.
 
@@ -595,7 +601,8 @@ deadlines plus three recovery times, so that the steps are used up first.
 
 Proposals within a session carry no mark. A responder that does not hold the
 session named in a proposal rejects it with cause 1, and the caller then ends
-its session with cause 5. A responder ignores a teardown for a session it
+its session with cause 5. A responder that cannot use the proposed
+parameters rejects them with cause 2, and the caller proposes the next step. A responder ignores a teardown for a session it
 does not hold. A caller ignores an accept or confirm whose tag is not that of
 its outstanding proposal, and a confirm outside a switch.
 
@@ -615,7 +622,10 @@ at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
 [31:16] blocks) a turn word, once the words before it have left. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
-turn, so it queues no word while it does not hold the turn. A side
+turn, so it queues no word while it does not hold the turn. Words that fall
+due while a side passes the turn (its turn word queued, and until two blocks
+after it) wait for its next turn, because behind the turn word they would
+reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
@@ -677,6 +687,8 @@ when acquisition meets its target.
      - an unmarked hail reply, in every burst
    * - any side switching, having heard a block
      - one confirm per block sent, while no other word waits
+   * - any side committed, until its switch deadline
+     - one confirm per four blocks sent, while no other word waits
 
 A responder that has sent an accept sends no turn word, because its switch
 ends the burst. In a full-duplex session both sides transmit continuously
@@ -802,7 +814,7 @@ go-back. ``session_start_o`` pulses at every commit, renegotiation included,
 so the host sees ``session_up`` again. ``PHY_IN_USE`` shows the parameters in
 use in each direction.
 
-Cases 7 to 19 of ``make test T=mac_unit`` check each rule of this section
+Cases 7 to 21 of ``make test T=mac_unit`` check each rule of this section
 with a caller and a responder back to back, with the expected levels,
 parameters and airtime terms worked out in the testbench from the tables
 above.
@@ -824,7 +836,8 @@ Teardown
    * - 4
      - read error while fetching a held SEQ frame again
    * - 5
-     - peer: teardown word, or reject of an unknown session
+     - peer: teardown word, reject of an unknown session, or reject with
+       cause 2 of the step 2 or pinned parameters
    * - 6
      - new session: a marked hail arrived while a session was held
 
@@ -864,18 +877,21 @@ Voted state of mg_mac
 ---------------------
 
 Every flip-flop of ``mg_mac`` sits in a triplicated register, as in
-``mg_arq``. The parameters in use (``in_use``, ``committed`` and ``target``)
-are part of the session state. The unit keeps its own voted copy of the
-configuration, which follows ``CFG_*`` only while no session is held (states
-0 to 3). From the start of a session to the end of its teardown the copy
-holds the values it had, so a write, or a parity upset of a configuration
-register, never changes a parameter in use. The enable, ``CFG_MODE`` bit 2
-(hail again after an end) and the code rate controls (``CFG_MODE`` bit 5 and
-the pinned rate, ``CFG_ADAPT``) are the exception. They follow the
-configuration registers in a session too, because the host may pin the code
-rate or change the adaptation thresholds and the renegotiation hold at any
-time (see Code rate). The programmed parameters that the ladder of
-renegotiation starts from are held with the rest.
+``mg_arq``. The session state machine is placed in ``mg_mac`` itself. The
+words it queues for ``mg_cs``, the bursts and the turn are kept in
+``mg_mac_turn``, and the transmit code rate in ``mg_mac_rate``, each with a
+voted register of its own. The parameters in use (``in_use``, ``committed``
+and ``target``) are part of the session state. The unit keeps its own voted
+copy of the configuration, which follows ``CFG_*`` only while no session is
+held (states 0 to 3). From the start of a session to the end of its teardown
+the copy holds the values it had, so a write, or a parity upset of a
+configuration register, never changes a parameter in use. The enable,
+``CFG_MODE`` bit 2 (hail again after an end) and the code rate controls
+(``CFG_MODE`` bit 5 and the pinned rate, ``CFG_ADAPT``) are the exception.
+They follow the configuration registers in a session too, because the host
+may pin the code rate or change the adaptation thresholds and the
+renegotiation hold at any time (see Code rate). The programmed parameters
+that the ladder of renegotiation starts from are held with the rest.
 
 .. list-table:: Voted registers of ``mg_mac``
    :header-rows: 1
@@ -885,20 +901,27 @@ renegotiation starts from are held with the rest.
      - Bits
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
-       parameters in use, committed and proposed, the timers, the turn,
-       the answer to send, the transmit code rate and the renegotiation
-       in progress
-     - 423
+       parameters in use, committed and proposed, the silence, phase and
+       watchdog timers, and the renegotiation in progress
+     - 368
    * - ``u_cfg``
      - the configuration copy described above
      - 312
-   * - ``u_words_out.u_state``
+   * - ``u_turn.u_state``
+     - the turn, the blocks sent in it, the turn wait, the words due in the
+       next burst, the proposal words left to queue and the answer to send
+     - 49
+   * - ``u_turn.u_words_out.u_state``
      - the 16 words waiting for ``mg_cs``, the head and the count
      - 522
-   * - ``u_track.u_state``
+   * - ``u_turn.u_track.u_state``
      - the position of the word followed to the air, and the blocks counted
        since it left
      - 13
+   * - ``u_rate.u_state``
+     - the transmit code rate and the count of reports toward the next step
+       up
+     - 6
    * - ``u_words.u_collect``
      - the parts of a received proposal collected so far
      - 89
@@ -919,7 +942,7 @@ renegotiation starts from are held with the rest.
 that each of the 1,564 voted bits is held by three flip-flops of its own
 (4,692 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 160 ps of slack in the netlist and 287 ps by the layout
+corner, with 72 ps of slack in the netlist and 307 ps by the layout
 estimate (``make synth-unit U=mac``). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
@@ -931,6 +954,11 @@ Protocol models
 ---------------
 
 Two Murphi models check the protocol with rumur (``make model``). Both pass.
+The time is the one the target prints, on the shared 8-core machine with a
+load average of about 30. The memory is the largest resident size of the
+checker, read with GNU time around an earlier run of 5,937,135 states, before
+a reject with cause 2 from the hailing parameters moved the caller to the next
+step. It was not read again.
 
 .. list-table::
    :header-rows: 1
@@ -938,12 +966,15 @@ Two Murphi models check the protocol with rumur (``make model``). Both pass.
    * - Model
      - States
      - Time
+     - Memory
    * - ``model/gbn_session.m``
-     - 7,244,696
-     - 173 s, 549 MB
+     - 8,902,467
+     - 162 s
+     - not measured
    * - ``model/rx_pipeline.m``
      - 18,989
-     - 5 s
+     - 3 s
+     - 3 MB
 
 ``gbn_session.m`` holds a caller and a responder joined by two ordered,
 lossy channels. Words sent on parameters the receiver is not using, or that
@@ -952,23 +983,55 @@ exactly once and in order, that no frame of another session is accepted,
 that a sender releases nothing its peer has not delivered, that the
 retransmission limit is reached only by retransmissions actually sent, that
 committed parameters work both ways, that every word arrives where a state
-expects it, and that from every state a settled session with every frame
-acknowledged, or the end of the run, can be reached. It uses 3-bit sequence
-numbers starting at 6, a window of 3, three frames in the first session and
-one in the second, a retransmission limit of 1, one proposed parameter set
-that fails in each way, and one fault shared among a lost word, a caller or
-responder reset, a fade and a receive rewind.
+expects it, that an accept or confirm carrying the tag in hand names the
+parameters proposed, and that from every state a settled session with every
+frame acknowledged, or the end of the run, can be reached. For renegotiation
+it also checks that the caller never ends a session on a word from the
+responder while both hold it committed on the same parameters, that a
+renegotiation starts only from ladder parameters and outside the confirm
+phase, and that no renegotiation up follows a revert in the same session.
+
+The levels of the model are the hailing parameters and a ladder of two
+levels. In each run the ladder fails from a chosen level upwards in one
+direction or both, or not at all, and the responder refuses one ladder level
+with cause 2, or none. A failed step 0 therefore leads to step 1 one level
+down, and a refused level to a reject, after which the caller proposes the
+next step. The caller may renegotiate one level
+up or down once in the first session, and once more after a renegotiation
+whose switch reverted. Its renegotiation proposal is sent once, and the
+deadline may pass at any time while the answer is outstanding, so a late
+accept or reject can reach a caller that has already given up the proposal.
+The model uses 3-bit sequence numbers starting at 7, a window of 2, two
+frames in the first session and one in the second, a retransmission limit of
+1, one-bit tags that start again at every session, and one fault shared
+among a lost word, a caller or responder reset, a fade and a receive rewind.
+The window and the frames of the first session were 3 before renegotiation
+was added, and they were cut to 2 to keep the run under five minutes.
+
+The renegotiation rules as specified produced no counterexample. A late
+accept after the deadline is ignored, the responder that switched on it
+reverts at its own deadline, and the frames lost meanwhile are resent by
+go-back.
 
 It leaves out:
 
 * data from the responder to the caller, which is the same protocol;
 * timing. A timer may expire at any time its condition holds, except that
-  the long timers (switch deadline, recovery, watchdog, PLCW timer) wait for
-  empty channels and the sender timeout waits until no frame is on its way;
+  the long timers (switch deadline of a switch, recovery, watchdog, PLCW
+  timer) wait for empty channels and the sender timeout waits until no frame
+  is on its way. The hold timers are not modelled, so the caller may
+  renegotiate whenever the rules allow it. The watchdog expires only once the
+  steps are used up, so the model cannot show watchdog time adding up over
+  renegotiations whose switches revert;
 * lead-ins and the responder's silence after its switch, which only delay
   words;
 * EXP frames, half duplex, the code rate and the proposal contents;
-* the ladder beyond one step, and a ceiling that never rises again.
+* separate ladders for the two directions (both move together), levels
+  below the second, and renegotiation in a later session;
+* tags of two bits, and tags that run on from one session to the next. The
+  silent time before a hail keeps the words of an earlier session out of a
+  new one. With one bit a stale answer matches the tag in hand more often,
+  and no such match named other parameters.
 
 ``rx_pipeline.m`` steps ``mg_arq``'s receiver one clock per rule against a
 delivery engine and a scrub: frame records within the window, upsets in
@@ -982,21 +1045,60 @@ and three receive buffers, frames of two words, six frames and two upsets. It
 leaves out EXP deliveries and the buffer transfers, which it takes as
 immediate.
 
-Each check was tried against faults put into the models. These were caught:
-a receiver that keeps its state on a marked hail, a count taken at the go-
-back, a commit on hearing the lead-in alone, a hailing caller that takes an
-unmarked hail reply, a caller that never proposes a more robust step, a
-responder that never sends the unmarked hail reply, acceptance in a rewind
-clock, a capture that wins over a new flag, a rewind of the frame handed
-over, an answer of not ok that is ignored, a rewind to N(R), and a sender
-timeout that waits while a resume point is held. The last fails "run
+Each check was tried against faults put into copies of the models. These
+were caught: a receiver that keeps its state on a marked hail, a count taken
+at the go-back, a commit on hearing the lead-in alone, a hailing caller that
+takes an unmarked hail reply, a caller that never proposes a more robust
+step, a responder that never sends the unmarked hail reply, acceptance in a
+rewind clock, a capture that wins over a new flag, a rewind of the frame
+handed over, an answer of not ok that is ignored, a rewind to N(R), and a
+sender timeout that waits while a resume point is held. The last fails "run
 settles" after a rewind to the held frame whose resend is lost in a
 renegotiation, because the hold then never ends. The step rule and the
 waiting reply each have two sites in the model, and removing only one of
 them is not caught. Dropping the silent time before a hail is not caught
 either, because counterexample 1 needs a PLCW sent between two hails and the
 PLCW timer of the model waits for empty channels. The rule stays, because
-the real timer does not wait.
+the real timer does not wait. On the present model, with its
+smaller window, renegotiation between ladder levels only and the new checks,
+five of these faults were planted again. A count taken at the go-back, a
+hailing caller that takes an unmarked hail reply, a caller that never
+proposes a more robust step and a sender timeout that waits while a resume
+point is held are still caught. A responder that never sends the unmarked
+hail reply is no longer caught. Renegotiation no longer reaches the hailing
+parameters, so a responder left waiting there is reached only at step 2,
+where its watchdog ends the session, and the checks accept an end of the
+run. The other faults of this list were not planted again.
+
+The renegotiation rules were planted as faults the same way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - a reject with cause 2 of a renegotiation ends the session
+     - "session given up while both sides hold it"
+   * - the caller never gives up an unanswered renegotiation
+     - "run settles" (a proposal lost on its way leaves the caller waiting
+       for good)
+   * - a revert does not forbid renegotiation up
+     - "no renegotiation up after a revert"
+   * - renegotiation from the hailing parameters
+     - "renegotiation only from ladder parameters"
+   * - renegotiation during the confirm phase
+     - "renegotiation only from ladder parameters"
+   * - an accept taken without checking its tag
+     - not caught. With the budget of the model no proposal follows a
+       dropped renegotiation while its answer can still arrive, so no answer
+       with another tag reaches a proposing caller, and the fault leaves the
+       state count unchanged. A second renegotiation after a drop would
+       exercise the tag here. It was left out because that run passed 9 M
+       states, half as many again as the model, and was stopped there.
+
+A second renegotiation while one is unanswered is not planted, because the
+caller of the model holds one proposal at a time and its budget allows the
+second renegotiation only after a revert.
 
 Counterexamples found
 ---------------------
@@ -1065,6 +1167,14 @@ Decisions
   restart and adds up over the peer's turns. The turn timeout starts again
   at each pass. The ending state lasts at most one recovery time.
 * Proposals, accepts and confirms carry a 2-bit tag.
+* A reject with cause 2 of a proposal made from the hailing parameters moves
+  the caller to the next step, which it proposes in its next burst. At step 2,
+  or with pinned parameters, the reject ends the session with cause 5, as a
+  reject with cause 1 does. A renegotiation, which the caller makes while
+  committed, keeps the committed parameters at a reject with cause 2.
+* A renegotiation proposal is sent once. An answer that arrives after its
+  deadline is ignored by the tag rule. A responder that switched on such an
+  accept reverts to the committed parameters at its own deadline.
 
 Test cases
 ----------
@@ -1142,6 +1252,30 @@ session or pipeline model that the row guards against.
        V(R)
      - one sender timeout after the last request or move of V(A), a go-back
        to V(A), no go-back on the repeated flags
+   * - session model
+     - renegotiation down to a level that the responder refuses
+     - reject with cause 2, the caller stays committed and frames keep
+       flowing, no session end
+   * - session model
+     - renegotiation whose accept is delayed past the caller's deadline
+     - the caller ignores the late accept and stays committed, the responder
+       switches, hears nothing and reverts at its deadline, the frames lost
+       meanwhile are resent by go-back, no session end
+   * - session model
+     - renegotiation up whose new level fails one way, then the hold timer
+       of a high direction reaches the hold again
+     - both sides revert to the committed parameters, no further
+       renegotiation up in that session, a renegotiation down is still
+       proposed
+   * - session model
+     - the hold timer reaches the hold at step 2 (hailing parameters) and
+       during the confirm phase after a commit
+     - no proposal in either case
+   * - session model
+     - the step 0 switch fails and the responder refuses the step 1
+       parameters
+     - the caller proposes step 2 (``mac_unit`` case 24 rejects steps 0, 1
+       and 2 in turn, and only the last reject ends the session)
    * - pipeline
      - a double error report and a frame record in the same clock
      - the record is dropped, V(R) is the bad frame's number
