@@ -23,10 +23,8 @@ Failing tests
      - The reset of the caller in mid-traffic passes. After the responder's reset, the caller loses contact, proposes again, is refused and ends its session with cause 5, then hails again, but no new session forms within 1.5 M clocks.
    * - ``top_large_teardown_retx``
      - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
-   * - ``top_large_commit_resume``
-     - Neither modem sends a SEQ or EXP frame after it has committed until the switch deadline has passed since its switch, although ``STATUS`` shows both committed. With the deadline at 5 ms the first frames arrive 4,757 us (from A) and 4,747 us (from B) after both hosts saw ``session_up``, against one sender timeout in force (1,618 us). With the 1 ms deadline of the other two-modem tests the wait hides inside the bring-up.
    * - ``top_large_reneg_64``
-     - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us, as in ``top_large_commit_resume``. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost.
+     - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. This run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes, and has not been repeated since.
    * - ``top_large_reneg_both``
      - Both directions go down to BPSK at R = 2 and back up to QPSK in five renegotiations with the expected ``PHY_IN_USE``, ``session_up`` at each commit and every SEQ frame delivered once. EXP traffic from A resumes 2.4 to 2.8 ms after each commit (bound 1,419 us, switch deadline 3 ms), and the code rate pinned uncoded for the way up has not reached either transmitter 2 ms after the write (live ``CFG_MODE`` still holds the old value), because live copies are taken at transmit frame boundaries and no frame is sent in that time. The ladder then goes up all the same.
    * - ``top_small_reneg_ladder``

@@ -110,8 +110,7 @@ design meets the clock in synthesis (`doc/timing.rst`). The caller
 renegotiates symbol rate and modulation within a committed session, which is
 checked between two session units (`make test T=mac_unit`). With two modems
 the ladder goes down with 64 frames in flight and back up (`make reneg-long`),
-but frames wait up to a switch deadline after each commit, and in the small
-build they stop after a renegotiation.
+and `doc/known_issues.rst` gives what those runs found.
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
