@@ -25,8 +25,6 @@ Failing tests
      - To reach the retransmission limit before the caller moves to the hailing parameters, ``CFG_RECOVERY`` is set to 4 ms, above two sender timeouts. With that setting no session forms within 4 M clocks.
    * - ``top_large_reneg_64``
      - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. This run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes, and has not been repeated since.
-   * - ``top_large_reneg_both``
-     - Both directions go down to BPSK at R = 2 and back up to QPSK in five renegotiations with the expected ``PHY_IN_USE``, ``session_up`` at each commit and every SEQ frame delivered once. EXP traffic from A resumes 2.4 to 2.8 ms after each commit (bound 1,419 us, switch deadline 3 ms), and the code rate pinned uncoded for the way up has not reached either transmitter 2 ms after the write (live ``CFG_MODE`` still holds the old value), because live copies are taken at transmit frame boundaries and no frame is sent in that time. The ladder then goes up all the same.
    * - ``top_small_reneg_ladder``
      - Both directions step down from QPSK to BPSK and then to BPSK at R = 2 in the same two renegotiations, and at each commit both modems show the expected ``PHY_IN_USE`` and raise ``session_up``. Frames then stop: over the 62 ms run each modem sends one SEQ frame, A one EXP frame and B none, while 24 and 127 SEQ frames wait in the rings, and nothing is sent in the 15 ms between the end of the second switch deadline and the end of the run. When both channels rise to 18 dB, the code rate pinned uncoded has not reached either transmitter 2 ms after the write (live ``CFG_MODE`` still holds the old value, as no transmit frame boundary passes), so neither direction can be high, and no renegotiation up follows within 32 ms. The delivery gaps the test prints count delivered frames only, so they do not show this stall.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
@@ -44,7 +42,7 @@ Targets
 Features not yet built
 ----------------------
 
-* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. At the top level, ``top_large_reneg_64``, ``top_large_reneg_both`` and ``top_small_reneg_ladder`` (``make reneg-long``) renegotiate with frames in flight and fail, see above. ``top_large_reneg_pinned`` (in ``make test``) and ``top_large_reneg_hold0`` check that no renegotiation starts with ``CFG_MODE`` bit 4 set or a hold of 0.
+* Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. At the top level, ``top_large_reneg_64``, ``top_large_reneg_both`` and ``top_small_reneg_ladder`` (``make reneg-long``) renegotiate with frames in flight. ``top_large_reneg_both`` passes, and the other two fail, see above. ``top_large_reneg_pinned`` (in ``make test``) and ``top_large_reneg_hold0`` check that no renegotiation starts with ``CFG_MODE`` bit 4 set or a hold of 0.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
 * Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
 

@@ -70,7 +70,7 @@ top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_
                                +div=1 +window=8 +fill_len=60 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
 
 # Frames wait after a renegotiation's commit, and in the small build stop
-KNOWN_FAILING += top_large_reneg_64 top_large_reneg_both top_small_reneg_ladder
+KNOWN_FAILING += top_large_reneg_64 top_small_reneg_ladder
 
 RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder
 
