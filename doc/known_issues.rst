@@ -26,7 +26,7 @@ Failing tests
    * - ``top_large_reneg_64``
      - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. This run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes, and has not been repeated since.
    * - ``top_small_reneg_ladder``
-     - Both directions step down from QPSK to BPSK and then to BPSK at R = 2 in the same two renegotiations, and at each commit both modems show the expected ``PHY_IN_USE`` and raise ``session_up``. Frames then stop: over the 62 ms run each modem sends one SEQ frame, A one EXP frame and B none, while 24 and 127 SEQ frames wait in the rings, and nothing is sent in the 15 ms between the end of the second switch deadline and the end of the run. When both channels rise to 18 dB, the code rate pinned uncoded has not reached either transmitter 2 ms after the write (live ``CFG_MODE`` still holds the old value, as no transmit frame boundary passes), so neither direction can be high, and no renegotiation up follows within 32 ms. The delivery gaps the test prints count delivered frames only, so they do not show this stall.
+     - Both directions step down from QPSK to BPSK and then to BPSK at R = 2 in the same two renegotiations, and at each commit both modems show the expected ``PHY_IN_USE`` and raise ``session_up``. Frames hardly flow. Over the 64 ms run A sends one SEQ frame and 10 EXP frames and B two SEQ frames and 6 EXP frames, while 24 and 127 SEQ frames wait in the rings with the window open, and nothing is sent in the 30 ms after the second renegotiation. When both channels rise to 18 dB, the code rate pinned uncoded has not reached either transmitter 2 ms after the write (live ``CFG_MODE`` still holds the old value, as no transmit frame boundary passes), so neither direction can be high, and no renegotiation up follows within 32 ms. The delivery gaps the test prints count delivered frames only, so they do not show this stall.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 

@@ -69,7 +69,8 @@ top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_
                                $(RENEG_PLAN) +recovery_us=3000 +switch_deadline_us=6000 +watchdog_us=60000 \
                                +div=1 +window=8 +fill_len=60 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
 
-# Frames wait after a renegotiation's commit, and in the small build stop
+# EXP frames waited after a commit down in the one run of the large-build
+# test, and frames stop after a renegotiation in the small build
 KNOWN_FAILING += top_large_reneg_64 top_small_reneg_ladder
 
 RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder
