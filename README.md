@@ -65,6 +65,7 @@ make mutants            # the drawn RTL faults against their tests
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5
+make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`,
@@ -112,8 +113,9 @@ resent and the session goes on (`make test T=top_large_cycle_slip`, and
 acquisition and implementation-loss targets on the receive-chain testbench, and the full
 design meets the clock in synthesis (`doc/timing.rst`). The caller
 renegotiates symbol rate and modulation within a committed session, which is
-checked between two session units (`make test T=mac_unit`) and has no
-top-level test yet.
+checked between two session units (`make test T=mac_unit`). With two modems
+the ladder goes down with 64 frames in flight and back up (`make reneg-long`),
+and `doc/known_issues.rst` gives what those runs found.
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
