@@ -68,6 +68,20 @@ At every block boundary the transmit half picks, in this order:
 So control blocks can fall between any two blocks of a frame. The half sends
 no idle blocks, because ``mg_tx`` fills every gap itself.
 
+Two control blocks are never sent in a row while a frame block can go. After
+a control block, the frame in progress, or a new frame that ``mg_arq``
+requests, goes ahead of further control words, and the words wait for the
+next block. Control blocks follow each other only while no frame is in
+progress or requested. Without this rule a PLCW timer that expires within one
+block on air would put a PLCW in every block and stop all frames. That
+happens after a renegotiation to a low symbol rate, because the timer counts
+microseconds while blocks grow longer as the rate falls (a control block
+takes 1,120 symbols, 560 us at BPSK with R = 2 in the small build). Frames
+therefore keep at least every other block whatever the PLCW timer and the
+``mg_mac`` words. ``make test T=cs_loop_plcw_flood`` offers a new PLCW as
+soon as one is taken and checks that a frame block follows every control
+block inside a frame and that every frame and PLCW arrives in order.
+
 A new frame starts with a ``BUF_OP_SEND_BEGIN`` request for its buffer. If
 the frame store refuses it (the buffer is being fetched again or has a
 release pending), the frame request is taken and answered at once with
@@ -93,6 +107,10 @@ because ``mg_tx`` may hold blocks of two frames at once.
 ``frame_boundary_o`` pulses once when a frame ends, whether completed,
 aborted or refused. Every block carries the code rate
 ``session_i.tx_code_rate`` of the clock in which its first beat is offered.
+
+``tx_frame_active_o`` is high from the accepted ``BUF_OP_SEND_BEGIN`` of a
+frame to its ``frame_boundary_o``. ``mg_host`` applies configuration writes
+while it is low (see the interface document, configuration registers).
 
 Receive
 -------

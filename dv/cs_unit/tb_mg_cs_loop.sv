@@ -5,6 +5,10 @@ module tb_mg_cs_loop;
 
   localparam realtime PERIOD = 2.083ns;
   localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
+  localparam logic [1:0] BLK_CONTINUE = 2'd1;
+  localparam logic [1:0] BLK_CONTROL = 2'd2;
+  localparam logic [5:0] FLOOD_HDR = 6'h09;
+  localparam logic [31:0] PLCW_TAG = 32'h1000_0000;
 
   logic clk;
   logic rst_n;
@@ -57,6 +61,7 @@ module tb_mg_cs_loop;
   logic             rx_cw_valid;
   logic [CW_W-1:0]  rx_cw;
   logic             frame_boundary;
+  logic             tx_frame_active;
   mg_cs_evt_t       cs_evt;
 
   localparam logic [LINK_ADDR_W-1:0] PEER_ADDR = 16'h5A3C;
@@ -125,6 +130,7 @@ module tb_mg_cs_loop;
     .xfer_rsp_valid_i   (xfer_rsp_valid[XFER_CS]),
     .xfer_rsp_i         (xfer_rsp[XFER_CS]),
     .frame_boundary_o   (frame_boundary),
+    .tx_frame_active_o  (tx_frame_active),
     .evt_o              (cs_evt)
   );
 
@@ -147,6 +153,8 @@ module tb_mg_cs_loop;
 
   frame_t          frames[$];
   block_t          blocks[$];
+  block_t          ctrl_blocks[$];
+  block_t          frame_blocks[$];
   logic [31:0]     mac_words[$];
   int              errors;
 
@@ -190,6 +198,8 @@ module tb_mg_cs_loop;
         block.beats.push_back(word);
       end
       blocks.push_back(block);
+      if (block.hdr[3:2] == BLK_CONTROL) ctrl_blocks.push_back(block);
+      else frame_blocks.push_back(block);
     end
     $fclose(file);
     $display("tb_mg_cs_loop: %0d frames, %0d blocks, %0d control words", frames.size(),
@@ -499,6 +509,22 @@ module tb_mg_cs_loop;
     if (rst_n && mac_cw_valid && mac_cw_ready) mac_sent <= mac_sent + 1;
   end
 
+  // With +plcw_flood, a PLCW is offered again as soon as one is taken, as
+  // from a PLCW timer shorter than a block on air. The words are numbered so
+  // the receive side can check their order.
+  bit flood;
+  int plcw_sent = 0;
+  int plcw_limit = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && plcw_valid && plcw_ready) plcw_sent <= plcw_sent + 1;
+  end
+
+  always @(negedge clk) begin
+    plcw_valid <= flood && rst_n && buf_init_done && plcw_sent < plcw_limit;
+    plcw <= PLCW_TAG | 32'(plcw_sent);
+  end
+
   always @(negedge clk) begin
     mac_cw_valid <= rst_n && buf_init_done && mac_sent < mac_words.size();
     mac_cw <= (mac_sent < mac_words.size()) ? mac_words[mac_sent] : '0;
@@ -508,42 +534,78 @@ module tb_mg_cs_loop;
   // Blocks on air: check and loop back
   // ---------------------------------------------------------------------------
 
+  // Control blocks and frame blocks are checked in order, each against its own
+  // list, because a frame block may now come between two control blocks
   mg_dec_beat_t loop[$];
-  int           block_index;
+  int           blocks_on_air;
+  int           ctrl_index;
+  int           frame_index;
   int           beat_index;
+  bit           in_control;
+  bit           last_control;
+  int           control_in_frame;
 
   always @(negedge clk) begin
     txb_ready <= rst_n && ($urandom_range(3) != 0);
   end
 
+  function automatic bit frame_open();
+    return frame_index < frame_blocks.size() && frame_blocks[frame_index].hdr[3:2] == BLK_CONTINUE;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && txb_valid && txb_ready) begin
       mg_dec_beat_t beat;
-      if (block_index >= blocks.size()) begin
-        $error("more blocks on air than expected");
-        errors++;
-      end else begin
-        if (txb.hdr != blocks[block_index].hdr || txb.data != blocks[block_index].beats[beat_index]
-            || txb.last != (beat_index == blocks[block_index].beats.size() - 1)) begin
-          $error("block %0d beat %0d: got hdr %02h data %016h last %0b, expected hdr %02h data %016h",
-                 block_index, beat_index, txb.hdr, txb.data, txb.last, blocks[block_index].hdr,
-                 blocks[block_index].beats[beat_index]);
+      if (beat_index == 0) in_control = txb.hdr[3:2] == BLK_CONTROL;
+      if (in_control && ctrl_index < ctrl_blocks.size()) begin
+        check_beat(ctrl_blocks[ctrl_index], "control");
+      end else if (in_control && flood) begin
+        if (txb.hdr != FLOOD_HDR || txb.last != (beat_index == 7)) begin
+          $error("PLCW block beat %0d: got hdr %02h last %0b", beat_index, txb.hdr, txb.last);
           errors++;
         end
-        beat = '0;
-        beat.info.hdr = txb.hdr;
-        beat.data = txb.data;
-        beat.last = txb.last;
-        loop.push_back(beat);
-        beat_index++;
-        if (txb.last) begin
-          block_index++;
-          beat_index = 0;
-          if (block_index % 20 == 0) $display("tb_mg_cs_loop: %0d blocks checked", block_index);
+      end else if (!in_control && frame_index < frame_blocks.size()) begin
+        check_beat(frame_blocks[frame_index], "frame");
+      end else begin
+        $error("more %s blocks on air than expected", in_control ? "control" : "frame");
+        errors++;
+      end
+      beat = '0;
+      beat.info.hdr = txb.hdr;
+      beat.data = txb.data;
+      beat.last = txb.last;
+      loop.push_back(beat);
+      beat_index++;
+
+      // Inside a frame, a frame block must follow every control block
+      if (txb.last) begin
+        if (in_control) begin
+          if (last_control && frame_open()) begin
+            $error("two control blocks in a row inside frame block %0d", frame_index);
+            errors++;
+          end
+          if (frame_open()) control_in_frame++;
+          if (ctrl_index < ctrl_blocks.size()) ctrl_index++;
+        end else begin
+          frame_index++;
         end
+        last_control = in_control;
+        blocks_on_air++;
+        beat_index = 0;
+        if (blocks_on_air % 20 == 0) $display("tb_mg_cs_loop: %0d blocks checked", blocks_on_air);
       end
     end
   end
+
+  function automatic void check_beat(block_t want, string kind);
+    if (txb.hdr != want.hdr || txb.data != want.beats[beat_index]
+        || txb.last != (beat_index == want.beats.size() - 1)) begin
+      $error("%s block %0d beat %0d: got hdr %02h data %016h last %0b, expected hdr %02h data %016h",
+             kind, kind == "control" ? ctrl_index : frame_index, beat_index, txb.hdr, txb.data, txb.last,
+             want.hdr, want.beats[beat_index]);
+      errors++;
+    end
+  endfunction
 
   // Feed the loop to the receive side with gaps
   always @(posedge clk) begin
@@ -574,7 +636,8 @@ module tb_mg_cs_loop;
 
   always @(posedge clk) begin
     if (rst_n && rx_cw_valid) begin
-      if (words_received >= mac_words.size() || rx_cw != mac_words[words_received]) begin
+      if (flood ? rx_cw != (PLCW_TAG | 32'(words_received))
+                : words_received >= mac_words.size() || rx_cw != mac_words[words_received]) begin
         $error("control word %0d: got %08h", words_received, rx_cw);
         errors++;
       end
@@ -650,6 +713,12 @@ module tb_mg_cs_loop;
     session = '0;
     session.tx_code_rate = RATE_1_2;
     collide = $test$plusargs("collide");
+    flood = $test$plusargs("plcw_flood");
+    if (flood) begin
+      mac_words.delete();
+      ctrl_blocks.delete();
+      plcw_limit = frame_blocks.size();
+    end
     releases_first = 0;
     send_ends_first = 0;
     repeat (5) @(negedge clk);
@@ -661,7 +730,14 @@ module tb_mg_cs_loop;
       sender();
       receiver();
     join
-    wait (words_received == mac_words.size());
+    wait (words_received == (flood ? plcw_limit : mac_words.size()));
+    if (flood) begin
+      $display("tb_mg_cs_loop: %0d PLCWs sent, %0d control blocks inside frames", plcw_sent, control_in_frame);
+      if (control_in_frame == 0) begin
+        $error("no PLCW block came between the blocks of a frame");
+        errors++;
+      end
+    end
     if (collide) begin
       $display("tb_mg_cs_loop: %0d releases taken before the end of the send, %0d after",
                releases_first, send_ends_first);
@@ -672,8 +748,9 @@ module tb_mg_cs_loop;
       same_clock_releases();
     end
     repeat (20) @(negedge clk);
-    if (block_index != blocks.size()) begin
-      $error("%0d blocks on air, expected %0d", block_index, blocks.size());
+    if (ctrl_index != ctrl_blocks.size() || frame_index != frame_blocks.size()) begin
+      $error("%0d control and %0d frame blocks on air, expected %0d and %0d", ctrl_index, frame_index,
+             ctrl_blocks.size(), frame_blocks.size());
       errors++;
     end
     if (u_buf.free_count != NUM_BUFS) begin
@@ -710,7 +787,7 @@ module tb_mg_cs_loop;
   initial begin
     repeat (WATCHDOG_CLOCKS) @(posedge clk);
     $fatal(1, "watchdog: no progress after %0d clocks (%0d blocks, %0d frames received)",
-           WATCHDOG_CLOCKS, block_index, frames_received);
+           WATCHDOG_CLOCKS, blocks_on_air, frames_received);
   end
 
 endmodule

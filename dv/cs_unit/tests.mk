@@ -16,3 +16,13 @@ cs_loop_collide_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs_lo
 cs_loop_collide_ARGS := +vectors=$(BUILD)/cs_loop_collide +collide
 cs_loop_collide_SEEDS := 1 2
 cs_loop_collide_RANDOM_INIT := $(cs_loop_RANDOM_INIT)
+
+# A PLCW offered again as soon as it is taken, as from a PLCW timer shorter
+# than a block on air: frame blocks still go out, one after each control block
+TESTS += cs_loop_plcw_flood
+cs_loop_plcw_flood_TOP := tb_mg_cs_loop
+cs_loop_plcw_flood_FILES := $(cs_loop_FILES)
+cs_loop_plcw_flood_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs_loop_plcw_flood --seed 3
+cs_loop_plcw_flood_ARGS := +vectors=$(BUILD)/cs_loop_plcw_flood +plcw_flood
+cs_loop_plcw_flood_SEEDS := 1 2
+cs_loop_plcw_flood_RANDOM_INIT := $(cs_loop_RANDOM_INIT)

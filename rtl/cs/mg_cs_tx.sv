@@ -47,6 +47,7 @@ module mg_cs_tx
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic frame_boundary_o,
+    output logic frame_active_o,
     output logic evt_frame_done_o,
     output logic evt_frame_abort_o,
     output logic evt_ctrl_blk_o
@@ -284,9 +285,16 @@ module mg_cs_tx
   logic [CTRL_W-1:0] ctrl_count_q;
   logic [       3:0] ctrl_fed_q;
   logic              ctrl_pending;
+  logic              ctrl_last_q;
+  logic              ctrl_first;
   logic [WORD_W-1:0] ctrl_beat;
 
   assign ctrl_pending = plcw_valid_i || mac_cw_valid_i;
+
+  // Let a waiting frame block follow every control block. A PLCW timer that
+  // expires within one block on air would otherwise fill every block with
+  // control words and hold frames back for good.
+  assign ctrl_first = ctrl_pending && !(ctrl_last_q && (active_q || frame_req_valid_i));
 
   // Words 2b and 2b + 1 form beat b, the CRC fills word 15
   logic [CW_W-1:0] ctrl_words[16];
@@ -441,6 +449,7 @@ module mg_cs_tx
       frame_new_q        <= 1'b0;
       active_q           <= 1'b0;
       aborted_q          <= 1'b0;
+      ctrl_last_q        <= 1'b0;
       block_q            <= '0;
       air_word_q         <= '0;
       hdr_beat_q         <= 1'b1;
@@ -475,7 +484,7 @@ module mg_cs_tx
         // Pick control words first, then the frame in progress, then a new frame
         TX_IDLE: begin
           beat_q <= '0;
-          if (ctrl_pending) begin
+          if (ctrl_first) begin
             state_q      <= TX_CTRL_TAKE;
             ctrl_count_q <= '0;
           end else if (active_q) begin
@@ -544,6 +553,7 @@ module mg_cs_tx
             beat_q <= beat_q + 1'b1;
             if (txb_o.last) begin
               evt_ctrl_blk_o <= 1'b1;
+              ctrl_last_q    <= 1'b1;
               state_q        <= TX_IDLE;
             end
           end
@@ -564,8 +574,9 @@ module mg_cs_tx
             air_word_q <= air_word_q + 1'b1;
             hdr_beat_q <= 1'b0;
             if (txb_o.last) begin
-              block_q <= block_q + 1'b1;
-              state_q <= (last_block || aborted_q) ? TX_END : TX_IDLE;
+              block_q     <= block_q + 1'b1;
+              ctrl_last_q <= 1'b0;
+              state_q     <= (last_block || aborted_q) ? TX_END : TX_IDLE;
             end
           end
         end
@@ -602,6 +613,10 @@ module mg_cs_tx
     end
   end
 
+  assign frame_active_o = active_q;
+
+  `MG_ASSERT(frame_after_control,
+             state_q == TX_IDLE && ctrl_last_q && active_q |=> state_q == TX_DATA, clk_i, rst_ni)
   `MG_ASSERT(txb_stable, txb_valid_o && !txb_ready_i |=> txb_valid_o && $stable(txb_o), clk_i,
              rst_ni)
   `MG_ASSERT(hdr_beat_known, hdr_beat_q == (air_word_q == '0), clk_i, rst_ni)
