@@ -100,12 +100,16 @@ are both served, and the read returns the value before the write.
 Configuration registers (``CFG_*``) have two copies. A write goes to the
 shadow copy, and a read returns the shadow copy. The shadow is applied to
 the live copy, which the modem uses, at the next frame boundary on transmit,
-at session start, and at once while no session is active. ``LIVE_*`` at
-offset ``0x100`` above each configuration register reads the live copy.
+at session start, and at once while no session is active or no transmit
+frame is in progress. A write therefore takes effect within one frame on air
+and never changes the configuration in the middle of a frame. A write made
+while the link sends no frames, for example to pin the code rate while the
+rings are empty, takes effect at once. ``LIVE_*`` at offset ``0x100`` above
+each configuration register reads the live copy.
 
 Each copy carries a parity bit. When a live copy fails its parity check it
 is reloaded from the shadow if no write is pending for it, and otherwise the
-pending value is applied at the next frame boundary. When a shadow copy fails
+pending value is applied at the next apply point. When a shadow copy fails
 its parity check it is not applied, the live value is kept, and the shadow
 stays in error until it is written again. Each case sets its status bit in
 ``IRQ_STATUS``.
@@ -659,7 +663,7 @@ Requests that meet
    * - Case
      - Outcome
    * - A host write to a configuration register in the clock its shadow is applied
-     - the apply takes the old shadow value, and the new value waits for the next boundary
+     - the apply takes the old shadow value, and the new value waits for the next apply point
    * - A clearing write to ``IRQ_STATUS`` in the clock its event happens
      - the bit stays set
    * - A counter read in the clock it counts

@@ -163,6 +163,7 @@ module mg_modem
   logic              rx_cw_valid;
   logic [CW_W-1:0]   rx_cw;
   logic              frame_boundary;
+  logic              tx_frame_active;
   mg_cs_evt_t        cs_evt;
   logic              txq_valid;
   logic              txq_ready;
@@ -404,6 +405,7 @@ module mg_modem
     .xfer_rsp_valid_i   (xfer_rsp_valid[XFER_CS]),
     .xfer_rsp_i         (xfer_rsp[XFER_CS]),
     .frame_boundary_o   (frame_boundary),
+    .tx_frame_active_o  (tx_frame_active),
     .evt_o              (cs_evt)
   );
 
@@ -583,6 +585,7 @@ module mg_modem
     .connect_o            (host_connect),
     .teardown_o           (host_teardown),
     .frame_boundary_i     (frame_boundary),
+    .tx_frame_active_i    (tx_frame_active),
     .session_start_i      (session_start),
     .mem_req_valid_o      (mem_req_valid[MEM_HOST]),
     .mem_req_ready_i      (mem_req_ready[MEM_HOST]),

@@ -94,7 +94,7 @@ pending.
 In every clock, for every register:
 
 #. The register applies when ``frame_boundary_i`` or ``session_start_i`` is
-   high, or ``session_i.active`` is low.
+   high, or ``tx_frame_active_i`` or ``session_i.active`` is low.
 #. If the shadow fails its parity check, nothing is copied.
 #. Otherwise the shadow is copied to the live copy (with its parity bit) when
    the register applies and is pending, or at once when the live copy fails

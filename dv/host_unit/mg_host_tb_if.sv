@@ -72,6 +72,7 @@ interface mg_host_tb_if
   logic                    connect;
   logic                    teardown;
   logic                    frame_boundary;
+  logic                    tx_frame_active;
   logic                    session_start;
 
   // frame store

@@ -112,6 +112,7 @@ module tb_mg_host;
       .connect_o           (vif.connect),
       .teardown_o          (vif.teardown),
       .frame_boundary_i    (vif.frame_boundary),
+      .tx_frame_active_i   (vif.tx_frame_active),
       .session_start_i     (vif.session_start),
       .mem_req_valid_o     (vif.mem_req_valid),
       .mem_req_ready_i     (vif.mem_req_ready),
@@ -536,8 +537,9 @@ module tb_mg_host;
       fail("link addresses do not follow the live copy");
     end
 
-    note("in a session: only at a frame boundary or session start");
+    note("in a session with a frame on air: only at a frame boundary or session start");
     vif.session.active <= 1'b1;
+    vif.tx_frame_active <= 1'b1;
     clocks(2);
     regs.write(CFG_ADDR, 32'h0000_AAAA);
     clocks(10);
@@ -628,6 +630,26 @@ module tb_mg_host;
     clocks(3);
     expect_reg(CFG_RX + LIVE, 32'h0000_1E48, "repair outside a session");
     if (vif.ldd_cfg.max_iter != 5'd30) fail("iteration limit not restored");
+
+    note("in a session between frames: a write applies at once, and a pending one when the frame ends");
+    vif.session.active <= 1'b1;
+    regs.write(CFG_RX, 32'h0000_0A33);
+    clocks(10);
+    expect_reg(CFG_RX + LIVE, 32'h0000_1E48, "no apply while a frame is on air");
+    vif.tx_frame_active <= 1'b0;
+    clocks(3);
+    expect_reg(CFG_RX + LIVE, 32'h0000_0A33, "pending write applied once the frame has ended");
+    regs.write(CFG_RX, 32'h0000_0B44);
+    clocks(3);
+    expect_reg(CFG_RX + LIVE, 32'h0000_0B44, "write applied at once between frames");
+    if (vif.ldd_cfg.max_iter != 5'd11) fail("iteration limit does not follow a write between frames");
+    vif.tx_frame_active <= 1'b1;
+    regs.write(CFG_RX, 32'h0000_1E48);
+    clocks(10);
+    expect_reg(CFG_RX + LIVE, 32'h0000_0B44, "no apply once the next frame is on air");
+    pulse_boundary();
+    expect_reg(CFG_RX + LIVE, 32'h0000_1E48, "apply at the boundary after it");
+    vif.session.active <= 1'b0;
 
     // Turn timeout in microseconds is ten times the register units
     regs.write(CFG_TURN, 32'h0003_0007);
@@ -1468,6 +1490,7 @@ module tb_mg_host;
     vif.s_arvalid = 0;
     vif.s_rready = 0;
     vif.frame_boundary = 0;
+    vif.tx_frame_active = 1;
     vif.session_start = 0;
     vif.session = '0;
     vif.session_end = 0;

@@ -63,6 +63,7 @@ module tb_mg_cs;
   logic                                     rx_cw_valid;
   logic                  [        CW_W-1:0] rx_cw;
   logic                                     frame_boundary;
+  logic                                     tx_frame_active;
   mg_cs_evt_t                               cs_evt;
 
   // Testbench sides of the frame store ports
@@ -142,6 +143,7 @@ module tb_mg_cs;
       .xfer_rsp_valid_i  (xfer_rsp_valid[XFER_CS]),
       .xfer_rsp_i        (xfer_rsp[XFER_CS]),
       .frame_boundary_o  (frame_boundary),
+      .tx_frame_active_o (tx_frame_active),
       .evt_o             (cs_evt)
   );
 

@@ -54,6 +54,7 @@ module mg_cs
   input  logic                   xfer_rsp_valid_i,
   input  mg_buf_xfer_rsp_t       xfer_rsp_i,
   output logic                   frame_boundary_o,
+  output logic                   tx_frame_active_o,
   output mg_cs_evt_t             evt_o
 );
 
@@ -96,6 +97,7 @@ module mg_cs
     .xfer_rsp_valid_i   (xfer_rsp_valid_i && !rsp_to_rx_q),
     .xfer_rsp_i         (xfer_rsp_i),
     .frame_boundary_o   (frame_boundary_o),
+    .frame_active_o     (tx_frame_active_o),
     .evt_frame_done_o   (evt_o.tx_frame_done),
     .evt_frame_abort_o  (evt_o.tx_frame_abort),
     .evt_ctrl_blk_o     (evt_o.tx_ctrl_blk)

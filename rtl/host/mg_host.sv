@@ -70,6 +70,7 @@ module mg_host
     output logic                          connect_o,
     output logic                          teardown_o,
     input  logic                          frame_boundary_i,
+    input  logic                          tx_frame_active_i,
     input  logic                          session_start_i,
     // frame store (host client)
     output logic                          mem_req_valid_o,
@@ -286,6 +287,7 @@ module mg_host
       .rd_live_i       (cfg_rd_live),
       .rd_data_o       (cfg_rd_data),
       .frame_boundary_i(frame_boundary_i),
+      .frame_active_i  (tx_frame_active_i),
       .session_start_i (session_start_i),
       .session_active_i(session_i.active),
       .live_parity_o   (live_parity),

@@ -19,6 +19,7 @@ module mg_host_cfg
     output logic        [         31:0] rd_data_o,
     // apply points
     input  logic                        frame_boundary_i,
+    input  logic                        frame_active_i,
     input  logic                        session_start_i,
     input  logic                        session_active_i,
     // parity events
@@ -43,8 +44,9 @@ module mg_host_cfg
   logic [CFG_REGS-1:0]       live_error_new;
   logic [CFG_REGS-1:0]       shadow_error_new;
 
-  // Frame boundary, session start, or any clock while no session runs
-  assign apply = frame_boundary_i || session_start_i || !session_active_i;
+  // Apply at a frame boundary, at session start, and in any clock without a
+  // transmit frame in progress or without a session
+  assign apply = frame_boundary_i || !frame_active_i || session_start_i || !session_active_i;
 
   for (genvar i = 0; i < CFG_REGS; i++) begin : g_reg
     logic [31:0] shadow_q;
