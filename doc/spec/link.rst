@@ -314,6 +314,12 @@ every capture. When it reaches ``CFG_PLCW_TIMER`` it requests a PLCW, and the
 flag is set again if a gap episode is still open. This is the only way the
 flag repeats within an episode.
 
+The timer counts microseconds, so after a renegotiation to a lower symbol
+rate it can expire within one block on air, and a PLCW then waits at every
+block boundary. ``mg_cs`` still sends a frame block after every control block
+while a frame is in progress or requested (see the framing chapter), so frames
+keep at least every other block.
+
 Sessions and resets
 -------------------
 

@@ -611,6 +611,7 @@ module tb_mg_cs;
   link_block       air_block;
   mg_rate_e        air_rate;
   longint unsigned last_block_end;
+  bit              last_block_control;
   longint unsigned last_request_taken;
   bit              txb_waiting;
   mg_tx_beat_t     txb_held;
@@ -732,7 +733,9 @@ module tb_mg_cs;
             && air_frame.blocks_seen > 0 && air_frame.blocks_seen < air_frame.expected.size()) begin
           control_priority_seen++;
         end
-        if (txb.hdr.btype inside {BLK_FRAME_START, BLK_FRAME_CONT} && control_waiting) begin
+        // A frame block goes ahead of waiting words only right after a control block
+        if (txb.hdr.btype inside {BLK_FRAME_START, BLK_FRAME_CONT} && control_waiting
+            && !last_block_control) begin
           automatic longint unsigned boundary = last_block_end;
           if (txb.hdr.btype == BLK_FRAME_START && last_request_taken > boundary) begin
             boundary = last_request_taken;
@@ -764,6 +767,7 @@ module tb_mg_cs;
           automatic link_block block = air_block;
           air_block = null;
           last_block_end = cycle;
+          last_block_control = block.hdr.btype == BLK_CONTROL;
           tx_blocks++;
           if (block.beats.size() != size_words(block.hdr.size)) begin
             fail($sformatf("%s block has %0d beats", block.describe(), block.beats.size()));
