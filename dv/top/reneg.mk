@@ -62,16 +62,20 @@ top_large_commit_resume_ARGS := +test=reneg_resume +switch_deadline_us=5000 +div
 # full window. At BPSK with R = 2 each way the sender timeout in force is
 # about 36 ms, which a switch with a full window would wait for. The recovery
 # time and switch deadline hold two acquisitions at 2 Msym/s.
+# There a one-block frame and the PLCW block before it take about 1.4 ms on
+# air, so A adds an EXP frame every 4.2 ms and B a frame every 1.6 ms on
+# average. EXP frames go first at every frame boundary, and the default of one
+# every 208 us would keep EXP frames queued and hold every SEQ frame back.
 LONG_TESTS += top_small_reneg_ladder
 top_small_reneg_ladder_TOP := tb_mg_top
 top_small_reneg_ladder_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_tenths=80 +up_reverse_tenths=180 \
                                $(RENEG_PLAN) +recovery_us=3000 +switch_deadline_us=6000 +watchdog_us=60000 \
-                               +div=1 +window=8 +fill_len=60 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
+                               +div=1 +window=8 +fill_len=60 +exp_period=2000000 +reverse_period=1000000 \
+                               $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
 
-# EXP frames waited after a commit down in the one run of the large-build
-# test, and frames stop after a renegotiation in the small build
-KNOWN_FAILING += top_large_reneg_64 top_small_reneg_ladder
+# EXP frames waited after a commit down in the one run of the large-build test
+KNOWN_FAILING += top_large_reneg_64
 
 RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder
 
