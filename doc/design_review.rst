@@ -33,7 +33,7 @@ First review
      - After a renegotiation only one direction works. One side falls back, the other commits, and neither hears the other again.
      - serious
      - Commit only after hearing valid blocks and receiving the peer's confirmation, revert at the deadline otherwise, and move to the hailing parameters after silence.
-     - ``make model`` (session model with one-way loss); ``mac_unit`` case 4 (a switch that fails one way only)
+     - ``make model`` (session model with one-way loss, and renegotiations whose switch fails one way or both); ``mac_unit`` case 4 (a switch that fails one way only) and case 20 (reverted renegotiations)
    * - DR-4
      - The scrub reads a word with one flipped bit, the DMA writes new data to it, and the scrub writes the corrected old word back.
      - serious
@@ -78,7 +78,7 @@ First review
      - After renegotiation from 25 to 1 Msym/s one frame lasts longer than the sender timeout, so every frame is resent until the limit.
      - serious
      - The sender timeout in force is derived at each switch from the programmed allowance plus the airtime of a maximum-length frame in each direction.
-     - ``mac_unit`` case 1 and every switch of cases 7 to 19 (airtime terms of the sender timeout after each renegotiation); renegotiation with 64 frames outstanding at top level not built yet
+     - ``mac_unit`` case 1 and every switch of cases 7 to 19 (airtime terms of the sender timeout after each renegotiation); ``top_large_reneg_64`` (renegotiation down and up with 64 frames outstanding, ``make reneg-long``), see the known issues for its result
    * - DR-13
      - A go-back resends a frame whose acknowledgment then arrives, and the buffer is freed and refilled while ``mg_cs`` still reads it.
      - minor
