@@ -92,6 +92,69 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}" if total else "  n/a"
 
 
+def read_plan(path):
+    """Rows of the plan's table: the tests and the cover points of each"""
+    rows, row, cells = [], None, []
+    in_table = False
+    for line in Path(path).read_text().splitlines():
+        if line.startswith(".. list-table:: Features and corner cases"):
+            in_table = True
+            continue
+        if not in_table:
+            continue
+        if line and not line.startswith(" "):
+            break
+        if line.startswith("   * - "):
+            if cells:
+                rows.append(cells)
+            cells = [line[7:]]
+        elif line.startswith("     - "):
+            cells.append(line[7:])
+        elif line.startswith("       ") and cells:
+            cells[-1] += " " + line.strip()
+    if cells:
+        rows.append(cells)
+    plan = []
+    for cells in rows[1:]:
+        if len(cells) != 3:
+            sys.exit(f"coverage: {path}: a row of the plan's table has {len(cells)} cells, not 3")
+        tests = re.findall(r"``([A-Za-z0-9_]+)``", cells[1])
+        names = re.findall(r"``([A-Za-z0-9_]+\.[A-Za-z0-9_.]+)``", cells[2])
+        if not names:
+            plan.append({"name": None, "feature": cells[0], "tests": tests})
+        for name in names:
+            plan.append({"name": name, "feature": cells[0], "tests": tests})
+    if not plan:
+        sys.exit(f"coverage: {path} lists no cover points")
+    return plan
+
+
+def cover_bins(path, bins):
+    """Add the testbench cover points of one coverage file, by name and bin"""
+    records = {}
+    read_points(path, records)
+    for key, count in records.items():
+        item = fields(key)
+        if item.get("t") == "user" and item.get("page", "").startswith("v_user/"):
+            name = item["page"][len("v_user/"):] + "." + item["o"]
+            group = bins.setdefault(name, {"any": True, "bins": {}})
+            group["bins"][item.get("h", name)] = group["bins"].get(item.get("h", name), 0) + count
+        elif item.get("t") == "covergroup":
+            name, _, bin_name = item["h"].rpartition(".")
+            group = bins.setdefault(name, {"any": False, "bins": {}})
+            group["bins"][bin_name] = group["bins"].get(bin_name, 0) + count
+
+
+def log_covers(path):
+    """Cover points that a test printed as 'cover point NAME PERCENT'"""
+    found = {}
+    for line in Path(path).read_text(encoding="latin-1").splitlines():
+        match = re.fullmatch(r"\s*cover point ([A-Za-z0-9_.]+) ([0-9.]+)\s*", line)
+        if match:
+            found[match.group(1)] = max(found.get(match.group(1), 0.0), float(match.group(2)))
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
@@ -100,6 +163,10 @@ def main():
     parser.add_argument("--goal", type=float, required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--known-failing", default="")
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--declared", required=True)
+    parser.add_argument("--sources", default="rtl dv")
     args = parser.parse_args()
     out = Path(args.dir)
     known = set(args.known_failing.split())
@@ -108,6 +175,7 @@ def main():
     # Read the outcome of every test
     outcome = {"PASS": [], "FAIL": [], "NOBUILD": [], "known": []}
     data_files = []
+    test_files = {}
     for name in args.tests.split():
         status_file = Path(args.build) / name / "coverage_status"
         status, message = "FAIL", "did not run"
@@ -118,6 +186,7 @@ def main():
             if not files:
                 status, message = "FAIL", "passed but wrote no coverage file"
             data_files += files
+            test_files[name] = files
         if status != "PASS" and name in known:
             outcome["known"].append((name, message))
         else:
@@ -233,17 +302,111 @@ def main():
             if status != "known":
                 failures.append(f"{len(outcome[status])} tests did not run ({status})")
 
-    # Cover points
-    report += [""]
+    # Cover points in the RTL
     if covers:
         hit = sum(count > 0 for *_, count in covers)
-        report.append(f"Cover points: {hit} of {len(covers)} hit")
+        report += ["", f"Cover points of the RTL: {hit} of {len(covers)} hit"]
         report += [f"  missed {file}:{line} {comment}" for file, line, comment, count in covers if not count]
         if hit < len(covers):
-            failures.append("cover points are missed")
-    else:
-        report.append("Cover points: none declared in the RTL or the testbenches")
-        failures.append("no cover points are declared")
+            failures.append("cover points of the RTL are missed")
+
+    # Cover points of the plan: from this run's coverage files for the tests
+    # it runs, and from the passing logs of the main simulator for the others,
+    # where those logs are newer than every source
+    plan = read_plan(args.plan)
+    declared = set(args.declared.split())
+    for entry in plan:
+        for name in entry["tests"]:
+            if name not in declared:
+                failures.append(f"{args.plan} names {name}, which no tests.mk declares")
+    newest = max((path.stat().st_mtime for folder in args.sources.split()
+                  for path in Path(folder).rglob("*")
+                  if path.is_file() and "__pycache__" not in path.parts), default=0.0)
+    run_here = {name for name, _ in outcome["PASS"]}
+    test_bins, test_logs, not_counted = {}, {}, {}
+    for entry in plan:
+        if entry["name"] is None:
+            continue
+        for name in entry["tests"]:
+            if name in test_bins or name in test_logs or name in not_counted:
+                continue
+            if name in run_here:
+                test_bins[name] = {}
+                for path in test_files[name]:
+                    cover_bins(path, test_bins[name])
+                continue
+            if name in args.tests.split():
+                not_counted[name] = "failed in this run" if name not in known else "known failing"
+                continue
+            folder = Path(args.results) / name
+            status = folder / "status"
+            logs = sorted(folder.glob("seed_*.log"))
+            if not status.is_file() or not logs:
+                not_counted[name] = f"no result in {args.results}"
+            elif status.read_text().strip() != "PASS":
+                not_counted[name] = "failed in the last run of the simulator"
+            elif min(path.stat().st_mtime for path in logs) < newest:
+                not_counted[name] = "its last run is older than the sources"
+            else:
+                test_logs[name] = {}
+                for path in logs:
+                    for point, value in log_covers(path).items():
+                        test_logs[name][point] = max(test_logs[name].get(point, 0.0), value)
+
+    counts = {"hit": 0, "missed": 0, "not run": 0, "no point": 0}
+    lines = []
+    for entry in plan:
+        name, tests = entry["name"], entry["tests"]
+        if name is None:
+            feature = re.sub(r"[`*]", "", entry["feature"])
+            lines.append(f"  no point {feature}")
+            counts["no point"] += 1
+            continue
+        counted = [test for test in tests if test in test_bins or test in test_logs]
+        missing = [test for test in tests if test not in counted]
+        why = "; ".join(f"{test} {not_counted.get(test, 'not run')}" for test in missing) or "no test"
+
+        # Merge the bins of the counted tests that declare the point
+        merged, any_bin, best, declaring, logged = {}, False, 0.0, [], False
+        for test in counted:
+            if name in test_bins.get(test, {}):
+                declaring.append(test)
+                group = test_bins[test][name]
+                any_bin = group["any"]
+                for bin_name, count in group["bins"].items():
+                    merged[bin_name] = merged.get(bin_name, 0) + count
+            if name in test_logs.get(test, {}):
+                declaring.append(test)
+                logged = True
+                best = max(best, test_logs[test][name])
+        bins_hit = sum(count > 0 for count in merged.values())
+        hit = bool(merged) and (bins_hit > 0 if any_bin else bins_hit == len(merged))
+        hit = hit or best >= 100.0
+        details = []
+        if merged:
+            details.append(f"{bins_hit} of {len(merged)} {'instances' if any_bin else 'bins'}")
+        if logged:
+            details.append(f"{best:.1f}% in the log")
+        detail = ", ".join(details)
+
+        # A point that tests which did not run may still hit is not run, never missed
+        if hit:
+            counts["hit"] += 1
+            lines.append(f"  hit      {name} ({detail}; {', '.join(declaring)})")
+        elif missing:
+            counts["not run"] += 1
+            so_far = f"{detail} in {', '.join(declaring)}; " if declaring else ""
+            lines.append(f"  not run  {name} ({so_far}{why})")
+        elif not declaring:
+            counts["missed"] += 1
+            lines.append(f"  missed   {name} (not declared in {', '.join(counted)})")
+            failures.append(f"cover point {name} is not declared in its tests")
+        else:
+            counts["missed"] += 1
+            lines.append(f"  missed   {name} ({detail}; {', '.join(declaring)})")
+            failures.append(f"cover point {name} is missed")
+    report += ["", f"Cover points of the plan ({args.plan}): {counts['hit']} hit, {counts['missed']} missed, "
+               f"{counts['not run']} not run, and {counts['no point']} rows without a cover point"] + lines
 
     # Exclusions
     report += ["", f"Exclusions ({args.exclusions}):"]

@@ -31,4 +31,4 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 # annotated sources
 coverage_test = tools/coverage.sh $(1) $(2)
 coverage_design = tools/coverage.sh design $(1) $(2) "$(3)" $(4)
-coverage_report = tools/coverage.sh report $(1) $(2) $(3) $(4) "$(5)" "$(6)"
+coverage_report = tools/coverage.sh report $(1) $(2) $(3) $(4) "$(5)" "$(6)" $(7) $(8) "$(9)"
