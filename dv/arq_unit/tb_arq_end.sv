@@ -251,7 +251,7 @@ module tb_arq_end
               len: mg_len_t'(8 + item.tag % 2000)
           };
           if (!item.exp) begin
-            board.sent[board.sent_key(SIDE, session_number)].push_back(item.tag);
+            board.add_sent(SIDE, session_number, item.tag);
             seq_expect_done.push_back(item.tag);
           end
         end

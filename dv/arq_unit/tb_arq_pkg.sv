@@ -30,6 +30,13 @@ package tb_arq_pkg;
       return side * 1000 + session;
     endfunction
 
+    // Append inside the class, because the coverage simulator builds a push
+    // onto a queue in an associative array of an object handle as a write to
+    // a constant
+    function automatic void add_sent(int side, int session, int tag);
+      sent[sent_key(side, session)].push_back(tag);
+    endfunction
+
     function automatic int got_key(int side, int tag);
       return side * 1_000_000 + tag;
     endfunction
