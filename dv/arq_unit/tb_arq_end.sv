@@ -457,7 +457,13 @@ module tb_arq_end
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
-    if (retx_limit) limit_pulses++;
+    // Count only out of reset, because a unit started from random values shows
+    // them on its outputs until the first clock edge applies the reset
+    if (rst_ni && retx_limit) begin
+      limit_pulses++;
+      $display("side %0d: retransmission limit at cycle %0d, V(S) %0d V(A) %0d", SIDE, cycle,
+               dut.vs_o, dut.va_o);
+    end
   end
 
   // ---------------------------------------------------------------------------
