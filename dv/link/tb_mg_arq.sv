@@ -51,6 +51,11 @@ module tb_mg_arq;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cover points
+  window_full_plcws_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b.lose_word_percent == 100 && a.session.committed && mg_seq_t'(a.vs - a.va) == a.cfg.window);
+
   function automatic void fail(string message);
     $display("ERROR: cycle %0d: %s", cycle, message);
     errors++;
@@ -140,16 +145,20 @@ module tb_mg_arq;
     int unsigned seq_left = seq_frames;
     int unsigned exp_left = exp_frames;
     fork
-      while (seq_left + exp_left > 0) begin
-        bit exp = exp_left > 0 && $urandom_range(seq_left + exp_left - 1) < exp_left;
-        if (exp) exp_left--;
-        else seq_left--;
-        a.host_send(make_frame(exp ? FRAME_EXP : FRAME_SEQ, 300));
-        clocks($urandom_range(gap));
+      begin
+        running.push_back(process::self());
+        while (seq_left + exp_left > 0) begin
+          bit exp = exp_left > 0 && $urandom_range(seq_left + exp_left - 1) < exp_left;
+          if (exp) exp_left--;
+          else seq_left--;
+          a.host_send(make_frame(exp ? FRAME_EXP : FRAME_SEQ, 300));
+          clocks($urandom_range(gap));
+        end
       end
       begin
         int unsigned back_seq = seq_frames;
         int unsigned back_exp = exp_frames;
+        running.push_back(process::self());
         while (back_seq + back_exp > 0) begin
           bit exp = back_exp > 0 && $urandom_range(back_seq + back_exp - 1) < back_exp;
           if (exp) back_exp--;
@@ -212,26 +221,53 @@ module tb_mg_arq;
     b.no_buffer_drops = 0;
   endtask
 
-  // Framing and delivery models of both sides, restarted after a reset
-  process workers;
-  bit     queued_before_commit;
+  // Framing and delivery models of both sides, restarted after a reset. Each
+  // process that the test starts is killed by its own handle at a reset,
+  // because the coverage simulator leaves the children of a killed process
+  // running, and old workers would then take requests beside the new ones.
+  process      running[$];
+  bit          queued_before_commit;
+  int unsigned held_corrupted;
 
   task automatic start_workers();
     fork
       begin
-        workers = process::self();
+        running.push_back(process::self());
         fork
-          a.framing_tx();
-          b.framing_tx();
-          a.framing_rx();
-          b.framing_rx();
-          a.deliver_worker();
-          b.deliver_worker();
+          begin
+            running.push_back(process::self());
+            a.framing_tx();
+          end
+          begin
+            running.push_back(process::self());
+            b.framing_tx();
+          end
+          begin
+            running.push_back(process::self());
+            a.framing_rx();
+          end
+          begin
+            running.push_back(process::self());
+            b.framing_rx();
+          end
+          begin
+            running.push_back(process::self());
+            a.deliver_worker();
+          end
+          begin
+            running.push_back(process::self());
+            b.deliver_worker();
+          end
         join
       end
     join_none
     #0;
   endtask
+
+  function automatic void stop_running();
+    foreach (running[index]) running[index].kill();
+    running.delete();
+  endfunction
 
   // Single upsets in one copy of a voted register of either unit, one every
   // few hundred clocks when +upsets gives the period
@@ -497,7 +533,7 @@ module tb_mg_arq;
       #($urandom_range(1900) * 1ps);
       rst_n = 1'b0;
       if (traffic != null) traffic.kill();
-      workers.kill();
+      stop_running();
       a.reset_models();
       b.reset_models();
       repeat (3) @(negedge clk);
@@ -507,6 +543,25 @@ module tb_mg_arq;
     start_session(WINDOW_MAX, 4000, 400, 8);
     offer(100, 10, 5);
     settle("after a reset in mid-traffic", PHASE_CLOCKS);
+
+    // Double errors in SEQ frames held for retransmission: each is fetched again
+    if (!short_run) begin
+      automatic int unsigned fetched_before = a.fetches_again;
+      clear_counts();
+      start_session(16, 4000, 300, 16);
+      fork
+        offer(80, 0, 10);
+        repeat (12) begin
+          clocks(800 + $urandom_range(800));
+          if (a.corrupt_held_frame()) held_corrupted++;
+        end
+      join
+      settle("double errors in held frames", PHASE_CLOCKS);
+      $display("tb_mg_arq: %0d held frames corrupted, %0d fetched again", held_corrupted,
+               a.fetches_again - fetched_before);
+      if (held_corrupted == 0) fail("no held frame was corrupted");
+      if (a.fetches_again == fetched_before) fail("no held frame was fetched again");
+    end
 
     clocks(5000);
     a.check_no_leak();

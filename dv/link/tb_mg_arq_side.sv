@@ -143,6 +143,7 @@ module tb_mg_arq_side #(
   buf_model          store = new();
   link_frame         contents                [NUM_BUFS];
   bit                corrupt                 [NUM_BUFS];
+  bit                sent_before             [NUM_BUFS];
   mg_buf_ded_t       ded_pending             [       $];
 
   // Models of this end and the scoreboard of the direction it receives
@@ -314,6 +315,7 @@ module tb_mg_arq_side #(
     end
     contents[answer.buf_id] = frame;
     corrupt[answer.buf_id]  = 1'b0;
+    sent_before[answer.buf_id] = 1'b0;
     @(negedge clk_i);
     void'(store.apply(
         transfer_request(
@@ -613,6 +615,9 @@ module tb_mg_arq_side #(
   bit                    exp_drop_due;
   mg_buf_id_t            exp_drop_buf;
 
+  mg_seq_t               newest_seq;
+  logic                  resent_across_wrap = 1'b0;
+
   function automatic bit offer_agrees(link_frame want);
     return want != null && frame_req.ftype == want.ftype && frame_req.len == want.len
         && (want.ftype == FRAME_EXP || frame_req.seq == want.seq);
@@ -628,6 +633,8 @@ module tb_mg_arq_side #(
       flag_back_due = 1'b0;
       exp_drop_due = 1'b0;
     end else begin
+      resent_across_wrap <= 1'b0;
+
       // Timer expiry of the previous clock
       if (evt.timeout) begin
         timeouts++;
@@ -674,6 +681,9 @@ module tb_mg_arq_side #(
           if (kind == SEND_WRONG)
             fail($sformatf("request for %s taken out of turn", model_sending.describe()));
           if (kind == SEND_AGAIN) seq_resent++;
+          if (frame_req.ftype == FRAME_SEQ) sent_before[frame_req.buf_id] = 1'b1;
+          resent_across_wrap <= kind == SEND_AGAIN && frame_req.seq > newest_seq;
+          if (kind == SEND_NEW) newest_seq = frame_req.seq;
         end
       end
 
@@ -806,6 +816,22 @@ module tb_mg_arq_side #(
     return 1'b1;
   endfunction
 
+  // A SEQ frame sent and held for retransmission, found by the scrub between
+  // sends. It stays in OWN_SEQ_QUEUE until it is acknowledged.
+  function automatic bit corrupt_held_frame();
+    foreach (handed_over[index]) begin
+      int unsigned buf_id = handed_over[index];
+      if (contents[buf_id].ftype == FRAME_SEQ && sent_before[buf_id] && !corrupt[buf_id]
+          && store.bufs[buf_id].owner == OWN_SEQ_QUEUE && !store.bufs[buf_id].sending
+          && !store.bufs[buf_id].release_pending) begin
+        corrupt[buf_id] = 1'b1;
+        ded_pending.push_back('{buf_id: mg_buf_id_t'(buf_id), owner: OWN_SEQ_QUEUE});
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // A queued transmit frame, found by the scrub
   function automatic bit corrupt_queued_frame(mg_frame_type_e ftype);
     foreach (handed_over[index]) begin
@@ -863,6 +889,7 @@ module tb_mg_arq_side #(
     rx_delivered_valid = 1'b0;
     store.reset();
     foreach (corrupt[index]) corrupt[index] = 1'b0;
+    foreach (sent_before[index]) sent_before[index] = 1'b0;
     ded_pending.delete();
     to_peer.delete();
     from_peer.delete();
@@ -951,6 +978,23 @@ module tb_mg_arq_side #(
       if (receiver.gap_open) gap_since_capture = 1'b1;
     end
   end
+
+  // Cover points
+  resend_across_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) resent_across_wrap);
+  double_error_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ded_valid && ded.owner == OWN_SEQ_QUEUE && sent_before[ded.buf_id]);
+  double_error_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ded_valid && ded.owner == OWN_SEQ_QUEUE && !sent_before[ded.buf_id]);
+  sender_timeout :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) evt.timeout);
+  exp_ahead_of_held_seq :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_req_valid && frame_req_ready && frame_req.ftype == FRAME_EXP && vs != va);
+  retransmission_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retx_limit);
 
   initial begin
     frame_req_ready = 1'b0;
