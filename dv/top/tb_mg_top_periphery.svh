@@ -88,7 +88,26 @@ periphery_rate_cover rate_cover = new();
 periphery_reset_cover reset_cover = new();
 periphery_voted_cover voted_cover = new();
 
+// Print every coverpoint and cross, which the coverage report reads from the log
+function automatic void periphery_cover_points();
+  $display("cover point periphery_irq_cover.bit_index %0.1f", irq_cover.bit_index.get_inst_coverage());
+  $display("cover point periphery_irq_cover.bit_by_enable %0.1f", irq_cover.bit_by_enable.get_inst_coverage());
+  $display("cover point periphery_parity_cover.kind %0.1f", parity_cover.kind.get_inst_coverage());
+  $display("cover point periphery_parity_cover.kind_by_pending %0.1f", parity_cover.kind_by_pending.get_inst_coverage());
+  $display("cover point periphery_memory_cover.memory %0.1f", memory_cover.memory.get_inst_coverage());
+  $display("cover point periphery_memory_cover.error_bits %0.1f", memory_cover.error_bits.get_inst_coverage());
+  $display("cover point periphery_memory_cover.owner %0.1f", memory_cover.owner.get_inst_coverage());
+  $display("cover point periphery_memory_cover.memory_by_bits %0.1f", memory_cover.memory_by_bits.get_inst_coverage());
+  $display("cover point periphery_ring_cover.cause %0.1f", ring_cover.cause.get_inst_coverage());
+  $display("cover point periphery_end_cover.cause %0.1f", end_cover.cause.get_inst_coverage());
+  $display("cover point periphery_rate_cover.step %0.1f", rate_cover.step.get_inst_coverage());
+  $display("cover point periphery_reset_cover.modem %0.1f", reset_cover.modem.get_inst_coverage());
+  $display("cover point periphery_reset_cover.busy %0.1f", reset_cover.busy.get_inst_coverage());
+  $display("cover point periphery_voted_cover.unit %0.1f", voted_cover.unit.get_inst_coverage());
+endfunction
+
 function automatic void periphery_pass();
+  periphery_cover_points();
   progress($sformatf("cover: interrupts %0.0f%%, parity %0.0f%%, memories %0.0f%%, rings %0.0f%%, ends %0.0f%%, rates %0.0f%%, resets %0.0f%%, voted %0.0f%%",
                                irq_cover.get_inst_coverage(), parity_cover.get_inst_coverage(),
                                memory_cover.get_inst_coverage(), ring_cover.get_inst_coverage(),
