@@ -306,4 +306,10 @@ module tb_mg_acq;
     $finish;
   end
 
+  // Cover points, on the state codes of the acquisition unit (search 0, track 3)
+  handed_to_tracking :
+  cover property (@(posedge clk) disable iff (!rst_n) state != 3'd3 ##1 state == 3'd3);
+  search_again_after_tracking :
+  cover property (@(posedge clk) disable iff (!rst_n) state == 3'd3 ##1 state == 3'd0);
+
 endmodule

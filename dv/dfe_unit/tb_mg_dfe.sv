@@ -301,4 +301,11 @@ module tb_mg_dfe;
     $finish;
   end
 
+  // Cover points
+  covergroup dfe_shape_cover @(posedge clk iff (rst_n && mf_valid));
+    rolloff: coverpoint rx_phy.rolloff {bins factors[] = {ROLLOFF_025, ROLLOFF_035, ROLLOFF_050};}
+  endgroup
+
+  dfe_shape_cover shape_cover = new();
+
 endmodule

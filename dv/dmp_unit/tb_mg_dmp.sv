@@ -432,4 +432,10 @@ module tb_mg_dmp;
     $fatal(1, "watchdog expired");
   end
 
+  // Cover points
+  header_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.hdr_bad);
+  marker_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.marker_lost);
+
 endmodule

@@ -491,4 +491,14 @@ module tb_mg_ldd_unit;
     $finish;
   end
 
+  // Cover points
+  block_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.blk_uncorrectable);
+  block_dropped_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.blk_dropped_busy);
+  buffer_single_error :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.sec_corrected);
+  buffer_double_error :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.ded_detected);
+
 endmodule

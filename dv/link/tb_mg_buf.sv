@@ -1235,4 +1235,12 @@ module tb_mg_buf;
     $fatal(1, "watchdog: %0d clocks", WATCHDOG_CLOCKS * scale);
   end
 
+  // Cover points
+  single_error_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.sec_corrected);
+  double_error_reported :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.ded_detected);
+  allocation_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) evt.alloc_refused);
+
 endmodule

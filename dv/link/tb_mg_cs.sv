@@ -1392,4 +1392,20 @@ module tb_mg_cs;
     $fatal(1, "watchdog: %0d clocks", WATCHDOG_CLOCKS * scale);
   end
 
+  // Cover points
+  max_frame_received :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rx_frame_valid && rx_frame_ready && rx_frame.len == PAYLOAD_BYTES_MAX);
+  max_frame_sent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_req_valid && frame_req_ready && frame_req.len == PAYLOAD_BYTES_MAX);
+  crc_error_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.rx_crc_error);
+  control_block_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.rx_ctrl_bad);
+  no_receive_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.rx_no_buffer);
+  frame_aborted_on_send :
+  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.tx_frame_abort);
+
 endmodule

@@ -770,4 +770,10 @@ module tb_mg_trk;
     $finish;
   end
 
+  // Cover points
+  slip_detected :
+  cover property (@(posedge clk) disable iff (!rst_n) slip);
+  lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) loss);
+
 endmodule
