@@ -109,7 +109,7 @@ build_design() {
 
 # Take one test from the environment that test-run-% exports, a shipped build
 # (NAME FILES TOP), or the report (BUILD EXCLUSIONS GOAL TESTS KNOWN_FAILING PLAN
-# RESULTS)
+# RESULTS DECLARED)
 case $mode in
   build | run)
     dir=$TEST_DIR
@@ -127,7 +127,7 @@ case $mode in
   report)
     rm -f "$coverage_dir/rtl.dat"
     python3 tools/coverage_report.py --dir "$coverage_dir" --build "$1" --exclusions "$2" \
-      --goal "$3" --tests "$4" --known-failing "$5" --plan "$6" --results "$7"
+      --goal "$3" --tests "$4" --known-failing "$5" --plan "$6" --results "$7" --declared "$8"
     status=$?
     [ -f "$coverage_dir/rtl.dat" ] || exit 1
     rm -rf "$coverage_dir/annotated"
