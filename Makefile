@@ -116,10 +116,18 @@ test-run-%:
 # first, then the tests run, and the report and the annotated sources go to
 # $(BUILD)/coverage/. A test that does not build or pass counts nothing and
 # fails the target, unless it is known to fail.
+#
+# The cover points of doc/test_plan.rst are checked too. Those of the tests
+# run here come from their coverage files. The two-modem tests run only in
+# make test, so theirs are read from the passing logs that make test left in
+# COVERAGE_RESULTS, provided those logs are newer than every source. Any
+# other cover point is reported as not run, and only a missed one fails.
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_TESTS ?= $(or $(T),$(filter-out top_%,$(TESTS)))
 COVERAGE_GOAL := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_PLAN := doc/test_plan.rst
+COVERAGE_RESULTS ?= build
 
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
@@ -136,7 +144,7 @@ coverage:
 
 # Report again from the last run, after a change of the exclusions
 coverage-report:
-	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING))
+	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
 
 coverage-design-%:
 	@$(call coverage_design,$(COVERAGE_DIR),$*,$(FLIST_$*),$(TOP))

@@ -1,0 +1,208 @@
+Test plan
+=========
+
+The modem is verified at three levels. Each hard unit has a testbench of its
+own under ``dv/``, with expected values from a reference model or an
+independent implementation (the link-layer model in SystemVerilog, the NumPy
+model of the receive chain, py3gpp for the LDPC code and zlib for the CRC).
+The receive-chain testbench (``dv/phy``) runs the units from the converter
+samples to the decoded blocks against the NumPy model. The two-modem
+testbench (``dv/top``) connects modems A and B through a channel model, drives
+both hosts and checks delivery with a scoreboard. The protocol models, the
+formal proofs and the drawn mutants sit beside the simulations.
+
+Running the checks
+------------------
+
+Every target below is run from the top of the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it checks
+   * - ``make lint``
+     - Both builds with Verilator ``-Wall`` and slang, every waiver with its reason.
+   * - ``make test``
+     - Every test declared in ``dv/*/tests.mk``, unit and two-modem, on its fixed seeds. A test in ``KNOWN_FAILING`` still runs, and its failure is reported without failing the target.
+   * - ``make elab``
+     - Both builds as synthesis reads them, and the voted registers after synthesis.
+   * - ``make formal``
+     - The proofs of ``mg_arq`` and ``mg_buf``.
+   * - ``make mutants``
+     - The drawn one-line faults against the test that must catch each.
+   * - ``make coverage BUILD=build/cov``
+     - Line and branch coverage of the RTL from the unit tests, and the cover points of the table below.
+   * - ``make model``
+     - The session and receive-pipeline protocol models, outside CI.
+
+``.ci/run`` runs ``make lint test elab``, ``make formal``, ``make mutants`` and
+then ``make coverage``. The long runs (``make phy-long``, ``make e2e-long``,
+``make scenario``, ``make periphery``) are run by name.
+
+Features and corner cases
+-------------------------
+
+Each row names the tests that exercise a feature and the cover points that
+show the case was reached. A cover point is named by its module and label
+(``cover property``) or by its covergroup and coverpoint. The corner cases
+that the requirements name are marked as such.
+
+.. list-table:: Features and corner cases
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+   * - SEQ frames reach the host exactly once and in order through lost frames and control words, with go-back-n and sender timeouts
+     - ``link_arq``, ``arq_unit``
+     - ``tb_mg_arq_side.sender_timeout``
+   * - EXP frames go ahead of unacknowledged SEQ frames and are never sent again
+     - ``link_arq``
+     - ``tb_mg_arq_side.exp_ahead_of_held_seq``
+   * - Corner case: control words lost until the window fills
+     - ``link_arq``
+     - ``tb_mg_arq.window_full_plcws_lost``
+   * - Corner case: a retransmission that spans the sequence wrap
+     - ``link_arq``
+     - ``tb_mg_arq_side.resend_across_wrap``
+   * - Corner case: a double error in a held frame, which is fetched again
+     - ``link_arq``
+     - ``tb_mg_arq_side.double_error_held``
+   * - A double error in a queued frame, fetched again, or dropped for EXP
+     - ``link_arq``
+     - ``tb_mg_arq_side.double_error_queued``
+   * - Corner case: a maximum-length frame (2,040 payload bytes) whose last block is a K' = 512 block holding 4 bytes
+     - ``link_cs``
+     - ``tb_mg_cs.max_frame_sent``, ``tb_mg_cs.max_frame_received``
+   * - A frame that fails its CRC is dropped and counted
+     - ``link_cs``
+     - ``tb_mg_cs.crc_error_dropped``
+   * - A control block that fails its CRC is dropped and counted
+     - ``link_cs``
+     - ``tb_mg_cs.control_block_bad``
+   * - A received frame finds no free buffer
+     - ``link_cs``
+     - ``tb_mg_cs.no_receive_buffer``
+   * - A double error read while a frame is sent aborts it
+     - ``link_cs``
+     - ``tb_mg_cs.frame_aborted_on_send``
+   * - The frame store corrects a single error and reports a double error
+     - ``link_buf``, ``link_buf_small``
+     - ``tb_mg_buf.single_error_corrected``, ``tb_mg_buf.double_error_reported``
+   * - The frame store refuses an allocation beyond the quota of its class
+     - ``link_buf``, ``link_buf_small``
+     - ``tb_mg_buf.allocation_refused``
+   * - The decoder flags a block it cannot correct in 30 iterations
+     - ``ldd_unit_smoke``, ``ldd_unit_smoke_small``, ``ldd_unit_budget``
+     - ``tb_mg_ldd_unit.block_uncorrectable``
+   * - The decoder drops a block that arrives while both codeword buffers are busy
+     - ``ldd_unit_busy``
+     - ``tb_mg_ldd_unit.block_dropped_busy``
+   * - SECDED on the decoder's codeword buffers
+     - ``ldd_unit_sec_post``, ``ldd_unit_sec_cw``, ``ldd_unit_ded_post``, ``ldd_unit_ded_cw``
+     - ``tb_mg_ldd_unit.buffer_single_error``, ``tb_mg_ldd_unit.buffer_double_error``
+   * - Decoder throughput at 30 iterations within one codeword time
+     - ``ldd_unit_cycles``, ``ldd_unit_cycles_small``, ``ldd_unit_budget``
+     - none, a measured target
+   * - Corner case: a cycle slip in mid-codeword in coherent QPSK
+     - ``trk_slip``
+     - ``tb_mg_trk.slip_detected``
+   * - Loss of lock restarts tracking alone
+     - ``trk_loss``
+     - ``tb_mg_trk.lock_lost``
+   * - Burst detection, hand-off to tracking and search again after a lost lock
+     - ``acq_unit_large``, ``acq_unit_small``, ``acq_search_large``, ``acq_search_small``
+     - ``tb_mg_acq.handed_to_tracking``, ``tb_mg_acq.search_again_after_tracking``
+   * - Marker search, header decoding and loss of the marker
+     - ``dmp_bad_header``, ``dmp_flywheel``, ``dmp_flywheel_search``, ``dmp_abort``
+     - ``tb_mg_dmp.header_bad``, ``tb_mg_dmp.marker_lost``
+   * - Matched filter at every roll-off
+     - ``dfe_unit_large``, ``dfe_unit_small``
+     - ``dfe_shape_cover.rolloff``
+   * - Transmitter at every code rate, modulation and block size
+     - ``tx_symbols``, ``tx_symbols_small``
+     - ``tx_block_cover.rate``, ``tx_block_cover.modulation``, ``tx_block_cover.size``
+   * - Acquisition within 1,500 symbols in 95% of bursts at Es/N0 3 dB
+     - ``phy_rx_acquisition_short``, ``phy_rx_acquisition_25m_short``
+     - none, a measured target
+   * - Configuration parity on live and shadow copies, with and without a pending write
+     - ``top_large_parity``, ``top_small_parity``, ``top_large_parity_session``
+     - ``periphery_parity_cover.kind``, ``periphery_parity_cover.kind_by_pending``
+   * - Scrub of the frame store and codeword buffers with single and double errors
+     - ``top_large_scrub``, ``top_large_scrub_codewords``
+     - ``periphery_memory_cover.error_bits``, ``periphery_memory_cover.memory_by_bits``
+   * - Every interrupt bit raised, masked and unmasked
+     - ``top_small_irq``, ``top_large_irq``, ``top_large_irq_session``
+     - ``periphery_irq_cover.bit_by_enable``
+   * - AXI errors stop the descriptor rings with their cause
+     - ``top_large_fetch_error``, ``top_small_fetch_error``
+     - ``periphery_ring_cover.cause``
+   * - Reset of one modem while the other runs, in mid-traffic
+     - ``top_small_reset_ports``, ``top_large_reset_ports``
+     - ``periphery_reset_cover.modem``, ``periphery_reset_cover.busy``
+   * - Single upsets in the voted registers of ``mg_arq`` and ``mg_mac``
+     - ``top_large_voted``, ``top_small_voted``, ``top_large_voted_session``
+     - ``periphery_voted_cover.unit``
+   * - Adaptation of the code rate from the Es/N0 estimate
+     - ``top_large_adapt``
+     - ``periphery_rate_cover.step``
+   * - Hailing, negotiation, commit and revert, and teardown with its cause
+     - ``mac_unit``, ``top_large_hail_reply``, ``top_large_teardown_host``, ``top_large_teardown_watchdog``
+     - none yet
+   * - Recovery of SEQ delivery within four sender timeouts after a forced loss of lock
+     - ``top_large_recovery``
+     - none, a measured target
+   * - Corner case: renegotiation to a lower rate with 64 frames outstanding
+     - none, renegotiation within a session is not built
+     - none yet
+
+Cover points
+------------
+
+A cover point of a unit test is a ``cover property`` or a covergroup in its
+testbench. ``make coverage`` runs the unit tests under the coverage simulator
+and reads the hits from their coverage files. A covergroup's coverpoint is hit
+when every bin is hit in the merged runs, and a cover property is hit when any
+instance is.
+
+The two-modem tests run only in ``make test``, so their cover points are
+read from the simulator's logs, where the testbench prints each coverpoint as
+``cover point NAME PERCENT`` before ``TEST PASSED``. ``make coverage`` reads
+the logs that the last ``make test`` left in ``COVERAGE_RESULTS`` (``build``
+unless you set it). A log counts only when its test passed and it is newer
+than every file under ``rtl/`` and ``dv/``. Such a cover point is hit when one
+run reaches 100%, because the logs give no bins to merge.
+
+The report (``build/cov/coverage/coverage.txt``) gives each cover point of the
+table one of these states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - hit
+     - A counted run of one of its tests hit it.
+   * - missed
+     - Every test of its row was counted and none hit it, or none declares it. The target fails.
+   * - not run
+     - It is not hit, and at least one test of its row was not counted (not part of the run, known failing, or without a fresh passing log).
+   * - no point
+     - The row has no cover point yet.
+
+To add a cover point, declare it in the testbench and name it in the row of
+its feature, with the tests that can reach it. A name that no counted test
+declares fails the target, so a misspelt name is found.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` needs 90% of the RTL's lines and of its branches from the
+unit tests. Code that cannot be reached is excluded in
+``dv/coverage/exclusions.txt``, one entry a line with its reason, and the
+report fails when an exclusion matches nothing or covers a line that ran.
+``tools/README.rst`` describes how the points are counted.
