@@ -222,7 +222,9 @@ symbol, with f the integrator before the update,
 where H is 45 degrees (2^29) for QPSK and 90 degrees (2^30) for BPSK. In the
 second case ``slip_o`` pulses. The detector sees slips of the loop itself.
 A phase jump of the channel moves the loop to the nearest decision point by
-less than H, so it is not reported, and the marker search of mg_dmp resolves it.
+less than H, so it is not reported here. The next marker check of mg_dmp
+resolves the new rotation and reports it as a slip (demapper chapter, section
+"Cycle slips at the marker"), and the ``CYCLE_SLIP`` counter adds both.
 
 Restart
 -------
@@ -405,8 +407,10 @@ the next.
 
 The carrier loop applies a load, and the second estimate, in the clock after
 it moves theta, so neither meets an update of f or theta. The second estimate
-saturates the products p_i to +-32,767 and keeps them in a 64-word RAM, and S
-is 23 bits wide. Four 16 by 24 multipliers of three stages form p_i conj(S_i)
+saturates the products p_i to +-32,767 and keeps them in a 64-word delay line
+of flip-flops, and S is 23 bits wide. S, the multipliers, the accumulators and
+the angle unit are the lag correlator ``mg_lag_corr`` of rtl/common, which the
+demapper's estimate over the marker uses as well. Four 16 by 24 multipliers of three stages form p_i conj(S_i)
 for each symbol and later, in two clocks, the quarter sums turned by the
 cosine and sine of F_r W/8 and 3 F_r W/8, which come from the sine table of
 the derotator (to 2^-10 turn), as sums and differences of the quarter pairs

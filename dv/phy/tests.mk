@@ -59,8 +59,9 @@ PHY_EVENT_STREAM := $(PHY_STREAM) --ratio 25 --modulation qpsk --esn0 14 --cfo 1
 PHY_EVENT_LEAD := --lead 4000
 
 # Quarter-turn phase jumps in mid-codeword of data blocks 1 (+90) and 3 (-90). Each costs
-# its own block only, the slip detector stays quiet and nothing restarts.
-PHY_SLIP_ARGS := +events +locked_at_event +slips=0 +no_restart
+# its own block only and nothing restarts. Each jump is counted as one cycle slip, by the
+# loop's slip detector or by the marker check that follows it.
+PHY_SLIP_ARGS := +events +locked_at_event +slips_from_jumps +no_restart
 TESTS += phy_rx_slip_rate12
 phy_rx_slip_rate12_TOP := tb_mg_rxchain
 phy_rx_slip_rate12_FILES := dv/phy/rxchain_large.f
@@ -102,6 +103,15 @@ phy_rx_leadin_cut_pull_TOP := tb_mg_rxchain
 phy_rx_leadin_cut_pull_FILES := dv/phy/rxchain_large.f
 phy_rx_leadin_cut_pull_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --out $(BUILD)/phy_rx_leadin_cut_pull/stream
 phy_rx_leadin_cut_pull_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull/stream +events
+
+# Noise only after the burst has been acquired: a dropout of 16,000 symbols from symbol
+# 2,500 at 25 Msym/s. Every hand-off in it that neither tracking nor the framer locks must
+# end 2,048 symbols after it (or after the last lock), to within one power block.
+TESTS += phy_rx_handoff_bound
+phy_rx_handoff_bound_TOP := tb_mg_rxchain
+phy_rx_handoff_bound_FILES := dv/phy/rxchain_large.f
+phy_rx_handoff_bound_PRE := $(PHY_STREAM) --ratio 1 --modulation qpsk --esn0 14 --cfo 100e3 --ppm 50 --lead 2000 --rates 0 --blocks 40 --dropout 2500:16000 --out $(BUILD)/phy_rx_handoff_bound/stream
+phy_rx_handoff_bound_ARGS := +stream=$(BUILD)/phy_rx_handoff_bound/stream +fer_max=1 +handoff_bound +min_bound_exits=3
 
 # Channel class against the Python channel model
 TESTS += phy_channel
