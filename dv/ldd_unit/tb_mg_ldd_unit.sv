@@ -491,14 +491,15 @@ module tb_mg_ldd_unit;
     $finish;
   end
 
-  // Cover points
+  // Cover points, sampled on the falling edge as the scoreboard does, because
+  // a busy drop that the scoreboard counted was not seen on the rising edge
   block_uncorrectable :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.blk_uncorrectable);
+  cover property (@(negedge clk) disable iff (!rst_n) evt.blk_uncorrectable);
   block_dropped_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.blk_dropped_busy);
+  cover property (@(negedge clk) disable iff (!rst_n) evt.blk_dropped_busy);
   buffer_single_error :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.sec_corrected);
+  cover property (@(negedge clk) disable iff (!rst_n) evt.sec_corrected);
   buffer_double_error :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.ded_detected);
+  cover property (@(negedge clk) disable iff (!rst_n) evt.ded_detected);
 
 endmodule
