@@ -48,11 +48,23 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else "top"
 
 
+def read_skipped(path):
+    """Tests that cannot run under the coverage simulator, as test:NAME and a reason"""
+    skipped = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        target, _, reason = line.partition(" ")
+        if target.startswith("test:"):
+            if not reason.strip():
+                sys.exit(f"coverage: {path}:{number}: skipped test without a reason")
+            skipped[target[len("test:"):]] = reason.strip()
+    return skipped
+
+
 def read_exclusions(path):
     """Each entry is a folder, a file, or file:line[-line], then its reason"""
     entries = []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        if not line.strip() or line.startswith("#"):
+        if not line.strip() or line.startswith("#") or line.startswith("test:"):
             continue
         target, _, reason = line.partition(" ")
         if not reason.strip():
@@ -293,6 +305,12 @@ def main():
     if not met:
         failures.append("the goal is missed")
 
+    # Tests left out of the run, with their reasons
+    skipped = read_skipped(args.exclusions)
+    if skipped:
+        report += ["", f"Tests not run under Verilator ({args.exclusions}):"]
+        report += [f"  {name}: {reason}" for name, reason in skipped.items()]
+
     # Tests that did not count
     for status, title in (("NOBUILD", "Tests that do not build under Verilator"),
                           ("FAIL", "Tests that fail under Verilator"),
@@ -334,6 +352,9 @@ def main():
                 test_bins[name] = {}
                 for path in test_files[name]:
                     cover_bins(path, test_bins[name])
+                continue
+            if name in skipped:
+                not_counted[name] = "not run under Verilator"
                 continue
             if name in args.tests.split():
                 not_counted[name] = "failed in this run" if name not in known else "known failing"
