@@ -122,10 +122,13 @@ test-run-%:
 # make test, so theirs are read from the passing logs that make test left in
 # COVERAGE_RESULTS, provided those logs are newer than every source. Any
 # other cover point is reported as not run, and only a missed one fails.
+# A unit test that cannot run under the coverage simulator is named in the
+# exclusions as test:NAME with its reason, and is left out.
 COVERAGE_DIR = $(BUILD)/coverage
-COVERAGE_TESTS ?= $(or $(T),$(filter-out top_%,$(TESTS)))
 COVERAGE_GOAL := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_SKIPPED := $(shell sed -n 's/^test:\([^ ]*\) .*/\1/p' $(COVERAGE_EXCLUSIONS))
+COVERAGE_TESTS ?= $(or $(T),$(filter-out top_% $(COVERAGE_SKIPPED),$(TESTS)))
 COVERAGE_PLAN := doc/test_plan.rst
 COVERAGE_RESULTS ?= build
 
