@@ -44,9 +44,6 @@ package mg_macro_backdoor_pkg;
 
 endpackage
 
-// The array is reached by an upward name, not a ref port, because the
-// coverage simulator binds a ref port to a copy of the array, so the model's
-// own writes were lost
 module mg_macro_backdoor #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
@@ -55,17 +52,18 @@ module mg_macro_backdoor #(
     input logic              clk,
     input logic              ce_in,
     input logic              we_in,
-    input logic [ADDR_W-1:0] addr_in
+    input logic [ADDR_W-1:0] addr_in,
+    ref   logic [ WIDTH-1:0] mem    [DEPTH]
 );
   import mg_macro_backdoor_pkg::*;
 
   class access extends macro_handle;
     function logic [63:0] peek(int unsigned addr);
-      return 64'(mg_fakeram_model.mem[addr]);
+      return 64'(mem[addr]);
     endfunction
 
     function void poke(int unsigned addr, logic [63:0] value);
-      mg_fakeram_model.mem[addr] = WIDTH'(value);
+      mem[addr] = WIDTH'(value);
     endfunction
   endclass
 
@@ -97,5 +95,6 @@ bind mg_fakeram_model mg_macro_backdoor #(
     .clk    (clk),
     .ce_in  (ce_in),
     .we_in  (we_in),
-    .addr_in(addr_in)
+    .addr_in(addr_in),
+    .mem    (mem)
 );
