@@ -1235,12 +1235,25 @@ module tb_mg_buf;
     $fatal(1, "watchdog: %0d clocks", WATCHDOG_CLOCKS * scale);
   end
 
-  // Cover points
-  single_error_corrected :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.sec_corrected);
-  double_error_reported :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.ded_detected);
-  allocation_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) evt.alloc_refused);
+  // Cover points, counted and printed at the end for the coverage report,
+  // because this test runs only under the main simulator, which writes no
+  // coverage file
+  int unsigned cover_corrected;
+  int unsigned cover_double;
+  int unsigned cover_refused;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt.sec_corrected) cover_corrected++;
+      if (evt.ded_detected) cover_double++;
+      if (evt.alloc_refused) cover_refused++;
+    end
+  end
+
+  final begin
+    $display("cover point tb_mg_buf.single_error_corrected %0.1f", cover_corrected != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_buf.double_error_reported %0.1f", cover_double != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_buf.allocation_refused %0.1f", cover_refused != 0 ? 100.0 : 0.0);
+  end
 
 endmodule

@@ -1392,20 +1392,34 @@ module tb_mg_cs;
     $fatal(1, "watchdog: %0d clocks", WATCHDOG_CLOCKS * scale);
   end
 
-  // Cover points
-  max_frame_received :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rx_frame_valid && rx_frame_ready && rx_frame.len == PAYLOAD_BYTES_MAX);
-  max_frame_sent :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      frame_req_valid && frame_req_ready && frame_req.len == PAYLOAD_BYTES_MAX);
-  crc_error_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.rx_crc_error);
-  control_block_bad :
-  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.rx_ctrl_bad);
-  no_receive_buffer :
-  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.rx_no_buffer);
-  frame_aborted_on_send :
-  cover property (@(posedge clk) disable iff (!rst_n) cs_evt.tx_frame_abort);
+  // Cover points, counted and printed at the end for the coverage report,
+  // because this test runs only under the main simulator, which writes no
+  // coverage file
+  int unsigned cover_max_received;
+  int unsigned cover_max_sent;
+  int unsigned cover_crc_error;
+  int unsigned cover_control_bad;
+  int unsigned cover_no_buffer;
+  int unsigned cover_aborted;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rx_frame_valid && rx_frame_ready && rx_frame.len == PAYLOAD_BYTES_MAX) cover_max_received++;
+      if (frame_req_valid && frame_req_ready && frame_req.len == PAYLOAD_BYTES_MAX) cover_max_sent++;
+      if (cs_evt.rx_crc_error) cover_crc_error++;
+      if (cs_evt.rx_ctrl_bad) cover_control_bad++;
+      if (cs_evt.rx_no_buffer) cover_no_buffer++;
+      if (cs_evt.tx_frame_abort) cover_aborted++;
+    end
+  end
+
+  final begin
+    $display("cover point tb_mg_cs.max_frame_received %0.1f", cover_max_received != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_cs.max_frame_sent %0.1f", cover_max_sent != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_cs.crc_error_dropped %0.1f", cover_crc_error != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_cs.control_block_bad %0.1f", cover_control_bad != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_cs.no_receive_buffer %0.1f", cover_no_buffer != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_cs.frame_aborted_on_send %0.1f", cover_aborted != 0 ? 100.0 : 0.0);
+  end
 
 endmodule
