@@ -353,17 +353,15 @@ def main():
                 for path in test_files[name]:
                     cover_bins(path, test_bins[name])
                 continue
-            if name in skipped:
-                not_counted[name] = "not run under Verilator"
-                continue
-            if name in args.tests.split():
+            if name in args.tests.split() and name not in skipped:
                 not_counted[name] = "failed in this run" if name not in known else "known failing"
                 continue
             folder = Path(args.results) / name
             status = folder / "status"
             logs = sorted(folder.glob("seed_*.log"))
             if not status.is_file() or not logs:
-                not_counted[name] = f"no result in {args.results}"
+                not_counted[name] = f"{'not run under Verilator and ' if name in skipped else ''}" \
+                    f"no result in {args.results}"
             elif status.read_text().strip() != "PASS":
                 not_counted[name] = "failed in the last run of the simulator"
             elif min(path.stat().st_mtime for path in logs) < newest:
