@@ -168,13 +168,15 @@ and reads the hits from their coverage files. A covergroup's coverpoint is hit
 when every bin is hit in the merged runs, and a cover property is hit when any
 instance is.
 
-The two-modem tests run only in ``make test``, so their cover points are
-read from the simulator's logs, where the testbench prints each coverpoint as
-``cover point NAME PERCENT`` before ``TEST PASSED``. ``make coverage`` reads
-the logs that the last ``make test`` left in ``COVERAGE_RESULTS`` (``build``
-unless you set it). A log counts only when its test passed and it is newer
-than every file under ``rtl/`` and ``dv/``. Such a cover point is hit when one
-run reaches 100%, because the logs give no bins to merge.
+The two-modem tests run only in ``make test``, and so do the unit tests that
+``dv/coverage/exclusions.txt`` leaves out of the coverage run because they
+cannot run under the coverage simulator. Their testbenches print each cover
+point at the end of the run as ``cover point NAME PERCENT``, and
+``make coverage`` reads these lines from the logs that the last ``make test``
+left in ``COVERAGE_RESULTS`` (``build`` unless you set it). A log counts only
+when its test passed and it is newer than every file under ``rtl/`` and
+``dv/``. Such a cover point is hit when one run reaches 100%, because the
+logs give no bins to merge.
 
 The report (``build/cov/coverage/coverage.txt``) gives each cover point of the
 table one of these states:
