@@ -155,8 +155,11 @@ that the requirements name are marked as such.
    * - Recovery of SEQ delivery within four sender timeouts after a forced loss of lock
      - ``top_large_recovery``
      - none, a measured target
+   * - Renegotiation of symbol rate and modulation within a session, with no frames in flight
+     - ``mac_unit``
+     - none yet
    * - Corner case: renegotiation to a lower rate with 64 frames outstanding
-     - none, renegotiation within a session is not built
+     - none, no top-level test yet
      - none yet
 
 Cover points
