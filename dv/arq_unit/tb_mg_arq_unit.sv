@@ -120,13 +120,16 @@ module tb_mg_arq_unit;
              phase, cycle, a.completions, b.completions, retx[0], retx[1]);
   endtask
 
+  // Count only out of reset, as the ends count the limit pulses
   always @(posedge clk) begin
-    if (a.evt.seq_retx) retx[0]++;
-    if (b.evt.seq_retx) retx[1]++;
-    if (a.evt.timeout) timeouts[0]++;
-    if (b.evt.timeout) timeouts[1]++;
-    if (a.evt.go_back) go_backs[0]++;
-    if (b.evt.go_back) go_backs[1]++;
+    if (rst_n) begin
+      if (a.evt.seq_retx) retx[0]++;
+      if (b.evt.seq_retx) retx[1]++;
+      if (a.evt.timeout) timeouts[0]++;
+      if (b.evt.timeout) timeouts[1]++;
+      if (a.evt.go_back) go_backs[0]++;
+      if (b.evt.go_back) go_backs[1]++;
+    end
   end
 
   function automatic int delivered_in(int side, int session);
