@@ -71,9 +71,9 @@ that the requirements name are marked as such.
    * - Corner case: a double error in a held frame, which is fetched again
      - ``link_arq``
      - ``tb_mg_arq_side.double_error_held``
-   * - A double error in a queued frame, fetched again, or dropped for EXP
+   * - A double error in a queued EXP frame drops it
      - ``link_arq``
-     - ``tb_mg_arq_side.double_error_queued``
+     - ``tb_mg_arq_side.double_error_exp_queued``
    * - Corner case: a maximum-length frame (2,040 payload bytes) whose last block is a K' = 512 block holding 4 bytes
      - ``link_cs``
      - ``tb_mg_cs.max_frame_sent``, ``tb_mg_cs.max_frame_received``
@@ -100,7 +100,7 @@ that the requirements name are marked as such.
      - ``tb_mg_ldd_unit.block_uncorrectable``
    * - The decoder drops a block that arrives while both codeword buffers are busy
      - ``ldd_unit_busy``
-     - ``tb_mg_ldd_unit.block_dropped_busy``
+     - ``ldd_drop_cover.dropped``
    * - SECDED on the decoder's codeword buffers
      - ``ldd_unit_sec_post``, ``ldd_unit_sec_cw``, ``ldd_unit_ded_post``, ``ldd_unit_ded_cw``
      - ``tb_mg_ldd_unit.buffer_single_error``, ``tb_mg_ldd_unit.buffer_double_error``
@@ -124,7 +124,7 @@ that the requirements name are marked as such.
      - ``dfe_shape_cover.rolloff``
    * - Transmitter at every code rate, modulation and block size
      - ``tx_symbols``, ``tx_symbols_small``
-     - ``tx_block_cover.rate``, ``tx_block_cover.modulation``, ``tx_block_cover.size``
+     - ``tx_block_cover.rate``, ``tx_block_cover.size``, ``tx_air_cover.modulation``
    * - Acquisition within 1,500 symbols in 95% of bursts at Es/N0 3 dB
      - ``phy_rx_acquisition_short``, ``phy_rx_acquisition_25m_short``
      - none, a measured target

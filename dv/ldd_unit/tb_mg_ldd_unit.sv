@@ -495,8 +495,15 @@ module tb_mg_ldd_unit;
   // a busy drop that the scoreboard counted was not seen on the rising edge
   block_uncorrectable :
   cover property (@(negedge clk) disable iff (!rst_n) evt.blk_uncorrectable);
-  block_dropped_busy :
-  cover property (@(negedge clk) disable iff (!rst_n) evt.blk_dropped_busy);
+
+  // Cover the busy drop with a covergroup, because the busy test turns
+  // assertions off with $assertoff, which stops every cover property of the
+  // coverage simulator
+  covergroup ldd_drop_cover @(negedge clk iff rst_n);
+    dropped: coverpoint evt.blk_dropped_busy {bins dropped = {1'b1};}
+  endgroup
+
+  ldd_drop_cover drop_cover = new();
   buffer_single_error :
   cover property (@(negedge clk) disable iff (!rst_n) evt.sec_corrected);
   buffer_double_error :

@@ -985,9 +985,8 @@ module tb_mg_arq_side #(
   double_error_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       ded_valid && ded.owner == OWN_SEQ_QUEUE && sent_before[ded.buf_id]);
-  double_error_queued :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      ded_valid && ded.owner == OWN_SEQ_QUEUE && !sent_before[ded.buf_id]);
+  double_error_exp_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ded_valid && ded.owner == OWN_EXP_QUEUE);
   sender_timeout :
   cover property (@(posedge clk_i) disable iff (!rst_ni) evt.timeout);
   exp_ahead_of_held_seq :

@@ -620,10 +620,14 @@ module tb_mg_tx;
   // Cover points
   covergroup tx_block_cover @(posedge clk iff (rst_n && blk_valid && blk_ready && blk.last));
     rate: coverpoint blk.hdr.rate {bins rates[] = {RATE_UNCODED, RATE_1_2, RATE_2_3, RATE_4_5};}
-    modulation: coverpoint tx_phy.modulation {bins modes[] = {MOD_BPSK, MOD_QPSK, MOD_DBPSK, MOD_DQPSK};}
     size: coverpoint blk.hdr.size {bins sizes[] = {SIZE_512, SIZE_768, SIZE_1024};}
   endgroup
 
+  covergroup tx_air_cover @(posedge clk iff (rst_n && tx_on && dac_valid));
+    modulation: coverpoint tx_phy.modulation {bins modes[] = {MOD_BPSK, MOD_QPSK, MOD_DBPSK, MOD_DQPSK};}
+  endgroup
+
   tx_block_cover block_cover = new();
+  tx_air_cover air_cover = new();
 
 endmodule
