@@ -62,13 +62,17 @@ make model              # protocol models (rumur)
 make periphery          # every top-level host periphery and error containment test
 make synth              # synthesis at the slow corner
 make mutants            # the drawn RTL faults against their tests
+make coverage BUILD=build/cov   # line, branch and test-plan coverage of the unit tests
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`,
-`make formal` and `make mutants`.
+`make formal`, `make mutants` and `make coverage`. From a clean clone it took
+68 minutes on 8 cores shared with other jobs (load average 25 to 46), of
+which `make coverage` took 23. `doc/test_plan.rst` lists the features and
+corner cases with their tests and cover points.
 `tools/README.rst` names the tools behind each step and their versions.
 
 ## Measured results
@@ -87,6 +91,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 274 us, 0.17 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
+| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 94.8% of lines, 94.3% of branches, with 7 tests failing under the coverage simulator (see `doc/known_issues.rst`) | `make coverage` (in `.ci/run`) |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +99 ps, small +21 ps, met | `make synth` |
