@@ -62,7 +62,7 @@ Weaknesses of the checks
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
-* ``make coverage`` runs in CI. In the CI run of the revision that added it, the unit tests covered 94.8% of the RTL's lines (6,974 of 7,359) and 94.3% of its branches (2,494 of 2,646), against a goal of 90% each, and the target still failed. Seven tests failed under the coverage simulator and were not counted, and three cover points of the test plan were missed. Since then ``arq_unit`` and ``formal_arq_props`` count their events only out of reset, the three cover points were redeclared where the tests reach them (a dropped EXP frame, the decoder's busy drop as a covergroup, and the transmitter's modulation on air), and the other five tests are left out of the coverage run. The new decoder and transmitter points were hit when ``ldd_unit_busy`` and ``tx_symbols`` (seed 1) were run alone under the coverage simulator, but the whole target has not been run again since those changes.
+* ``make coverage`` runs in CI. In the CI run of the revision that added it, the unit tests covered 94.8% of the RTL's lines (6,974 of 7,359) and 94.3% of its branches (2,494 of 2,646), against a goal of 90% each, and the target still failed. Seven tests failed under the coverage simulator and were not counted, and three cover points of the test plan were missed. Since then ``arq_unit`` and ``formal_arq_props`` count their events only out of reset, the three cover points were redeclared where the tests reach them (a dropped EXP frame, the decoder's busy drop as a covergroup, and the transmitter's modulation on air), and the other five tests are left out of the coverage run. ``make coverage`` then passed from a clean clone of the changed revision, with 94.8% of lines (6,978 of 7,359), 94.4% of branches (2,499 of 2,646), 126 passing tests, and 18 cover points hit, none missed and 21 not run, because that clone held no logs of ``make test``.
 * Twenty-one unit tests are left out of the coverage run because they fail under the coverage simulator while they pass in ``make test``. ``dv/coverage/exclusions.txt`` names each one with its reason. For the five ``acq_*`` tests of ``tb_mg_acq`` (no burst is detected), ``common_angle`` (wrong angles), the ten ``dmp_load_*`` tests (no block after the marker load) and ``mac_unit`` (case 7), the cause has not been found. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``.
 * The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (``periphery_irq_cover.bit_by_enable``, ``periphery_parity_cover.kind_by_pending``, ``periphery_reset_cover.busy`` and others), ``make coverage`` in CI reports it as not run. ``periphery_ring_cover.cause`` has a bin for cause 2, which the fetch-error test never expects (an AXI error 2 must stop the ring with cause 1), and ``periphery_memory_cover.memory_by_bits`` has bins for the encoder's codeword buffers, which no test upsets, so neither point can be hit as declared. Five rows of the test plan have no cover point yet.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench.

@@ -91,7 +91,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 274 us, 0.17 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
-| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 94.8% of lines, 94.3% of branches, with 7 tests failing under the coverage simulator (see `doc/known_issues.rst`) | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 94.8% of lines, 94.4% of branches, 18 test-plan cover points hit and none missed (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 7,244,696 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +99 ps, small +21 ps, met | `make synth` |
