@@ -15,8 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_large_reset_each``
-     - Both new sessions form within the test's limit (1.1 M clocks after the caller's reset, 2.3 M after the responder's), but after the merge of the split session unit the scoreboard reports, in the session after the caller's reset, that B's host received a SEQ frame from A past eight frames (20 to 27) whose descriptors A had completed as acknowledged. The test passed twice on the session unit before the split, with the same timings of both resets. The cause has not been analysed.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 
@@ -49,7 +47,8 @@ Weaknesses of the checks
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known.
 * The testbench's cut of a channel delivers exact zeros, and the header check of ``mg_dmp`` (``(mag << 1) >= energy``) passes when both sides are zero, so a silent input yields readable headers (index 0, a first block of a frame, uncoded). In ``top_large_teardown_retx`` with ``+trace_words=1`` the caller reported more than 300 readable headers and ``mg_cs`` dropped 326 frames for another address while the responder's signal was cut (clocks 2.77 M to 4.66 M). These headers restart the caller's silence count, so the teardown tests that cut a channel do not exercise the move to the hailing parameters, and ``ADDR_MISMATCH`` is not checked there. ``top_large_teardown_retx`` reaches the retransmission limit 4.0 ms after the cut and programs a recovery time of 6 ms, so it does not depend on these headers.
-* In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The cause has not been analysed. The host model's idle check covers only the transmit side, so it is not known whether the frames were in host memory uncollected at the end of the test or were acknowledged without delivery.
+* In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The likely cause is the scoreboard fault that also failed ``top_large_reset_each``. A SEQ frame completed as unconfirmed, or lost in a reset, is queued again as a copy with the same payload, and the scoreboard matched the delivery of the copy to the undelivered first frame, which left the copy acknowledged but never delivered. The scoreboard now closes those frames when the receiver's next session comes up, and a later delivery of the payload is matched to the copy. The same test with ``+recovery_us=6000`` taken out of its arguments, so that the shared 600 us applies, passes after the change (seed 1), but no third session formed in that run, so the reported case was not reproduced.
+* A frame closed by that rule that the receiver still delivered, after its next session came up, would be counted for its copy. This is reported as a repeated delivery if the copy arrives too, but not if the copy was acknowledged without delivery.
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 10 free clocks around the wrap of V(S), V(A) and V(C) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. No property checks that every buffer given to ``mg_arq`` is freed, and a planted completion that names the buffer of the previous frame at the wrap of V(C) was not caught. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.

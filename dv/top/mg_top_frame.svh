@@ -13,6 +13,7 @@ class mg_top_frame;
   int status = -1;
   longint unsigned complete_cycle;
   bit lost_by_reset;
+  bit closed;
 
   // Receiver side
   int delivered = 0;

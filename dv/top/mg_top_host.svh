@@ -422,6 +422,10 @@ class mg_top_host;
     seq_done = advance(seq_ring, seq_tail);
     exp_done = advance(exp_ring, exp_tail);
     rx_done = advance(rx_ring, rx_tail);
+
+    // Close the peer's unconfirmed frames before this pass matches deliveries
+    if (pending & IRQ_SESSION_UP) board.receiver_session_up(index);
+
     check_irq(seq_ring, seq_done, (pending & IRQ_SEQ_DONE) != 0);
     check_irq(exp_ring, exp_done, (pending & IRQ_EXP_DONE) != 0);
     check_irq(rx_ring, rx_done, (pending & IRQ_RX_DONE) != 0);

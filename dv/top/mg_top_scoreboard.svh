@@ -30,8 +30,11 @@ class mg_top_stream;
     sent.push_back(frame);
   endfunction
 
+  // A closed frame can no longer arrive, and its copy carries the same payload
   function int find(input byte unsigned data[], int from);
-    for (int i = from; i < sent.size(); i++) if (sent[i].same_payload(data)) return i;
+    for (int i = from; i < sent.size(); i++) begin
+      if (!sent[i].closed && sent[i].same_payload(data)) return i;
+    end
     return -1;
   endfunction
 
@@ -124,6 +127,15 @@ class mg_top_stream;
     epoch++;
   endfunction
 
+  // The receiver has a new session, so it freed every frame of the old one.
+  // Close the unconfirmed frames it never delivered, so that a delivery of
+  // their payload is matched to the copy sent again.
+  function void receiver_session_up();
+    foreach (sent[i]) begin
+      if (sent[i].status == TXS_UNCONFIRMED && sent[i].delivered == 0) sent[i].closed = 1'b1;
+    end
+  endfunction
+
   function int unsigned open_count();
     return sent.size() - oldest_open;
   endfunction
@@ -213,6 +225,11 @@ class mg_top_scoreboard;
       streams[s][1].epoch++;
     end
     foreach (observers[i]) observers[i].epoch();
+  endfunction
+
+  function void receiver_session_up(int unsigned receiver);
+    streams[1-receiver][0].receiver_session_up();
+    streams[1-receiver][1].receiver_session_up();
   endfunction
 
   function void sender_reset(int unsigned source);

@@ -57,8 +57,6 @@ $(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(T
 $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +hold_clocks=100000 +max_len=400))
 $(eval $(call periphery_test,small,teardown_host,teardown,+rehail_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
 
-KNOWN_FAILING += top_large_reset_each
-
 # A few in CI, the rest by name or with make periphery
 TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports
 

@@ -72,6 +72,57 @@ task automatic model_reset();
   finish_test();
 endtask
 
+// Copies of unconfirmed frames, matched by the scoreboard alone
+task automatic model_copies();
+  for (int lost_copy = 0; lost_copy < 2; lost_copy++) begin
+    mg_top_stream stream = new(lost_copy ? "copy lost" : "copies", 1'b0);
+    mg_top_frame first[4];
+    mg_top_frame again[4];
+    mg_top_frame later = new(1'b0, 0, 40);
+    int unsigned seen_before = expected_seen;
+
+    // Deliver the first frame, end the session with three unconfirmed
+    foreach (first[i]) begin
+      first[i] = new(1'b0, 0, 20 + i);
+      stream.submit(first[i]);
+    end
+    stream.deliver(first[0].payload, 1, 0);
+    stream.complete(first[0], TXS_ACKED);
+    for (int i = 1; i < 4; i++) stream.complete(first[i], TXS_UNCONFIRMED);
+
+    // Send the three again in the next session, then a new frame
+    for (int i = 1; i < 4; i++) begin
+      again[i] = new(1'b0, 0, 0);
+      again[i].payload = first[i].payload;
+      stream.submit(again[i]);
+    end
+    stream.submit(later);
+    stream.receiver_session_up();
+
+    // Deliver the copies and the new frame, or skip the second copy
+    expect_errors = lost_copy;
+    for (int i = 1; i < 4; i++) begin
+      if (!(lost_copy && i == 2)) stream.deliver(again[i].payload, 1, i - 1);
+    end
+    stream.deliver(later.payload, 1, 3);
+    for (int i = 1; i < 4; i++) stream.complete(again[i], TXS_ACKED);
+    stream.complete(later, TXS_ACKED);
+    stream.final_check(1'b0);
+    expect_errors = 1'b0;
+    note(stream.summary());
+
+    if (lost_copy && expected_seen == seen_before) fail("a copy acknowledged but never delivered was not caught");
+    else if (lost_copy) note($sformatf("lost copy caught %0d times", expected_seen - seen_before));
+    for (int i = 1; i < 4; i++) begin
+      if (!lost_copy && again[i].delivered != 1) fail($sformatf("copy %0d counted %0d deliveries", i, again[i].delivered));
+      if (first[i].delivered != 0) fail($sformatf("unconfirmed frame %0d counted %0d deliveries", i, first[i].delivered));
+    end
+  end
+  if (errors != 0) $fatal(1, "%0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+endtask
+
 // A read error on a transmit buffer stops the ring until the host enables it again
 task automatic model_axi_error();
   mg_top_frame frame;

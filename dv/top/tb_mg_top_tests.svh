@@ -115,6 +115,7 @@ task automatic run_test(string name);
     "model_faults": model_faults();
     "model_reset": model_reset();
     "model_axi_error": model_axi_error();
+    "model_copies": model_copies();
 `else
     "session": session_test();
     "hail_reply": hail_reply_test();

@@ -33,6 +33,11 @@ top_selftest_axi_error_TOP := tb_mg_top
 top_selftest_axi_error_FILES := $(TOP_MODEL)
 top_selftest_axi_error_ARGS := +test=model_axi_error
 
+TESTS += top_selftest_copies
+top_selftest_copies_TOP := tb_mg_top
+top_selftest_copies_FILES := $(TOP_MODEL)
+top_selftest_copies_ARGS := +test=model_copies
+
 # Registers of both builds
 TESTS += top_large_registers
 top_large_registers_TOP := tb_mg_top
