@@ -15,8 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_large_reset_each``
-     - Both new sessions form within the test's limit (1.1 M clocks after the caller's reset, 2.3 M after the responder's), but after the merge of the split session unit the scoreboard reports, in the session after the caller's reset, that B's host received a SEQ frame from A past eight frames (20 to 27) whose descriptors A had completed as acknowledged. The test passed twice on the session unit before the split, with the same timings of both resets. The cause has not been analysed.
    * - ``top_large_reneg_64``
      - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. This run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes, and has not been repeated since.
    * - ``top_small_reneg_ladder``
@@ -53,7 +51,8 @@ Weaknesses of the checks
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known.
 * A window of exact zeros, which the testbench's cut of a channel delivers, used to meet the marker and header tests of ``mg_dmp`` (both sides zero), so a cut channel yielded readable headers that restarted the silence count. The marker test now needs a nonzero metric and the header test a nonzero sum. The dmp unit tests and the receive-chain short forms pass with the change, but no directed test feeds zeros, and the teardown tests that cut a channel have not been run again since, so they have not yet exercised the move to the hailing parameters after a cut.
-* In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The cause has not been analysed. The host model's idle check covers only the transmit side, so it is not known whether the frames were in host memory uncollected at the end of the test or were acknowledged without delivery.
+* In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The likely cause is the scoreboard fault that also failed ``top_large_reset_each``. A SEQ frame completed as unconfirmed, or lost in a reset, is queued again as a copy with the same payload, and the scoreboard matched the delivery of the copy to the undelivered first frame, which left the copy acknowledged but never delivered. The scoreboard now closes those frames when the receiver's next session comes up, and a later delivery of the payload is matched to the copy. The same test with ``+recovery_us=6000`` taken out of its arguments, so that the shared 600 us applies, passes after the change (seed 1), but no third session formed in that run, so the reported case was not reproduced.
+* A frame closed by that rule that the receiver still delivered, after its next session came up, would be counted for its copy. This is reported as a repeated delivery if the copy arrives too, but not if the copy was acknowledged without delivery.
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 10 free clocks around the wrap of V(S), V(A) and V(C) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. No property checks that every buffer given to ``mg_arq`` is freed, and a planted completion that names the buffer of the previous frame at the wrap of V(C) was not caught. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
