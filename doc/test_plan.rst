@@ -161,6 +161,12 @@ that the requirements name are marked as such.
    * - Corner case: renegotiation to a lower rate with 64 frames outstanding
      - none, no top-level test yet
      - none yet
+   * - Corner case: a PLCW waiting at every block boundary, as from a PLCW timer shorter than one block on air after a renegotiation down
+     - ``cs_loop_plcw_flood``, ``link_cs``, ``top_small_reneg_ladder``
+     - none yet
+   * - A configuration write during a session applies at a frame boundary or while no transmit frame is in progress
+     - ``host_cfg``, ``top_small_reneg_ladder``
+     - none yet
 
 Cover points
 ------------
