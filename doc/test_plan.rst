@@ -165,7 +165,7 @@ that the requirements name are marked as such.
      - ``cs_loop_plcw_flood``, ``link_cs``, ``top_small_reneg_ladder``
      - none yet
    * - A configuration write during a session applies at a frame boundary or while no transmit frame is in progress
-     - ``host_cfg``, ``top_small_reneg_ladder``
+     - ``host_cfg``, ``top_large_shadow_apply``, ``top_large_parity_session``, ``top_small_reneg_ladder``
      - none yet
 
 Cover points

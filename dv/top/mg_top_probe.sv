@@ -19,6 +19,7 @@ package mg_top_probe_pkg;
     pure virtual function logic [31:0] shadow(int unsigned index);
     pure virtual function logic [31:0] live(int unsigned index);
     pure virtual function bit pending(int unsigned index);
+    pure virtual function bit frame_active();
 
     // Kind 0 flips live bit, 1 shadow bit, 2 live parity, 3 shadow parity
     pure virtual function void upset(int unsigned kind, int unsigned index, int unsigned bit_index);
@@ -86,6 +87,9 @@ module mg_top_cfg_probe;
   logic [31:0] shadow_value[NUM_CFG];
   logic [31:0] live_value[NUM_CFG];
   bit pending_value[NUM_CFG];
+  bit frame_active_value;
+
+  assign frame_active_value = u_cfg.frame_active_i;
 
   int unsigned request_kind;
   int unsigned request_index;
@@ -140,6 +144,10 @@ module mg_top_cfg_probe;
 
     function bit pending(int unsigned index);
       return pending_value[index];
+    endfunction
+
+    function bit frame_active();
+      return frame_active_value;
     endfunction
 
     function void upset(int unsigned kind, int unsigned index, int unsigned bit_index);

@@ -801,8 +801,8 @@ task automatic periphery_parity_test();
                                  addr, bit_index));
   end
 
-  // In a session a write waits for a frame boundary, and a live upset keeps
-  // its faulty value until the pending value is applied there
+  // In a session a write made while a frame is on air waits for its
+  // boundary, and a live upset keeps its faulty value until then
   if (session) begin
     int unsigned index = 11;
     logic [15:0] addr = CFG_FIRST + 16'(4 * index);
@@ -811,31 +811,34 @@ task automatic periphery_parity_test();
     mg_top_frame frame;
     longint unsigned start;
     regs[0].rd(addr, shadow_value);
+    frame = new(1'b0, 0, 400);
+    host[0].queue_seq(frame);
+    start_hosts();
+    start = cycle;
+    while (!cfg[0].frame_active() && cycle - start < 4_000_000) @(posedge clk);
+    if (!cfg[0].frame_active()) stall("A never started the frame");
     regs[0].wr(addr, shadow_value);
     repeat (20) @(posedge clk);
-    if (!cfg[0].pending(index)) fail("a write in an idle session is not pending");
+    if (!cfg[0].frame_active()) fail("the frame ended before the pending write could be checked");
+    if (!cfg[0].pending(index)) fail("a write made while a frame is on air is not pending");
     @(negedge clk);
     cfg[0].upset(0, index, 0);
     cover_parity_kind = 0;
     cover_parity_pending = 1'b1;
     cover_parity_session = 1'b1;
     parity_cover.sample();
-    repeat (20000) @(posedge clk);
-    regs[0].rd(16'(live(addr)), value);
-    if (value !== (shadow_value ^ 32'h1)) begin
+    repeat (2000) @(posedge clk);
+    value = cfg[0].live(index);
+    if (cfg[0].frame_active() && value !== (shadow_value ^ 32'h1)) begin
       fail($sformatf("A: live copy with a pending write reads 0x%08h, expected the upset value 0x%08h", value,
                      shadow_value ^ 32'h1));
     end
-    frame = new(1'b0, 0, 100);
-    host[0].queue_seq(frame);
-    start_hosts();
     start = cycle;
-    do begin
-      repeat (500) @(posedge clk);
-      regs[0].rd(16'(live(addr)), value);
-    end while (value !== shadow_value && cycle - start < 4_000_000);
+    while (cfg[0].live(index) !== shadow_value && cycle - start < 4_000_000) @(posedge clk);
+    value = cfg[0].live(index);
     if (value !== shadow_value) fail("A: the pending value was not applied at the next frame boundary");
-    else progress($sformatf("A: pending write applied %0d clocks after the frame was queued", cycle - start));
+    else if (cfg[0].frame_active()) fail("A: the pending value was applied while the frame was on air");
+    else progress($sformatf("A: pending write applied %0d clocks later, at the frame boundary", cycle - start));
     wait_idle(arg("phase_limit", 20_000_000));
     traffic = 1'b0;
     halt_hosts();
@@ -1724,6 +1727,7 @@ endtask
 // ---------------------------------------------------------------------------
 
 task automatic periphery_shadow_apply_test();
+  mg_top_probe_pkg::cfg_handle cfg[1];
   logic [31:0] gain;
   logic [31:0] value;
   longint unsigned first_apply, second_apply, airtime;
@@ -1733,16 +1737,18 @@ task automatic periphery_shadow_apply_test();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
   bring_up();
+  cfg[0] = mg_top_probe_pkg::find_cfg(periphery_modem(0));
+  if (cfg[0] == null) $fatal(1, "no configuration probe in modem A");
   halt_hosts();
   regs[0].rd(16'(live(CFG_TX1)), gain);
 
-  // No frame, no boundary: the write waits
+  // No frame in progress: the write applies at once
   regs[0].wr(CFG_TX1, gain - 16);
-  repeat (arg("idle_clocks", 200_000)) @(posedge clk);
+  repeat (100) @(posedge clk);
   regs[0].rd(16'(live(CFG_TX1)), value);
-  if (value !== gain) fail($sformatf("A: CFG_TX1 applied in a session with no frame sent (live 0x%03h)", value));
+  if (value !== gain - 16) fail($sformatf("A: CFG_TX1 not applied in a session with no frame on air (live 0x%03h)", value));
 
-  // Two maximum frames back to back; the write made as the first ends waits for the second
+  // Two maximum frames back to back; a write made as the first ends waits for the second
   traffic = 1'b1;
   for (int k = 0; k < 2; k++) begin
     frame = new(1'b0, 0, PAYLOAD_BYTES_MAX);
@@ -1750,10 +1756,11 @@ task automatic periphery_shadow_apply_test();
   end
   host[0].feed(host[0].seq_ring, host[0].seq_pending);
   first_apply = cycle;
-  do begin
-    regs[0].rd(16'(live(CFG_TX1)), value);
-  end while (value === gain && cycle - first_apply < 4_000_000);
-  if (value === gain) stall("the first shadow write was never applied");
+  while (!cfg[0].frame_active() && cycle - first_apply < 4_000_000) @(posedge clk);
+  if (!cfg[0].frame_active()) stall("A never started the first frame");
+  while (cfg[0].frame_active() && cycle - first_apply < 8_000_000) @(posedge clk);
+  while (!cfg[0].frame_active() && cycle - first_apply < 8_000_000) @(posedge clk);
+  if (!cfg[0].frame_active()) stall("A never started the second frame");
   first_apply = cycle;
   regs[0].wr(CFG_TX1, gain + 16);
   do begin
