@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top_large_reneg_64``
-     - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. This run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes, and has not been repeated since.
+     - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. That run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes. A second run on that design (seed 1, before ``mg_cs`` sent a frame block after every control block) went down to BPSK at R = 2 and back to BPSK at R = 1 with 64 frames in flight at each switch, and was stopped at 34 M clocks (71 ms) by the wall-clock limit of the run on a loaded machine. A's SEQ delivery stood at 189 frames from the first switch (11 M clocks) to the end, while A's EXP frames kept going out ahead of them, as in ``top_small_reneg_ladder`` before its EXP load was cut to what BPSK at R = 2 carries. The large-build test still offers its original EXP load, and it has not been run again since.
    * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
      - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
 
@@ -61,7 +61,7 @@ Weaknesses of the checks
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
-* ``make coverage`` runs in CI. In the CI run of the revision that added it, the unit tests covered 94.8% of the RTL's lines (6,974 of 7,359) and 94.3% of its branches (2,494 of 2,646), against a goal of 90% each, and the target still failed. Seven tests failed under the coverage simulator and were not counted, and three cover points of the test plan were missed. Since then ``arq_unit`` and ``formal_arq_props`` count their events only out of reset, the three cover points were redeclared where the tests reach them (a dropped EXP frame, the decoder's busy drop as a covergroup, and the transmitter's modulation on air), and the other five tests are left out of the coverage run. ``make coverage`` then passed from a clean clone of the changed revision, with 94.8% of lines (6,978 of 7,359), 94.4% of branches (2,499 of 2,646), 126 passing tests, and 18 cover points hit, none missed and 21 not run, because that clone held no logs of ``make test``.
+* ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 95.1% of the RTL's lines (7,027 of 7,390) and 94.8% of its branches (2,528 of 2,668), against a goal of 90% each, with 20 cover points of the test plan hit, none missed and 19 not run. That run failed at the report, because the cover properties of ``tb_mg_acq``, whose tests run only in ``make test``, were not printed in their logs and an exclusion named a line of ``mg_cs_tx`` that had moved. Both were fixed and the report passed on the same results, and the whole ``.ci/run`` was started again on the fixed revision. The whole run took 33 minutes, above the aim of half an hour.
 * Twenty-one unit tests are left out of the coverage run because they fail under the coverage simulator while they pass in ``make test``. ``dv/coverage/exclusions.txt`` names each one with its reason. For the five ``acq_*`` tests of ``tb_mg_acq`` (no burst is detected), ``common_angle`` (wrong angles), the ten ``dmp_load_*`` tests (no block after the marker load) and ``mac_unit`` (case 7), the cause has not been found. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``.
 * The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (``periphery_irq_cover.bit_by_enable``, ``periphery_parity_cover.kind_by_pending``, ``periphery_reset_cover.busy`` and others), ``make coverage`` in CI reports it as not run. ``periphery_ring_cover.cause`` has a bin for cause 2, which the fetch-error test never expects (an AXI error 2 must stop the ring with cause 1), and ``periphery_memory_cover.memory_by_bits`` has bins for the encoder's codeword buffers, which no test upsets, so neither point can be hit as declared. Five rows of the test plan have no cover point yet.
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and the large-build test reaches a 4 ms round trip by adding silence to both channels after the bring-up, which the receivers take as one 2 ms dropout.

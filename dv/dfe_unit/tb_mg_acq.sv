@@ -307,9 +307,20 @@ module tb_mg_acq;
   end
 
   // Cover points, on the state codes of the acquisition unit (search 0, track 3)
+  int unsigned handed_count = 0;
+  int unsigned search_again_count = 0;
+
   handed_to_tracking :
-  cover property (@(posedge clk) disable iff (!rst_n) state != 3'd3 ##1 state == 3'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) state != 3'd3 ##1 state == 3'd3) handed_count++;
   search_again_after_tracking :
-  cover property (@(posedge clk) disable iff (!rst_n) state == 3'd3 ##1 state == 3'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) state == 3'd3 ##1 state == 3'd0)
+    search_again_count++;
+
+  // Print the cover points for the coverage report
+  final begin
+    $display("cover point tb_mg_acq.handed_to_tracking %0.1f", handed_count > 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_acq.search_again_after_tracking %0.1f",
+             search_again_count > 0 ? 100.0 : 0.0);
+  end
 
 endmodule
