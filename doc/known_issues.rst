@@ -61,7 +61,7 @@ Weaknesses of the checks
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
-* ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 95.1% of the RTL's lines (7,027 of 7,390) and 94.8% of its branches (2,528 of 2,668), against a goal of 90% each, with 20 cover points of the test plan hit, none missed and 19 not run. That run failed at the report, because the cover properties of ``tb_mg_acq``, whose tests run only in ``make test``, were not printed in their logs and an exclusion named a line of ``mg_cs_tx`` that had moved. Both were fixed and the report passed on the same results, and the whole ``.ci/run`` was started again on the fixed revision. The whole run took 33 minutes, above the aim of half an hour.
+* ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone (30 minutes in all) it covered 95.1% of the RTL's lines (7,027 of 7,390) and 94.8% of its branches (2,528 of 2,668), against a goal of 90% each, with 32 cover points of the test plan hit, none missed and 7 not run, because their tests run only outside ``make test``.
 * Twenty-one unit tests are left out of the coverage run because they fail under the coverage simulator while they pass in ``make test``. ``dv/coverage/exclusions.txt`` names each one with its reason. For the five ``acq_*`` tests of ``tb_mg_acq`` (no burst is detected), ``common_angle`` (wrong angles), the ten ``dmp_load_*`` tests (no block after the marker load) and ``mac_unit`` (case 7), the cause has not been found. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``.
 * The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (``periphery_irq_cover.bit_by_enable``, ``periphery_parity_cover.kind_by_pending``, ``periphery_reset_cover.busy`` and others), ``make coverage`` in CI reports it as not run. ``periphery_ring_cover.cause`` has a bin for cause 2, which the fetch-error test never expects (an AXI error 2 must stop the ring with cause 1), and ``periphery_memory_cover.memory_by_bits`` has bins for the encoder's codeword buffers, which no test upsets, so neither point can be hit as declared. Five rows of the test plan have no cover point yet.
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and the large-build test reaches a 4 ms round trip by adding silence to both channels after the bring-up, which the receivers take as one 2 ms dropout.
