@@ -7,10 +7,16 @@
 # timeout and turn timeout are raised above the round trip, and the watchdog
 # above three of each. The first of two equal plusargs counts, so settings
 # that differ from the shared ones go ahead of them.
+#
+# The stall limit is raised to 25 ms, above the 18 ms that nine sender
+# timeouts take, because a stall with the peer present ends only at the
+# retransmission limit (8). At 12 dB about a third of the uncoded frames
+# fail their CRC, so the head frame can be lost four times in a row, and the
+# shared limit of 8.3 ms would report that as a stall.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
 E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
-                    +turn_10us=500
+                    +turn_10us=500 +stall_limit=12000000
 E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
 E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
