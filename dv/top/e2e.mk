@@ -8,11 +8,11 @@
 # above three of each. The first of two equal plusargs counts, so settings
 # that differ from the shared ones go ahead of them.
 #
-# The stall limit is raised to 25 ms, above the 18 ms that nine sender
-# timeouts take, because a stall with the peer present ends only at the
-# retransmission limit (8). At 12 dB about a third of the uncoded frames
-# fail their CRC, so the head frame can be lost four times in a row, and the
-# shared limit of 8.3 ms would report that as a stall.
+# The stall limit is raised to 25 ms. A stall with the peer present ends
+# only at the retransmission limit (8), after nine go-backs that each resend
+# the frames outstanding and wait a sender timeout. At 12 dB about a third
+# of the uncoded frames fail their CRC, and a 2 KB head frame lost again and
+# again held SEQ delivery from A for longer than the shared limit of 8.3 ms.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
 E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
