@@ -22,49 +22,63 @@ module mg_dfe_mixer
   localparam int unsigned MIX_ANGLE_W = 12;
   localparam int unsigned STEPS = 8;
   localparam int unsigned SHIFT = 13;
+  localparam int unsigned HALF_W = NCO_W / 2;
 
-  logic        [   NCO_W-1:0] phase_q;
-  logic        [ MIX_ANGLE_W-1:0] angle_q;
-  logic        [   STEPS-1:0] step_q;
-  logic signed [     A_W-1:0] a_re_q;
-  logic signed [     A_W-1:0] a_im_q;
-  logic signed [     A_W-1:0] mul_re_q;
-  logic signed [     A_W-1:0] mul_im_q;
-  logic signed [  TRIG_W-1:0] sin_q;
-  logic signed [  TRIG_W-1:0] cos_q;
-  logic signed [     P_W-1:0] hold_re_q;
-  logic signed [     P_W-1:0] hold_im_q;
-  logic signed [     P_W-1:0] product;
-  logic signed [     A_W-1:0] mul_a;
-  logic signed [  TRIG_W-1:0] mul_b;
-  logic signed [       P_W:0] sum_re;
-  logic signed [       P_W:0] sum_im;
-  logic signed [SAMPLE_W-1:0] out_re_q;
-  logic signed [SAMPLE_W-1:0] out_im_q;
+  logic        [     HALF_W-1:0] phase_low_q;
+  logic        [     HALF_W-1:0] phase_high_q;
+  logic                          carry_q;
+  logic        [     HALF_W-1:0] freq_high_q;
+  logic        [MIX_ANGLE_W-1:0] angle_q;
+  logic        [      STEPS-1:0] step_q;
+  logic signed [        A_W-1:0] a_re_q;
+  logic signed [        A_W-1:0] a_im_q;
+  logic signed [        A_W-1:0] mul_re_q;
+  logic signed [        A_W-1:0] mul_im_q;
+  logic signed [     TRIG_W-1:0] sin_q;
+  logic signed [     TRIG_W-1:0] cos_q;
+  logic signed [        P_W-1:0] hold_re_q;
+  logic signed [        P_W-1:0] hold_im_q;
+  logic signed [        P_W-1:0] product;
+  logic signed [        A_W-1:0] mul_a;
+  logic signed [     TRIG_W-1:0] mul_b;
+  logic signed [          P_W:0] sum_re;
+  logic signed [          P_W:0] sum_im;
+  logic signed [   SAMPLE_W-1:0] out_re_q;
+  logic signed [   SAMPLE_W-1:0] out_im_q;
 
   // Look up sin(2 pi (angle + 0.5) / 4096) in the quarter-wave table
   function automatic logic signed [TRIG_W-1:0] sine(input logic [MIX_ANGLE_W-1:0] angle);
     logic [MIX_ANGLE_W-3:0] index;
-    logic [ TRIG_W-1:0] magnitude;
+    logic [TRIG_W-1:0] magnitude;
     index = angle[MIX_ANGLE_W-2] ? ~angle[MIX_ANGLE_W-3:0] : angle[MIX_ANGLE_W-3:0];
     magnitude = mg_dfe_tables_pkg::SIN_QUARTER[index];
     return angle[MIX_ANGLE_W-1] ? -$signed(magnitude) : $signed(magnitude);
   endfunction
 
-  // Advance the step flags of the samples in flight
+  // Advance the step flags and the phase. The high half of the phase is added
+  // a clock after the low half, with the carry registered, because a 32-bit
+  // sum takes the whole period. Samples come at least four clocks apart, so
+  // the high half is complete before the next angle is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q  <= '0;
-      phase_q <= '0;
-      angle_q <= '0;
+      step_q       <= '0;
+      phase_low_q  <= '0;
+      phase_high_q <= '0;
+      carry_q      <= 1'b0;
+      angle_q      <= '0;
     end else if (flush_i) begin
-      step_q  <= '0;
-      phase_q <= '0;
+      step_q       <= '0;
+      phase_low_q  <= '0;
+      phase_high_q <= '0;
+      carry_q      <= 1'b0;
     end else begin
       step_q <= {step_q[STEPS-2:0], valid_i};
       if (valid_i) begin
-        angle_q <= phase_q[NCO_W-1-:MIX_ANGLE_W];
-        phase_q <= phase_q + freq_i;
+        angle_q <= phase_high_q[HALF_W-1-:MIX_ANGLE_W];
+        {carry_q, phase_low_q} <= {1'b0, phase_low_q} + {1'b0, freq_i[HALF_W-1:0]};
+      end
+      if (step_q[0]) begin
+        phase_high_q <= phase_high_q + freq_high_q + HALF_W'(carry_q);
       end
     end
   end
@@ -72,8 +86,9 @@ module mg_dfe_mixer
   // Hold the operands while the multiplier works through them
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      a_re_q <= re_i;
-      a_im_q <= im_i;
+      a_re_q      <= re_i;
+      a_im_q      <= im_i;
+      freq_high_q <= freq_i[NCO_W-1-:HALF_W];
     end
     if (step_q[0]) begin
       mul_re_q <= a_re_q;
