@@ -10,8 +10,8 @@ module mg_angle #(
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      valid_i,
-    input  logic signed [ IN_W-1:0]   re_i,
-    input  logic signed [ IN_W-1:0]   im_i,
+    input  logic signed [   IN_W-1:0] re_i,
+    input  logic signed [   IN_W-1:0] im_i,
     output logic                      valid_o,
     output logic signed [ANGLE_W-1:0] angle_o
 );
@@ -66,11 +66,10 @@ module mg_angle #(
   logic        [SHIFT_W-1:0] norm_shift_q;
   logic signed [   IN_W-1:0] scaled_re;
   logic signed [   IN_W-1:0] scaled_im;
-  logic                      valid_q     [STAGES+1];
-  logic signed [   XY_W-1:0] x_q         [STAGES+1];
-  logic signed [   XY_W-1:0] y_q         [STAGES+1];
-  logic signed [    Z_W-1:0] z_q         [STAGES+1];
-  logic signed [ANGLE_W-1:0] rounded;
+  logic                      valid_q      [STAGES+1];
+  logic signed [   XY_W-1:0] x_q          [STAGES+1];
+  logic signed [   XY_W-1:0] y_q          [STAGES+1];
+  logic signed [    Z_W-1:0] z_q          [STAGES+1];
 
   // Count the free sign bits of the larger part. The ones' complement stands
   // in for the magnitude, so no adder is needed and the shift never overflows.
@@ -126,9 +125,14 @@ module mg_angle #(
     end
   end
 
-  // Rotate towards the real axis, one iteration a stage
+  // Rotate towards the real axis, one iteration a stage. The last stage also
+  // adds half an output step, so the angle is rounded there and leaves from a
+  // register with no adder behind it.
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
     localparam logic signed [Z_W-1:0] STEP = Z_W'((ATAN[i] + (32'd1 << (31 - Z_W))) >> (32 - Z_W));
+    localparam logic signed [Z_W-1:0] HALF = (i == STAGES - 1) ? Z_W'(1) << (FRAC_W - 1) : '0;
+    localparam logic signed [Z_W-1:0] TURN_UP = STEP + HALF;
+    localparam logic signed [Z_W-1:0] TURN_DOWN = HALF - STEP;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -142,21 +146,19 @@ module mg_angle #(
           if (y_q[i] >= 0) begin
             x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
             y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-            z_q[i+1] <= z_q[i] + STEP;
+            z_q[i+1] <= z_q[i] + TURN_UP;
           end else begin
             x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
             y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-            z_q[i+1] <= z_q[i] - STEP;
+            z_q[i+1] <= z_q[i] + TURN_DOWN;
           end
         end
       end
     end
   end
 
-  // Round to the output resolution
-  assign rounded = ANGLE_W'(z_q[STAGES] >>> FRAC_W) + ANGLE_W'(z_q[STAGES][FRAC_W-1]);
   assign valid_o = valid_q[STAGES];
-  assign angle_o = rounded;
+  assign angle_o = z_q[STAGES][Z_W-1:FRAC_W];
 
   `MG_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)
   `MG_ASSERT(scale_exact, norm_valid_q |-> (scaled_re >>> norm_shift_q) == norm_re_q
