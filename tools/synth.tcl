@@ -93,6 +93,12 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10 > $out/paths.txt
 report_results > $out/results.txt
 
+# A path from a flip-flop or a macro lists that cell first. A path from a pin
+# of a module built apart starts with the first cell of the top instead.
+proc is_launch {cell} {
+  return [regexp {^(DFF|DHL|DLL|SDF|ASYNC_DFF|fake)} $cell]
+}
+
 # Read the latest paths of the top in the layout estimate. Modules that are
 # built apart, such as the voted register copies, follow with paths of their
 # own against guessed borders, and are left out.
@@ -106,8 +112,11 @@ proc read_estimate {file top} {
     } elseif {!$in_top} {
       continue
     } elseif {[regexp {^Path from (\S+) to (\S+): .* slack (\S+)$} $line -> start end slack]} {
-      lappend paths [list $slack $start $end 0]
-    } elseif {[llength $paths] > 0 && [regexp {^\s+[-0-9.]+\s+[-0-9.]+\s+[-0-9.]+\s+\d+\s+\S+ \(} $line]} {
+      lappend paths [list $slack $start $end 0 0]
+    } elseif {[llength $paths] > 0 && [regexp {^\s+[-0-9.]+\s+[-0-9.]+\s+[-0-9.]+\s+\d+\s+(\S+) \(} $line -> cell]} {
+      if {[lindex $paths end 3] == 0 && [is_launch $cell]} {
+        lset paths end 4 1
+      }
       lset paths end 3 [expr {[lindex $paths end 3] + 1}]
     }
   }
@@ -121,9 +130,10 @@ proc read_checks {file} {
   set paths {}
   foreach line [split [read $handle] "\n"] {
     if {[regexp {^Endpoint (\S+), slack (\S+)$} $line -> end slack]} {
-      lappend paths [list $slack - $end 0]
+      lappend paths [list $slack - $end 0 1]
     } elseif {[llength $paths] > 0 && [regexp {^Startpoint ([^\s,]+)} $line -> start]} {
       lset paths end 1 $start
+      lset paths end 4 [string match */* $start]
     } elseif {[llength $paths] > 0 && [regexp { -> \S+ \(} $line]} {
       lset paths end 3 [expr {[lindex $paths end 3] + 1}]
     }
@@ -132,13 +142,18 @@ proc read_checks {file} {
   return $paths
 }
 
-# Print a path, leaving out the register or macro that launches it
+# Print a path, leaving out the register or macro that launches it. A path
+# that starts at a pin of a module built apart runs between guessed border
+# times, and is marked.
 proc path_row {path} {
-  lassign $path slack start end cells
-  if {[string match */* $start]} {
+  lassign $path slack start end cells launch
+  set note ""
+  if {$launch} {
     incr cells -1
+  } elseif {[string match */* $start]} {
+    set note "  (border)"
   }
-  return [format "%8.0f %6d  %s -> %s" $slack $cells $start $end]
+  return [format "%8.0f %6d  %s -> %s%s" $slack $cells $start $end $note]
 }
 
 set estimated [lrange [read_estimate $out/estimate.txt $top] 0 9]
