@@ -95,8 +95,9 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 95.1% of lines, 94.8% of branches, 32 test-plan cover points hit, none missed, 7 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +99 ps, small +21 ps, met before the latest RTL changes (not run again, see `doc/known_issues.rst`) | `make synth` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +43 ps, small +81 ps | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
+| `mg_arq` and `mg_mac` placed and routed, large build | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
 | `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
 
 The decoder cycle table for every rate and size class is in
@@ -116,7 +117,7 @@ or half turn in mid-frame is counted once as a cycle slip, its frame is
 resent and the session goes on (`make test T=top_large_cycle_slip`, and
 `top_small_cycle_slip` of `make e2e-long`). The receive chain meets the
 acquisition and implementation-loss targets on the receive-chain testbench, and the full
-design met the clock in its last synthesis run (`doc/timing.rst`), made before the latest RTL changes. The caller
+design meets the clock in synthesis (`doc/timing.rst`). The caller
 renegotiates symbol rate and modulation within a committed session, which is
 checked between two session units (`make test T=mac_unit`). With two modems
 both directions go down the ladder and back up in both builds
