@@ -475,7 +475,13 @@ tests (``dmp_slip``, ``dmp_slip_bpsk``) also require exactly one
 requires none when ``trk_slip_i`` pulses between the step and the marker. Two tests
 feed one symbol every 480 clocks (1 Msym/s in the large build): idle blocks
 with an unreadable header among them, and a loss of lock between the header
-and the codeblock of a data block followed by idle blocks.
+and the codeblock of a data block followed by idle blocks. The zero tests
+(``dmp_zeros_qpsk``, ``dmp_zeros_dbpsk``) feed exact zeros for 300 symbols
+after reset and again for 2,600 (QPSK) or 5,000 (DBPSK) symbols starting in the
+body of a data block in marker lock. They fail on a marker found in a window of
+zeros, on a readable header whose symbols are all zero, on marker lock still
+high (2,176 bits + 4 symbols) into a run that began in lock, and when the framer
+does not lock again on the blocks after the run.
 
 =========================  =================================
 Es/N0 at the input (QPSK)  ``esn0_o`` (expected 4 (dB + 8))

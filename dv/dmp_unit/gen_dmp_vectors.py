@@ -188,7 +188,7 @@ def search(turned, reference, pair, threshold):
     x = turned[0]
     power = sum(v[0] * v[0] + v[1] * v[1] for v in x)
     best = max(metrics)
-    found = best * best >= threshold * power
+    found = best * best >= threshold * power and best > 0
     re, im = coherent
     if not pair:
         rotation = 1 if re < 0 else 0
@@ -252,7 +252,8 @@ def model(mod, symbols, threshold, flywheel, lock_drop, header_early=False, trk_
                     mags = np.abs(x)
                     best = int(np.argmax(mags))
                     hdr = (best << 1) | (1 if x[best] < 0 else 0)
-                    readable = 2 * int(mags[best]) >= int(np.sum(np.abs(r))) and (hdr >> 4) != 3
+                    total = int(np.sum(np.abs(r)))
+                    readable = total > 0 and 2 * int(mags[best]) >= total and (hdr >> 4) != 3
                     block.update(hdr=hdr, readable=readable, esn0=use[0], scale=use[1],
                                  shift=use[2], length=block_length(hdr), bits=0)
                     state, count = "body", 0
@@ -433,6 +434,8 @@ def main():
                    help="carrier loop held: expect a load from every marker found by the search")
     p.add_argument("--freq", type=float, default=0.0, help="carrier offset, cycles per symbol")
     p.add_argument("--phase", type=float, default=0.0, help="carrier phase at symbol 0, turns")
+    p.add_argument("--zeros", default="",
+                   help="comma-separated START:LENGTH runs of symbols replaced by exact zeros")
     args = p.parse_args()
     header_early = args.gap > HEADER_CLOCKS
 
@@ -499,6 +502,14 @@ def main():
                                            + 1j * rng.standard_normal(len(symbols)))
     ints = [(int(sat(round(z.real), -32768, 32767)), int(sat(round(z.imag), -32768, 32767)))
             for z in symbols]
+
+    # Cut the channel, which delivers exact zeros
+    for run in filter(None, args.zeros.split(",")):
+        start, length = (int(v, 0) for v in run.split(":"))
+        if start + length > len(ints):
+            sys.exit(f"zero run {run} ends past the {len(ints)} symbols")
+        ints[start:start + length] = [(0, 0)] * length
+        print(f"gen_dmp_vectors: exact zeros at symbols {start} to {start + length - 1}")
 
     if args.held:
         write_loads(args, ints, headers, marker_ends)

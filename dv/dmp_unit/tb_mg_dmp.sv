@@ -101,6 +101,17 @@ module tb_mg_dmp;
   longint phase_tolerance;
   int loads_matched;
 
+  // Runs of exact zeros, as a cut channel delivers them
+  int zero_run;
+  int window_symbols;
+  int header_symbols;
+  int lock_bound;
+  bit run_began_locked;
+  bit zeros_in_lock;
+  bit zeros_in_search;
+  int locks_after_zeros;
+  int longest_zero_run;
+
   task automatic load_loads(string dir);
     int fd;
     int found;
@@ -276,6 +287,18 @@ module tb_mg_dmp;
     data_index++;
   endtask
 
+  // Check that a window or header of exact zeros yields no marker and no header
+  always @(posedge clk) begin
+    if (rst_n && !held) begin
+      if (dut.marker_hit && zero_run >= window_symbols)
+        fail($sformatf("marker found after %0d zero symbols", zero_run));
+      if (hdr_valid && zero_run >= header_symbols + 3)
+        fail($sformatf("header %0d read after %0d zero symbols", hdr.hdr, zero_run));
+      if (evt.marker_lock && zero_run == 0 && longest_zero_run >= window_symbols)
+        locks_after_zeros++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (held && load_valid) check_load();
@@ -348,6 +371,7 @@ module tb_mg_dmp;
     int min_loads;
     int expected_slips;
     int headers_seen;
+    int zeros;
     longint cycles;
 
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors");
@@ -357,6 +381,7 @@ module tb_mg_dmp;
     if (!$value$plusargs("held=%d", held)) held = 0;
     if (!$value$plusargs("min_loads=%d", min_loads)) min_loads = 1;
     if (!$value$plusargs("slips=%d", expected_slips)) expected_slips = -1;
+    if (!$value$plusargs("zeros=%d", zeros)) zeros = 0;
     loads_matched = 0;
     if (held != 0) load_loads(dir);
     load(dir, mod, threshold, flywheel, lock_drop, reset_at);
@@ -365,6 +390,15 @@ module tb_mg_dmp;
 
     rx_phy = '0;
     rx_phy.modulation = mg_mod_e'(mod);
+    window_symbols = mod inside {MOD_QPSK, MOD_DQPSK} ? 32 : 64;
+    header_symbols = window_symbols / 2;
+    lock_bound = (2048 + 64 + 64) / (64 / window_symbols) + 4;
+    zero_run = 0;
+    longest_zero_run = 0;
+    run_began_locked = 1'b0;
+    zeros_in_lock = 1'b0;
+    zeros_in_search = 1'b0;
+    locks_after_zeros = 0;
     cfg.marker_threshold = 6'(threshold);
     cfg.flywheel_misses = 4'(flywheel);
     restart = 1'b0;
@@ -382,6 +416,21 @@ module tb_mg_dmp;
 
     cycles = 0;
     for (int i = 0; i < num_symbols; i++) begin
+      // Follow the zero runs, and the framer's state when each began
+      if (sym_re[i] == 0 && sym_im[i] == 0) begin
+        zero_run++;
+        if (zero_run == 1) begin
+          run_began_locked  = marker_lock;
+          locks_after_zeros = 0;
+        end
+        if (zero_run == window_symbols && !run_began_locked && !marker_lock) zeros_in_search = 1'b1;
+        if (zero_run == lock_bound && run_began_locked) zeros_in_lock = 1'b1;
+        if (zero_run == lock_bound && marker_lock)
+          fail($sformatf("marker lock held through %0d zero symbols", zero_run));
+        if (zero_run > longest_zero_run) longest_zero_run = zero_run;
+      end else begin
+        zero_run = 0;
+      end
       sym_valid <= 1'b1;
       sym.re <= 16'(sym_re[i]);
       sym.im <= 16'(sym_im[i]);
@@ -437,6 +486,15 @@ module tb_mg_dmp;
       fail($sformatf("only %0d headers, %0d needed", headers_seen, min_headers));
     end
     if (int'(esn0) != expected_esn0) fail($sformatf("esn0 %0d, expected %0d", esn0, expected_esn0));
+    if (zeros != 0) begin
+      if (!zeros_in_search) fail("no zero window fed while searching");
+      if (!zeros_in_lock) fail("no zero run fed in marker lock");
+      if (longest_zero_run < lock_bound)
+        fail($sformatf("longest zero run %0d symbols, %0d needed", longest_zero_run, lock_bound));
+      if (locks_after_zeros == 0) fail("no marker lock after the zeros");
+      $display("zero runs: longest %0d symbols, %0d marker locks after them", longest_zero_run,
+               locks_after_zeros);
+    end
     if (expected_slips >= 0 && slips_seen != expected_slips)
       fail($sformatf("%0d slips at the marker, %0d turns applied", slips_seen, expected_slips));
     $display("%0d blocks, %0d data events matched, %0d slips, esn0 %0d, %0d errors", block_count,

@@ -146,3 +146,19 @@ dmp_load_hailing_FILES := dv/dmp_unit/tb_dmp.f
 dmp_load_hailing_PRE := $(DMP_GEN) --out $(BUILD)/dmp_load_hailing/vec --held --mod bpsk --freq 0.017 --esn0 12 --phase 0.8 --seed 12 --flywheel 1 --headers 0x0c,5,0x0c,0x0c --gap 480
 dmp_load_hailing_ARGS := +vectors=$(BUILD)/dmp_load_hailing/vec +held=1 +gap=480 +min_loads=1
 dmp_load_hailing_RANDOM_INIT := $(DMP_INIT)
+
+# A cut channel delivers exact zeros: a run of them from reset, in Search, and
+# a run in marker lock that starts in the body of a data block. Neither may
+# give a marker or a readable header, the lock must drop within one block,
+# and the framer must lock again on the blocks that follow.
+DMP_ZEROS := qpsk dbpsk
+define dmp_zeros_test
+TESTS += dmp_zeros_$(1)
+dmp_zeros_$(1)_TOP := tb_mg_dmp
+dmp_zeros_$(1)_FILES := dv/dmp_unit/tb_dmp.f
+dmp_zeros_$(1)_PRE := $(DMP_GEN) --out $(BUILD)/dmp_zeros_$(1)/vec --mod $(1) --esn0 12 --seed 13 --lead 400 --headers 1,20,4,9,0,1,20,4,9,0,1 --zeros 0:300,$(2)
+dmp_zeros_$(1)_ARGS := +vectors=$(BUILD)/dmp_zeros_$(1)/vec +min_blocks=4 +zeros=1
+dmp_zeros_$(1)_RANDOM_INIT := $(DMP_INIT)
+endef
+$(eval $(call dmp_zeros_test,qpsk,1500:2600))
+$(eval $(call dmp_zeros_test,dbpsk,2800:5000))

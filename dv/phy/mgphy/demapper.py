@@ -86,7 +86,8 @@ def decode_header(soft):
     spectrum = fast_hadamard(unmasked)
     index = int(np.argmax(np.abs(spectrum)))
     word = (index << 1) | (1 if spectrum[index] < 0 else 0)
-    if 2 * abs(spectrum[index]) < np.sum(np.abs(unmasked)) or (word >> 4) == 3:
+    total = np.sum(np.abs(unmasked))
+    if total == 0 or 2 * abs(spectrum[index]) < total or (word >> 4) == 3:
         return None
     return word
 
@@ -188,7 +189,7 @@ class Demapper:
             if total > best[0]:
                 best = (total, b)
         total, b = best
-        return total * total >= self.marker_threshold * power, b, coherent, \
+        return total > 0 and total * total >= self.marker_threshold * power, b, coherent, \
             total * total / max(64 * power, 1e-30)
 
     def rotation_of(self, coherent):
