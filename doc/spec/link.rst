@@ -797,6 +797,18 @@ reached the hold one level down (low) or up (high), and keeps the other at
 its level. When no direction can move, nothing is proposed and the timers go
 on.
 
+A session that committed at step 2 stays at the hailing parameters until it
+ends, and the caller does not renegotiate it in either direction, whatever its
+hold timers show. The hailing parameters are not a level of either ladder,
+because they use the hailing channel and half duplex, while every level
+keeps the programmed channel and duplex mode. Steps 0 and 1 have also both
+failed in that session, so a proposal of either one would likely fail again
+and stop the frames for up to a switch deadline each time. To bring such a
+session back to the programmed parameters, you end it with the teardown
+command (``CMD`` bit 1), and with ``CFG_MODE`` bit 2 set the caller hails again and the next
+session starts at step 0. ``PHY_IN_USE`` shows the hailing parameters while
+such a session lasts.
+
 The caller sends the six proposal words with a new tag. In a full-duplex
 session they go out at once, in half duplex in its next turn. It stays
 committed, so frames keep flowing, and waits for the answer until the

@@ -1054,13 +1054,18 @@ module tb_mg_mac_unit;
     air_hdr[1] = neutral_header();
     expect_switch("case 15 at step 0", 3, 3);
 
-    $display("case 16: no renegotiation at step 2");
+    $display("case 16: no renegotiation at step 2, down or up");
     dead_rate[1][2] = 1'b1;
     end_and_commit_again("case 16 step 2", 1_000_000);
     if (tx_phy[0] != cfg[0].hail_phy) fail("case 16: not at the hailing parameters");
     report_esn0(0, "case 16 forward low");
     air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 0);
     expect_quiet("case 16 step 2", 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = header(BLK_CONTROL, RATE_UNCODED, 64);
+    reports(70, 11, "case 16 forward climb");
+    if (session[0].tx_code_rate != RATE_4_5) fail("case 16: not at rate 4/5 before the last step");
+    reports(64, 1, "case 16 forward uncoded");
+    expect_quiet("case 16 step 2 high", 3 * HOLD_MS * MS_CLOCKS);
     air_hdr[1] = neutral_header();
     foreach (dead_rate[s, r]) dead_rate[s][r] = 1'b0;
 
@@ -1240,10 +1245,16 @@ module tb_mg_mac_unit;
       automatic int unsigned ended = ends[0];
       mg_phy_cfg_t fwd_expected[3];
       mg_phy_cfg_t rev_expected[3];
-      fwd_expected = '{cfg[0].proposal_fwd, model_level(cfg[0].proposal_fwd, step1_level(cfg[0].proposal_fwd)),
-                       cfg[0].hail_phy};
-      rev_expected = '{cfg[0].proposal_rev, model_level(cfg[0].proposal_rev, step1_level(cfg[0].proposal_rev)),
-                       cfg[0].hail_phy};
+      fwd_expected = '{
+          cfg[0].proposal_fwd,
+          model_level(cfg[0].proposal_fwd, step1_level(cfg[0].proposal_fwd)),
+          cfg[0].hail_phy
+      };
+      rev_expected = '{
+          cfg[0].proposal_rev,
+          model_level(cfg[0].proposal_rev, step1_level(cfg[0].proposal_rev)),
+          cfg[0].hail_phy
+      };
       for (int step = 0; step < 3 && errors == 0; step++) begin
         automatic int unsigned proposals_then = proposals;
         automatic longint start = cycle;
@@ -1251,20 +1262,33 @@ module tb_mg_mac_unit;
         if (proposals == proposals_then) begin
           fail($sformatf("case 24: no proposal of step %0d", step));
         end else if (!proposal_is(fwd_expected[step], rev_expected[step])) begin
-          fail($sformatf("case 24: step %0d proposed R %0d mod %0d / R %0d mod %0d, expected R %0d mod %0d / R %0d mod %0d",
-                         step, proposal_part[0][15:8], proposal_part[0][7:6], proposal_part[1][15:8],
-                         proposal_part[1][7:6], fwd_expected[step].rate_div, fwd_expected[step].modulation,
-                         rev_expected[step].rate_div, rev_expected[step].modulation));
+          fail($sformatf(
+               "case 24: step %0d proposed R %0d mod %0d / R %0d mod %0d, expected R %0d mod %0d / R %0d mod %0d",
+               step,
+               proposal_part[0][15:8],
+               proposal_part[0][7:6],
+               proposal_part[1][15:8],
+               proposal_part[1][7:6],
+               fwd_expected[step].rate_div,
+               fwd_expected[step].modulation,
+               rev_expected[step].rate_div,
+               rev_expected[step].modulation
+               ));
         end
         inject({4'(CW_ACCEPT), session[0].session, 1'b0, proposal_tag, 3'd2, 18'd0});
         clocks(AIR_DELAY + 50);
-        if (step < 2 && ends[0] != ended) fail($sformatf("case 24: the reject of step %0d ended the session", step));
+        if (step < 2 && ends[0] != ended)
+          fail($sformatf("case 24: the reject of step %0d ended the session", step));
       end
       if (ends[0] != ended + 1 || end_cause[0] != END_PEER) begin
-        fail($sformatf("case 24: the reject of the hailing parameters gave %0d ends, cause %0d",
-                       ends[0] - ended, end_cause[0]));
+        fail($sformatf(
+             "case 24: the reject of the hailing parameters gave %0d ends, cause %0d",
+             ends[0] - ended,
+             end_cause[0]
+             ));
       end else begin
-        $display("case 24: steps 0, 1 and 2 proposed, the last reject ended the session with cause 5");
+        $display(
+            "case 24: steps 0, 1 and 2 proposed, the last reject ended the session with cause 5");
       end
     end
 
