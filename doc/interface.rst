@@ -225,7 +225,7 @@ from the configuration during the session.
      - ``CFG_PLCW_TIMER``
      - RW
      - 2000
-     - [23:0] PLCW timer in microseconds
+     - [23:0] PLCW timer in microseconds. The period in force is at least a quarter of the airtime of a maximum frame at the transmit parameters in use (see the link chapter).
    * - 0x06C
      - ``CFG_RECOVERY``
      - RW

@@ -98,6 +98,7 @@ module mg_modem
   logic             session_start;
   mg_end_cause_e    end_cause;
   logic [23:0]      sender_timeout_us;
+  logic [23:0]      plcw_floor_us;
   logic [3:0]       mac_state;
   logic             refetch_error;
 
@@ -416,6 +417,7 @@ module mg_modem
     .us_tick_i            (us_tick_q),
     .cfg_i                (arq_cfg),
     .sender_timeout_us_i  (sender_timeout_us),
+    .plcw_floor_us_i      (plcw_floor_us),
     .session_i            (session),
     .session_reset_i      (session_reset),
     .session_end_i        (session_end),
@@ -498,6 +500,7 @@ module mg_modem
     .end_cause_o         (end_cause),
     .session_start_o     (session_start),
     .sender_timeout_us_o (sender_timeout_us),
+    .plcw_floor_us_o     (plcw_floor_us),
     .state_o             (mac_state)
   );
 

@@ -72,13 +72,12 @@ Two control blocks are never sent in a row while a frame block can go. After
 a control block, the frame in progress, or a new frame that ``mg_arq``
 requests, goes ahead of further control words, and the words wait for the
 next block. Control blocks follow each other only while no frame is in
-progress or requested. Without this rule a PLCW timer that expires within one
-block on air would put a PLCW in every block and stop all frames. That
-happens after a renegotiation to a low symbol rate, because the timer counts
-microseconds while blocks grow longer as the rate falls (a control block
-takes 1,120 symbols, 560 us at BPSK with R = 2 in the small build). Frames
-therefore keep at least every other block whatever the PLCW timer and the
-``mg_mac`` words. ``make test T=cs_loop_plcw_flood`` offers a new PLCW as
+progress or requested. Without this rule, control words that fall due within
+every block on air would stop all frames. The PLCW timer alone no longer
+does this, because its period has a floor that follows the symbol rate (see
+PLCW generation in the link chapter), but PLCWs requested for other reasons
+and the ``mg_mac`` words can still fall due at every boundary. Frames
+therefore keep at least every other block whatever the control words. ``make test T=cs_loop_plcw_flood`` offers a new PLCW as
 soon as one is taken and checks that a frame block follows every control
 block inside a frame and that every frame and PLCW arrives in order.
 

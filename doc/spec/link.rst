@@ -310,15 +310,45 @@ word on ``plcw_o`` until ``mg_cs`` takes it. A request or flag raised in the
 capture clock or later survives the capture, so the next PLCW carries it.
 
 The PLCW timer counts microseconds while a session is active and restarts at
-every capture. When it reaches ``CFG_PLCW_TIMER`` it requests a PLCW, and the
-flag is set again if a gap episode is still open. This is the only way the
-flag repeats within an episode.
+every capture. When it reaches the PLCW period in force it requests a PLCW,
+and the flag is set again if a gap episode is still open. This is the only
+way the flag repeats within an episode.
 
-The timer counts microseconds, so after a renegotiation to a lower symbol
-rate it can expire within one block on air, and a PLCW then waits at every
-block boundary. ``mg_cs`` still sends a frame block after every control block
-while a frame is in progress or requested (see the framing chapter), so frames
-keep at least every other block.
+The PLCW period in force is the larger of ``CFG_PLCW_TIMER`` and a floor that
+follows the transmit parameters in use. The floor is a quarter of the
+transmit airtime term of the sender timeout, C(tx) R(tx) / 4 rounded down
+(see Link timers), which is the airtime of about four blocks of K' = 1024 at
+rate 1/2. ``mg_mac`` gives it on ``plcw_floor_us_o`` two clocks after any
+change of parameters, and ``mg_arq`` takes the larger value one clock later.
+A register value of 0 acts as 1 us.
+
+The floor keeps the PLCWs that the timer alone requests to at most about one
+block in five at any symbol rate. Without it, a timer shorter than one block
+on air (for example after a renegotiation to a lower symbol rate) would put a
+PLCW in every control block that ``mg_cs`` may send, and every other block
+would be a control block. Every other reason for a PLCW still requests one at
+once, so acknowledgments are not delayed by the floor. Because the floor of
+one side is a quarter of the receive airtime term C(rx) R(rx) of the peer's
+sender timeout, the peer's allowance need not cover it.
+
+.. list-table:: PLCW floor (us)
+   :header-rows: 1
+
+   * - Build
+     - BPSK, DBPSK
+     - QPSK, DQPSK
+   * - large (25/R Msym/s)
+     - floor(1,417 R / 4)
+     - floor(709 R / 4)
+   * - small (4/R Msym/s)
+     - floor(8,856 R / 4)
+     - floor(4,428 R / 4)
+
+``make test T=link_arq_plcw_period`` checks the spacing of timer PLCWs with
+no traffic for register values above, below and equal to the floor, and
+after the floor falls again. ``make test T=mac_unit`` checks
+``plcw_floor_us_o`` against the table at every point where it checks the
+airtime terms.
 
 Sessions and resets
 -------------------
@@ -358,7 +388,7 @@ directions are added to the sender timeout.
      - ``CFG_SENDER_TIMEOUT`` (allowance)
      - while a SEQ frame is unacknowledged and no go-back is pending
    * - PLCW timer
-     - ``CFG_PLCW_TIMER``
+     - ``CFG_PLCW_TIMER``, at least the floor of PLCW generation
      - while a session is active, restarted at each PLCW capture
    * - recovery
      - ``CFG_RECOVERY``
@@ -1167,6 +1197,9 @@ Decisions
   constant per build and modulation times R.
 * A repeated SEQ frame requests a PLCW, so a lost PLCW is repaired at the
   next resend whatever the peer's PLCW timer.
+* The PLCW period in force is at least a quarter of the transmit airtime
+  term, so PLCWs from the timer alone take at most about one block in five at
+  any symbol rate.
 * SEQ and EXP frames flow only on committed parameters.
 * A retransmission is counted when the restarted frame is requested by
   ``mg_cs``, and the sender timer stands still meanwhile.

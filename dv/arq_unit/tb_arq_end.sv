@@ -92,6 +92,7 @@ module tb_arq_end
       .us_tick_i           (us_tick_i),
       .cfg_i               (cfg),
       .sender_timeout_us_i (sender_timeout_us),
+      .plcw_floor_us_i     (24'd0),
       .session_i           (session),
       .session_reset_i     (session_reset),
       .session_end_i       (session_end),

@@ -72,6 +72,7 @@ module tb_mg_arq_hold;
       .us_tick_i           (us_tick),
       .cfg_i               (cfg),
       .sender_timeout_us_i (24'(AIRTIME_US)),
+      .plcw_floor_us_i     (24'd0),
       .session_i           (session),
       .session_reset_i     (1'b0),
       .session_end_i       (1'b0),

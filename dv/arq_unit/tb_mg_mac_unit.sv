@@ -54,6 +54,7 @@ module tb_mg_mac_unit;
   mg_end_cause_e               end_cause      [2];
   logic                        session_start  [2];
   logic             [    23:0] airtime        [2];
+  logic             [    23:0] plcw_floor     [2];
   logic             [     3:0] state          [2];
   logic                        esn0_valid     [2];
   logic             [     7:0] esn0           [2];
@@ -104,6 +105,7 @@ module tb_mg_mac_unit;
         .end_cause_o        (end_cause[side]),
         .session_start_o    (session_start[side]),
         .sender_timeout_us_o(airtime[side]),
+        .plcw_floor_us_o    (plcw_floor[side]),
         .state_o            (state[side])
     );
   end
@@ -362,9 +364,26 @@ module tb_mg_mac_unit;
     return tx_c * tx.rate_div + rx_c * rx.rate_div;
   endfunction
 
+  // PLCW timer floor, a quarter of the transmit term
+  function automatic int unsigned model_plcw_floor(mg_phy_cfg_t tx);
+    mg_phy_cfg_t silent = '0;
+    return model_airtime(tx, silent) / 4;
+  endfunction
+
   task automatic check_airtime(string name);
     clocks(10);
     for (int side = 0; side < 2; side++) begin
+      if (plcw_floor[side] != 24'(model_plcw_floor(tx_phy[side]))) begin
+        fail($sformatf(
+             "%s: side %0d PLCW floor %0d us, the table gives %0d",
+             name,
+             side,
+             plcw_floor[side],
+             model_plcw_floor(
+                 tx_phy[side]
+             )
+             ));
+      end
       if (airtime[side] != 24'(model_airtime(tx_phy[side], rx_phy[side]))) begin
         fail($sformatf(
              "%s: side %0d airtime terms %0d, the table gives %0d",

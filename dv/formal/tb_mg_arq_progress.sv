@@ -80,6 +80,7 @@ module tb_mg_arq_progress;
       .us_tick_i           (1'b0),
       .cfg_i               (cfg),
       .sender_timeout_us_i (24'd0),
+      .plcw_floor_us_i     (24'd0),
       .session_i           (session),
       .session_reset_i     (1'b0),
       .session_end_i       (1'b0),

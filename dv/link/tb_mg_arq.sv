@@ -225,7 +225,7 @@ module tb_mg_arq;
   // process that the test starts is killed by its own handle at a reset,
   // because the coverage simulator leaves the children of a killed process
   // running, and old workers would then take requests beside the new ones.
-  process      running[$];
+  process      running              [$];
   bit          queued_before_commit;
   int unsigned held_corrupted;
 
@@ -287,6 +287,65 @@ module tb_mg_arq;
   end
 
   // ---------------------------------------------------------------------------
+  // PLCW timer in force
+  // ---------------------------------------------------------------------------
+
+  // Measure the spacing of the PLCWs that A's timer alone requests, with no
+  // traffic, after the register and the floor from the session unit change.
+  // The first capture after a change may still end a period counted under
+  // the old setting, so the spacing is taken from the second capture on.
+  task automatic check_plcw_period(input int unsigned timer_us, input int unsigned floor_us,
+                                   input int unsigned expected_us);
+    localparam int unsigned SPACINGS = 4;
+    longint unsigned start = cycle;
+    longint unsigned spacing;
+    longint unsigned nominal = longint'(expected_us) * TICK_CLOCKS;
+    @(negedge clk);
+    a.cfg.plcw_timer_us = 24'(timer_us);
+    a.plcw_floor_us = 24'(floor_us);
+    a.plcw_cycles.delete();
+    while (a.plcw_cycles.size() < SPACINGS + 2) begin
+      clocks(TICK_CLOCKS);
+      if (cycle - start > (SPACINGS + 4) * (nominal + 100) * 2) begin
+        fail($sformatf(
+             "timer %0d us, floor %0d us: %0d PLCWs, %0d expected",
+             timer_us,
+             floor_us,
+             a.plcw_cycles.size(),
+             SPACINGS + 2
+             ));
+        return;
+      end
+    end
+    for (int k = 2; k < SPACINGS + 2; k++) begin
+      spacing = a.plcw_cycles[k] - a.plcw_cycles[k-1];
+      if (spacing + 2 * TICK_CLOCKS < nominal || spacing > nominal + 2 * TICK_CLOCKS) begin
+        fail($sformatf(
+             "timer %0d us, floor %0d us: PLCWs %0d clocks apart, %0d expected",
+             timer_us,
+             floor_us,
+             spacing,
+             nominal
+             ));
+      end
+    end
+    $display("tb_mg_arq: timer %0d us, floor %0d us: PLCWs every %0d clocks (%0d us)", timer_us,
+             floor_us, spacing, spacing / TICK_CLOCKS);
+  endtask
+
+  task automatic plcw_period_phase();
+    start_session(8, 4000, 300, 8);
+    clocks(100);
+    check_plcw_period(300, 0, 300);
+    check_plcw_period(300, 120, 300);
+    check_plcw_period(100, 700, 700);
+    check_plcw_period(0, 450, 450);
+    check_plcw_period(100, 200, 200);
+    check_plcw_period(250, 250, 250);
+    if (a.frames_sent + b.frames_sent != 0) fail("frames were sent in the PLCW timer phase");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -297,6 +356,14 @@ module tb_mg_arq;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     start_workers();
+
+    // Check the PLCW timer in force alone when asked
+    if ($test$plusargs("plcw_period")) begin
+      plcw_period_phase();
+      if (errors + a.errors + b.errors == 0) $display("TEST PASSED");
+      else $display("FATAL: tb_mg_arq: %0d errors", errors + a.errors + b.errors);
+      $finish;
+    end
 
     // Nothing goes out before the session commits
     start_session(WINDOW_MAX, 4000, 400, 8);

@@ -20,6 +20,7 @@ module tb_mg_arq_side #(
 
   mg_arq_cfg_t                   cfg;
   logic             [      23:0] sender_timeout_us;
+  logic             [      23:0] plcw_floor_us = '0;
   mg_session_info_t              session;
   logic                          session_reset;
   logic                          session_end;
@@ -70,6 +71,7 @@ module tb_mg_arq_side #(
       .us_tick_i           (us_tick_i),
       .cfg_i               (cfg),
       .sender_timeout_us_i (sender_timeout_us),
+      .plcw_floor_us_i     (plcw_floor_us),
       .session_i           (session),
       .session_reset_i     (session_reset),
       .session_end_i       (session_end),
@@ -188,6 +190,7 @@ module tb_mg_arq_side #(
   int unsigned       acks_during_send;
   bit                request_open;
   bit                plcw_offered;
+  longint unsigned   plcw_cycles             [       $];
   mg_seq_t           history_nr              [       3];
   mg_seq_t           history_vr              [       3];
   bit                history_flag            [       3];
@@ -314,7 +317,7 @@ module tb_mg_arq_side #(
       end
     end
     contents[answer.buf_id] = frame;
-    corrupt[answer.buf_id]  = 1'b0;
+    corrupt[answer.buf_id] = 1'b0;
     sent_before[answer.buf_id] = 1'b0;
     @(negedge clk_i);
     void'(store.apply(
@@ -938,6 +941,7 @@ module tb_mg_arq_side #(
       // The word on plcw_o was captured one or two clocks before it shows
       if (plcw_valid && !plcw_offered) begin
         automatic mg_plcw_t word = plcw;
+        plcw_cycles.push_back(cycle);
         if (!(word.nr == history_nr[0] || word.nr == history_nr[1] || word.nr == history_nr[2])
             || !(word.vr == history_vr[0] || word.vr == history_vr[1] || word.vr == history_vr[2]))
         begin

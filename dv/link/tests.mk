@@ -96,3 +96,11 @@ link_arq_long_FILES := $(link_arq_FILES)
 link_arq_long_ARGS := +scale=4
 link_arq_long_SEEDS := 11 12 13
 link_arq_long_RANDOM_INIT := mg_arq
+
+# The PLCW timer in force is the larger of the register and the floor that
+# the session unit derives from the transmit parameters
+TESTS += link_arq_plcw_period
+link_arq_plcw_period_TOP := tb_mg_arq
+link_arq_plcw_period_FILES := $(link_arq_FILES)
+link_arq_plcw_period_ARGS := +plcw_period
+link_arq_plcw_period_RANDOM_INIT := mg_arq

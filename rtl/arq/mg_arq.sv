@@ -14,6 +14,7 @@ module mg_arq
     input  logic                          us_tick_i,
     input  mg_arq_cfg_t                   cfg_i,
     input  logic             [      23:0] sender_timeout_us_i,
+    input  logic             [      23:0] plcw_floor_us_i,
     input  mg_session_info_t              session_i,
     input  logic                          session_reset_i,
     input  logic                          session_end_i,
@@ -83,6 +84,7 @@ module mg_arq
     logic [23:0] allowance;
     logic [23:0] airtime;
     logic [23:0] timeout;
+    logic [23:0] plcw_period;
     logic        ready;
     logic        plcw_valid;
     mg_plcw_t    plcw;
@@ -159,6 +161,8 @@ edge_t
     edge_d.allowance = cfg_i.sender_timeout_us;
     edge_d.airtime = sender_timeout_us_i;
     edge_d.timeout = timeout_sum[24] ? '1 : timeout_sum[23:0];
+    edge_d.plcw_period = (cfg_i.plcw_timer_us > plcw_floor_us_i) ? cfg_i.plcw_timer_us
+                                                                 : plcw_floor_us_i;
     edge_d.ready = 1'b1;
     edge_d.plcw_valid = rx_cw_valid_i && rx_cw_i[31:28] == CW_PLCW && active
                      && rx_cw_i[27:24] == session_i.session;
@@ -261,7 +265,7 @@ edge_t
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .us_tick_i           (us_tick_i),
-      .plcw_timer_us_i     (cfg_i.plcw_timer_us),
+      .plcw_timer_us_i     (edge_q.plcw_period),
       .active_i            (active),
       .session_i           (session_i.session),
       .session_reset_i     (session_reset_i),

@@ -42,6 +42,7 @@ module mg_mac
     output mg_end_cause_e                 end_cause_o,
     output logic                          session_start_o,
     output logic             [      23:0] sender_timeout_us_o,
+    output logic             [      23:0] plcw_floor_us_o,
     output logic             [       3:0] state_o
 );
 
@@ -208,7 +209,8 @@ module mg_mac
       .proposal_o      (proposal),
       .tx_phy_i        (tx_phy_o),
       .rx_phy_i        (rx_phy_o),
-      .airtime_us_o    (airtime)
+      .airtime_us_o    (airtime),
+      .plcw_floor_us_o (plcw_floor_us_o)
   );
 
   mg_mac_turn u_turn (

@@ -16,7 +16,8 @@ module mg_mac_words
     // parameters in use, for the airtime terms
     input  mg_phy_cfg_t            tx_phy_i,
     input  mg_phy_cfg_t            rx_phy_i,
-    output logic        [    23:0] airtime_us_o
+    output logic        [    23:0] airtime_us_o,
+    output logic        [    23:0] plcw_floor_us_o
 );
 
   localparam int unsigned PARTS = 6;
@@ -97,10 +98,10 @@ module mg_mac_words
       .mismatch_o(collect_mismatch)
   );
 
-  assign part_q    = collect_q.part;
-  assign tag_q     = collect_q.tag;
+  assign part_q = collect_q.part;
+  assign tag_q = collect_q.tag;
   assign session_q = collect_q.session;
-  assign data_q    = collect_q.data;
+  assign data_q = collect_q.data;
 
   assign assembled = rx_cw_valid_i && rx_cw_i[31:28] == CW_PROPOSAL
                   && part == 3'(PARTS - 1) && part_q == 3'(PARTS - 1) && tag == tag_q
@@ -179,6 +180,9 @@ module mg_mac_words
   );
 
   assign airtime_us_o = airtime_q.airtime_us;
+
+  // A quarter of the transmit airtime term, about four of the longest blocks
+  assign plcw_floor_us_o = 24'(airtime_q.tx_product[21:2]);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
