@@ -480,8 +480,8 @@ and the codeblock of a data block followed by idle blocks. The zero tests
 after reset and again for 2,600 (QPSK) or 5,000 (DBPSK) symbols starting in the
 body of a data block in marker lock. They fail on a marker found in a window of
 zeros, on a readable header whose symbols are all zero, on marker lock still
-high (2,176 bits + 4 symbols) into a run that began in lock, and when the framer
-does not lock again on the blocks after the run.
+high 2,176 bits and four symbols into a run that began in lock, and when the
+framer does not lock again on the blocks after the run.
 
 =========================  =================================
 Es/N0 at the input (QPSK)  ``esn0_o`` (expected 4 (dB + 8))
