@@ -331,6 +331,11 @@ once, so acknowledgments are not delayed by the floor. Because the floor of
 one side is a quarter of the receive airtime term C(rx) R(rx) of the peer's
 sender timeout, the peer's allowance need not cover it.
 
+Note that every PLCW carries the Es/N0 report, so while no frames flow the
+peer receives a report only once per period in force. At low symbol rates the
+code rate and the ladder then react more slowly (at R = 32 in the small build
+with BPSK, one report every 70 ms).
+
 .. list-table:: PLCW floor (us)
    :header-rows: 1
 
