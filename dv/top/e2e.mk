@@ -220,21 +220,45 @@ top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
                            +exp_frames=1 +max_len=600 +drops=0 +fill=0 +turn_10us=2000 +watchdog_us=200000 \
                            +session_limit=60000000
 
-# Reference scenario, uncoded and at rate 4/5 as two parallel jobs: make
-# scenario. Es/N0 12 dB at the receiver input, 500 kHz, 200 ppm, DQPSK at
-# 25 Msym/s, window 5, 2,000-byte frames. The session is hailed at the
-# session rate to save time; the link counts start at reset.
-SCENARIO_TESTS := top_large_scenario_uncoded top_large_scenario_rate45
+# Reference scenario, uncoded and at rate 4/5: make scenario. Es/N0 12 dB at
+# the receiver input, 500 kHz, 200 ppm, DQPSK at 25 Msym/s, window 5, and a
+# 77,800-byte image in 39 frames of 2,000 bytes. The session is hailed at the
+# session rate to save time, and the link counts start at reset. To fit the
+# half-hour set, each code rate sends the image in contiguous slices of
+# frames, each slice by EXP and by SEQ in a session of its own, and all
+# slices run as parallel jobs. Uncoded takes four slices, because about two
+# SEQ frames in three are lost and the image alone would run for over
+# 35 M clocks. Each job checks that its SEQ frames were delivered exactly
+# once and prints its own counter rows. dv/top/scenario_sum.py then checks
+# that the slices cover the image once in each direction and sums the rows
+# of each code rate.
 SCENARIO_ARGS := +test=scenario +session_limit=6000000 +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
                  $(E2E_PROGRESS) +div=1 +mod=3 +window=5 +retx_limit=64 +image_bytes=77800 \
                  +frame_bytes=2000 +stall_limit=40000000 +phase_limit=200000000 +cycle_limit=400000000
+SCENARIO_RATES := uncoded rate45
+SCENARIO_RATE_uncoded := 0
+SCENARIO_RATE_rate45 := 3
+
+# Slices as first frame and frame count
+SCENARIO_SLICES_uncoded := 0:10 10:10 20:10 30:9
+SCENARIO_SLICES_rate45 := 0:20 20:19
+
+define scenario_slice
+SCENARIO_TESTS_$(1) += top_large_scenario_$(1)_$(2)
+top_large_scenario_$(1)_$(2)_TOP := tb_mg_top
+top_large_scenario_$(1)_$(2)_FILES := $(E2E_LARGE)
+top_large_scenario_$(1)_$(2)_ARGS := $(SCENARIO_ARGS) +rate=$(SCENARIO_RATE_$(1)) +first_frame=$(2) \
+                                      +slice_frames=$(3)
+endef
+$(foreach rate,$(SCENARIO_RATES),$(foreach slice,$(SCENARIO_SLICES_$(rate)), \
+  $(eval $(call scenario_slice,$(rate),$(word 1,$(subst :, ,$(slice))),$(word 2,$(subst :, ,$(slice)))))))
+SCENARIO_TESTS := $(foreach rate,$(SCENARIO_RATES),$(SCENARIO_TESTS_$(rate)))
+SCENARIO_EMPTY :=
+SCENARIO_SPACE := $(SCENARIO_EMPTY) $(SCENARIO_EMPTY)
+SCENARIO_COMMA := ,
+SCENARIO_GROUPS := $(foreach rate,$(SCENARIO_RATES),\
+  $(rate)=$(subst $(SCENARIO_SPACE),$(SCENARIO_COMMA),$(strip $(SCENARIO_TESTS_$(rate)))))
 LONG_TESTS += $(SCENARIO_TESTS)
-top_large_scenario_uncoded_TOP := tb_mg_top
-top_large_scenario_uncoded_FILES := $(E2E_LARGE)
-top_large_scenario_uncoded_ARGS := $(SCENARIO_ARGS) +rate=0
-top_large_scenario_rate45_TOP := tb_mg_top
-top_large_scenario_rate45_FILES := $(E2E_LARGE)
-top_large_scenario_rate45_ARGS := $(SCENARIO_ARGS) +rate=3
 
 # Long forms seen to pass
 E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max_frame \
@@ -242,7 +266,7 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_rx_wait top_large_e2e_one_loss top_small_cycle_slip
 
 # Long forms not yet run to the end
-KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) $(E2E_HAIL) top_large_scenario_uncoded
+KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG)) $(E2E_HAIL)
 
 .PHONY: e2e-long e2e-hail scenario
 e2e-long:
@@ -251,5 +275,14 @@ e2e-long:
 e2e-hail:
 	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_HAIL)"
 
+# Every slice at once, then the summary, which fails unless every job passed
 scenario:
-	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(SCENARIO_TESTS)"
+	@mkdir -p $(BUILD)
+	@started=$$SECONDS; \
+	TEST_TIMEOUT=3600 $(MAKE) --no-print-directory test JOBS=$(words $(SCENARIO_TESTS)) \
+	  T="$(SCENARIO_TESTS)" | tee $(BUILD)/scenario.log; \
+	echo "scenario: $(words $(SCENARIO_TESTS)) jobs in $$((SECONDS - started)) s" | tee -a $(BUILD)/scenario.log; \
+	python3 dv/top/scenario_sum.py --build $(BUILD) --run-log $(BUILD)/scenario.log \
+	  $(SCENARIO_GROUPS) \
+	  | tee -a $(BUILD)/scenario.log; \
+	[ $${PIPESTATUS[0]} -eq 0 ]

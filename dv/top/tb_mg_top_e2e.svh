@@ -838,42 +838,61 @@ task automatic e2e_max_frame_test();
   e2e_finish(1'b0);
 endtask
 
+// Byte of a scenario image, a hash of its source and position, so every job
+// that sends a slice of the image sends the same bytes
+function automatic byte unsigned image_byte(int unsigned source, int unsigned index);
+  logic [31:0] x = 32'h9e37_79b9 * (index + 1) ^ 32'h85eb_ca6b * (source + 1);
+  x = x ^ (x >> 16);
+  x = x * 32'h7feb_352d;
+  x = x ^ (x >> 15);
+  x = x * 32'h846c_a68b;
+  x = x ^ (x >> 16);
+  return x[7:0];
+endfunction
+
 // Reference scenario: an image sent once by EXP and once by SEQ from each
-// modem, with the counter rows printed at the end
+// modem, with the counter rows printed at the end. A job may send a
+// contiguous slice of the image's frames (+first_frame, +slice_frames) in a
+// session of its own.
 task automatic e2e_scenario_test();
   int unsigned image_bytes = arg("image_bytes", 77_800);
   int unsigned frame_bytes = arg("frame_bytes", 2000);
   int unsigned rate = arg("rate", RATE_UNCODED);
-  mg_top_frame seq_list[2][$];
-  mg_top_frame exp_list[2][$];
+  int unsigned image_frames = (image_bytes + frame_bytes - 1) / frame_bytes;
+  int unsigned first_frame = arg("first_frame", 0);
+  int unsigned end_frame = first_frame + arg("slice_frames", image_frames);
+  string service_name[2] = '{"SEQ", "EXP"};
+  mg_top_frame sent[2][2][$];
   longint unsigned start;
+
+  // Check the slice
+  if (end_frame > image_frames) end_frame = image_frames;
+  if (first_frame >= end_frame) begin
+    $fatal(1, "scenario: no frames to send (frames %0d to %0d of %0d)", first_frame, end_frame, image_frames);
+  end
+
   modem_setup();
   for (int m = 0; m < 2; m++) setup[m].code_rate = rate;
   e2e_bring_up();
   for (int m = 0; m < 2; m++) regs[m].wr(CFG_MODE, setup[m].mode());
 
-  // Each modem sends its own image in frames of frame_bytes
+  // Queue the slice of each image, EXP ahead of SEQ at each offset
   for (int m = 0; m < 2; m++) begin
-    byte unsigned image[] = new[image_bytes];
-    foreach (image[i]) image[i] = 8'($urandom);
-    for (int offset = 0; offset < image_bytes; offset += frame_bytes) begin
+    for (int index = first_frame; index < end_frame; index++) begin
+      int unsigned offset = index * frame_bytes;
       int unsigned length = image_bytes - offset < frame_bytes ? image_bytes - offset : frame_bytes;
       for (int service = 1; service >= 0; service--) begin
         mg_top_frame frame = new(service[0], m, length);
-        for (int i = 0; i < length; i++) frame.payload[i] = image[offset+i];
-        if (service == 1) begin
-          host[m].queue_exp(frame);
-          exp_list[m].push_back(frame);
-        end else begin
-          host[m].queue_seq(frame);
-          seq_list[m].push_back(frame);
-        end
+        for (int i = 0; i < length; i++) frame.payload[i] = image_byte(m, offset + i);
+        if (service == 1) host[m].queue_exp(frame);
+        else host[m].queue_seq(frame);
+        sent[m][service].push_back(frame);
       end
     end
     host[m].kick = 1'b1;
   end
-  progress($sformatf("scenario: %0d bytes in %0d frames by EXP and by SEQ from each modem, code rate %0d",
-                     image_bytes, seq_list[0].size(), rate));
+  progress($sformatf("scenario: frames %0d to %0d of %0d (%0d bytes) by EXP and by SEQ from each modem, code rate %0d",
+                     first_frame, end_frame - 1, image_frames, image_bytes, rate));
 
   traffic = 1'b1;
   start = cycle;
@@ -882,20 +901,21 @@ task automatic e2e_scenario_test();
   progress($sformatf("scenario: transfer done in %0d clocks (%0.1f ms)", cycle - start,
                      real'(cycle - start) / real'(CLOCKS_PER_US) / 1000.0));
 
-  // SEQ must deliver every frame exactly once; EXP losses are only counted
+  // SEQ must deliver every frame exactly once, EXP losses are only counted
   for (int m = 0; m < 2; m++) begin
-    mg_top_frame seq_frames[$] = seq_list[m];
-    mg_top_frame exp_frames[$] = exp_list[m];
-    int unsigned exp_arrived = 0;
-    int unsigned seq_once = 0;
-    foreach (seq_frames[i]) begin
-      if (seq_frames[i].delivered == 1) seq_once++;
-      else fail($sformatf("%s delivered %0d times", seq_frames[i].describe(), seq_frames[i].delivered));
+    for (int service = 0; service < 2; service++) begin
+      int unsigned once = 0;
+      int unsigned arrived = 0;
+      foreach (sent[m][service][i]) begin
+        mg_top_frame frame = sent[m][service][i];
+        if (frame.delivered > 0) arrived++;
+        if (frame.delivered == 1) once++;
+        else if (service == 0) fail($sformatf("%s delivered %0d times", frame.describe(), frame.delivered));
+      end
+      $display("Scenario %s %s to %s: frames %0d to %0d of %0d, %0d arrived, %0d delivered once",
+               service_name[service], modem_name[m], modem_name[1-m], first_frame, end_frame - 1,
+               image_frames, arrived, once);
     end
-    foreach (exp_frames[i]) if (exp_frames[i].delivered > 0) exp_arrived++;
-    note($sformatf("%s to %s: %0d of %0d SEQ frames delivered once, %0d of %0d EXP frames arrived",
-                   modem_name[m], modem_name[1-m], seq_once, seq_list[m].size(), exp_arrived,
-                   exp_list[m].size()));
   end
   $display("Reference scenario counters, modulation %0d, code rate %0d, window %0d", arg("mod", MOD_QPSK),
            rate, setup[0].window);
