@@ -41,6 +41,50 @@ Every target below is run from the top of the repository.
 then ``make coverage``. The long runs (``make phy-long``, ``make e2e-long``,
 ``make scenario``, ``make periphery``) are run by name.
 
+Reference scenario
+------------------
+
+``make scenario`` runs the reference scenario on the large build. Each modem
+sends a 77,800-byte image once by EXP and once by SEQ, in 39 frames of
+2,000 bytes, with a window of 5 and DQPSK at 25 Msym/s. The channel gives
+Es/N0 12 dB at the receiver input, 500 kHz of carrier offset and 200 ppm of
+clock offset. The scenario runs once uncoded and once at rate 4/5, and the
+session is hailed at the session rate to save time.
+
+The image is split into contiguous slices of frames. Each slice is sent by
+EXP and by SEQ in a session of its own, and all slices run at once as
+parallel jobs, one core each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code rate
+     - Slices (first frame and count)
+     - Tests
+   * - uncoded
+     - 0:10, 10:10, 20:10, 30:9
+     - ``top_large_scenario_uncoded_0`` to ``top_large_scenario_uncoded_30``
+   * - 4/5
+     - 0:20, 20:19
+     - ``top_large_scenario_rate45_0``, ``top_large_scenario_rate45_20``
+
+Uncoded needs more slices because about two frames in three are lost at
+12 dB. The image bytes are a hash of the sending modem and the byte's
+position, so every slice sends its own part of the same image.
+
+Each job checks that each SEQ frame of its slice was delivered exactly once
+and in order, and prints its counter rows (the first eleven counters of
+``doc/interface.rst``). ``dv/top/scenario_sum.py`` then checks that the
+slices of each code rate cover every frame of the image exactly once in each
+direction, and prints the jobs and the rows summed per code rate. The target
+fails when a job fails or a log lacks a line the summary needs. The counts
+themselves are not compared. You find the whole output in
+``build/scenario.log`` and each job's log in ``build/<test>/seed_1.log``.
+
+Note that the slices change what is counted. Every job brings up a session,
+so the summed rows include six bring-ups. SEQ order is checked within a
+slice, and EXP frames overtake SEQ frames only within a slice.
+
 Features and corner cases
 -------------------------
 

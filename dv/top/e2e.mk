@@ -30,6 +30,12 @@ top_model_scenario_TOP := tb_mg_top
 top_model_scenario_FILES := $(E2E_MODEL)
 top_model_scenario_ARGS := +test=scenario +window=5 +rate=0 +mod=3 +poll_min=50 +poll_max=400
 
+# One slice of the image, as make scenario sends it
+TESTS += top_model_scenario_slice
+top_model_scenario_slice_TOP := tb_mg_top
+top_model_scenario_slice_FILES := $(E2E_MODEL)
+top_model_scenario_slice_ARGS := $(top_model_scenario_ARGS) +first_frame=30 +slice_frames=9
+
 E2E_FAULTS := duplicate corrupt swap ack_unsent
 TESTS += $(E2E_FAULTS:%=top_model_e2e_fault_%)
 $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_TOP := tb_mg_top))
@@ -227,11 +233,11 @@ top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
 # half-hour set, each code rate sends the image in contiguous slices of
 # frames, each slice by EXP and by SEQ in a session of its own, and all
 # slices run as parallel jobs. Uncoded takes four slices, because about two
-# SEQ frames in three are lost and the image alone would run for over
-# 35 M clocks. Each job checks that its SEQ frames were delivered exactly
-# once and prints its own counter rows. dv/top/scenario_sum.py then checks
-# that the slices cover the image once in each direction and sums the rows
-# of each code rate.
+# frames in three are lost. In one session the uncoded image had delivered
+# 8 of its 39 SEQ frames from A after 15 M clocks. Each job checks that its
+# SEQ frames were delivered exactly once and prints its own counter rows.
+# dv/top/scenario_sum.py then checks that the slices cover the image once in
+# each direction and sums the rows of each code rate.
 SCENARIO_ARGS := +test=scenario +session_limit=6000000 +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
                  $(E2E_PROGRESS) +div=1 +mod=3 +window=5 +retx_limit=64 +image_bytes=77800 \
                  +frame_bytes=2000 +stall_limit=40000000 +phase_limit=200000000 +cycle_limit=400000000
