@@ -233,9 +233,9 @@ top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
 # half-hour set, each code rate sends the image in contiguous slices of
 # frames, each slice by EXP and by SEQ in a session of its own, and all
 # slices run as parallel jobs. Uncoded takes four slices, because about two
-# frames in three are lost. In one session the uncoded image had delivered
-# 8 of its 39 SEQ frames from A after 15 M clocks. Each job checks that its
-# SEQ frames were delivered exactly once and prints its own counter rows.
+# frames in three are lost, and a slice of ten frames takes 15 to 21 M clocks,
+# twice as long as a rate 4/5 slice of twenty. Each job checks that its SEQ
+# frames were delivered exactly once and prints its own counter rows.
 # dv/top/scenario_sum.py then checks that the slices cover the image once in
 # each direction and sums the rows of each code rate.
 SCENARIO_ARGS := +test=scenario +session_limit=6000000 +esn0_tenths=120 +cfo_hz=500000 +ppm_tenths=2000 $(TOP_LARGE_HAIL) \
