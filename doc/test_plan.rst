@@ -53,7 +53,7 @@ session is hailed at the session rate to save time.
 
 The image is split into contiguous slices of frames. Each slice is sent by
 EXP and by SEQ in a session of its own, and all slices run at once as
-parallel jobs, one core each.
+parallel jobs.
 
 .. list-table::
    :header-rows: 1
