@@ -73,7 +73,7 @@ First review
      - The reference scenario could exceed the half-hour set, and differentially coherent detection at 12 dB would lose most uncoded frames.
      - serious
      - SNR is Es/N0 at the receiver input. Detection is coherent with differential decoding, and the scenario runs at 25 Msym/s as parallel jobs.
-     - ``make scenario`` (``top_large_scenario_uncoded`` and ``top_large_scenario_rate45``), known failing until a session comes up
+     - ``make scenario``, in CI: the image in four uncoded and two rate 4/5 slices as six parallel jobs, each a session of its own, with every SEQ frame delivered exactly once over the whole image
    * - DR-12
      - After renegotiation from 25 to 1 Msym/s one frame lasts longer than the sender timeout, so every frame is resent until the limit.
      - serious
