@@ -66,6 +66,6 @@ Weaknesses of the checks
 * The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (``periphery_irq_cover.bit_by_enable``, ``periphery_parity_cover.kind_by_pending``, ``periphery_reset_cover.busy`` and others), ``make coverage`` in CI reports it as not run. ``periphery_ring_cover.cause`` has a bin for cause 2, which the fetch-error test never expects (an AXI error 2 must stop the ring with cause 1), and ``periphery_memory_cover.memory_by_bits`` has bins for the encoder's codeword buffers, which no test upsets, so neither point can be hit as declared. Five rows of the test plan have no cover point yet.
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and the large-build test reaches a 4 ms round trip by adding silence to both channels after the bring-up, which the receivers take as one 2 ms dropout.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
-* The two-modem tests program a PLCW timer of 200 us. In the small build a control block takes 280 us at BPSK with R = 1 and 560 us with R = 2, so after a renegotiation down a PLCW waits at every block boundary and every other block is a control block, which halves the frame throughput. The specification gives no rule that scales the PLCW timer with the symbol rate. Because EXP frames go first at every frame boundary, an EXP load above what is left starves SEQ frames. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the default load and the ``mg_cs`` change the test ran through both renegotiations down and both up, but A delivered no SEQ frame for 63.7 ms while its EXP frames stayed queued ahead of them, and its first EXP frame after the second commit down came 2,697 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate. With the lighter load the test passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 8,898 us from A and 4,540 us from B, and the first EXP frame from A comes at most 2,695 us after a commit, against a bound of 9,342 us.
+* The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * The long runs (``make phy-long``, ``make e2e-long``, ``make scenario``, ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
