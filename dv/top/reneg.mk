@@ -18,13 +18,21 @@ RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=80 +adapt_up=90 +dow
 # the silence after a switch (two one-way delays and an acquisition), the
 # switch deadline four one-way delays and two lead-ins, and the sender
 # timeout allowance one round trip.
+# At the bottom of the ladder, BPSK with R = 2 (12.5 Msym/s), a control block
+# takes 1,120 symbols (89.6 us) and a one-block frame of up to 72 bytes on
+# air (K' = 768) 1,632 symbols (130.6 us). A frame and the control block
+# before it then outlast the 200 us PLCW timer, so a PLCW waits at every
+# frame boundary and A sends at most one frame per 220 us. A adds an EXP frame
+# every 320,000 clocks (667 us), a third of that, because EXP frames go first
+# at every frame boundary and the default of one every 208 us would hold every
+# SEQ frame back.
 RENEG_LARGE_DELAY := +extra_delay=240000 +recovery_us=6000 +switch_deadline_us=12000 +sender_timeout_us=5000 \
                      +watchdog_us=80000 +session_limit=6000000
 LONG_TESTS += top_large_reneg_64
 top_large_reneg_64_TOP := tb_mg_top
 top_large_reneg_64_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_reneg_64_ARGS := +test=reneg_ladder $(RENEG_PLAN) $(RENEG_LARGE_DELAY) +div=1 +window=64 +fill_len=60 \
-                           +backlog=96 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+                           +backlog=96 +exp_period=320000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
 
 # Both directions down two levels and back up, without the delay and the full
 # window, so the reverse direction moves too

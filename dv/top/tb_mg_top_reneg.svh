@@ -480,14 +480,29 @@ function automatic void reneg_check_exp();
   end
 endfunction
 
+// Airtime in microseconds of the longest block A sends here, a one-block
+// frame of up to 72 bytes on air (K' = 768 at rate 1/2, which every commit
+// starts at): 64 marker, 32 header and 1,536 codeblock bits
+function automatic real reneg_block_us(reneg_phy_t phy_value);
+  real symbols = 1632.0 / (reneg_one_bit(phy_value.modulation) ? 1.0 : 2.0);
+  real msym_per_r = IS_SMALL ? 4.0 : 25.0;
+  return symbols * real'(phy_value.div) / msym_per_r;
+endfunction
+
 // EXP frames from A flow again soon after every commit. Once both sides
-// have committed, a waiting EXP frame goes at the next frame boundary, so it
-// arrives within the one-way delay, the EXP queueing period and a few blocks.
-function automatic void reneg_check_resume(longint unsigned bound);
+// have committed, an EXP frame waits at most one EXP period to be queued and
+// two to cover one lost on the old parameters. It then goes on air behind
+// the three blocks mg_tx may hold, the SEQ frame in progress and a control
+// block before each frame block, and one more block covers decoding and
+// delivery, so eight blocks at A's new level and the one-way delay follow.
+function automatic void reneg_check_resume(longint unsigned one_way_us, longint unsigned exp_period);
   mg_top_stream stream = board.streams[0][1];
   foreach (reneg_log[0][i]) begin
     longint unsigned commit = reneg_log[0][i].cycle;
     longint unsigned first = 0;
+    reneg_phy_t level = reneg_level(reneg_forward_phy, reneg_log[0][i].forward);
+    longint unsigned blocks = longint'($ceil(8.0 * reneg_block_us(level) * real'(CLOCKS_PER_US)));
+    longint unsigned bound = one_way_us * CLOCKS_PER_US + 2 * exp_period + blocks;
     if (i < reneg_log[1].size() && reneg_log[1][i].cycle > commit) commit = reneg_log[1][i].cycle;
     foreach (stream.sent[k]) begin
       if (stream.sent[k].delivered > 0 && stream.sent[k].deliver_cycle >= commit &&
@@ -496,8 +511,8 @@ function automatic void reneg_check_resume(longint unsigned bound);
     if (first == 0) begin
       fail($sformatf("commit %0d: no EXP frame from A arrived after both modems committed", i + 1));
     end else begin
-      note($sformatf("commit %0d: first EXP frame from A %0.1f us after both modems committed, bound %0.1f us", i + 1,
-                     to_us(first - commit), to_us(bound)));
+      note($sformatf("commit %0d: first EXP frame from A %0.1f us after both modems committed at %s, bound %0.1f us",
+                     i + 1, to_us(first - commit), reneg_describe(level), to_us(bound)));
       if (first - commit > bound) begin
         fail($sformatf("commit %0d: EXP traffic from A resumed %0.1f us after both modems committed, bound %0.1f us",
                        i + 1, to_us(first - commit), to_us(bound)));
@@ -644,7 +659,7 @@ task automatic reneg_ladder_test();
   void'(reneg_gaps(0, reneg_deadline, reneg_timeout));
   void'(reneg_gaps(1, reneg_deadline, reneg_timeout));
   reneg_check_exp();
-  reneg_check_resume((longint'(one_way_us) + 1000) * CLOCKS_PER_US + 2 * arg("exp_period", 100_000));
+  reneg_check_resume(one_way_us, arg("exp_period", 100_000));
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended during renegotiation");
   progress($sformatf("cover: renegotiation %0.0f%%", renegotiation_cover.get_inst_coverage()));
 
