@@ -12,11 +12,13 @@ RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=80 +adapt_up=90 +dow
               +up_forward_tenths=180
 
 # Renegotiation to a lower rate with 64 frames outstanding, then back up. The
-# delay is raised by 2 ms each way once the session is up, so A holds a full
-# window of one-block frames (about 26 us each at QPSK and 52 us at BPSK) when
-# it switches. The timers hold the 4 ms round trip: the recovery time covers
-# the silence after a switch (two one-way delays and an acquisition), the
-# switch deadline four one-way delays and two lead-ins, and the sender
+# delay is raised by 4 ms each way once the session is up, so A holds a full
+# window of one-block frames when it switches. At BPSK with R = 1 a frame
+# and the control blocks around it were seen to take about 100 us, so a 4 ms
+# round trip carried only 43 frames at the second switch down, and 8 ms
+# carries about 80. The timers hold the 8 ms round trip: the recovery time
+# covers the silence after a switch (two one-way delays and an acquisition),
+# the switch deadline four one-way delays and two lead-ins, and the sender
 # timeout allowance one round trip.
 # At the bottom of the ladder, BPSK with R = 2 (12.5 Msym/s), a control block
 # takes 1,120 symbols (89.6 us) and a one-block frame of up to 72 bytes on
@@ -26,7 +28,7 @@ RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=80 +adapt_up=90 +dow
 # every 320,000 clocks (667 us), a third of that, because EXP frames go first
 # at every frame boundary and the default of one every 208 us would hold every
 # SEQ frame back.
-RENEG_LARGE_DELAY := +extra_delay=240000 +recovery_us=6000 +switch_deadline_us=12000 +sender_timeout_us=5000 \
+RENEG_LARGE_DELAY := +extra_delay=480000 +recovery_us=10000 +switch_deadline_us=20000 +sender_timeout_us=9000 \
                      +watchdog_us=80000 +session_limit=6000000
 LONG_TESTS += top_large_reneg_64
 top_large_reneg_64_TOP := tb_mg_top
