@@ -14,12 +14,12 @@ RENEG_PLAN := +esn0_tenths=160 +reneg_hold_ms=1 +adapt_down=80 +adapt_up=90 +dow
 # Renegotiation to a lower rate with 64 frames outstanding, then back up. The
 # delay is raised by 4 ms each way once the session is up, so A holds a full
 # window of one-block frames when it switches. At BPSK with R = 1 a frame
-# and the control blocks around it were seen to take about 100 us, so a 4 ms
-# round trip carried only 43 frames at the second switch down, and 8 ms
-# carries about 80. The timers hold the 8 ms round trip: the recovery time
-# covers the silence after a switch (two one-way delays and an acquisition),
-# the switch deadline four one-way delays and two lead-ins, and the sender
-# timeout allowance one round trip.
+# and the control blocks around it were seen to take about 100 us, and with
+# a 4 ms round trip A held only 43 frames at the second switch down. The
+# timers hold the 8 ms round trip: the recovery time covers the silence
+# after a switch (two one-way delays and an acquisition), the switch deadline
+# four one-way delays and two lead-ins, and the sender timeout allowance one
+# round trip.
 # At the bottom of the ladder, BPSK with R = 2 (12.5 Msym/s), a control block
 # takes 1,120 symbols (89.6 us) and a one-block frame of up to 72 bytes on
 # air (K' = 768) 1,632 symbols (130.6 us). A frame and the control block
