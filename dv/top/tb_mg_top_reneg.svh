@@ -393,9 +393,12 @@ function automatic int reneg_flight_at(int unsigned m, int unsigned index, longi
 endfunction
 
 // Sample the cover points of each commit, and check that A had its window
-// full when it switched down in the forward direction
+// full when it first switched down in the forward direction. A later switch
+// down may come one frame short, because the peer's last PLCW before its own
+// switch can free a place that A has no time to fill.
 function automatic void reneg_cover_commits(bit require_full);
   int unsigned levels[2] = '{0, 0};
+  bit first_down = 1'b1;
   foreach (reneg_log[0][i]) begin
     reneg_change_t change = reneg_log[0][i];
     int unsigned now[2] = '{change.forward, change.reverse};
@@ -410,10 +413,11 @@ function automatic void reneg_cover_commits(bit require_full);
       note($sformatf("commit %0d: %s direction %s from level %0d to %0d, %0d of %0d frames in flight at the switch",
                      i + 1, direction == 0 ? "forward" : "reverse", cover_reneg_move ? "up" : "down",
                      levels[direction], now[direction], flight, window));
-      if (direction == 0 && !cover_reneg_move && require_full && !cover_reneg_full) begin
+      if (direction == 0 && !cover_reneg_move && require_full && first_down && !cover_reneg_full) begin
         fail($sformatf("commit %0d: A switched down with %0d SEQ frames in flight, window %0d", i + 1, flight,
                        window));
       end
+      if (direction == 0 && !cover_reneg_move) first_down = 1'b0;
     end
     levels = now;
   end
