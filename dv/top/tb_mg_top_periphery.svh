@@ -2133,6 +2133,11 @@ task automatic periphery_teardown_test();
   periphery_macros(0, 2048, 39, "", store);
   channel[1].cut = 1'b1;
   if (cause == END_WATCHDOG) channel[0].cut = 1'b1;
+  hailing_watch = 1'b1;
+  fork
+    watch_hailing(0);
+    watch_hailing(1);
+  join_none
   periphery_record(store, 1'b1);
   mark = cycle;
   traffic = 1'b1;
@@ -2192,6 +2197,10 @@ task automatic periphery_teardown_test();
                      host[1].end_cause, cause, END_PEER));
     end
   end
+
+  hailing_watch = 1'b0;
+  check_cut_move(0, mark);
+  if (cause == END_WATCHDOG) check_cut_move(1, mark);
 
   // Every outstanding SEQ descriptor completes as unconfirmed
   start = cycle;

@@ -397,6 +397,53 @@ task automatic recovery_test();
   modem_finish(1'b0);
 endtask
 
+// Parameters in use, polled while a channel is cut
+bit hailing_watch;
+longint unsigned hailing_seen[2];
+
+function automatic bit shows_hailing(int unsigned m, logic [31:0] value);
+  logic [31:0] hailing = setup[m].hail_phy;
+  return value[7:0] == hailing[7:0] && value[9:8] == hailing[9:8] && value[23:16] == hailing[7:0]
+         && value[25:24] == hailing[9:8] && value[28] == 1'b0;
+endfunction
+
+task automatic watch_hailing(int unsigned m);
+  logic [31:0] value;
+  hailing_seen[m] = 0;
+  while (hailing_watch) begin
+    repeat (2000) @(posedge clk);
+    regs[m].rd(PHY_IN_USE, value);
+    if (hailing_seen[m] == 0 && shows_hailing(m, value)) hailing_seen[m] = cycle;
+  end
+endtask
+
+// A side that hears no readable header for its recovery time moves to the
+// hailing parameters within its session, and no earlier. The last header can
+// come up to a block before the cut or a receive latency after it, and the
+// poll adds 2,000 clocks, so the move is allowed a margin either side.
+task automatic check_cut_move(int unsigned m, longint unsigned cut_at);
+  longint unsigned recovery = longint'(setup[m].recovery_us) * CLOCKS_PER_US;
+  longint unsigned margin = longint'(IS_SMALL ? 400 : 100) * CLOCKS_PER_US;
+  longint unsigned ending = first_after(mac_enter[m][8], cut_at);
+  longint unsigned limit = ending != 0 ? ending : cycle;
+  longint unsigned moved = hailing_seen[m] != 0 && hailing_seen[m] < limit ? hailing_seen[m] : 0;
+
+  if (moved != 0) begin
+    progress($sformatf("%s moved to the hailing parameters %0.1f us after the cut, recovery time %0d us",
+                       modem_name[m], to_us(moved - cut_at), setup[m].recovery_us));
+    if (moved + margin < cut_at + recovery || moved > cut_at + recovery + margin) begin
+      fail($sformatf("%s moved to the hailing parameters %0.1f us after the cut, recovery time %0d us",
+                     modem_name[m], to_us(moved - cut_at), setup[m].recovery_us));
+    end
+  end else if (limit > cut_at + recovery + margin) begin
+    fail($sformatf("%s heard nothing for %0.1f us and kept the parameters of its session, recovery time %0d us",
+                   modem_name[m], to_us(limit - cut_at), setup[m].recovery_us));
+  end else begin
+    progress($sformatf("%s ended its session %0.1f us after the cut, within its recovery time of %0d us",
+                       modem_name[m], to_us(limit - cut_at), setup[m].recovery_us));
+  end
+endtask
+
 task automatic session_group(string name, output bit found);
   found = 1'b1;
   case (name)
