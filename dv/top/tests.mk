@@ -51,18 +51,19 @@ top_small_registers_ARGS := +test=registers
 
 # Session and traffic settings shared by the end-to-end tests. Hailing runs at
 # the session rate to fit the CI budget; the long forms hail at the default
-# 1 Msym/s. A bring-up that works needs about 1 M clocks. The large build's
-# lead-in covers the receiver's acquisition time at these settings, which runs
-# to about 4,300 symbols. Its turn timeout is a few bursts at the hailing rate,
-# so a burst that is not heard is repeated within the session limit, and its
-# recovery time holds two acquisitions, because after a switch the responder
-# waits to hear the caller before its own lead-in. The small build takes
-# about 1,250 symbols to marker lock at 4 Msym/s, so its lead-in is 1,500
-# symbols, and its switch deadline also holds the three blocks that the
-# transmitter queues ahead of the first confirm. Its bring-up needs about
-# 4.3 M clocks.
+# 1 Msym/s. A bring-up that works needs about 1 M clocks. The large build
+# uses the default lead-in of 1,500 symbols. Its turn timeout (default
+# 100 ms) and recovery time (default 50 ms) are cut to 600 us, because the
+# caller keeps silent for a recovery time before every hail and waits a turn
+# timeout after every hail that is not heard, and the defaults would add
+# 24 M and 48 M clocks to each. The recovery time still holds two
+# acquisitions, because after a switch the responder waits to hear the
+# caller before its own lead-in. The small build takes about 1,250 symbols
+# to marker lock at 4 Msym/s, so its lead-in is 1,500 symbols, and its
+# switch deadline also holds the three blocks that the transmitter queues
+# ahead of the first confirm. Its bring-up needs about 4.3 M clocks.
 TOP_CHANNEL := +esn0_tenths=120 +cfo_hz=100000 +ppm_tenths=500 +heartbeat=1000000
-TOP_LARGE_HAIL := +hail_div=1 +leadin=5000 +turn_10us=60 +recovery_us=600 +session_limit=1500000
+TOP_LARGE_HAIL := +hail_div=1 +leadin=1500 +turn_10us=60 +recovery_us=600 +session_limit=1500000
 TOP_SMALL_HAIL := +hail_div=1 +leadin=1500 +turn_10us=150 +recovery_us=1000 +switch_deadline_us=3000 \
                   +session_limit=8000000
 
