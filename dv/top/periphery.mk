@@ -55,6 +55,10 @@ $(eval $(call periphery_test,large,teardown_host,teardown,+turn_10us=100 $(TOP_C
 $(eval $(call periphery_test,large,teardown_retx,teardown,+turn_10us=100 +session_limit=6000000 +recovery_us=6000 +watchdog_us=25000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=2 +retx_limit=1 +sender_timeout_us=10 +max_len=400))
 $(eval $(call periphery_test,large,teardown_watchdog,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=3 +watchdog_us=4000 +max_len=400))
 $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +cause=4 +hold_clocks=100000 +max_len=400))
+# Both directions cut in the small build. The watchdog also bounds the
+# hailing of the next session, so it is set above the small build's bring-up
+# of about 9 ms and above three switch deadlines and three recovery times.
+$(eval $(call periphery_test,small,teardown_watchdog,teardown,+rehail_limit=8000000 +watchdog_us=13000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=3 +window=8 +max_len=200))
 $(eval $(call periphery_test,small,teardown_host,teardown,+rehail_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
 
 # A few in CI, the rest by name or with make periphery
