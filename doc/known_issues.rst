@@ -25,7 +25,7 @@ Targets
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 274 us after reacquisition, 0.17 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 400 us after reacquisition, 0.25 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
@@ -34,12 +34,12 @@ Features not yet built
 
 * Renegotiation of symbol rate and modulation is checked between two session units back to back (``make test T=mac_unit``, cases 7 to 19), with no frames in flight. At the top level, ``top_large_reneg_64``, ``top_large_reneg_both`` and ``top_small_reneg_ladder`` (``make reneg-long``) renegotiate with frames in flight. ``top_large_reneg_both`` and ``top_small_reneg_ladder`` pass, and ``top_large_reneg_64`` fails, see above. The large-build renegotiation tests have not been run since ``mg_cs`` sends a frame block after every control block. ``top_large_reneg_pinned`` (in ``make test``) and ``top_large_reneg_hold0`` check that no renegotiation starts with ``CFG_MODE`` bit 4 set or a hold of 0.
 * The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
-* Half-duplex sessions have run at the top level only in the large build (``top_large_e2e_half_duplex``), where the session fell back to the hailing parameters and committed again three times, with the cause not analysed.
+* Half-duplex sessions have run at the top level only in the large build. ``top_large_e2e_half_duplex`` passes with one commit on each side and no move to the hailing parameters (seed 1), also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.
 
 Settings that differ from the specified defaults
 ------------------------------------------------
 
-* The large-build two-modem tests program a lead-in of 5,000 symbols, a recovery time of 600 us and a turn timeout of 600 us, chosen during bring-up before the receive chain followed the revised acquisition, when marker lock came up to 4,304 symbols into a burst. They have not been run again at the default lead-in of 1,500 symbols.
+* The large-build two-modem tests program the default lead-in of 1,500 symbols, and a recovery time and turn timeout of 600 us instead of 50 ms and 100 ms, because the caller keeps silent for a recovery time before every hail and waits a turn timeout after each unheard hail. The large-build tests of ``make test`` pass with these settings (seed 1). In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,792 symbols into a burst, within the 1,824 symbols of the lead-in (three BPSK idle blocks), so one more missed marker would lose the block after the lead-in. The long forms of ``make e2e-long``, ``make reneg-long`` and ``make scenario`` were last run at a lead-in of 5,000 symbols, except where this list says otherwise.
 * The small-build two-modem tests program a recovery time of 1,000 us, a switch deadline of 3,000 us and a turn timeout of 1,500 us, and a session commits after about 4.2 M clocks (9 ms), because the caller reaches marker lock about 1,240 symbols into a 4 Msym/s burst and the bring-up takes several bursts.
 * The two-modem tests of ``make test`` hail at the session rate. Hailing at the default 1 Msym/s BPSK rate 1/2 with the default lead-in brings up a session in the large build (``make test T=top_large_hail_reply_1m``, 14.1 M clocks, run by name). ``make e2e-hail`` (traffic after hailing at 1 Msym/s, both builds) has not been run with a session, so the small build has not hailed at 1 Msym/s.
 * The acquisition runs at 3 dB use ``detect_ratio`` 4,710 and ``settle_symbols`` 300, the settings for Es/N0 3 dB of the acquisition chapter, not the register defaults.
@@ -48,7 +48,7 @@ Weaknesses of the checks
 ------------------------
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known.
-* A window of exact zeros, which the testbench's cut of a channel delivers, used to meet the marker and header tests of ``mg_dmp`` (both sides zero), so a cut channel yielded readable headers that restarted the silence count. The marker test now needs a nonzero metric and the header test a nonzero sum. The dmp unit tests and the receive-chain short forms pass with the change, but no directed test feeds zeros, and the teardown tests that cut a channel have not been run again since, so they have not yet exercised the move to the hailing parameters after a cut.
+* A window of exact zeros, which the testbench's cut of a channel delivers, finds no marker and reads no header (``make test T="dmp_zeros_qpsk dmp_zeros_dbpsk"``). The teardown tests check from ``PHY_IN_USE`` that a side that hears nothing for its recovery time moves to the hailing parameters within its session, and that a side whose session ends sooner keeps its parameters. With both directions cut, A and B moved 581 us and 602 us after the cut (``make test T=top_large_teardown_watchdog``, recovery time 600 us) and 873 us and 1,011 us (``make test T=top_small_teardown_watchdog``, 1,000 us). In the other teardown tests the session ends inside the recovery time, so no session has been ended by the host or by a read error after the move.
 * In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The likely cause is the scoreboard fault that also failed ``top_large_reset_each``. A SEQ frame completed as unconfirmed, or lost in a reset, is queued again as a copy with the same payload, and the scoreboard matched the delivery of the copy to the undelivered first frame, which left the copy acknowledged but never delivered. The scoreboard now closes those frames when the receiver's next session comes up, and a later delivery of the payload is matched to the copy. The same test with ``+recovery_us=6000`` taken out of its arguments, so that the shared 600 us applies, passes after the change (seed 1), but no third session formed in that run, so the reported case was not reproduced.
 * A frame closed by that rule that the receiver still delivered, after its next session came up, would be counted for its copy. This is reported as a repeated delivery if the copy arrives too, but not if the copy was acknowledged without delivery.
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.

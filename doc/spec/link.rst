@@ -693,16 +693,14 @@ Every burst and every switch starts with a lead-in (``CFG_TX0`` [15:0]),
 which must last at least the receiver's acquisition time, or the block after
 it is lost. After a switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
-hold two acquisition times at the session parameters. The receive chain
-falls well short of the acquisition target at present, because its
-acquisition RTL still has its first design (see the known issues). The two-modem tests of the large build therefore program
-a lead-in of 5,000 symbols and a recovery time of 600 us at 25 Msym/s.
-``make test T=top_large_accept_heard`` prints the symbols from the start of
-every burst at the hailing parameters to marker lock. Its longest was 751
-symbols at Es/N0 12 dB with 100 kHz and 50 ppm in the run recorded here.
-Before the carried hand-off of the acquisition chapter, runs of the same
-test with other channel draws took up to 4,304 symbols, where the first FLL
-pull landed 0.028 Rs off the carrier, and the lead-in keeps that margin.
+hold two acquisition times at the session parameters. The two-modem tests
+program the default lead-in of 1,500 symbols, which the transmitter sends as
+whole idle blocks (three BPSK idle blocks, 1,824 symbols), and a recovery
+time of 600 us at 25 Msym/s. ``make test T=top_large_accept_heard`` prints
+the symbols from the start of every burst at the hailing parameters to
+marker lock. Its longest was 1,792 symbols at Es/N0 12 dB with 100 kHz and
+50 ppm in the run recorded here, so one more missed marker would lose the
+block after the lead-in.
 
 In the small build the caller reaches marker lock about 1,240 symbols into
 a burst at 4 Msym/s, so a lead-in of one BPSK block (600 symbols) ends

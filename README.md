@@ -90,7 +90,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,567 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
-| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 274 us, 0.17 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
+| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 400 us, 0.25 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 95.1% of lines, 94.8% of branches, 32 test-plan cover points hit, none missed, 7 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
