@@ -22,6 +22,7 @@ bit cover_parity_session;
 int unsigned cover_memory;
 int unsigned cover_error_bits;
 int unsigned cover_owner;
+bit cover_held_double;
 int unsigned cover_ring_cause;
 int unsigned cover_ring;
 int unsigned cover_end_cause;
@@ -46,17 +47,21 @@ covergroup periphery_parity_cover;
   kind_by_pending: cross kind, pending;
 endgroup
 
-// Memory upsets: 0 frame store, 1 decoder codeword buffer, 2 encoder codeword buffer;
+// Memory upsets: 0 frame store, 1 decoder codeword buffer;
 // owner 0 none, 1 queued SEQ, 2 queued EXP, 3 held SEQ, 4 receive
 covergroup periphery_memory_cover;
-  memory: coverpoint cover_memory {bins memories[] = {[0 : 2]};}
+  // The encoder's codeword buffers have no bins, because the transmit chain gives no path to upset them.
+  memory: coverpoint cover_memory {bins frame_store = {0}; bins decoder = {1};}
   error_bits: coverpoint cover_error_bits {bins single = {1}; bins double = {2};}
   owner: coverpoint cover_owner {bins owners[] = {[0 : 4]};}
-  memory_by_bits: cross memory, error_bits;
+  held_double: coverpoint cover_held_double {bins fetched_again = {1};}
+  // Double errors in the decoder's buffers are injected by the decoder unit tests only.
+  memory_by_bits: cross memory, error_bits {ignore_bins decoder_double = binsof (memory.decoder) && binsof (error_bits.double);}
 endgroup
 
 covergroup periphery_ring_cover;
-  cause: coverpoint cover_ring_cause {bins causes[] = {[1 : 4]};}
+  // Only read errors are injected here, and a descriptor read error stops the ring with cause 1, so cause 2 has no bin.
+  cause: coverpoint cover_ring_cause {bins read_error = {1}; bins not_owned = {3}; bins too_long = {4};}
   ring: coverpoint cover_ring {bins rings[] = {[0 : 2]};}
 endgroup
 
@@ -64,10 +69,21 @@ covergroup periphery_end_cover;
   cause: coverpoint cover_end_cause {bins causes[] = {[1 : 6]};}
 endgroup
 
+// Steps of the code rate, coded as 4 * from + to. Adaptation moves one rate
+// at a time along 1/2, 2/3, 4/5 and uncoded, so only those six steps have bins.
+int unsigned cover_rate_step;
+
 covergroup periphery_rate_cover;
   from_rate: coverpoint cover_rate_from {bins rates[] = {[0 : 3]};}
   to_rate: coverpoint cover_rate_to {bins rates[] = {[0 : 3]};}
-  step: cross from_rate, to_rate;
+  step: coverpoint cover_rate_step {
+    bins up_to_2_3 = {4 * RATE_1_2 + RATE_2_3};
+    bins up_to_4_5 = {4 * RATE_2_3 + RATE_4_5};
+    bins up_to_uncoded = {4 * RATE_4_5 + RATE_UNCODED};
+    bins down_to_4_5 = {4 * RATE_UNCODED + RATE_4_5};
+    bins down_to_2_3 = {4 * RATE_4_5 + RATE_2_3};
+    bins down_to_1_2 = {4 * RATE_2_3 + RATE_1_2};
+  }
 endgroup
 
 covergroup periphery_reset_cover;
@@ -79,6 +95,16 @@ covergroup periphery_voted_cover;
   unit: coverpoint cover_voted_unit {bins arq = {0}; bins mac = {1};}
 endgroup
 
+// Configuration writes applied at once with no frame in progress, and held
+// over a frame in progress until its end
+bit cover_apply_idle;
+bit cover_apply_held;
+
+covergroup periphery_apply_cover;
+  at_once: coverpoint cover_apply_idle {bins applied = {1};}
+  after_frame: coverpoint cover_apply_held {bins applied = {1};}
+endgroup
+
 periphery_irq_cover irq_cover = new();
 periphery_parity_cover parity_cover = new();
 periphery_memory_cover memory_cover = new();
@@ -87,6 +113,7 @@ periphery_end_cover end_cover = new();
 periphery_rate_cover rate_cover = new();
 periphery_reset_cover reset_cover = new();
 periphery_voted_cover voted_cover = new();
+periphery_apply_cover apply_cover = new();
 
 // Print every coverpoint and cross, which the coverage report reads from the log
 function automatic void periphery_cover_points();
@@ -98,12 +125,15 @@ function automatic void periphery_cover_points();
   $display("cover point periphery_memory_cover.error_bits %0.1f", memory_cover.error_bits.get_inst_coverage());
   $display("cover point periphery_memory_cover.owner %0.1f", memory_cover.owner.get_inst_coverage());
   $display("cover point periphery_memory_cover.memory_by_bits %0.1f", memory_cover.memory_by_bits.get_inst_coverage());
+  $display("cover point periphery_memory_cover.held_double %0.1f", memory_cover.held_double.get_inst_coverage());
   $display("cover point periphery_ring_cover.cause %0.1f", ring_cover.cause.get_inst_coverage());
   $display("cover point periphery_end_cover.cause %0.1f", end_cover.cause.get_inst_coverage());
   $display("cover point periphery_rate_cover.step %0.1f", rate_cover.step.get_inst_coverage());
   $display("cover point periphery_reset_cover.modem %0.1f", reset_cover.modem.get_inst_coverage());
   $display("cover point periphery_reset_cover.busy %0.1f", reset_cover.busy.get_inst_coverage());
   $display("cover point periphery_voted_cover.unit %0.1f", voted_cover.unit.get_inst_coverage());
+  $display("cover point periphery_apply_cover.at_once %0.1f", apply_cover.at_once.get_inst_coverage());
+  $display("cover point periphery_apply_cover.after_frame %0.1f", apply_cover.after_frame.get_inst_coverage());
 endfunction
 
 function automatic void periphery_pass();
@@ -1747,6 +1777,8 @@ task automatic periphery_shadow_apply_test();
   repeat (100) @(posedge clk);
   regs[0].rd(16'(live(CFG_TX1)), value);
   if (value !== gain - 16) fail($sformatf("A: CFG_TX1 not applied in a session with no frame on air (live 0x%03h)", value));
+  cover_apply_idle = value === gain - 16;
+  apply_cover.sample();
 
   // Two maximum frames back to back; a write made as the first ends waits for the second
   traffic = 1'b1;
@@ -1772,6 +1804,9 @@ task automatic periphery_shadow_apply_test();
   progress($sformatf("A: applied at %0d and %0d, one frame takes %0d clocks", first_apply, second_apply, airtime));
   if (value !== gain + 16) fail("A: second write never applied");
   else if (second_apply - first_apply < airtime) fail($sformatf("A: write applied %0d clocks after the previous boundary, inside a frame of %0d clocks", second_apply - first_apply, airtime));
+  cover_apply_idle = 1'b0;
+  cover_apply_held = value === gain + 16 && second_apply - first_apply >= airtime;
+  apply_cover.sample();
   regs[0].wr(CFG_TX1, gain);
   start_hosts();
   wait_idle(arg("phase_limit", 40_000_000));
@@ -1900,6 +1935,9 @@ task automatic periphery_errors_test();
     periphery_counter(0, CNT_DED, ded_after[0]);
     if (ded_after[0] == ded_before[0]) fail("A: no double error counted in the held frame");
     if (target.delivered != 1) fail($sformatf("%s delivered %0d times", target.describe(), target.delivered));
+    cover_held_double = ded_after[0] != ded_before[0] && target.delivered == 1;
+    memory_cover.sample();
+    cover_held_double = 1'b0;
     progress("double error in a held SEQ frame: fetched again and delivered once");
   end
 
@@ -2052,6 +2090,7 @@ task automatic periphery_adapt_test();
           int step = periphery_rate_rank(now) - periphery_rate_rank(rate[m]);
           cover_rate_from = rate[m];
           cover_rate_to = now;
+          cover_rate_step = 4 * cover_rate_from + cover_rate_to;
           rate_cover.sample();
           note($sformatf("%s: transmit code rate %0d to %0d", modem_name[m], rate[m], now));
 
