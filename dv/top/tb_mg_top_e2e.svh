@@ -141,8 +141,44 @@ covergroup corner_slip_cover;
   turn_by_go_back: cross turn, go_back;
 endgroup
 
+// Window filled with the return path cut, a go-back across sequence wrap,
+// and maximum-length frames delivered at each code rate
+bit cover_plcw_full;
+bit cover_wrap_spanned;
+int unsigned cover_max_rate;
+
+covergroup corner_plcw_cover;
+  window: coverpoint cover_plcw_full {bins full = {1};}
+endgroup
+
+covergroup corner_wrap_cover;
+  go_back: coverpoint cover_wrap_spanned {bins across = {1};}
+endgroup
+
+covergroup corner_max_frame_cover;
+  rate: coverpoint cover_max_rate {
+    bins uncoded = {RATE_UNCODED};
+    bins rate_1_2 = {RATE_1_2};
+    bins rate_2_3 = {RATE_2_3};
+    bins rate_4_5 = {RATE_4_5};
+  }
+endgroup
+
 corner_drop_cover drop_cover = new();
 corner_slip_cover slip_cover = new();
+corner_plcw_cover plcw_cover = new();
+corner_wrap_cover wrap_cover = new();
+corner_max_frame_cover max_frame_cover = new();
+
+// Print the corner-case cover points for the coverage report
+final begin
+  $display("cover point corner_drop_cover.block %0.1f", drop_cover.block.get_inst_coverage());
+  $display("cover point corner_slip_cover.turn %0.1f", slip_cover.turn.get_inst_coverage());
+  $display("cover point corner_slip_cover.turn_by_go_back %0.1f", slip_cover.turn_by_go_back.get_inst_coverage());
+  $display("cover point corner_plcw_cover.window %0.1f", plcw_cover.window.get_inst_coverage());
+  $display("cover point corner_wrap_cover.go_back %0.1f", wrap_cover.go_back.get_inst_coverage());
+  $display("cover point corner_max_frame_cover.rate %0.1f", max_frame_cover.rate.get_inst_coverage());
+end
 
 // Symbols of one block on air
 function automatic int unsigned block_symbols(int unsigned rate, int unsigned size);
@@ -701,6 +737,8 @@ task automatic e2e_plcw_loss_test();
     end
   end
   progress($sformatf("A holds %0d frames unacknowledged after %0d clocks", in_flight_max[0], cycle - start));
+  cover_plcw_full = in_flight_max[0] >= window;
+  plcw_cover.sample();
   repeat (arg("hold", 50_000)) @(posedge clk);
   channel[1].cut = 1'b0;
   note("return path from B restored");
@@ -796,6 +834,8 @@ task automatic e2e_seq_wrap_test();
       regs[0].rd(ARQ_STATE, value);
       note($sformatf("go-back with ARQ_STATE 0x%08h: V(A) %0d, V(S) %0d", value, value[15:8], value[7:0]));
       spanned = value[15:8] > value[7:0];
+      cover_wrap_spanned = spanned;
+      wrap_cover.sample();
       break;
     end
   end
@@ -825,7 +865,17 @@ task automatic e2e_max_frame_test();
   lengths.max_length = PAYLOAD_BYTES_MAX;
   e2e_bring_up();
   foreach (rate_order[i]) begin
-    if (rates[i]) e2e_phase(rate_order[i], arg("frames", 3), arg("exp_frames", 1), 0);
+    if (!rates[i]) continue;
+    e2e_phase(rate_order[i], arg("frames", 3), arg("exp_frames", 1), 0);
+
+    // Sample the rate once a maximum-length SEQ frame of the phase arrived
+    cover_max_rate = rate_order[i];
+    foreach (queued_seq[0][k]) begin
+      if (queued_seq[0][k].delivered > 0 && queued_seq[0][k].length() == PAYLOAD_BYTES_MAX) begin
+        max_frame_cover.sample();
+        break;
+      end
+    end
   end
   for (int s = 0; s < 2; s++) begin
     for (int service = 0; service < 2; service++) begin

@@ -42,16 +42,36 @@ longint unsigned reneg_traffic_start;
 int unsigned cover_reneg_direction;
 int unsigned cover_reneg_move;
 bit cover_reneg_full;
+int unsigned cover_reneg_forward;
+int unsigned cover_reneg_reverse;
+int unsigned cover_reneg_forward_full;
+int unsigned cover_reneg_reverse_full;
 
+// Each direction's moves have their own points, because a test that moves one
+// direction only must still be able to reach its own in one run. The value 2
+// marks a commit of the other direction and falls in no bin.
 covergroup reneg_cover;
   direction: coverpoint cover_reneg_direction {bins forward = {0}; bins reverse = {1};}
   move: coverpoint cover_reneg_move {bins down = {0}; bins up = {1};}
   window: coverpoint cover_reneg_full {bins open = {0}; bins full = {1};}
   direction_by_move: cross direction, move;
   direction_by_window: cross direction, window;
+  forward_move: coverpoint cover_reneg_forward {bins down = {0}; bins up = {1};}
+  reverse_move: coverpoint cover_reneg_reverse {bins down = {0}; bins up = {1};}
+  forward_down_full: coverpoint cover_reneg_forward_full {bins full = {1};}
+  reverse_down_full: coverpoint cover_reneg_reverse_full {bins full = {1};}
 endgroup
 
 reneg_cover renegotiation_cover = new();
+
+// Print the renegotiation cover points for the coverage report
+final begin
+  $display("cover point reneg_cover.direction_by_move %0.1f", renegotiation_cover.direction_by_move.get_inst_coverage());
+  $display("cover point reneg_cover.forward_move %0.1f", renegotiation_cover.forward_move.get_inst_coverage());
+  $display("cover point reneg_cover.reverse_move %0.1f", renegotiation_cover.reverse_move.get_inst_coverage());
+  $display("cover point reneg_cover.forward_down_full %0.1f", renegotiation_cover.forward_down_full.get_inst_coverage());
+  $display("cover point reneg_cover.reverse_down_full %0.1f", renegotiation_cover.reverse_down_full.get_inst_coverage());
+end
 
 function automatic bit reneg_one_bit(int unsigned modulation);
   return modulation == MOD_BPSK || modulation == MOD_DBPSK;
@@ -406,6 +426,10 @@ function automatic void reneg_cover_commits(bit require_full);
       cover_reneg_direction = direction;
       cover_reneg_move = now[direction] < levels[direction];
       cover_reneg_full = flight >= int'(window);
+      cover_reneg_forward = direction == 0 ? cover_reneg_move : 2;
+      cover_reneg_reverse = direction == 1 ? cover_reneg_move : 2;
+      cover_reneg_forward_full = direction == 0 && !cover_reneg_move ? cover_reneg_full : 2;
+      cover_reneg_reverse_full = direction == 1 && !cover_reneg_move ? cover_reneg_full : 2;
       renegotiation_cover.sample();
       note($sformatf("commit %0d: %s direction %s from level %0d to %0d, %0d of %0d frames in flight at the switch",
                      i + 1, direction == 0 ? "forward" : "reverse", cover_reneg_move ? "up" : "down",

@@ -46,6 +46,93 @@ always @(posedge clk) begin
   end
 end
 
+// Session steps and end causes, sampled at each state change and each session end.
+// A switch left with other parameters than it switched to, or back towards
+// hailing, is a revert, because a reverted renegotiation returns to Run.
+int unsigned cover_mac_entered;
+int unsigned cover_switch_exit;
+int unsigned cover_session_end;
+mg_pkg::mg_phy_cfg_t switch_phy[2];
+mg_pkg::mg_phy_cfg_t tx_phy_now[2];
+logic session_end_now[2];
+mg_pkg::mg_end_cause_e end_cause_now[2];
+logic [3:0] cover_state_was[2] = '{4'hF, 4'hF};
+
+localparam int unsigned SWITCH_COMMIT = 1;
+localparam int unsigned SWITCH_REVERT = 2;
+
+covergroup session_cover;
+  hail: coverpoint cover_mac_entered {bins hail = {mg_mac_pkg::MAC_HAIL};}
+  negotiate: coverpoint cover_mac_entered {bins switch = {mg_mac_pkg::MAC_SWITCH};}
+  commit: coverpoint cover_switch_exit {bins commit = {SWITCH_COMMIT};}
+  revert: coverpoint cover_switch_exit {bins revert = {SWITCH_REVERT};}
+  end_host: coverpoint cover_session_end {bins host = {mg_pkg::END_HOST};}
+  end_retx_limit: coverpoint cover_session_end {bins retx_limit = {mg_pkg::END_RETX_LIMIT};}
+  end_watchdog: coverpoint cover_session_end {bins watchdog = {mg_pkg::END_WATCHDOG};}
+  end_refetch: coverpoint cover_session_end {bins refetch_error = {mg_pkg::END_REFETCH_ERR};}
+  end_peer: coverpoint cover_session_end {bins peer = {mg_pkg::END_PEER};}
+  end_new_session: coverpoint cover_session_end {bins new_session = {mg_pkg::END_NEW_SESSION};}
+endgroup
+
+session_cover mac_cover = new();
+
+always_comb begin
+  tx_phy_now[0] = g_modem[0].u_modem.tx_phy;
+  tx_phy_now[1] = g_modem[1].u_modem.tx_phy;
+  session_end_now[0] = g_modem[0].u_modem.session_end;
+  session_end_now[1] = g_modem[1].u_modem.session_end;
+  end_cause_now[0] = g_modem[0].u_modem.end_cause;
+  end_cause_now[1] = g_modem[1].u_modem.end_cause;
+end
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (rst_n[m] !== 1'b1) begin
+      cover_state_was[m] = 4'hF;
+      continue;
+    end
+
+    // Sample each state entered, and how a switch was left
+    if (mac_state_now[m] !== cover_state_was[m] && !$isunknown(mac_state_now[m])) begin
+      cover_mac_entered = mac_state_now[m];
+      cover_switch_exit = 0;
+      if (mac_state_now[m] == mg_mac_pkg::MAC_SWITCH) switch_phy[m] = tx_phy_now[m];
+      if (cover_state_was[m] == mg_mac_pkg::MAC_SWITCH) begin
+        if (mac_state_now[m] == mg_mac_pkg::MAC_RUN && tx_phy_now[m] == switch_phy[m]) begin
+          cover_switch_exit = SWITCH_COMMIT;
+        end else if (mac_state_now[m] inside {mg_mac_pkg::MAC_RUN, mg_mac_pkg::MAC_PROPOSE, mg_mac_pkg::MAC_WAIT}) begin
+          cover_switch_exit = SWITCH_REVERT;
+        end
+      end
+      cover_session_end = 0;
+      mac_cover.sample();
+    end
+    cover_state_was[m] = mac_state_now[m];
+
+    // Sample the cause of each session end
+    if (session_end_now[m] === 1'b1) begin
+      cover_mac_entered = mg_mac_pkg::MAC_OFF;
+      cover_switch_exit = 0;
+      cover_session_end = end_cause_now[m];
+      mac_cover.sample();
+    end
+  end
+end
+
+// Print the session cover points for the coverage report
+final begin
+  $display("cover point session_cover.hail %0.1f", mac_cover.hail.get_inst_coverage());
+  $display("cover point session_cover.negotiate %0.1f", mac_cover.negotiate.get_inst_coverage());
+  $display("cover point session_cover.commit %0.1f", mac_cover.commit.get_inst_coverage());
+  $display("cover point session_cover.revert %0.1f", mac_cover.revert.get_inst_coverage());
+  $display("cover point session_cover.end_host %0.1f", mac_cover.end_host.get_inst_coverage());
+  $display("cover point session_cover.end_retx_limit %0.1f", mac_cover.end_retx_limit.get_inst_coverage());
+  $display("cover point session_cover.end_watchdog %0.1f", mac_cover.end_watchdog.get_inst_coverage());
+  $display("cover point session_cover.end_refetch %0.1f", mac_cover.end_refetch.get_inst_coverage());
+  $display("cover point session_cover.end_peer %0.1f", mac_cover.end_peer.get_inst_coverage());
+  $display("cover point session_cover.end_new_session %0.1f", mac_cover.end_new_session.get_inst_coverage());
+end
+
 // Control words of the session unit, readable headers, frames for another
 // address and go-back events, printed with +trace_words=1. PLCWs are left out.
 bit trace_words;
