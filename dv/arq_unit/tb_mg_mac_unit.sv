@@ -860,6 +860,10 @@ module tb_mg_mac_unit;
     wait_committed("case 6 new session", 400_000);
     if (session[0].tx_code_rate != RATE_1_2)
       fail("case 6: a new session did not start at rate 1/2");
+    // The unit starts every session at 1/2 with an empty run, so the model
+    // must too, or the random reports above leave it at another rate.
+    model_rate = RATE_1_2;
+    model_run  = 0;
     $display("case 6: %0d code rates checked against the model", rate_checks);
 
     $display("case 7: forward low, QPSK to BPSK at R0, then R doubled");
@@ -1278,5 +1282,38 @@ module tb_mg_mac_unit;
     $display("TEST PASSED");
     $finish;
   end
+
+  // Session steps of the caller, and the end the responder hears
+  logic        [3:0] state_was     [2];
+  mg_phy_cfg_t       tx_phy_was    [2];
+  logic              switch_commit;
+  logic              switch_revert;
+
+  always @(posedge clk) begin
+    state_was  <= state;
+    tx_phy_was <= tx_phy;
+  end
+
+  // A switch left with other parameters than it switched to, or back towards
+  // hailing, is a revert
+  assign switch_commit = state_was[0] == mg_mac_pkg::MAC_SWITCH && state[0] == mg_mac_pkg::MAC_RUN
+      && tx_phy[0] == tx_phy_was[0];
+  assign switch_revert = state_was[0] == mg_mac_pkg::MAC_SWITCH && state[0] != mg_mac_pkg::MAC_SWITCH
+      && !switch_commit;
+
+  hail :
+  cover property (@(posedge clk) rst_n[0] && state[0] == mg_mac_pkg::MAC_HAIL);
+  negotiate :
+  cover property (@(posedge clk) rst_n[0] && state[0] == mg_mac_pkg::MAC_SWITCH);
+  commit :
+  cover property (@(posedge clk) rst_n[0] && switch_commit);
+  revert :
+  cover property (@(posedge clk) rst_n[0] && switch_revert);
+  teardown_host :
+  cover property (@(posedge clk) rst_n[0] && session_end[0] && end_cause[0] == END_HOST);
+  teardown_watchdog :
+  cover property (@(posedge clk) rst_n[0] && session_end[0] && end_cause[0] == END_WATCHDOG);
+  teardown_peer :
+  cover property (@(posedge clk) rst_n[1] && session_end[1] && end_cause[1] == END_PEER);
 
 endmodule
