@@ -544,6 +544,7 @@ module tb_mg_cs_loop;
   bit           in_control;
   bit           last_control;
   int           control_in_frame;
+  int           plcw_run;
 
   always @(negedge clk) begin
     txb_ready <= rst_n && ($urandom_range(3) != 0);
@@ -585,8 +586,10 @@ module tb_mg_cs_loop;
             errors++;
           end
           if (frame_open()) control_in_frame++;
+          if (frame_open()) plcw_run++;
           if (ctrl_index < ctrl_blocks.size()) ctrl_index++;
         end else begin
+          if (!last_control) plcw_run = 0;
           frame_index++;
         end
         last_control = in_control;
@@ -596,6 +599,10 @@ module tb_mg_cs_loop;
       end
     end
   end
+
+  // A control block at each of several block boundaries in a row inside one frame
+  plcw_every_boundary :
+  cover property (@(posedge clk) plcw_run >= 4);
 
   function automatic void check_beat(block_t want, string kind);
     if (txb.hdr != want.hdr || txb.data != want.beats[beat_index]
