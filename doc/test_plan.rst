@@ -57,26 +57,26 @@ that the requirements name are marked as such.
      - Tests
      - Cover points
    * - SEQ frames reach the host exactly once and in order through lost frames and control words, with go-back-n and sender timeouts
-     - ``link_arq``, ``arq_unit``
-     - ``tb_mg_arq_side.sender_timeout``
+     - ``link_arq``, ``arq_unit``, ``top_large_e2e_duplex``, ``top_small_e2e_duplex``
+     - ``tb_mg_arq_side.sender_timeout``, ``corner_drop_cover.block``
    * - EXP frames go ahead of unacknowledged SEQ frames and are never sent again
      - ``link_arq``
      - ``tb_mg_arq_side.exp_ahead_of_held_seq``
    * - Corner case: control words lost until the window fills
-     - ``link_arq``
-     - ``tb_mg_arq.window_full_plcws_lost``
+     - ``link_arq``, ``top_large_e2e_plcw_loss``, ``top_small_e2e_plcw_loss``
+     - ``tb_mg_arq.window_full_plcws_lost``, ``corner_plcw_cover.window``
    * - Corner case: a retransmission that spans the sequence wrap
-     - ``link_arq``
-     - ``tb_mg_arq_side.resend_across_wrap``
+     - ``link_arq``, ``top_large_e2e_seq_wrap``, ``top_small_e2e_seq_wrap``
+     - ``tb_mg_arq_side.resend_across_wrap``, ``corner_wrap_cover.go_back``
    * - Corner case: a double error in a held frame, which is fetched again
-     - ``link_arq``
-     - ``tb_mg_arq_side.double_error_held``
+     - ``link_arq``, ``top_large_double_error``, ``top_large_errors``
+     - ``tb_mg_arq_side.double_error_held``, ``periphery_memory_cover.held_double``
    * - A double error in a queued EXP frame drops it
      - ``link_arq``
      - ``tb_mg_arq_side.double_error_exp_queued``
    * - Corner case: a maximum-length frame (2,040 payload bytes) whose last block is a K' = 512 block holding 4 bytes
-     - ``link_cs``
-     - ``tb_mg_cs.max_frame_sent``, ``tb_mg_cs.max_frame_received``
+     - ``link_cs``, ``top_large_e2e_max_frame``, ``top_small_e2e_max_frame``
+     - ``tb_mg_cs.max_frame_sent``, ``tb_mg_cs.max_frame_received``, ``corner_max_frame_cover.rate``
    * - A frame that fails its CRC is dropped and counted
      - ``link_cs``
      - ``tb_mg_cs.crc_error_dropped``
@@ -108,8 +108,8 @@ that the requirements name are marked as such.
      - ``ldd_unit_cycles``, ``ldd_unit_cycles_small``, ``ldd_unit_budget``
      - none, a measured target
    * - Corner case: a cycle slip in mid-codeword in coherent QPSK
-     - ``trk_slip``
-     - ``tb_mg_trk.slip_detected``
+     - ``trk_slip``, ``top_large_cycle_slip``, ``top_small_cycle_slip``
+     - ``tb_mg_trk.slip_detected``, ``corner_slip_cover.turn_by_go_back``
    * - Loss of lock restarts tracking alone
      - ``trk_loss``
      - ``tb_mg_trk.lock_lost``
@@ -146,27 +146,27 @@ that the requirements name are marked as such.
    * - Single upsets in the voted registers of ``mg_arq`` and ``mg_mac``
      - ``top_large_voted``, ``top_small_voted``, ``top_large_voted_session``
      - ``periphery_voted_cover.unit``
-   * - Adaptation of the code rate from the Es/N0 estimate
+   * - Adaptation of the code rate from the Es/N0 estimate, one rate at a time each way
      - ``top_large_adapt``
      - ``periphery_rate_cover.step``
    * - Hailing, negotiation, commit and revert, and teardown with its cause
-     - ``mac_unit``, ``top_large_hail_reply``, ``top_large_teardown_host``, ``top_large_teardown_watchdog``
-     - none yet
+     - ``mac_unit``, ``top_large_accept_heard``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``
+     - ``tb_mg_mac_unit.hail``, ``tb_mg_mac_unit.negotiate``, ``tb_mg_mac_unit.commit``, ``tb_mg_mac_unit.revert``, ``tb_mg_mac_unit.teardown_host``, ``tb_mg_mac_unit.teardown_watchdog``, ``tb_mg_mac_unit.teardown_peer``, ``session_cover.hail``, ``session_cover.negotiate``, ``session_cover.commit``, ``session_cover.end_host``, ``session_cover.end_retx_limit``, ``session_cover.end_watchdog``, ``session_cover.end_refetch``, ``session_cover.end_peer``
    * - Recovery of SEQ delivery within four sender timeouts after a forced loss of lock
      - ``top_large_recovery``
      - none, a measured target
-   * - Renegotiation of symbol rate and modulation within a session, with no frames in flight
-     - ``mac_unit``
-     - none yet
+   * - Renegotiation of symbol rate and modulation within a session, down and back up in each direction
+     - ``mac_unit``, ``top_large_reneg_both``, ``top_small_reneg_ladder``
+     - ``reneg_cover.forward_move``, ``reneg_cover.reverse_move``
    * - Corner case: renegotiation to a lower rate with 64 frames outstanding
-     - none, no top-level test yet
-     - none yet
+     - ``top_large_reneg_64``
+     - ``reneg_cover.forward_down_full``
    * - Corner case: a PLCW waiting at every block boundary, as from a PLCW timer shorter than one block on air after a renegotiation down
      - ``cs_loop_plcw_flood``, ``link_cs``, ``top_small_reneg_ladder``
-     - none yet
+     - ``tb_mg_cs_loop.plcw_every_boundary``
    * - A configuration write during a session applies at a frame boundary or while no transmit frame is in progress
      - ``host_cfg``, ``top_large_shadow_apply``, ``top_large_parity_session``, ``top_small_reneg_ladder``
-     - none yet
+     - ``periphery_apply_cover.at_once``, ``periphery_apply_cover.after_frame``
 
 Cover points
 ------------
@@ -185,7 +185,10 @@ point at the end of the run as ``cover point NAME PERCENT``, and
 left in ``COVERAGE_RESULTS`` (``build`` unless you set it). A log counts only
 when its test passed and it is newer than every file under ``rtl/`` and
 ``dv/``. Such a cover point is hit when one run reaches 100%, because the
-logs give no bins to merge.
+logs give no bins to merge. Each coverpoint of the two-modem testbench
+therefore holds only bins that one test of its row reaches, and a case that
+separate tests reach (each end cause, each direction of a renegotiation) has
+a coverpoint of its own.
 
 The report (``build/cov/coverage/coverage.txt``) gives each cover point of the
 table one of these states:
