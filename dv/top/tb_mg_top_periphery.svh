@@ -115,7 +115,7 @@ periphery_reset_cover reset_cover = new();
 periphery_voted_cover voted_cover = new();
 periphery_apply_cover apply_cover = new();
 
-// Print every coverpoint and cross, which the coverage report reads from the log
+// Print every coverpoint and cross for the coverage report
 function automatic void periphery_cover_points();
   $display("cover point periphery_irq_cover.bit_index %0.1f", irq_cover.bit_index.get_inst_coverage());
   $display("cover point periphery_irq_cover.bit_by_enable %0.1f", irq_cover.bit_by_enable.get_inst_coverage());
@@ -136,8 +136,10 @@ function automatic void periphery_cover_points();
   $display("cover point periphery_apply_cover.after_frame %0.1f", apply_cover.after_frame.get_inst_coverage());
 endfunction
 
+// Print them from every test, also those that end through the session checks
+final periphery_cover_points();
+
 function automatic void periphery_pass();
-  periphery_cover_points();
   progress($sformatf("cover: interrupts %0.0f%%, parity %0.0f%%, memories %0.0f%%, rings %0.0f%%, ends %0.0f%%, rates %0.0f%%, resets %0.0f%%, voted %0.0f%%",
                                irq_cover.get_inst_coverage(), parity_cover.get_inst_coverage(),
                                memory_cover.get_inst_coverage(), ring_cover.get_inst_coverage(),
