@@ -69,13 +69,21 @@ module tb_mg_angle;
     end
   end
 
+  // Drive valid once per clock at most. The coverage simulator commits two
+  // nonblocking writes of one time step in source order, not in the order
+  // they ran, so a low written at the end of one send would win over the high
+  // of the next.
   task automatic send(longint x, longint y);
     valid <= 1'b1;
     re <= IN_W'(x);
     im <= IN_W'(y);
     expected.push_back(reference(real'(x), real'(y)));
     @(posedge clk);
+  endtask
+
+  task automatic pause(int unsigned clocks);
     valid <= 1'b0;
+    repeat (clocks) @(posedge clk);
   endtask
 
   initial begin
@@ -105,9 +113,12 @@ module tb_mg_angle;
       automatic longint y = longint'($signed($urandom)) >>> (32 - bits);
       if (x * x + y * y < (1 << 20)) x = (x < 0) ? -(1 << 10) : (1 << 10);
       send(x, y);
-      if ($urandom_range(3) == 0) repeat ($urandom_range(3)) @(posedge clk);
+      if ($urandom_range(3) == 0) begin
+        automatic int unsigned gap = $urandom_range(3);
+        if (gap > 0) pause(gap);
+      end
     end
-    repeat (LATENCY + 2) @(posedge clk);
+    pause(LATENCY + 2);
 
     $display("angle: %0d checked, worst error %0d LSB, %0d pending", checked, worst, expected.size());
     if (expected.size() != 0) $error("%0d inputs gave no output", expected.size());
