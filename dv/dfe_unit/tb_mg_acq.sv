@@ -240,13 +240,15 @@ module tb_mg_acq;
         repeat (3) @(posedge clk);
       end
 
+      // Write adc_valid once per clock. The coverage simulator commits two
+      // nonblocking writes of one time step in source order, not in the order
+      // they ran, so the low of the last clock would win over the next high.
       for (int i = 0; i < case_samples[c]; i++) begin
-        adc_valid <= 1'b1;
-        adc.re    <= inputs[base+i][23:12];
-        adc.im    <= inputs[base+i][11:0];
+        adc.re <= inputs[base+i][23:12];
+        adc.im <= inputs[base+i][11:0];
         for (int k = 0; k < CLKS_PER_SAMPLE; k++) begin
+          adc_valid <= k == 0;
           @(posedge clk);
-          adc_valid <= 1'b0;
           if (detect && detect_at < 0) begin
             detect_at = i;
             detect_freq = freq_offset;
@@ -288,7 +290,10 @@ module tb_mg_acq;
                 errors++;
               end
             end
-            if (c == 0) check_tracking(case_rate[c]);
+            if (c == 0) begin
+              adc_valid <= 1'b0;
+              check_tracking(case_rate[c]);
+            end
           end
         end
       end
