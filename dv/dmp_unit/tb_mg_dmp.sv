@@ -412,6 +412,9 @@ module tb_mg_dmp;
     end
     repeat (400) @(posedge clk);
 
+    // Check a held run for its loads only. The other checks sit in the else
+    // arm, because the coverage simulator runs on past $finish to the end of
+    // the time step.
     if (held != 0) begin
       if (loads_matched < min_loads)
         fail($sformatf("only %0d loads matched, %0d needed", loads_matched, min_loads));
@@ -419,28 +422,28 @@ module tb_mg_dmp;
         if (load_seen[i] > 1) fail($sformatf("marker %0d loaded %0d times", i, load_seen[i]));
       end
       $display("%0d of %0d markers loaded, %0d errors", loads_matched, num_loads, errors);
-      if (errors == 0) $display("TEST PASSED");
-      $finish;
+    end else begin
+      if (data_index != num_data)
+        fail($sformatf("%0d of %0d data events seen", data_index, num_data));
+      if (lock_index != exp_lock.size()) begin
+        fail($sformatf("%0d of %0d marker events seen", lock_index, exp_lock.size()));
+      end
+      headers_seen = 0;
+      for (int i = 0; i < num_data; i++) begin
+        if (exp_kind[i] == "H") headers_seen++;
+      end
+      if (block_count < min_blocks)
+        fail($sformatf("only %0d blocks, %0d needed", block_count, min_blocks));
+      if (headers_seen < min_headers) begin
+        fail($sformatf("only %0d headers, %0d needed", headers_seen, min_headers));
+      end
+      if (int'(esn0) != expected_esn0)
+        fail($sformatf("esn0 %0d, expected %0d", esn0, expected_esn0));
+      if (expected_slips >= 0 && slips_seen != expected_slips)
+        fail($sformatf("%0d slips at the marker, %0d turns applied", slips_seen, expected_slips));
+      $display("%0d blocks, %0d data events matched, %0d slips, esn0 %0d, %0d errors", block_count,
+               data_index, slips_seen, esn0, errors);
     end
-    if (data_index != num_data)
-      fail($sformatf("%0d of %0d data events seen", data_index, num_data));
-    if (lock_index != exp_lock.size()) begin
-      fail($sformatf("%0d of %0d marker events seen", lock_index, exp_lock.size()));
-    end
-    headers_seen = 0;
-    for (int i = 0; i < num_data; i++) begin
-      if (exp_kind[i] == "H") headers_seen++;
-    end
-    if (block_count < min_blocks)
-      fail($sformatf("only %0d blocks, %0d needed", block_count, min_blocks));
-    if (headers_seen < min_headers) begin
-      fail($sformatf("only %0d headers, %0d needed", headers_seen, min_headers));
-    end
-    if (int'(esn0) != expected_esn0) fail($sformatf("esn0 %0d, expected %0d", esn0, expected_esn0));
-    if (expected_slips >= 0 && slips_seen != expected_slips)
-      fail($sformatf("%0d slips at the marker, %0d turns applied", slips_seen, expected_slips));
-    $display("%0d blocks, %0d data events matched, %0d slips, esn0 %0d, %0d errors", block_count,
-             data_index, slips_seen, esn0, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
