@@ -209,17 +209,16 @@ endfunction
 // ahead of the frame and a control block can go in front, so only the span
 // from the latest start of block 1 to the earliest end of the frame surely
 // carries its continuation blocks (control blocks may still fall between
-// them). The start block is aimed behind the given symbols still ahead of
-// it, which is an estimate.
-function automatic bit aim_span(int unsigned rate, int unsigned part, int unsigned ahead,
-                                ref int unsigned symbols[$], output int unsigned first,
-                                output int unsigned last);
+// them). The start block is aimed where it falls with the transmitter full,
+// which is an estimate.
+function automatic bit aim_span(int unsigned rate, int unsigned part, ref int unsigned symbols[$],
+                                output int unsigned first, output int unsigned last);
   int unsigned full = block_symbols(rate, 2);
   int unsigned control = block_symbols(rate, 0);
   int unsigned total = 0;
   foreach (symbols[i]) total += symbols[i];
   if (part == AIM_START) begin
-    first = ahead;
+    first = 2 * full;
     last = first + symbols[0];
     return symbols.size() > 1;
   end
@@ -241,9 +240,6 @@ task automatic aim_hit(int unsigned m, int unsigned part, real radians, output m
   int unsigned epoch = traffic_epoch;
   int unsigned taken;
   logic [31:0] value;
-  longint unsigned previous_step = 0;
-  longint unsigned previous_clocks = 0;
-  int unsigned previous_tail = 0;
   target = null;
   hit_cycle = 0;
   settle_cycle = 0;
@@ -256,7 +252,6 @@ task automatic aim_hit(int unsigned m, int unsigned part, real radians, output m
     int unsigned now_taken;
     int unsigned total = 0;
     longint unsigned later;
-    bit busy;
 
     // Poll V(S) until it steps past a frame
     repeat (64) @(posedge clk);
@@ -266,22 +261,7 @@ task automatic aim_hit(int unsigned m, int unsigned part, real radians, output m
     if (now_taken == taken || now_taken > queued_seq[m].size()) continue;
     taken = now_taken;
     frame_symbols(queued_seq[m][taken-1], rate, symbols);
-
-    // Aim at a start block only behind the last blocks of the SEQ frame taken
-    // before it, while those are still going out. A frame taken by an idle
-    // transmitter starts at once, and a start aimed behind two full blocks
-    // met its continuation blocks instead.
-    busy = previous_step != 0 && cycle - previous_step < previous_clocks;
-    begin
-      int unsigned ahead = previous_tail;
-      foreach (symbols[i]) total += symbols[i];
-      previous_step = cycle;
-      previous_clocks = longint'(real'(total) * samples_per_symbol) * CLKS_PER_SAMPLE;
-      previous_tail = symbols[symbols.size()-1] + (symbols.size() > 1 ? symbols[symbols.size()-2] : 0);
-      total = 0;
-      if (part == AIM_START && !busy) continue;
-      if (!aim_span(rate, part, ahead, symbols, first, last)) continue;
-    end
+    if (!aim_span(rate, part, symbols, first, last)) continue;
 
     // Hit the middle of the span
     later = longint'(real'(first + last) / 2.0 * samples_per_symbol);
