@@ -206,7 +206,11 @@ top_large_e2e_one_loss_ARGS := +test=e2e_one_loss $(E2E_LARGE_FILL) $(TOP_CHANNE
 
 E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test))) top_small_cycle_slip
 
-# Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail
+# Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail.
+# The small build keeps the recovery time and switch deadline of its other
+# two-modem tests. Its receiver reaches marker lock about 1,240 symbols
+# (310 us) into a 4 Msym/s burst, so a recovery time of 300 us would end the
+# session before the first header after the switch.
 E2E_HAIL := top_large_e2e_hail top_small_e2e_hail
 LONG_TESTS += $(E2E_HAIL)
 top_large_e2e_hail_TOP := tb_mg_top
@@ -218,7 +222,7 @@ top_small_e2e_hail_TOP := tb_mg_top
 top_small_e2e_hail_FILES := $(E2E_SMALL)
 top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=1 +rates=3 +frames=2 \
                            +exp_frames=1 +max_len=600 +drops=0 +fill=0 +turn_10us=2000 +watchdog_us=200000 \
-                           +session_limit=60000000
+                           +recovery_us=1000 +switch_deadline_us=3000 +session_limit=60000000
 
 # Reference scenario, uncoded and at rate 4/5 as two parallel jobs: make
 # scenario. Es/N0 12 dB at the receiver input, 500 kHz, 200 ppm, DQPSK at
