@@ -187,6 +187,10 @@ top_small_e2e_seq_wrap_FILES := $(E2E_SMALL)
 top_small_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
                                +frames=280 +wrap_drop=600
 
+# At 12 dB about half of the uncoded maximum frames fail their CRC, and in
+# the small build each loss of a frame with nothing behind it waits for the
+# sender timeout of 9,056 us (4.35 M clocks), so the small build's stall
+# limit covers two losses in a row with their resends.
 LONG_TESTS += top_large_e2e_max_frame top_small_e2e_max_frame
 top_large_e2e_max_frame_TOP := tb_mg_top
 top_large_e2e_max_frame_FILES := $(E2E_LARGE)
@@ -194,8 +198,8 @@ top_large_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_LARGE_H
                                 +frames=3 +exp_frames=1
 top_small_e2e_max_frame_TOP := tb_mg_top
 top_small_e2e_max_frame_FILES := $(E2E_SMALL)
-top_small_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                                +frames=2 +exp_frames=1
+top_small_e2e_max_frame_ARGS := +test=e2e_max_frame +stall_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
+                                $(E2E_PROGRESS) +div=1 +frames=2 +exp_frames=1
 
 # One loss with many frames in flight causes one go-back (design review DR-1)
 LONG_TESTS += top_large_e2e_one_loss
