@@ -5,14 +5,17 @@
 # the window's airtime, so the window fills. The delay holds off the first
 # block heard after a switch, so the switch deadline, recovery time, sender
 # timeout and turn timeout are raised above the round trip, and the watchdog
-# above three of each. The first of two equal plusargs counts, so settings
-# that differ from the shared ones go ahead of them.
+# above three of each. In the small build the sender timeout in force is
+# then 10,856 us (5.2 M clocks), so its stall limit covers two of them with
+# their resends. The first of two equal plusargs counts, so settings that
+# differ from the shared ones go ahead of them.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
 E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
                     +turn_10us=500
 E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
-E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=8000000
+E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 +stall_limit=15000000 $(E2E_DELAY_TIMERS) \
+                  +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
 
 # The checks themselves, on the host-side model of the modem: clean traffic
@@ -110,7 +113,10 @@ top_small_e2e_rates_FILES := $(E2E_SMALL)
 top_small_e2e_rates_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                             +div=1 +rates=15 +frames=6 +exp_frames=2 +drops=2 +drop_spacing=400000
 
-# Other modulations, uncoded and at rate 1/2
+# Other modulations, uncoded and at rate 1/2. In the small build the sender
+# timeout is 17,912 us (8.6 M clocks) in BPSK and DBPSK, and a lost frame
+# with nothing behind it waits for it, so the stall limit is raised above a
+# timeout and a resend.
 E2E_MODULATIONS := bpsk dbpsk dqpsk
 E2E_MOD_bpsk := 0
 E2E_MOD_dbpsk := 2
@@ -123,7 +129,7 @@ top_large_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E
                            +mod=$(E2E_MOD_$(1)) +rates=3 +frames=6 +exp_frames=2 +drops=1 +fill=0
 top_small_e2e_$(1)_TOP := tb_mg_top
 top_small_e2e_$(1)_FILES := $(E2E_SMALL)
-top_small_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+top_small_e2e_$(1)_ARGS := +test=e2e_duplex +stall_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
                            +mod=$(E2E_MOD_$(1)) +rates=3 +frames=3 +exp_frames=1 +max_len=600 +drops=1 \
                            +drop_spacing=100000 +fill=0
 endef
