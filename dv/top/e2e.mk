@@ -176,7 +176,11 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
                                   +div=1 +frames=4 +exp_frames=1 +max_len=600 +burst_blocks=8 +full_duplex=0 +ramp=64
 
 # Corner cases: PLCWs lost until the window fills, a go-back across
-# sequence wrap, and maximum-length frames ending in a shortened block
+# sequence wrap, and maximum-length frames ending in a shortened block. In
+# the small build the PLCW timer of A expires every few blocks, so a short
+# dropout can meet a control block alone. The wrap test drops 5,000 samples
+# there, just over two uncoded blocks of 2,432 samples, which always meets a
+# frame block.
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
@@ -191,7 +195,7 @@ top_large_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_LARGE_HAI
 top_small_e2e_seq_wrap_TOP := tb_mg_top
 top_small_e2e_seq_wrap_FILES := $(E2E_SMALL)
 top_small_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                               +frames=280 +wrap_drop=600
+                               +frames=280 +wrap_vs=0 +wrap_drop=5000
 
 # At 12 dB about half of the uncoded maximum frames fail their CRC, and in
 # the small build each loss of a frame with nothing behind it waits for the

@@ -759,6 +759,7 @@ endtask
 // on both sides of the wrap
 task automatic e2e_seq_wrap_test();
   int unsigned frames = arg("frames", 300);
+  int unsigned wrap_vs;
   logic [31:0] value;
   logic [31:0] go_backs;
   logic [31:0] go_backs_before;
@@ -776,16 +777,19 @@ task automatic e2e_seq_wrap_test();
   traffic = 1'b1;
   e2e_queue(0, frames, 0);
 
-  // Lose the frame on air while V(S) is 255
+  // Lose the frame on air once V(S) reaches wrap_vs. A dropout shorter than
+  // a block can meet a control block alone, so the small build drops two
+  // blocks from V(S) 0, when every frame still on air lies before the wrap.
+  wrap_vs = arg("wrap_vs", 255);
   start = cycle;
   do begin
     repeat (200) @(posedge clk);
     regs[0].rd(ARQ_STATE, value);
-    if (cycle - start > arg("wrap_limit", 60_000_000)) stall("V(S) of A never reached 255");
-  end while (value[7:0] != 8'd255);
+    if (cycle - start > arg("wrap_limit", 60_000_000)) stall($sformatf("V(S) of A never reached %0d", wrap_vs));
+  end while (value[7:0] != 8'(wrap_vs));
   regs[0].rd(CNT_GO_BACK, go_backs_before);
   channel[0].drop_now(arg("wrap_drop", 1500));
-  note($sformatf("frame 254 dropped on air, ARQ_STATE 0x%08h", value));
+  note($sformatf("dropout of %0d samples on air from A, ARQ_STATE 0x%08h", arg("wrap_drop", 1500), value));
 
   // The go-back that follows must leave V(A) before the wrap and V(S) after it
   start = cycle;
