@@ -777,16 +777,22 @@ task automatic e2e_seq_wrap_test();
   traffic = 1'b1;
   e2e_queue(0, frames, 0);
 
-  // Lose the frame on air once V(S) reaches wrap_vs. A dropout shorter than
-  // a block can meet a control block alone, so the small build drops two
-  // blocks from V(S) 0, when every frame still on air lies before the wrap.
+  // Lose the frame on air once V(S) reaches 255, or steps on to wrap_vs
+  // after it. A dropout shorter than a block can meet a control block alone,
+  // so the small build drops two blocks from V(S) 0, when every frame still
+  // on air lies before the wrap.
   wrap_vs = arg("wrap_vs", 255);
   start = cycle;
   do begin
     repeat (200) @(posedge clk);
     regs[0].rd(ARQ_STATE, value);
-    if (cycle - start > arg("wrap_limit", 60_000_000)) stall($sformatf("V(S) of A never reached %0d", wrap_vs));
-  end while (value[7:0] != 8'(wrap_vs));
+    if (cycle - start > arg("wrap_limit", 60_000_000)) stall("V(S) of A never reached 255");
+  end while (value[7:0] != 8'd255);
+  while (value[7:0] != 8'(wrap_vs)) begin
+    repeat (200) @(posedge clk);
+    regs[0].rd(ARQ_STATE, value);
+    if (cycle - start > arg("wrap_limit", 60_000_000)) stall($sformatf("V(S) of A never stepped on to %0d", wrap_vs));
+  end
   regs[0].rd(CNT_GO_BACK, go_backs_before);
   channel[0].drop_now(arg("wrap_drop", 1500));
   note($sformatf("dropout of %0d samples on air from A, ARQ_STATE 0x%08h", arg("wrap_drop", 1500), value));
