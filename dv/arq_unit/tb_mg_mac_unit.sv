@@ -54,6 +54,7 @@ module tb_mg_mac_unit;
   mg_end_cause_e               end_cause      [2];
   logic                        session_start  [2];
   logic             [    23:0] airtime        [2];
+  logic             [    23:0] plcw_floor     [2];
   logic             [     3:0] state          [2];
   logic                        esn0_valid     [2];
   logic             [     7:0] esn0           [2];
@@ -104,6 +105,7 @@ module tb_mg_mac_unit;
         .end_cause_o        (end_cause[side]),
         .session_start_o    (session_start[side]),
         .sender_timeout_us_o(airtime[side]),
+        .plcw_floor_us_o    (plcw_floor[side]),
         .state_o            (state[side])
     );
   end
@@ -362,9 +364,26 @@ module tb_mg_mac_unit;
     return tx_c * tx.rate_div + rx_c * rx.rate_div;
   endfunction
 
+  // PLCW timer floor, a quarter of the transmit term
+  function automatic int unsigned model_plcw_floor(mg_phy_cfg_t tx);
+    mg_phy_cfg_t silent = '0;
+    return model_airtime(tx, silent) / 4;
+  endfunction
+
   task automatic check_airtime(string name);
     clocks(10);
     for (int side = 0; side < 2; side++) begin
+      if (plcw_floor[side] != 24'(model_plcw_floor(tx_phy[side]))) begin
+        fail($sformatf(
+             "%s: side %0d PLCW floor %0d us, the table gives %0d",
+             name,
+             side,
+             plcw_floor[side],
+             model_plcw_floor(
+                 tx_phy[side]
+             )
+             ));
+      end
       if (airtime[side] != 24'(model_airtime(tx_phy[side], rx_phy[side]))) begin
         fail($sformatf(
              "%s: side %0d airtime terms %0d, the table gives %0d",
@@ -1054,13 +1073,18 @@ module tb_mg_mac_unit;
     air_hdr[1] = neutral_header();
     expect_switch("case 15 at step 0", 3, 3);
 
-    $display("case 16: no renegotiation at step 2");
+    $display("case 16: no renegotiation at step 2, down or up");
     dead_rate[1][2] = 1'b1;
     end_and_commit_again("case 16 step 2", 1_000_000);
     if (tx_phy[0] != cfg[0].hail_phy) fail("case 16: not at the hailing parameters");
     report_esn0(0, "case 16 forward low");
     air_hdr[1] = header(BLK_CONTROL, RATE_1_2, 0);
     expect_quiet("case 16 step 2", 3 * HOLD_MS * MS_CLOCKS);
+    air_hdr[1] = header(BLK_CONTROL, RATE_UNCODED, 64);
+    reports(70, 11, "case 16 forward climb");
+    if (session[0].tx_code_rate != RATE_4_5) fail("case 16: not at rate 4/5 before the last step");
+    reports(64, 1, "case 16 forward uncoded");
+    expect_quiet("case 16 step 2 high", 3 * HOLD_MS * MS_CLOCKS);
     air_hdr[1] = neutral_header();
     foreach (dead_rate[s, r]) dead_rate[s][r] = 1'b0;
 
@@ -1240,10 +1264,16 @@ module tb_mg_mac_unit;
       automatic int unsigned ended = ends[0];
       mg_phy_cfg_t fwd_expected[3];
       mg_phy_cfg_t rev_expected[3];
-      fwd_expected = '{cfg[0].proposal_fwd, model_level(cfg[0].proposal_fwd, step1_level(cfg[0].proposal_fwd)),
-                       cfg[0].hail_phy};
-      rev_expected = '{cfg[0].proposal_rev, model_level(cfg[0].proposal_rev, step1_level(cfg[0].proposal_rev)),
-                       cfg[0].hail_phy};
+      fwd_expected = '{
+          cfg[0].proposal_fwd,
+          model_level(cfg[0].proposal_fwd, step1_level(cfg[0].proposal_fwd)),
+          cfg[0].hail_phy
+      };
+      rev_expected = '{
+          cfg[0].proposal_rev,
+          model_level(cfg[0].proposal_rev, step1_level(cfg[0].proposal_rev)),
+          cfg[0].hail_phy
+      };
       for (int step = 0; step < 3 && errors == 0; step++) begin
         automatic int unsigned proposals_then = proposals;
         automatic longint start = cycle;
@@ -1251,20 +1281,33 @@ module tb_mg_mac_unit;
         if (proposals == proposals_then) begin
           fail($sformatf("case 24: no proposal of step %0d", step));
         end else if (!proposal_is(fwd_expected[step], rev_expected[step])) begin
-          fail($sformatf("case 24: step %0d proposed R %0d mod %0d / R %0d mod %0d, expected R %0d mod %0d / R %0d mod %0d",
-                         step, proposal_part[0][15:8], proposal_part[0][7:6], proposal_part[1][15:8],
-                         proposal_part[1][7:6], fwd_expected[step].rate_div, fwd_expected[step].modulation,
-                         rev_expected[step].rate_div, rev_expected[step].modulation));
+          fail($sformatf(
+               "case 24: step %0d proposed R %0d mod %0d / R %0d mod %0d, expected R %0d mod %0d / R %0d mod %0d",
+               step,
+               proposal_part[0][15:8],
+               proposal_part[0][7:6],
+               proposal_part[1][15:8],
+               proposal_part[1][7:6],
+               fwd_expected[step].rate_div,
+               fwd_expected[step].modulation,
+               rev_expected[step].rate_div,
+               rev_expected[step].modulation
+               ));
         end
         inject({4'(CW_ACCEPT), session[0].session, 1'b0, proposal_tag, 3'd2, 18'd0});
         clocks(AIR_DELAY + 50);
-        if (step < 2 && ends[0] != ended) fail($sformatf("case 24: the reject of step %0d ended the session", step));
+        if (step < 2 && ends[0] != ended)
+          fail($sformatf("case 24: the reject of step %0d ended the session", step));
       end
       if (ends[0] != ended + 1 || end_cause[0] != END_PEER) begin
-        fail($sformatf("case 24: the reject of the hailing parameters gave %0d ends, cause %0d",
-                       ends[0] - ended, end_cause[0]));
+        fail($sformatf(
+             "case 24: the reject of the hailing parameters gave %0d ends, cause %0d",
+             ends[0] - ended,
+             end_cause[0]
+             ));
       end else begin
-        $display("case 24: steps 0, 1 and 2 proposed, the last reject ended the session with cause 5");
+        $display(
+            "case 24: steps 0, 1 and 2 proposed, the last reject ended the session with cause 5");
       end
     end
 
