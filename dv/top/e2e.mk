@@ -122,11 +122,17 @@ top_small_e2e_rates_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(
 # Other modulations, uncoded and at rate 1/2. In the small build the sender
 # timeout is 17,912 us (8.6 M clocks) in BPSK and DBPSK, and a lost frame
 # with nothing behind it waits for it, so the stall limit is raised above a
-# timeout and a resend.
+# timeout and a resend. A BPSK block there lasts 280 us uncoded, so a
+# dropout 50,000 to 100,000 clocks into a phase can fall before the first
+# frame block is on air. The small BPSK and DBPSK forms therefore aim a
+# dropout at the longest frame of each direction and move the random one 1
+# to 2 ms into the phase.
 E2E_MODULATIONS := bpsk dbpsk dqpsk
 E2E_MOD_bpsk := 0
 E2E_MOD_dbpsk := 2
 E2E_MOD_dqpsk := 3
+E2E_SMALL_HITS_bpsk := +aimed=1 +drop_spacing=1000000
+E2E_SMALL_HITS_dbpsk := +aimed=1 +drop_spacing=1000000
 define e2e_modulation
 LONG_TESTS += top_large_e2e_$(1) top_small_e2e_$(1)
 top_large_e2e_$(1)_TOP := tb_mg_top
@@ -135,7 +141,8 @@ top_large_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E
                            +mod=$(E2E_MOD_$(1)) +rates=3 +frames=6 +exp_frames=2 +drops=1 +fill=0
 top_small_e2e_$(1)_TOP := tb_mg_top
 top_small_e2e_$(1)_FILES := $(E2E_SMALL)
-top_small_e2e_$(1)_ARGS := +test=e2e_duplex +stall_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+top_small_e2e_$(1)_ARGS := +test=e2e_duplex +stall_limit=12000000 $(E2E_SMALL_HITS_$(1)) $(TOP_CHANNEL) \
+                           $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
                            +mod=$(E2E_MOD_$(1)) +rates=3 +frames=3 +exp_frames=1 +max_len=600 +drops=1 \
                            +drop_spacing=100000 +fill=0
 endef
@@ -183,10 +190,9 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
 
 # Corner cases: PLCWs lost until the window fills, a go-back across
 # sequence wrap, and maximum-length frames ending in a shortened block. In
-# the small build the PLCW timer of A expires every few blocks, so a short
-# dropout can meet a control block alone. The wrap test drops 5,000 samples
-# there, just over two uncoded blocks of 2,432 samples, which always meets a
-# frame block.
+# the small build a dropout shorter than a block can meet a control block
+# alone. The wrap test drops 5,000 samples there, just over two uncoded
+# blocks of 2,432 samples, which always meets a frame block.
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
@@ -289,7 +295,7 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
                     top_large_e2e_rx_wait top_large_e2e_one_loss top_small_cycle_slip \
                     top_small_e2e_plcw_loss top_small_e2e_hail top_small_e2e_seq_wrap \
-                    top_small_e2e_max_frame
+                    top_small_e2e_max_frame top_small_e2e_dqpsk
 
 # Long forms not yet run to the end
 KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG) $(E2E_HAIL))
