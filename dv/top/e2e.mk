@@ -149,7 +149,9 @@ endef
 $(foreach modulation,$(E2E_MODULATIONS),$(eval $(call e2e_modulation,$(modulation))))
 
 # Corrupted control blocks and go-back-n, at 15 dB so that the hits rather
-# than the noise corrupt the blocks
+# than the noise corrupt the blocks. A hit on the last frame of a direction
+# waits for the sender timeout, which is 9,056 us (4.35 M clocks) in the
+# small build, so its stall limit covers two of them with their resends.
 LONG_TESTS += top_large_e2e_control_hits top_small_e2e_control_hits
 top_large_e2e_control_hits_TOP := tb_mg_top
 top_large_e2e_control_hits_FILES := $(E2E_LARGE)
@@ -157,7 +159,8 @@ top_large_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP
                                    +div=1 +frames=20 +exp_frames=4 +hit_spacing=40000
 top_small_e2e_control_hits_TOP := tb_mg_top
 top_small_e2e_control_hits_FILES := $(E2E_SMALL)
-top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 +stall_limit=12000000 $(TOP_CHANNEL) \
+                                   $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                                    +div=1 +frames=8 +exp_frames=2 +max_len=600 +hit_spacing=200000 \
                                    +hit_min=20 +hit_max=80
 
