@@ -166,7 +166,9 @@ top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 +stal
 
 # Too few receive descriptors, so received frames wait for the host: one
 # descriptor at a time, short frames that arrive faster than the host polls,
-# and no interrupt to wake the host
+# and no interrupt to wake the host. A frame dropped for want of a buffer
+# with nothing behind it waits for the sender timeout, so the small build's
+# stall limit is raised as in the control-hit test.
 LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
 top_large_e2e_rx_wait_TOP := tb_mg_top
 top_large_e2e_rx_wait_FILES := $(E2E_LARGE)
@@ -175,7 +177,8 @@ top_large_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
                               +poll_max=100000
 top_small_e2e_rx_wait_TOP := tb_mg_top
 top_small_e2e_rx_wait_FILES := $(E2E_SMALL)
-top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait +stall_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
+                              $(E2E_PROGRESS) +div=1 \
                               +frames=10 +exp_frames=2 +max_len=100 +rx_supply=1 +poll_min=300000 \
                               +poll_max=600000
 
@@ -299,7 +302,7 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_rx_wait top_large_e2e_one_loss top_small_cycle_slip \
                     top_small_e2e_plcw_loss top_small_e2e_hail top_small_e2e_seq_wrap \
                     top_small_e2e_max_frame top_small_e2e_bpsk top_small_e2e_dbpsk top_small_e2e_dqpsk \
-                    top_small_e2e_control_hits
+                    top_small_e2e_control_hits top_small_e2e_half_duplex
 
 # Long forms not yet run to the end
 KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG) $(E2E_HAIL))
