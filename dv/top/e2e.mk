@@ -166,9 +166,9 @@ top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 +stal
 
 # Too few receive descriptors, so received frames wait for the host: one
 # descriptor at a time, short frames that arrive faster than the host polls,
-# and no interrupt to wake the host. A frame dropped for want of a buffer
-# with nothing behind it waits for the sender timeout, so the small build's
-# stall limit is raised as in the control-hit test.
+# and no interrupt to wake the host. A frame lost, or dropped for want of a
+# buffer, with nothing behind it waits for the sender timeout, so the small
+# build's stall limit is raised as in the control-hit test.
 LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
 top_large_e2e_rx_wait_TOP := tb_mg_top
 top_large_e2e_rx_wait_FILES := $(E2E_LARGE)
