@@ -302,7 +302,7 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap top_large_e2e_max
                     top_large_e2e_rx_wait top_large_e2e_one_loss top_small_cycle_slip \
                     top_small_e2e_plcw_loss top_small_e2e_hail top_small_e2e_seq_wrap \
                     top_small_e2e_max_frame top_small_e2e_bpsk top_small_e2e_dbpsk top_small_e2e_dqpsk \
-                    top_small_e2e_control_hits top_small_e2e_half_duplex
+                    top_small_e2e_control_hits top_small_e2e_half_duplex top_small_e2e_rx_wait
 
 # Long forms not yet run to the end
 KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG) $(E2E_HAIL))
