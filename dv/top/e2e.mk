@@ -13,12 +13,16 @@
 # the frames outstanding and wait a sender timeout. At 12 dB about a third
 # of the uncoded frames fail their CRC, and a 2 KB head frame lost again and
 # again held SEQ delivery from A for longer than the shared limit of 8.3 ms.
+# In the small build the sender timeout in force is 10,856 us (5.2 M clocks),
+# so its stall limit is raised further to cover two of them with their
+# resends.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
 E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
                     +turn_10us=500 +stall_limit=12000000
 E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
-E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=8000000
+E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 +stall_limit=15000000 $(E2E_DELAY_TIMERS) \
+                  +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
 
 # The checks themselves, on the host-side model of the modem: clean traffic
@@ -122,11 +126,20 @@ top_small_e2e_rates_FILES := $(E2E_SMALL)
 top_small_e2e_rates_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                             +div=1 +rates=15 +frames=6 +exp_frames=2 +drops=2 +drop_spacing=400000
 
-# Other modulations, uncoded and at rate 1/2
+# Other modulations, uncoded and at rate 1/2. In the small build the sender
+# timeout is 17,912 us (8.6 M clocks) in BPSK and DBPSK, and a lost frame
+# with nothing behind it waits for it, so the stall limit is raised above a
+# timeout and a resend. A BPSK block there lasts 280 us uncoded, so a
+# dropout 50,000 to 100,000 clocks into a phase can fall before the first
+# frame block is on air. The small BPSK and DBPSK forms therefore aim a
+# dropout at the longest frame of each direction and move the random one 1
+# to 2 ms into the phase.
 E2E_MODULATIONS := bpsk dbpsk dqpsk
 E2E_MOD_bpsk := 0
 E2E_MOD_dbpsk := 2
 E2E_MOD_dqpsk := 3
+E2E_SMALL_HITS_bpsk := +aimed=1 +drop_spacing=1000000
+E2E_SMALL_HITS_dbpsk := +aimed=1 +drop_spacing=1000000
 define e2e_modulation
 LONG_TESTS += top_large_e2e_$(1) top_small_e2e_$(1)
 top_large_e2e_$(1)_TOP := tb_mg_top
@@ -135,14 +148,17 @@ top_large_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E
                            +mod=$(E2E_MOD_$(1)) +rates=3 +frames=6 +exp_frames=2 +drops=1 +fill=0
 top_small_e2e_$(1)_TOP := tb_mg_top
 top_small_e2e_$(1)_FILES := $(E2E_SMALL)
-top_small_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+top_small_e2e_$(1)_ARGS := +test=e2e_duplex +stall_limit=12000000 $(E2E_SMALL_HITS_$(1)) $(TOP_CHANNEL) \
+                           $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
                            +mod=$(E2E_MOD_$(1)) +rates=3 +frames=3 +exp_frames=1 +max_len=600 +drops=1 \
                            +drop_spacing=100000 +fill=0
 endef
 $(foreach modulation,$(E2E_MODULATIONS),$(eval $(call e2e_modulation,$(modulation))))
 
 # Corrupted control blocks and go-back-n, at 15 dB so that the hits rather
-# than the noise corrupt the blocks
+# than the noise corrupt the blocks. A hit on the last frame of a direction
+# waits for the sender timeout, which is 9,056 us (4.35 M clocks) in the
+# small build, so its stall limit covers two of them with their resends.
 LONG_TESTS += top_large_e2e_control_hits top_small_e2e_control_hits
 top_large_e2e_control_hits_TOP := tb_mg_top
 top_large_e2e_control_hits_FILES := $(E2E_LARGE)
@@ -150,13 +166,16 @@ top_large_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP
                                    +div=1 +frames=20 +exp_frames=4 +hit_spacing=40000
 top_small_e2e_control_hits_TOP := tb_mg_top
 top_small_e2e_control_hits_FILES := $(E2E_SMALL)
-top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+top_small_e2e_control_hits_ARGS := +test=e2e_control_hits +esn0_tenths=150 +stall_limit=12000000 $(TOP_CHANNEL) \
+                                   $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                                    +div=1 +frames=8 +exp_frames=2 +max_len=600 +hit_spacing=200000 \
                                    +hit_min=20 +hit_max=80
 
 # Too few receive descriptors, so received frames wait for the host: one
 # descriptor at a time, short frames that arrive faster than the host polls,
-# and no interrupt to wake the host
+# and no interrupt to wake the host. A frame lost, or dropped for want of a
+# buffer, with nothing behind it waits for the sender timeout, so the small
+# build's stall limit is raised as in the control-hit test.
 LONG_TESTS += top_large_e2e_rx_wait top_small_e2e_rx_wait
 top_large_e2e_rx_wait_TOP := tb_mg_top
 top_large_e2e_rx_wait_FILES := $(E2E_LARGE)
@@ -165,7 +184,8 @@ top_large_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
                               +poll_max=100000
 top_small_e2e_rx_wait_TOP := tb_mg_top
 top_small_e2e_rx_wait_FILES := $(E2E_SMALL)
-top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
+top_small_e2e_rx_wait_ARGS := +test=e2e_rx_wait +stall_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
+                              $(E2E_PROGRESS) +div=1 \
                               +frames=10 +exp_frames=2 +max_len=100 +rx_supply=1 +poll_min=300000 \
                               +poll_max=600000
 
@@ -182,7 +202,10 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
                                   +div=1 +frames=4 +exp_frames=1 +max_len=600 +burst_blocks=8 +full_duplex=0 +ramp=64
 
 # Corner cases: PLCWs lost until the window fills, a go-back across
-# sequence wrap, and maximum-length frames ending in a shortened block
+# sequence wrap, and maximum-length frames ending in a shortened block. In
+# the small build a dropout shorter than a block can meet a control block
+# alone. The wrap test drops 5,000 samples there, just over two uncoded
+# blocks of 2,432 samples, which always meets a frame block.
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
@@ -197,8 +220,12 @@ top_large_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_LARGE_HAI
 top_small_e2e_seq_wrap_TOP := tb_mg_top
 top_small_e2e_seq_wrap_FILES := $(E2E_SMALL)
 top_small_e2e_seq_wrap_ARGS := +test=e2e_seq_wrap $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                               +frames=280 +wrap_drop=600
+                               +frames=280 +wrap_vs=0 +wrap_drop=5000
 
+# At 12 dB about half of the uncoded maximum frames fail their CRC, and in
+# the small build each loss of a frame with nothing behind it waits for the
+# sender timeout of 9,056 us (4.35 M clocks), so the small build's stall
+# limit covers two losses in a row with their resends.
 LONG_TESTS += top_large_e2e_max_frame top_small_e2e_max_frame
 top_large_e2e_max_frame_TOP := tb_mg_top
 top_large_e2e_max_frame_FILES := $(E2E_LARGE)
@@ -206,8 +233,8 @@ top_large_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_LARGE_H
                                 +frames=3 +exp_frames=1
 top_small_e2e_max_frame_TOP := tb_mg_top
 top_small_e2e_max_frame_FILES := $(E2E_SMALL)
-top_small_e2e_max_frame_ARGS := +test=e2e_max_frame $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 \
-                                +frames=2 +exp_frames=1
+top_small_e2e_max_frame_ARGS := +test=e2e_max_frame +stall_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) \
+                                $(E2E_PROGRESS) +div=1 +frames=2 +exp_frames=1
 
 # One loss with many frames in flight causes one go-back (design review DR-1)
 LONG_TESTS += top_large_e2e_one_loss
@@ -218,7 +245,11 @@ top_large_e2e_one_loss_ARGS := +test=e2e_one_loss $(E2E_LARGE_FILL) $(TOP_CHANNE
 
 E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test))) top_small_cycle_slip
 
-# Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail
+# Hailing at the default 1 Msym/s BPSK rate 1/2, then traffic: make e2e-hail.
+# The small build keeps the recovery time and switch deadline of its other
+# two-modem tests. Its receiver reaches marker lock about 1,240 symbols
+# (310 us) into a 4 Msym/s burst, so a recovery time of 300 us would end the
+# session before the first header after the switch.
 E2E_HAIL := top_large_e2e_hail top_small_e2e_hail
 LONG_TESTS += $(E2E_HAIL)
 top_large_e2e_hail_TOP := tb_mg_top
@@ -230,7 +261,7 @@ top_small_e2e_hail_TOP := tb_mg_top
 top_small_e2e_hail_FILES := $(E2E_SMALL)
 top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=1 +rates=3 +frames=2 \
                            +exp_frames=1 +max_len=600 +drops=0 +fill=0 +turn_10us=2000 +watchdog_us=200000 \
-                           +session_limit=60000000
+                           +recovery_us=1000 +switch_deadline_us=3000 +session_limit=60000000
 
 # Reference scenario, uncoded and at rate 4/5: make scenario. Es/N0 12 dB at
 # the receiver input, 500 kHz, 200 ppm, DQPSK at 25 Msym/s, window 5, and a
@@ -276,10 +307,14 @@ LONG_TESTS += $(SCENARIO_TESTS)
 E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap \
                     top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
                     top_large_e2e_rx_wait top_large_e2e_one_loss top_small_cycle_slip \
-                    top_large_e2e_control_hits top_large_e2e_hail top_large_e2e_rates
+                    top_large_e2e_control_hits top_large_e2e_hail top_large_e2e_rates \
+                    top_small_e2e_plcw_loss top_small_e2e_hail top_small_e2e_seq_wrap \
+                    top_small_e2e_max_frame top_small_e2e_bpsk top_small_e2e_dbpsk top_small_e2e_dqpsk \
+                    top_small_e2e_control_hits top_small_e2e_half_duplex top_small_e2e_rx_wait
 
-# Long forms not yet run to the end, and top_large_e2e_max_frame, whose
-# bring-up misses its limit after a switch that reverts
+# Long forms that fail: top_large_e2e_max_frame, whose bring-up misses its
+# limit after a switch that reverts, and top_small_e2e_rates, which stalls in
+# its uncoded phase
 KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG) $(E2E_HAIL))
 
 .PHONY: e2e-long e2e-hail scenario
