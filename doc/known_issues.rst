@@ -17,8 +17,8 @@ Failing tests
      - Reason
    * - ``top_large_reneg_64``
      - The ladder itself works: the forward direction goes from QPSK to BPSK, to BPSK at R = 2 and back up in four renegotiations, A switches every time with 64 of 64 SEQ frames in flight, both modems show the expected ``PHY_IN_USE`` and raise ``session_up`` at each commit, the session never ends, every SEQ frame (190 from A, 404 from B) arrives once and in order, and no delivery gap exceeds its bound. The test fails because after the two commits down the first EXP frame from A arrives 12,664 us and 8,153 us after both modems committed, against a bound of 3,419 us. After the two commits up it arrives within 340 us. Because A's frames wait after each commit and its queued EXP frames go first, A's 64 frames lost in the first switch are resent only after the last commit, so A delivers no SEQ frame for 67.6 ms (bound for four commits 99.3 ms), and 217 of A's 403 EXP frames go out while B has already switched and are lost. That run predates the confirm in every fourth block after a commit, with which ``top_large_commit_resume`` passes. A second run on that design (seed 1, before ``mg_cs`` sent a frame block after every control block) went down to BPSK at R = 2 and back to BPSK at R = 1 with 64 frames in flight at each switch, and was stopped at 34 M clocks (71 ms) by the wall-clock limit of the run on a loaded machine. A's SEQ delivery stood at 189 frames from the first switch (11 M clocks) to the end, while A's EXP frames kept going out ahead of them, as in ``top_small_reneg_ladder`` before its EXP load was cut to what BPSK at R = 2 carries. The large-build test still offers its original EXP load, and it has not been run again since.
-   * - ``top_large_e2e_rates``, ``top_large_e2e_control_hits``, ``top_large_scenario_uncoded``, ``top_large_e2e_hail``, ``top_small_e2e_hail`` and the small-build long forms of ``make e2e-long``
-     - Not yet run to the end with a session. ``top_large_e2e_rates`` runs every code rate and the window phase over a delayed channel and takes well over half an hour. ``top_large_e2e_control_hits`` passed at 12 dB and was changed to 15 dB with at least eight hits. At 12 dB uncoded 2,000-byte frames fail about two times in three, so the uncoded scenario is long. The hailing forms hail at the default 1 Msym/s.
+   * - ``top_small_e2e_rates``
+     - Stalls in its uncoded phase at 25.8 M clocks (``make test T=top_small_e2e_rates``, seed 1), with 1 of 6 SEQ frames from A and 2 of 6 from B delivered and the session still up. At Es/N0 12 dB most uncoded frames of up to 2,040 bytes fail their CRC, and each repeated loss of a held frame waits a sender timeout of 10,856 us, as the link chapter allows, so no frame was delivered for the test's stall limit of 15 M clocks. Shorter frames (600 bytes, as in ``top_small_e2e_duplex``) or 15 dB for the uncoded phase would fit the test to the small build, and neither has been tried.
 
 Targets
 -------
@@ -41,7 +41,7 @@ Settings that differ from the specified defaults
 
 * The large-build two-modem tests program the default lead-in of 1,500 symbols, and a recovery time and turn timeout of 600 us instead of 50 ms and 100 ms, because the caller keeps silent for a recovery time before every hail and waits a turn timeout after each unheard hail. The large-build tests of ``make test`` pass with these settings (seed 1). In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,792 symbols into a burst, within the 1,824 symbols of the lead-in (three BPSK idle blocks), so one more missed marker would lose the block after the lead-in. The long forms of ``make e2e-long``, ``make reneg-long`` and ``make scenario`` were last run at a lead-in of 5,000 symbols, except where this list says otherwise.
 * The small-build two-modem tests program a recovery time of 1,000 us, a switch deadline of 3,000 us and a turn timeout of 1,500 us, and a session commits after about 4.2 M clocks (9 ms), because the caller reaches marker lock about 1,240 symbols into a 4 Msym/s burst and the bring-up takes several bursts.
-* The two-modem tests of ``make test`` hail at the session rate. Hailing at the default 1 Msym/s BPSK rate 1/2 with the default lead-in brings up a session in the large build (``make test T=top_large_hail_reply_1m``, 14.1 M clocks, run by name). ``make e2e-hail`` (traffic after hailing at 1 Msym/s, both builds) has not been run with a session, so the small build has not hailed at 1 Msym/s.
+* The two-modem tests of ``make test`` hail at the session rate. Hailing at the default 1 Msym/s BPSK rate 1/2 with the default lead-in brings up a session, and traffic follows, in both builds (``make e2e-hail``, seed 1): after 14.0 M clocks in the large build and 14.9 M clocks (31.0 ms) in the small build.
 * The acquisition runs at 3 dB use ``detect_ratio`` 4,710 and ``settle_symbols`` 300, the settings for Es/N0 3 dB of the acquisition chapter, not the register defaults.
 
 Weaknesses of the checks
@@ -56,6 +56,8 @@ Weaknesses of the checks
 * The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 10 free clocks around the wrap of V(S), V(A) and V(C) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. No property checks that every buffer given to ``mg_arq`` is freed, and a planted completion that names the buffer of the previous frame at the wrap of V(C) was not caught. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
+* The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
+* The long forms of ``make e2e-long`` all ran to the end in both builds (seed 1, ``top_large_e2e_rates`` also seed 2), but on two designs. ``top_small_e2e_plcw_loss``, ``_seq_wrap``, ``_max_frame``, ``_hail`` and ``_rates`` and every large-build long form ran before the PLCW period got its floor and the large-build tests their default lead-in, and the other small-build forms after the floor. The delayed-channel forms stop on a stall of 25 ms (31 ms in the small build), below the nine go-backs and sender timeouts after which the retransmission limit ends a session whose peer is present.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
