@@ -42,6 +42,8 @@ module tb_mg_acq;
   int                       case_limit     [ MAX_CASES];
   int                       cases;
   int                       early;
+  int                       carry;
+  logic signed  [NCO_W-1:0] carried;
   int                       errors;
   longint                   cycles;
 
@@ -156,6 +158,7 @@ module tb_mg_acq;
     trk_lock <= 1'b1;
     repeat (3) @(posedge clk);
     good = freq_offset;
+    carried = good;
     trk_lock       <= 1'b0;
     trk_freq_valid <= 1'b1;
     trk_freq_adj   <= NCO_W'(-50000);
@@ -210,6 +213,7 @@ module tb_mg_acq;
     #0.2 rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors=DIR");
     if (!$value$plusargs("early=%d", early)) early = 0;
+    if (!$value$plusargs("carry=%d", carry)) carry = 0;
     read_cases(dir);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -228,7 +232,7 @@ module tb_mg_acq;
       rx_phy.chan_freq  <= '0;
       rx_phy.modulation <= MOD_BPSK;
       @(posedge clk);
-      if (c == 1) begin
+      if (c == 1 && carry == 0) begin
         // Reset, since case 0 left a last good frequency behind
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
@@ -262,7 +266,15 @@ module tb_mg_acq;
             $display(
                 "case %0d: hand-off %0d samples after the burst start, frequency error %0d (limit %0d)",
                 c, i - case_pre[c], error_word, case_tolerance[c]);
-            if (error_word > case_tolerance[c] || error_word < -case_tolerance[c]) begin
+            if (carry != 0 && c > 0) begin
+              // Carried hand-off from the last good frequency of case 0
+              $display("case %0d: carried hand-off at frequency %0d", c, freq_offset);
+              if (freq_offset !== carried) begin
+                $error("case %0d: frequency %0d at the carried hand-off, expected %0d", c,
+                       freq_offset, carried);
+                errors++;
+              end
+            end else if (error_word > case_tolerance[c] || error_word < -case_tolerance[c]) begin
               $error("case %0d: frequency error %0d beyond %0d", c, error_word, case_tolerance[c]);
               errors++;
             end

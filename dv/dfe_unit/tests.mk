@@ -52,6 +52,15 @@ acq_early_large_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build large --se
 acq_early_large_ARGS := +vectors=$(BUILD)/acq_early_large/vec +early=1
 acq_early_large_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
 
+# The same after a lock, without a reset between the cases: the hand-off carried from
+# the last good frequency must wait 16 power blocks for the AGC too
+TESTS += acq_carry_large
+acq_carry_large_TOP := tb_mg_acq
+acq_carry_large_FILES := dv/dfe_unit/tb_acq_large.f
+acq_carry_large_PRE := python3 dv/dfe_unit/gen_acq_vectors.py --build large --set early --out $(BUILD)/acq_carry_large/vec
+acq_carry_large_ARGS := +vectors=$(BUILD)/acq_carry_large/vec +early=1 +carry=1
+acq_carry_large_RANDOM_INIT := mg_acq mg_acq_power mg_acq_band_edge mg_acq_fll
+
 TESTS += acq_pull_large
 acq_pull_large_TOP := tb_mg_acq_pull
 acq_pull_large_FILES := dv/dfe_unit/tb_acq_pull_large.f

@@ -456,8 +456,11 @@ module mg_acq
         blind_handoff_q <= state_q == ACQ_SEARCH && !detect;
         early_wait_q    <= 5'(EARLY_BLOCKS);
       end else if (carry) begin
+        // Wait for the AGC at R = 1 as the early hand-off does. Started on the
+        // ramp, the equalizer can settle by CMA where the carrier loop never locks.
         state_q      <= ACQ_TRACK;
-        start_q      <= 1'b1;
+        start_q      <= !early_q;
+        early_wait_q <= early_q ? 5'(EARLY_BLOCKS) : '0;
         blind_time_q <= '0;
       end else if (fll_start) begin
         if (step_apply_q) freq_q <= step_freq;
