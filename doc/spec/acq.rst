@@ -406,7 +406,9 @@ of a pull by eight power blocks without detection returns to search as before,
 and the next hand-off starts ``mg_trk`` again.
 
 The carried hand-off from G above comes first: once G is valid, a detection
-at R = 1 starts ``mg_trk`` at once, as at the other rates. A detection in
+at R = 1 moves to the track state with FR at E, and ``trk_start_o`` pulses 16
+power blocks later, as in the hand-off without the FLL, because the AGC ramps
+on a carried hand-off too. A detection in
 the blind state after the start moves to pull without starting the FLL
 again, so ``mg_trk`` is started once per pull.
 
