@@ -73,7 +73,7 @@ TESTS += top_large_session
 top_large_session_TOP := tb_mg_top
 top_large_session_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_session_ARGS := +test=session $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +div=1 +window=64 \
-                          +frames=6 +exp_frames=2 +max_len=400 +drops=1 +drop_spacing=60000
+                          +frames=6 +exp_frames=2 +max_len=400 +drops=2 +drop_spacing=40000
 
 # The same at 4 Msym/s with a window of 8, with two receive descriptors so
 # received frames also wait for the host. The stall limit counts from the
