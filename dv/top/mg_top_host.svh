@@ -415,7 +415,7 @@ class mg_top_host;
     regs.rd(STATUS, value);
     if (regs.in_reset()) return;
     if (state_seen[status_state(value)] == 0) state_seen[status_state(value)] = cycle;
-    if ({value[22], value[15:0]} != {status[22], status[15:0]}) begin
+    if ({value[22], value[16:0]} != {status[22], status[16:0]}) begin
       note($sformatf("%s STATUS 0x%08h: state %0d, acquisition %0d, session %0d%s%s%s%s%s", name,
                      value, status_state(value), status_acq(value), status_session(value),
                      value[0] ? ", active" : "", value[1] ? ", committed" : "",
