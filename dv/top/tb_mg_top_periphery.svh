@@ -521,6 +521,64 @@ function automatic periphery_upset_t periphery_flip(periphery_macro_t macro, int
   return upset;
 endfunction
 
+// Frame store buffer of a word, from the pair index in its macro path
+function automatic int periphery_buffer_of(string path, int unsigned addr);
+  for (int i = 0; i + 7 <= path.len(); i++) begin
+    if (path.substr(i, i + 6) == "g_pair[") begin
+      int close = i + 7;
+      while (close < path.len() && path[close] != "]") close++;
+      return mg_pkg::BUFS_PER_PAIR * path.substr(i + 7, close - 1).atoi() + addr / mg_pkg::BUF_WORDS;
+    end
+  end
+  return -1;
+endfunction
+
+// Double flip in the frame written first since a clock
+function automatic bit periphery_flip_written(periphery_macro_t list[$], longint unsigned since, string what,
+                                              output periphery_upset_t upset);
+  periphery_macro_t first_macro;
+  longint unsigned first_cycle[int];
+  int first_slot = -1;
+  int unsigned candidates[$];
+  string buffers = "";
+
+  // Find the first write to each buffer, and the earliest of them
+  foreach (list[i]) begin
+    foreach (list[i].accesses[k]) begin
+      int buffer;
+      if (!list[i].accesses[k].write || list[i].accesses[k].cycle < since) continue;
+      buffer = periphery_buffer_of(list[i].path, list[i].accesses[k].addr);
+      if (!first_cycle.exists(buffer) || list[i].accesses[k].cycle < first_cycle[buffer]) begin
+        first_cycle[buffer] = list[i].accesses[k].cycle;
+      end
+      if (first_macro == null || list[i].accesses[k].cycle < first_cycle[first_slot]) begin
+        first_macro = list[i];
+        first_slot = buffer;
+      end
+    end
+  end
+  foreach (first_cycle[buffer]) buffers = {buffers, $sformatf(" %0d@%0d", buffer, first_cycle[buffer])};
+  progress($sformatf("%s: frame store buffers written since clock %0d (buffer@first write):%s", what, since, buffers));
+  if (first_macro == null) begin
+    fail($sformatf("%s: no frame store word written since clock %0d, so no double error was made", what, since));
+    return 1'b0;
+  end
+
+  // Take payload words of that buffer only, because later buffers can hold copies the receiver dropped
+  periphery_written_words(first_macro, since, candidates);
+  candidates = candidates.find(addr) with (periphery_buffer_of(first_macro.path, addr) == first_slot);
+  if (candidates.size() == 0) begin
+    fail($sformatf("%s: no payload word of buffer %0d written since clock %0d, so no double error was made", what,
+                   first_slot, since));
+    return 1'b0;
+  end
+  upset = periphery_flip(first_macro, candidates[$urandom_range(candidates.size() - 1)], 2);
+  progress($sformatf("%s: double flip at clock %0d in buffer %0d, word %0d (address %0d of %s), %0d candidate words",
+                     what, upset.cycle, first_slot, upset.addr % mg_pkg::BUF_WORDS, upset.addr, first_macro.path,
+                     candidates.size()));
+  return 1'b1;
+endfunction
+
 // Buffer b, word w in its macro pair
 function automatic int unsigned periphery_store_addr(int unsigned buffer, int unsigned word);
   return 256 * (buffer % 8) + word;
@@ -1821,7 +1879,7 @@ endtask
 
 task automatic periphery_errors_test();
   periphery_macro_t store[2][$];
-  periphery_macro_t written[$];
+  periphery_upset_t upset;
   int unsigned ded_before[2], ded_after[2], sec_before[2], sec_after[2];
   int unsigned flips = 0;
   longint unsigned mark;
@@ -1871,7 +1929,7 @@ task automatic periphery_errors_test();
 
   // Double error in a frame B has received and not yet delivered
   begin
-    int unsigned tries = 0;
+    bit flipped;
     ded_before[1] = ded_after[1];
     halt_hosts();
     traffic = 1'b1;
@@ -1883,23 +1941,62 @@ task automatic periphery_errors_test();
     periphery_record(store[1], 1'b1);
     mark = cycle;
     repeat (arg("receive_wait", 300_000)) @(posedge clk);
-    periphery_written(store[1], mark, written);
-    if (written.size() > 0) begin
-      int unsigned candidates[$];
-      periphery_written_words(written[0], mark, candidates);
-      if (candidates.size() > 0) begin
-        @(negedge clk);
-        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
-        periphery_cover_memory(0, 2, 4);
+    @(negedge clk);
+    flipped = periphery_flip_written(store[1], mark, "B", upset);
+    if (flipped) begin
+      int next_access;
+      periphery_cover_memory(0, 2, 4);
+      periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
+
+      // Tell a word written again before any read from a word never read
+      next_access = periphery_next_access(upset.macro, upset.addr, upset.cycle);
+      progress($sformatf("B: first access to the flipped word after the flip: %s",
+                         next_access > 0 ? "write" : next_access < 0 ? "read" : "none"));
+      if (!seen) begin
+        int unsigned reads[int];
+        int unsigned last_word[int];
+        string summary = "";
+        fail("B: double error in a frame awaiting delivery raised no double_error");
+
+        // Show which buffers were read while waiting
+        foreach (store[1][i]) begin
+          foreach (store[1][i].accesses[k]) begin
+            int buffer;
+            if (store[1][i].accesses[k].write || store[1][i].accesses[k].cycle <= upset.cycle) continue;
+            buffer = periphery_buffer_of(store[1][i].path, store[1][i].accesses[k].addr);
+            if (!reads.exists(buffer)) begin
+              reads[buffer] = 0;
+              last_word[buffer] = 0;
+            end
+            reads[buffer]++;
+            if (store[1][i].accesses[k].addr % mg_pkg::BUF_WORDS > last_word[buffer]) begin
+              last_word[buffer] = store[1][i].accesses[k].addr % mg_pkg::BUF_WORDS;
+            end
+          end
+        end
+        foreach (reads[buffer]) summary = {summary, $sformatf(" %0d:%0d/%0d", buffer, reads[buffer], last_word[buffer])};
+        progress($sformatf("B: reads after the flip (buffer:reads/highest word):%s", summary));
       end
     end
-    periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
-    if (!seen) fail("B: double error in a frame awaiting delivery raised no double_error");
-    periphery_record(store[1], 1'b0);
     regs[1].wr(RX_RING + RING_CTRL, RING_ENABLE);
+    progress($sformatf("B: receive ring enabled at clock %0d", cycle));
     start_hosts();
     wait_idle(arg("phase_limit", 100_000_000));
     periphery_counter(1, CNT_DED, ded_after[1]);
+
+    // Report the first access to the flipped word, to tell a word read from one freed and written again
+    if (flipped) begin
+      string first = "none";
+      foreach (upset.macro.accesses[k]) begin
+        if (upset.macro.accesses[k].addr == upset.addr && upset.macro.accesses[k].cycle > upset.cycle) begin
+          first = $sformatf("%s at clock %0d", upset.macro.accesses[k].write ? "write" : "read",
+                            upset.macro.accesses[k].cycle);
+          break;
+        end
+      end
+      progress($sformatf("B: first access to the flipped word: %s", first));
+    end
+    periphery_record(store[1], 1'b0);
 
     // The frame already offered for delivery is read by the DMA as well, so
     // its error is found twice
@@ -1920,16 +2017,8 @@ task automatic periphery_errors_test();
     while (target.submit_cycle == 0) @(posedge clk);
     channel[1].cut = 1'b1;
     repeat (arg("hold_wait", 400_000)) @(posedge clk);
-    periphery_written(store[0], mark, written);
-    if (written.size() > 0) begin
-      int unsigned candidates[$];
-      periphery_written_words(written[0], mark, candidates);
-      if (candidates.size() > 0) begin
-        @(negedge clk);
-        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
-        periphery_cover_memory(0, 2, 3);
-      end
-    end
+    @(negedge clk);
+    if (periphery_flip_written(store[0], mark, "A held", upset)) periphery_cover_memory(0, 2, 3);
     periphery_record(store[0], 1'b0);
     repeat (arg("hold_wait", 400_000)) @(posedge clk);
     channel[1].cut = 1'b0;
@@ -1956,16 +2045,8 @@ task automatic periphery_errors_test();
     host[0].queue_exp(target);
     host[0].feed(host[0].exp_ring, host[0].exp_pending);
     repeat (10000) @(posedge clk);
-    periphery_written(store[0], mark, written);
-    if (written.size() > 0) begin
-      int unsigned candidates[$];
-      periphery_written_words(written[0], mark, candidates);
-      if (candidates.size() > 0) begin
-        @(negedge clk);
-        void'(periphery_flip(written[0], candidates[$urandom_range(candidates.size() - 1)], 2));
-        periphery_cover_memory(0, 2, 2);
-      end
-    end
+    @(negedge clk);
+    if (periphery_flip_written(store[0], mark, "A queued", upset)) periphery_cover_memory(0, 2, 2);
     periphery_record(store[0], 1'b0);
     start_hosts();
     wait_idle(arg("phase_limit", 100_000_000));
