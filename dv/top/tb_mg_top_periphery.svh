@@ -1929,81 +1929,78 @@ task automatic periphery_errors_test();
 
   // Double error in a frame B has received and not yet delivered
   begin
-    bit flipped;
+    bit flipped = 1'b0;
+    int unsigned attempts = 0;
+    logic [15:0] receive_counters[6] = '{CNT_SEQ_RX_OK, CNT_SEQ_RX_GAP, CNT_SEQ_RX_REP, CNT_CRC_ERROR, CNT_NO_BUFFER, CNT_DED};
+    int unsigned receive_before[6], receive_after[6];
     ded_before[1] = ded_after[1];
-    halt_hosts();
-    traffic = 1'b1;
 
-    // With the receive ring disabled the frames wait in the store for delivery
-    regs[1].wr(RX_RING + RING_CTRL, 0);
-    for (int k = 0; k < 3; k++) host[0].queue_seq(periphery_frame(1'b0, 0, $urandom_range(1500, 400)));
-    host[0].feed(host[0].seq_ring, host[0].seq_pending);
-    periphery_record(store[1], 1'b1);
-    mark = cycle;
-    repeat (arg("receive_wait", 300_000)) @(posedge clk);
-    @(negedge clk);
-    flipped = periphery_flip_written(store[1], mark, "B", upset);
-    if (flipped) begin
-      int next_access;
-      periphery_cover_memory(0, 2, 4);
-      periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
+    // Send three frames again until B accepts them all, because a frame lost on the channel turns the
+    // frames behind it into gaps, which are freed, and a flip in a free buffer is ignored
+    while (!flipped && attempts < arg("receive_attempts", 3)) begin
+      bit clean;
+      attempts++;
+      halt_hosts();
+      traffic = 1'b1;
 
-      // Tell a word written again before any read from a word never read
-      next_access = periphery_next_access(upset.macro, upset.addr, upset.cycle);
-      progress($sformatf("B: first access to the flipped word after the flip: %s",
-                         next_access > 0 ? "write" : next_access < 0 ? "read" : "none"));
-      if (!seen) begin
-        int unsigned reads[int];
-        int unsigned last_word[int];
-        string summary = "";
-        fail("B: double error in a frame awaiting delivery raised no double_error");
+      // Disable the receive ring so that accepted frames wait in the store
+      regs[1].wr(RX_RING + RING_CTRL, 0);
+      for (int k = 0; k < 3; k++) host[0].queue_seq(periphery_frame(1'b0, 0, $urandom_range(1500, 400)));
+      host[0].feed(host[0].seq_ring, host[0].seq_pending);
+      periphery_record(store[1], 1'b1);
+      foreach (receive_counters[i]) periphery_counter(1, receive_counters[i], receive_before[i]);
+      mark = cycle;
+      repeat (arg("receive_wait", 300_000)) @(posedge clk);
 
-        // Show which buffers were read while waiting
-        foreach (store[1][i]) begin
-          foreach (store[1][i].accesses[k]) begin
-            int buffer;
-            if (store[1][i].accesses[k].write || store[1][i].accesses[k].cycle <= upset.cycle) continue;
-            buffer = periphery_buffer_of(store[1][i].path, store[1][i].accesses[k].addr);
-            if (!reads.exists(buffer)) begin
-              reads[buffer] = 0;
-              last_word[buffer] = 0;
-            end
-            reads[buffer]++;
-            if (store[1][i].accesses[k].addr % mg_pkg::BUF_WORDS > last_word[buffer]) begin
-              last_word[buffer] = store[1][i].accesses[k].addr % mg_pkg::BUF_WORDS;
-            end
-          end
-        end
-        foreach (reads[buffer]) summary = {summary, $sformatf(" %0d:%0d/%0d", buffer, reads[buffer], last_word[buffer])};
-        progress($sformatf("B: reads after the flip (buffer:reads/highest word):%s", summary));
+      // Check that every frame was accepted and none was dropped
+      foreach (receive_counters[i]) periphery_counter(1, receive_counters[i], receive_after[i]);
+      progress($sformatf("B: attempt %0d with the receive ring disabled: SEQ ok %0d, gap %0d, repeat %0d, CRC error %0d, no buffer %0d, DED %0d",
+                         attempts, receive_after[0] - receive_before[0], receive_after[1] - receive_before[1],
+                         receive_after[2] - receive_before[2], receive_after[3] - receive_before[3],
+                         receive_after[4] - receive_before[4], receive_after[5] - receive_before[5]));
+      clean = receive_after[0] - receive_before[0] == 3;
+      for (int i = 1; i < 6; i++) clean &= receive_after[i] == receive_before[i];
+
+      // Flip two bits in the first frame, which B accepted and holds for delivery
+      if (clean) begin
+        @(negedge clk);
+        flipped = periphery_flip_written(store[1], mark, "B", upset);
+      end
+      if (flipped) begin
+        int next_access;
+        periphery_cover_memory(0, 2, 4);
+        periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
+        next_access = periphery_next_access(upset.macro, upset.addr, upset.cycle);
+        progress($sformatf("B: first access to the flipped word after the flip: %s",
+                           next_access > 0 ? "write" : next_access < 0 ? "read" : "none"));
+        if (!seen) fail("B: double error in a frame awaiting delivery raised no double_error");
+      end else begin
+        progress("B: not every frame was accepted, so the frames are delivered and sent again");
+        periphery_record(store[1], 1'b0);
+        regs[1].wr(RX_RING + RING_CTRL, RING_ENABLE);
+        start_hosts();
+        wait_idle(arg("phase_limit", 100_000_000));
+        periphery_counter(1, CNT_DED, ded_before[1]);
       end
     end
-    regs[1].wr(RX_RING + RING_CTRL, RING_ENABLE);
-    progress($sformatf("B: receive ring enabled at clock %0d", cycle));
-    start_hosts();
-    wait_idle(arg("phase_limit", 100_000_000));
-    periphery_counter(1, CNT_DED, ded_after[1]);
 
-    // Report the first access to the flipped word, to tell a word read from one freed and written again
-    if (flipped) begin
-      string first = "none";
-      foreach (upset.macro.accesses[k]) begin
-        if (upset.macro.accesses[k].addr == upset.addr && upset.macro.accesses[k].cycle > upset.cycle) begin
-          first = $sformatf("%s at clock %0d", upset.macro.accesses[k].write ? "write" : "read",
-                            upset.macro.accesses[k].cycle);
-          break;
-        end
+    if (!flipped) begin
+      fail($sformatf("B: no frame accepted without loss in %0d attempts, so no double error was made", attempts));
+    end else begin
+      regs[1].wr(RX_RING + RING_CTRL, RING_ENABLE);
+      progress($sformatf("B: receive ring enabled at clock %0d", cycle));
+      start_hosts();
+      wait_idle(arg("phase_limit", 100_000_000));
+      periphery_counter(1, CNT_DED, ded_after[1]);
+      periphery_record(store[1], 1'b0);
+
+      // The frame already offered for delivery is read by the DMA as well, so
+      // its error is found twice
+      if (ded_after[1] - ded_before[1] < 1 || ded_after[1] - ded_before[1] > 2) begin
+        fail($sformatf("B: DED moved by %0d on one double error", ded_after[1] - ded_before[1]));
       end
-      progress($sformatf("B: first access to the flipped word: %s", first));
+      progress("double error in a received frame: dropped, counted and sent again");
     end
-    periphery_record(store[1], 1'b0);
-
-    // The frame already offered for delivery is read by the DMA as well, so
-    // its error is found twice
-    if (ded_after[1] - ded_before[1] < 1 || ded_after[1] - ded_before[1] > 2) begin
-      fail($sformatf("B: DED moved by %0d on one double error", ded_after[1] - ded_before[1]));
-    end
-    progress("double error in a received frame: dropped, counted and sent again");
   end
 
   // Double error in a held SEQ frame of A, acknowledgments cut
