@@ -1937,7 +1937,7 @@ task automatic periphery_errors_test();
 
     // Send three frames again until B accepts them all, because a frame lost on the channel turns the
     // frames behind it into gaps, which are freed, and a flip in a free buffer is ignored
-    while (!flipped && attempts < arg("receive_attempts", 3)) begin
+    while (!flipped && attempts < arg("receive_attempts", 5)) begin
       bit clean;
       attempts++;
       halt_hosts();
