@@ -84,11 +84,6 @@ top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_
                                +div=1 +window=8 +fill_len=60 +exp_period=2000000 +reverse_period=1000000 \
                                $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
 
-# A held 63 of its 64 frames at the second switch down. B's last PLCW before
-# its switch freed one place in the window, and A switched before it sent
-# another frame.
-KNOWN_FAILING += top_large_reneg_64
-
 RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder
 
 .PHONY: reneg-long
