@@ -65,7 +65,7 @@ make mutants            # the drawn RTL faults against their tests
 make coverage BUILD=build/cov   # line, branch and test-plan coverage of the unit tests
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
-make scenario           # the reference scenario, uncoded and at rate 4/5
+make scenario           # the reference scenario, uncoded and at rate 4/5, as six parallel jobs
 make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
@@ -91,7 +91,9 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 400 us, 0.25 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
-| Reference scenario, DQPSK rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5 | SEQ delivers every frame exactly once | 39 of 39 frames each way, no SEQ retransmission, 39 of 39 EXP frames arrived | `make scenario` (`top_large_scenario_rate45`) |
+| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (191 and 121 resent), 17 of 39 EXP frames each way; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent | `make scenario` |
+| Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
+| Long forms of the two-modem tests, both builds | pass | every form passes except `top_small_e2e_rates` (seed 1; see `doc/known_issues.rst`) | `make e2e-long`, `make e2e-hail`, `make reneg-long` |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 95.1% of lines, 94.8% of branches, 32 test-plan cover points hit, none missed, 7 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
@@ -109,21 +111,19 @@ for the model and the RTL alike.
 
 In both builds two modems hail, negotiate, commit a full-duplex session (at
 25 Msym/s in the large build and 4 Msym/s in the small one) and carry SEQ and
-EXP traffic both ways under the scoreboard, in the large build also through
-dropouts, a reset of one modem and DMA errors. Dropouts aimed at SEQ frames
-on air force go-back-n in both builds (`top_large_e2e_duplex`,
-`top_small_e2e_duplex`). In coherent QPSK a carrier phase jump of a quarter
-or half turn in mid-frame is counted once as a cycle slip, its frame is
-resent and the session goes on (`make test T=top_large_cycle_slip`, and
-`top_small_cycle_slip` of `make e2e-long`). The receive chain meets the
-acquisition and implementation-loss targets on the receive-chain testbench, and the full
-design meets the clock in synthesis (`doc/timing.rst`). The caller
-renegotiates symbol rate and modulation within a committed session, which is
-checked between two session units (`make test T=mac_unit`). With two modems
-both directions go down the ladder and back up in both builds
-(`top_large_reneg_both`, `top_small_reneg_ladder` of `make reneg-long`), and
-the forward direction does so with 64 frames in flight
-(`top_large_reneg_64`), whose last runs `doc/known_issues.rst` describes.
+EXP traffic both ways under the scoreboard, through dropouts, a reset of one
+modem, DMA errors and memory upsets. Every corner case of the requirements
+runs with two modems: control words lost until the window fills
+(`top_large_e2e_plcw_loss`), a retransmission across sequence wrap
+(`top_*_e2e_seq_wrap`), a cycle slip in mid-codeword in coherent QPSK
+(`top_large_cycle_slip`), renegotiation to a lower rate with 64 frames
+outstanding (`top_large_reneg_64`), a maximum-length frame whose last block is
+shortened (`top_*_e2e_max_frame`) and a double error in a held frame
+(`top_large_double_error`). The caller renegotiates symbol rate and
+modulation within a committed session down the ladder and back up in both
+builds. The reference scenario runs in CI. The receive chain meets the
+acquisition and implementation-loss targets on the receive-chain testbench,
+and the full design meets the clock in synthesis (`doc/timing.rst`).
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
