@@ -70,9 +70,9 @@ make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`,
-`make formal`, `make mutants` and `make coverage`. From a clean clone it took
-30 minutes on 8 cores, of which `make coverage` took 13, against an aim of
-half an hour. `doc/test_plan.rst` lists the features and
+`make formal`, `make mutants`, `make coverage` and `make scenario`. From a
+clean clone it took 37 minutes on 8 cores, of which `make scenario` took 11.5
+(six jobs at once), against an aim of half an hour. `doc/test_plan.rst` lists the features and
 corner cases with their tests and cover points.
 `tools/README.rst` names the tools behind each step and their versions.
 
@@ -91,10 +91,10 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 400 us, 0.25 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
-| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (191 and 121 resent), 17 of 39 EXP frames each way; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent | `make scenario` |
+| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (161 and 151 resent), 24 and 17 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; 689 s for the six jobs | `make scenario` (in `.ci/run`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
 | Long forms of the two-modem tests, both builds | pass | every form passes except `top_small_e2e_rates` (seed 1; see `doc/known_issues.rst`) | `make e2e-long`, `make e2e-hail`, `make reneg-long` |
-| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 95.1% of lines, 94.8% of branches, 32 test-plan cover points hit, none missed, 7 not run (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.5% of lines, 95.8% of branches, 50 test-plan cover points hit, none missed, 17 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +43 ps, small +81 ps | `make synth` |
