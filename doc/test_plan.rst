@@ -37,9 +37,10 @@ Every target below is run from the top of the repository.
    * - ``make model``
      - The session and receive-pipeline protocol models, outside CI.
 
-``.ci/run`` runs ``make lint test elab``, ``make formal``, ``make mutants`` and
-then ``make coverage``. The long runs (``make phy-long``, ``make e2e-long``,
-``make scenario``, ``make periphery``) are run by name.
+``.ci/run`` runs ``make lint test elab``, ``make formal``, ``make mutants``,
+``make coverage`` and ``make scenario``. The long runs (``make phy-long``,
+``make e2e-long``, ``make e2e-hail``, ``make reneg-long``, ``make periphery``)
+are run by name.
 
 Reference scenario
 ------------------
