@@ -30,13 +30,26 @@ module mg_acq
     output logic        [      2:0] state_o
 );
 
-  typedef enum logic [2:0] {
-    ACQ_SEARCH = 3'd0,
-    ACQ_PULL   = 3'd1,
-    ACQ_BLIND  = 3'd2,
-    ACQ_TRACK  = 3'd3,
-    ACQ_LOCATE = 3'd4
+  // The hand-off paths are states of their own, and the public state code
+  // groups them as search, pull, blind, track and locate
+  typedef enum logic [3:0] {
+    ACQ_SEARCH        = 4'd0,
+    ACQ_LOCATE        = 4'd1,
+    ACQ_PULL          = 4'd2,
+    ACQ_BLIND         = 4'd3,
+    ACQ_PULL_STARTED  = 4'd4,
+    ACQ_BLIND_STARTED = 4'd5,
+    ACQ_WAIT          = 4'd6,
+    ACQ_WAIT_BLIND    = 4'd7,
+    ACQ_TRACK         = 4'd8,
+    ACQ_TRACK_BLIND   = 4'd9
   } acq_state_e;
+
+  localparam logic [2:0] CODE_SEARCH = 3'd0;
+  localparam logic [2:0] CODE_PULL = 3'd1;
+  localparam logic [2:0] CODE_BLIND = 3'd2;
+  localparam logic [2:0] CODE_TRACK = 3'd3;
+  localparam logic [2:0] CODE_LOCATE = 3'd4;
 
   localparam int signed LIMIT = IS_SMALL ? 167772160 : 44739243;
   localparam logic [NCO_W-1:0] SPAN = IS_SMALL ? 32'd134217728 : 32'd35791394;
@@ -44,9 +57,9 @@ module mg_acq
   localparam int unsigned SAMPLE_UNITS = IS_SMALL ? 1 : 5;
   localparam int unsigned SYMBOL_UNITS = IS_SMALL ? 8 : 24;
   localparam int unsigned TIME_W = 24;
-  localparam int unsigned DWELL_BLOCKS = 12;
+  localparam int unsigned BLOCK_UNITS = 32 * SAMPLE_UNITS;
   // Two windows of the tracking unit's default lock detector
-  localparam int unsigned CARRY_SYMBOLS = 2048;
+  localparam int unsigned BOUND_SYMBOLS = 2048;
   localparam int unsigned LOST_BLOCKS = 8;
   localparam int unsigned GEAR_BLOCKS = 6;
   localparam logic [2:0] GEAR_MAX = 3'd4;
@@ -57,14 +70,9 @@ module mg_acq
   localparam int unsigned EARLY_BLOCKS = 16;
   localparam int signed SETTLE_LOW = 6554;
   localparam int signed SETTLE_HIGH = 13107;
-  // Locate: candidate steps on either side of a detection, as many as the CIC
-  // band holds, FLL blocks skipped after each move and blocks measured
-  localparam int unsigned LOCATE_REACH = IS_SMALL ? 4 : 3;
-  localparam int unsigned LOCATE_STEPS = 2 * LOCATE_REACH + 1;
-  localparam int unsigned LOCATE_SKIP = 2;
-  localparam int unsigned LOCATE_BLOCKS = 2;
 
   acq_state_e                   state_q;
+  acq_state_e                   state_d;
   logic                         primed_q;
   logic        [RATE_DIV_W-1:0] rate_q;
   mg_rolloff_e                  rolloff_q;
@@ -75,31 +83,20 @@ module mg_acq
   logic        [           1:0] decim_q;
   logic        [     NCO_W-1:0] step_size_q;
   logic                         below_hail_q;
+  logic                         early_q;
   logic signed [     NCO_W-1:0] freq_q;
   logic signed [     NCO_W-1:0] entry_q;
   logic signed [     NCO_W-1:0] good_q;
-  logic        [     NCO_W-1:0] magnitude_q;
-  logic                         negative_q;
-  logic        [           4:0] dwell_q;
+  logic                         good_valid_q;
   logic        [           3:0] lost_q;
-  logic        [    TIME_W-1:0] blind_time_q;
+  logic        [    TIME_W-1:0] time_q;
+  logic        [           4:0] wait_q;
   logic        [    TIME_W-1:0] settle_time_q;
   logic        [           2:0] gear_q;
   logic        [           2:0] gear_count_q;
   logic signed [          16:0] smooth_q;
-  logic                         blind_handoff_q;
-  logic                         good_valid_q;
-  logic                         carry;
-  logic                         carry_timeout;
-  logic                         early_q;
-  logic                         tracking_q;
-  logic        [           4:0] early_wait_q;
-  logic                         early;
-  logic                         early_retry;
-  logic                         found;
-  logic                         rejoin;
-  logic        [           2:0] gear_limit;
   logic                         start_q;
+  logic                         start_d;
   logic                         power_block;
   logic                         detect;
   logic                         fll_start;
@@ -110,42 +107,36 @@ module mg_acq
   logic signed [          16:0] ratio;
   logic signed [     NCO_W-1:0] delta;
   logic        [          11:0] fll_level;
-  logic signed [     NCO_W-1:0] step_offset;
-  logic signed [     NCO_W-1:0] locate_offset_q;
-  logic signed [     NCO_W-1:0] best_offset_q;
-  logic        [           3:0] locate_index_q;
-  logic        [           2:0] rewind_q;
-  logic        [           1:0] locate_count_q;
-  logic        [          12:0] score_q;
-  logic        [          12:0] best_score_q;
-  logic                         locate_move_q;
-  logic                         locate_end_q;
-  logic                         locate_start_q;
-  logic                         locate_in_span;
   logic signed [          16:0] smooth_next;
   logic signed [     NCO_W-1:0] pulled;
   logic signed [       NCO_W:0] tracked;
-  logic signed [     NCO_W-1:0] step_freq;
   logic                         settled;
   logic                         handoff;
   logic        [    TIME_W-1:0] settle_next;
-  logic        [    TIME_W-1:0] settle_limit;
-  logic        [    TIME_W-1:0] blind_limit;
-  logic        [    TIME_W-1:0] carry_limit;
-  logic                         step_wait_q;
-  logic                         step_apply_q;
-  logic signed [     NCO_W-1:0] step_freq_q;
-  logic signed [     NCO_W-1:0] locate_freq_q;
-  logic signed [     NCO_W-1:0] best_freq_q;
-  logic signed [     NCO_W-1:0] locate_up_q;
-  logic signed [     NCO_W-1:0] locate_down_q;
-  logic                         locate_in_span_q;
-  logic                         locate_hold_q;
   logic        [    TIME_W-1:0] settle_limit_q;
   logic        [    TIME_W-1:0] blind_limit_q;
-  logic        [     NCO_W-1:0] next_magnitude_q;
-  logic                         next_in_span_q;
-  logic        [       NCO_W:0] span_room_q;
+  logic        [    TIME_W-1:0] bound_limit;
+  logic                         in_pull;
+  logic                         in_wait;
+  logic                         in_track;
+  logic                         started;
+  logic                         leadin_over;
+  logic                         bound_over;
+  logic                         reenter;
+  logic                         rejoin;
+  logic                         carry;
+  logic                         pull_lost;
+  logic                         fll_step;
+  logic                         end_to_search;
+  logic                         track_adjust;
+  logic                         wait_load;
+  logic                         step_clear;
+  logic                         step_dwell;
+  logic                         step_locate;
+  logic                         step_freq_valid;
+  logic signed [     NCO_W-1:0] step_write;
+  logic signed [     NCO_W-1:0] step_freq;
+  logic                         step_done;
 
   // Take a new rate or roll-off as a restart, except in the first clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +178,7 @@ module mg_acq
         shift_q <= mg_acq_tables_pkg::RATE_LARGE_SHIFT[rate_eff];
         decim_q <= mg_acq_tables_pkg::RATE_LARGE_DECIM[rate_eff];
       end
-      step_size_q  <= NCO_W'(({15'd0, mant_q} << 15) >> shift_q);
+      step_size_q <= NCO_W'(({15'd0, mant_q} << 15) >> shift_q);
       below_hail_q <= rate_eff > RATE_DIV_W'(HAIL_RATE_DIV);
       early_q      <= !below_hail_q && (NCO_W + 5)'(SPAN) * (NCO_W + 5)'(20)
                                        <= (NCO_W + 5)'(step_size_q);
@@ -241,16 +232,8 @@ module mg_acq
   assign pulled = freq_q + delta;
   assign smooth_next = smooth_q + ((ratio - smooth_q) >>> 3);
   assign settled = (smooth_next < 17'(SETTLE_LOW)) && (smooth_next > -17'(SETTLE_LOW));
-  assign settle_next = settle_time_q + (TIME_W'(32 * SAMPLE_UNITS) << decim_q);
-  assign settle_limit = settle_limit_q;
-  assign blind_limit = blind_limit_q;
-  assign carry_limit = TIME_W'(CARRY_SYMBOLS * SYMBOL_UNITS);
-  assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
-                && settle_next >= settle_limit;
+  assign settle_next = settle_time_q + (TIME_W'(BLOCK_UNITS) << decim_q);
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
-  assign step_freq = step_freq_q;
-  assign step_offset = negative_q ? -$signed(magnitude_q) : $signed(magnitude_q);
-  assign locate_in_span = locate_offset_q <= $signed(SPAN) && locate_offset_q >= -$signed(SPAN);
 
   // Form the bounds of a pull and the room left to them in two halves, the
   // high half a clock after the low one. The FLL steps at most once in 16
@@ -310,369 +293,329 @@ module mg_acq
     end
   end
 
-  // Register the search and locate steps and the configured limits
+  // Register the configured limits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_freq_q      <= '0;
-      locate_freq_q    <= '0;
-      best_freq_q      <= '0;
-      locate_up_q      <= '0;
-      locate_down_q    <= '0;
-      locate_in_span_q <= 1'b0;
-      next_magnitude_q <= '0;
-      next_in_span_q   <= 1'b0;
-      span_room_q      <= '0;
-      settle_limit_q   <= '0;
-      blind_limit_q    <= '0;
+      settle_limit_q <= '0;
+      blind_limit_q  <= '0;
     end else begin
-      step_freq_q <= negative_q ? entry_q - $signed(magnitude_q) : entry_q + $signed(magnitude_q);
-      locate_freq_q <= entry_q + locate_offset_q;
-      best_freq_q <= entry_q + best_offset_q;
-      locate_up_q <= locate_offset_q + $signed(step_size_q);
-      locate_down_q <= locate_offset_q - $signed(step_size_q);
-      locate_in_span_q <= locate_in_span;
-      next_magnitude_q <= magnitude_q + step_size_q;
-      span_room_q <= {1'b0, SPAN} - {1'b0, step_size_q};
-      next_in_span_q <= !span_room_q[NCO_W] && magnitude_q <= span_room_q[NCO_W-1:0];
       settle_limit_q <= TIME_W'(cfg_i.settle_symbols) * TIME_W'(SYMBOL_UNITS);
-      blind_limit_q <= TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
+      blind_limit_q  <= TIME_W'(cfg_i.leadin_symbols) * TIME_W'(SYMBOL_UNITS);
     end
   end
+
+  assign bound_limit = TIME_W'(BOUND_SYMBOLS * SYMBOL_UNITS);
+
+  // Search steps and locate below the hailing rate
+  assign step_clear  = reenter;
+  assign step_dwell  = !reenter && power_block && state_q == ACQ_SEARCH && below_hail_q && !detect;
+  assign step_locate = !reenter && power_block && state_q == ACQ_SEARCH && below_hail_q && detect;
+
+  mg_acq_step #(
+      .SPAN(SPAN)
+  ) u_step (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (step_clear),
+      .dwell_clear_i(pull_lost),
+      .dwell_i      (step_dwell),
+      .locate_i     (step_locate),
+      .entry_i      (entry_q),
+      .step_size_i  (step_size_q),
+      .fll_done_i   (fll_done),
+      .level_i      (fll_level),
+      .freq_valid_o (step_freq_valid),
+      .freq_o       (step_write),
+      .step_freq_o  (step_freq),
+      .done_o       (step_done)
+  );
+
+  // State groups
+  assign in_pull = state_q == ACQ_PULL || state_q == ACQ_BLIND || state_q == ACQ_PULL_STARTED
+                || state_q == ACQ_BLIND_STARTED;
+  assign started = state_q == ACQ_PULL_STARTED || state_q == ACQ_BLIND_STARTED;
+  assign in_wait = state_q == ACQ_WAIT || state_q == ACQ_WAIT_BLIND;
+  assign in_track = in_wait || state_q == ACQ_TRACK || state_q == ACQ_TRACK_BLIND;
+
+  // Timers at a power block: the lead-in in the search state, and in the track
+  // state the bound without any lock
+  assign leadin_over = time_q + TIME_W'(BLOCK_UNITS) >= blind_limit_q;
+  assign bound_over = time_q + TIME_W'(BLOCK_UNITS) >= bound_limit;
+
+  // Search again from the last good frequency on a restart or a loss of lock,
+  // or start mg_trk again at once while the burst is still detected
+  assign reenter = restart_q || (in_track && trk_loss_i);
+  assign rejoin = !restart_q && in_track && trk_loss_i && detect && !below_hail_q;
 
   // Hand off from the last good frequency, without the FLL, once tracking has
-  // locked since reset. Any hand-off that neither tracking nor the framer locks
-  // within CARRY_SYMBOLS ends, so a hand-off to noise cannot hold the track
-  // state for good.
-  assign carry = !restart_q && power_block && state_q == ACQ_SEARCH && !below_hail_q
-              && good_valid_q && cfg_i.leadin_symbols != '0
-              && (detect || blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit);
-  assign carry_timeout = power_block && state_q == ACQ_TRACK && !trk_lock_i && !marker_lock_i
-                      && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= carry_limit;
+  // locked since reset
+  assign carry = power_block && !below_hail_q && good_valid_q
+              && cfg_i.leadin_symbols != '0 && (detect || leadin_over);
 
-  // Track without the FLL at a rate where the widest raw offset is within the
-  // tolerance of the marker search, and wait again on a detection after a
-  // blind start
-  assign early = !restart_q && power_block && state_q == ACQ_SEARCH && early_q && !carry
-              && (detect || (cfg_i.leadin_symbols != '0
-                             && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
-  assign early_retry = !restart_q && power_block && state_q == ACQ_TRACK && early_q
-                    && detect && blind_handoff_q && !marker_lock_i && !trk_lock_i && !trk_loss_i;
+  assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
+                && settle_next >= settle_limit_q;
 
-  // A marker found by mg_dmp ends the pull, and a loss while the burst is
-  // still detected starts mg_trk again at once
-  assign found = dmp_found_i && (state_q == ACQ_PULL || state_q == ACQ_BLIND);
-  assign rejoin = state_q == ACQ_TRACK && trk_loss_i && detect && !below_hail_q;
-  assign gear_limit = tracking_q ? GEAR_TRACKING : GEAR_MAX;
-
-  // Start the FLL on a detection, a blind timeout or a detection after a blind hand-off
+  // Next state, and the events that move the frequency register
   always_comb begin
-    fll_start = 1'b0;
-    if (!restart_q && power_block) begin
+    state_d       = state_q;
+    fll_start     = 1'b0;
+    start_d       = 1'b0;
+    pull_lost     = 1'b0;
+    fll_step      = 1'b0;
+    end_to_search = 1'b0;
+    track_adjust  = 1'b0;
+    wait_load     = 1'b0;
+
+    if (reenter) begin
+      state_d = rejoin ? ACQ_TRACK : ACQ_SEARCH;
+      start_d = rejoin;
+    end else begin
       unique case (state_q)
-        ACQ_SEARCH:
-        fll_start = !below_hail_q && !carry && !early_q && (detect || (cfg_i.leadin_symbols != '0
-                                           && blind_time_q + TIME_W'(32 * SAMPLE_UNITS) >= blind_limit));
-        ACQ_BLIND: fll_start = detect && !tracking_q;
-        ACQ_TRACK:
-        fll_start = (detect && blind_handoff_q && !marker_lock_i && !early_q
-                     || carry_timeout && detect) && !trk_lock_i && !trk_loss_i;
-        default: fll_start = 1'b0;
+        ACQ_SEARCH: begin
+          if (power_block && !below_hail_q) begin
+            if (carry) begin
+              // Wait for the AGC at R = 1 as the early hand-off does. Started
+              // on the ramp, the equalizer can settle by CMA where the carrier
+              // loop never locks.
+              state_d   = early_q ? ACQ_WAIT : ACQ_TRACK;
+              start_d   = !early_q;
+              wait_load = early_q;
+            end else if (detect || (cfg_i.leadin_symbols != '0 && leadin_over)) begin
+              // Track without the FLL where the widest raw offset is within
+              // the tolerance of the marker search
+              if (early_q) begin
+                state_d   = detect ? ACQ_WAIT : ACQ_WAIT_BLIND;
+                wait_load = 1'b1;
+              end else begin
+                fll_start = 1'b1;
+                state_d   = detect ? ACQ_PULL : ACQ_BLIND;
+              end
+            end
+          end else if (step_locate) begin
+            state_d = ACQ_LOCATE;
+          end
+        end
+
+        ACQ_LOCATE: begin
+          if (step_done) begin
+            fll_start = 1'b1;
+            state_d   = ACQ_PULL;
+          end
+        end
+
+        ACQ_PULL, ACQ_BLIND, ACQ_PULL_STARTED, ACQ_BLIND_STARTED: begin
+          if (dmp_found_i) begin
+            // Hold FR and leave the frequency to the data-aided estimates
+            state_d = ACQ_TRACK;
+          end else if (power_block && detect && state_q == ACQ_BLIND) begin
+            fll_start = 1'b1;
+            state_d   = ACQ_PULL;
+          end else begin
+            if (power_block && detect && state_q == ACQ_BLIND_STARTED) begin
+              // A detection after the start keeps the FLL and its start
+              state_d = ACQ_PULL_STARTED;
+            end
+            if (power_block && !detect && lost_q == 4'(LOST_BLOCKS - 1)
+                && (state_q == ACQ_PULL || state_q == ACQ_PULL_STARTED)) begin
+              pull_lost = 1'b1;
+              state_d   = ACQ_SEARCH;
+            end
+            fll_step = fll_done && !pull_lost;
+            // Start mg_trk once and keep pulling until mg_dmp finds a marker
+            if (handoff && !pull_lost) begin
+              start_d = 1'b1;
+              state_d = state_q == ACQ_BLIND ? ACQ_BLIND_STARTED : ACQ_PULL_STARTED;
+            end
+          end
+        end
+
+        ACQ_WAIT, ACQ_WAIT_BLIND: begin
+          if (power_block && state_q == ACQ_WAIT_BLIND && detect && !marker_lock_i
+              && !trk_lock_i) begin
+            // A detection after a blind start begins the wait again
+            state_d   = ACQ_WAIT;
+            wait_load = 1'b1;
+          end else begin
+            if (trk_lock_i) begin
+              state_d = ACQ_WAIT;
+            end
+            if (power_block && wait_q == 5'd1) begin
+              start_d = 1'b1;
+              state_d = (state_q == ACQ_WAIT_BLIND && !trk_lock_i) ? ACQ_TRACK_BLIND : ACQ_TRACK;
+            end
+            track_adjust = trk_freq_valid_i;
+          end
+        end
+
+        ACQ_TRACK, ACQ_TRACK_BLIND: begin
+          if (power_block && state_q == ACQ_TRACK_BLIND && detect && !marker_lock_i
+              && !trk_lock_i) begin
+            // The blind hand-off may have locked onto noise
+            if (early_q) begin
+              state_d   = ACQ_WAIT;
+              wait_load = 1'b1;
+            end else begin
+              fll_start = 1'b1;
+              state_d   = ACQ_PULL;
+            end
+          end else if (power_block && !trk_lock_i && !marker_lock_i && bound_over) begin
+            // No lock of either kind within the bound
+            if (detect) begin
+              fll_start = 1'b1;
+              state_d   = ACQ_PULL;
+            end else begin
+              end_to_search = 1'b1;
+              state_d       = ACQ_SEARCH;
+            end
+          end else begin
+            if (trk_lock_i) begin
+              state_d = ACQ_TRACK;
+            end
+            track_adjust = trk_freq_valid_i;
+          end
+        end
+
+        default: state_d = ACQ_SEARCH;
       endcase
-    end
-    if (!restart_q && state_q == ACQ_LOCATE && locate_start_q) begin
-      fll_start = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= ACQ_SEARCH;
-      freq_q          <= '0;
-      entry_q         <= '0;
-      good_q          <= '0;
-      magnitude_q     <= '0;
-      negative_q      <= 1'b0;
-      dwell_q         <= '0;
-      lost_q          <= '0;
-      blind_time_q    <= '0;
-      settle_time_q   <= '0;
-      gear_q          <= '0;
-      gear_count_q    <= '0;
-      smooth_q        <= '0;
-      blind_handoff_q <= 1'b0;
-      good_valid_q    <= 1'b0;
-      start_q         <= 1'b0;
-      locate_offset_q <= '0;
-      best_offset_q   <= '0;
-      locate_index_q  <= '0;
-      rewind_q        <= '0;
-      locate_count_q  <= '0;
-      score_q         <= '0;
-      best_score_q    <= '0;
-      locate_move_q   <= 1'b0;
-      locate_end_q    <= 1'b0;
-      locate_start_q  <= 1'b0;
-      step_wait_q     <= 1'b0;
-      step_apply_q    <= 1'b0;
-      locate_hold_q   <= 1'b0;
-      tracking_q      <= 1'b0;
-      early_wait_q    <= '0;
+      state_q       <= ACQ_SEARCH;
+      start_q       <= 1'b0;
+      freq_q        <= '0;
+      entry_q       <= '0;
+      good_q        <= '0;
+      good_valid_q  <= 1'b0;
+      lost_q        <= '0;
+      time_q        <= '0;
+      wait_q        <= '0;
+      settle_time_q <= '0;
+      gear_q        <= '0;
+      gear_count_q  <= '0;
+      smooth_q      <= '0;
     end else begin
-      start_q <= 1'b0;
-      locate_start_q <= 1'b0;
-      step_wait_q <= 1'b0;
-      step_apply_q <= step_wait_q && !restart_q && !(state_q == ACQ_TRACK && trk_loss_i);
-      locate_hold_q <= 1'b0;
-      if (state_q == ACQ_TRACK && trk_lock_i) begin
-        good_q          <= freq_q;
-        good_valid_q    <= 1'b1;
-        blind_handoff_q <= 1'b0;
+      state_q <= state_d;
+      start_q <= start_d;
+
+      // Keep the last good frequency
+      if (in_track && trk_lock_i) begin
+        good_q       <= freq_q;
+        good_valid_q <= 1'b1;
       end
 
-      if (restart_q || (state_q == ACQ_TRACK && trk_loss_i)) begin
-        // Search again from the last good frequency
-        state_q         <= ACQ_SEARCH;
-        freq_q          <= good_q;
-        entry_q         <= good_q;
-        magnitude_q     <= '0;
-        negative_q      <= 1'b0;
-        dwell_q         <= '0;
-        lost_q          <= '0;
-        blind_time_q    <= '0;
-        blind_handoff_q <= 1'b0;
-        tracking_q      <= 1'b0;
-        early_wait_q    <= '0;
-        if (!restart_q && rejoin) begin
-          state_q <= ACQ_TRACK;
-          start_q <= 1'b1;
+      // Frequency register
+      if (reenter) begin
+        freq_q  <= good_q;
+        entry_q <= good_q;
+      end else if (end_to_search) begin
+        freq_q <= entry_q;
+      end else if (pull_lost) begin
+        freq_q <= step_freq;
+      end else if (step_freq_valid) begin
+        freq_q <= step_write;
+      end else if (fll_step) begin
+        if (ROOM_W'(delta) > pull_room[0]) begin
+          freq_q <= pull_bound[0];
+        end else if (ROOM_W'(delta) < pull_room[1]) begin
+          freq_q <= pull_bound[1];
+        end else begin
+          freq_q <= pulled;
         end
-      end else if (found) begin
-        // Hold FR and leave the frequency to the data-aided estimates
-        state_q         <= ACQ_TRACK;
-        blind_handoff_q <= 1'b0;
-        tracking_q      <= 1'b0;
-      end else if (early || early_retry) begin
-        state_q         <= ACQ_TRACK;
-        blind_handoff_q <= state_q == ACQ_SEARCH && !detect;
-        early_wait_q    <= 5'(EARLY_BLOCKS);
-      end else if (carry) begin
-        // Wait for the AGC at R = 1 as the early hand-off does. Started on the
-        // ramp, the equalizer can settle by CMA where the carrier loop never locks.
-        state_q      <= ACQ_TRACK;
-        start_q      <= !early_q;
-        early_wait_q <= early_q ? 5'(EARLY_BLOCKS) : '0;
-        blind_time_q <= '0;
-      end else if (fll_start) begin
-        if (step_apply_q) freq_q <= step_freq;
-        tracking_q    <= 1'b0;
-        state_q       <= (state_q == ACQ_SEARCH && !detect) ? ACQ_BLIND : ACQ_PULL;
+      end else if (track_adjust) begin
+        // Saturate where the two top bits of the sum differ
+        if (tracked[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
+        else if (tracked[NCO_W:NCO_W-1] == 2'b10) freq_q <= 32'sh8000_0000;
+        else freq_q <= NCO_W'(tracked);
+      end
+
+      // Lead-in and hand-off timers, cleared with every change of state
+      if (reenter || state_d != state_q) begin
+        time_q <= '0;
+      end else if (state_q == ACQ_SEARCH) begin
+        if (power_block) time_q <= time_q + TIME_W'(BLOCK_UNITS);
+      end else if (in_track) begin
+        if (trk_lock_i || marker_lock_i || start_q) begin
+          time_q <= '0;
+        end else if (power_block) begin
+          time_q <= time_q + TIME_W'(BLOCK_UNITS);
+        end
+      end
+
+      // Power blocks to the start after an early hand-off
+      if (wait_load) begin
+        wait_q <= 5'(EARLY_BLOCKS);
+      end else if (in_wait && power_block) begin
+        wait_q <= wait_q - 1'b1;
+      end
+
+      // Pull: blocks without detection, and the settling of the FLL
+      if (fll_start) begin
         lost_q        <= '0;
         gear_q        <= '0;
         gear_count_q  <= '0;
         smooth_q      <= '0;
         settle_time_q <= '0;
       end else begin
-        // Move to the search step chosen two clocks before
-        if (step_apply_q) freq_q <= step_freq;
-
-        unique case (state_q)
-          ACQ_SEARCH: begin
-            if (power_block && below_hail_q && detect) begin
-              // Measure the steps around this one before the FLL starts
-              state_q         <= ACQ_LOCATE;
-              locate_hold_q   <= 1'b1;
-              locate_offset_q <= step_offset;
-              best_offset_q   <= step_offset;
-              locate_index_q  <= '0;
-              rewind_q        <= 3'(LOCATE_REACH);
-              best_score_q    <= '0;
-              locate_move_q   <= 1'b1;
-              locate_end_q    <= 1'b0;
-            end else if (power_block) begin
-              blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
-              if (below_hail_q) begin
-                // Step the NCO after a dwell without detection
-                if (dwell_q == 5'(DWELL_BLOCKS - 1)) begin
-                  dwell_q     <= '0;
-                  step_wait_q <= 1'b1;
-                  if (magnitude_q == '0) begin
-                    magnitude_q <= step_size_q;
-                    negative_q  <= 1'b0;
-                  end else if (!negative_q) begin
-                    negative_q <= 1'b1;
-                  end else if (next_in_span_q) begin
-                    magnitude_q <= next_magnitude_q;
-                    negative_q  <= 1'b0;
-                  end else begin
-                    magnitude_q <= '0;
-                    negative_q  <= 1'b0;
-                  end
-                end else begin
-                  dwell_q <= dwell_q + 1'b1;
-                end
-              end
+        if (in_pull && power_block) begin
+          if (detect) begin
+            lost_q <= '0;
+          end else if (!pull_lost && (state_q == ACQ_PULL || state_q == ACQ_PULL_STARTED)) begin
+            lost_q <= lost_q + 1'b1;
+          end
+        end
+        if (fll_step) begin
+          smooth_q <= smooth_next;
+          if (settled) begin
+            settle_time_q <= settle_next;
+            if (gear_count_q == 3'(GEAR_BLOCKS - 1)) begin
+              gear_count_q <= '0;
+              if (gear_q < (started ? GEAR_TRACKING : GEAR_MAX)) gear_q <= gear_q + 1'b1;
+            end else begin
+              gear_count_q <= gear_count_q + 1'b1;
+            end
+          end else begin
+            settle_time_q <= '0;
+            gear_count_q  <= '0;
+            if (smooth_next >= 17'(SETTLE_HIGH) || smooth_next <= -17'(SETTLE_HIGH)) begin
+              gear_q <= '0;
             end
           end
-          ACQ_PULL, ACQ_BLIND: begin
-            // A detection after the start keeps the FLL and its start
-            if (power_block && state_q == ACQ_BLIND && tracking_q && detect) begin
-              state_q <= ACQ_PULL;
-              lost_q  <= '0;
-            end
-            if (power_block && state_q == ACQ_PULL) begin
-              if (detect) begin
-                lost_q <= '0;
-              end else if (lost_q == 4'(LOST_BLOCKS - 1)) begin
-                state_q      <= ACQ_SEARCH;
-                freq_q       <= step_freq;
-                dwell_q      <= '0;
-                blind_time_q <= '0;
-                tracking_q   <= 1'b0;
-              end else begin
-                lost_q <= lost_q + 1'b1;
-              end
-            end
-            if (fll_done && !(power_block && state_q == ACQ_PULL && !detect
-                              && lost_q == 4'(LOST_BLOCKS - 1))) begin
-              // Step the frequency and track how long it has settled
-              if (ROOM_W'(delta) > pull_room[0]) begin
-                freq_q <= pull_bound[0];
-              end else if (ROOM_W'(delta) < pull_room[1]) begin
-                freq_q <= pull_bound[1];
-              end else begin
-                freq_q <= pulled;
-              end
-              smooth_q <= smooth_next;
-              if (settled) begin
-                settle_time_q <= settle_next;
-                if (gear_count_q == 3'(GEAR_BLOCKS - 1)) begin
-                  gear_count_q <= '0;
-                  if (gear_q < gear_limit) gear_q <= gear_q + 1'b1;
-                end else begin
-                  gear_count_q <= gear_count_q + 1'b1;
-                end
-              end else begin
-                settle_time_q <= '0;
-                gear_count_q  <= '0;
-                if (smooth_next >= 17'(SETTLE_HIGH) || smooth_next <= -17'(SETTLE_HIGH)) begin
-                  gear_q <= '0;
-                end
-              end
-              // Start mg_trk once and keep pulling until mg_dmp finds a marker
-              if (handoff && !tracking_q) begin
-                start_q         <= 1'b1;
-                tracking_q      <= 1'b1;
-                blind_handoff_q <= (state_q == ACQ_BLIND);
-              end
-            end
-          end
-          ACQ_LOCATE: begin
-            // Wait a clock after every move of the candidate, so that the
-            // sums above are formed from it
-            if (locate_hold_q) begin
-            end else if (locate_end_q) begin
-              // Go to the step with the most band-edge power and start the FLL
-              freq_q <= best_freq_q;
-              locate_end_q <= 1'b0;
-              locate_start_q <= 1'b1;
-            end else if (rewind_q != '0) begin
-              // Start from the lowest candidate
-              locate_offset_q <= locate_down_q;
-              locate_hold_q <= 1'b1;
-              rewind_q <= rewind_q - 1'b1;
-            end else if (locate_move_q) begin
-              // Move to the next candidate within the span, or pass it over
-              if (locate_in_span_q) begin
-                freq_q <= locate_freq_q;
-                locate_move_q <= 1'b0;
-                locate_count_q <= '0;
-                score_q <= '0;
-              end else if (locate_index_q == 4'(LOCATE_STEPS - 1)) begin
-                locate_move_q <= 1'b0;
-                locate_end_q  <= 1'b1;
-              end else begin
-                locate_offset_q <= locate_up_q;
-                locate_hold_q   <= 1'b1;
-                locate_index_q  <= locate_index_q + 1'b1;
-              end
-            end else if (fll_done) begin
-              // Skip the blocks that saw the move, then sum the log power
-              locate_count_q <= locate_count_q + 1'b1;
-              if (locate_count_q >= 2'(LOCATE_SKIP)) begin
-                score_q <= score_q + 13'(fll_level);
-              end
-              if (locate_count_q == 2'(LOCATE_SKIP + LOCATE_BLOCKS - 1)) begin
-                locate_hold_q <= 1'b1;
-                if (score_q + 13'(fll_level) > best_score_q) begin
-                  best_score_q  <= score_q + 13'(fll_level);
-                  best_offset_q <= locate_offset_q;
-                end
-                if (locate_index_q == 4'(LOCATE_STEPS - 1)) begin
-                  locate_end_q <= 1'b1;
-                end else begin
-                  locate_offset_q <= locate_up_q;
-                  locate_index_q  <= locate_index_q + 1'b1;
-                  locate_move_q   <= 1'b1;
-                end
-              end
-            end
-          end
-          ACQ_TRACK: begin
-            if (power_block && early_wait_q != '0) begin
-              early_wait_q <= early_wait_q - 1'b1;
-              start_q <= early_wait_q == 5'd1;
-            end
-            if (carry_timeout) begin
-              // No lock from the hand-off and no burst: search again
-              state_q      <= ACQ_SEARCH;
-              freq_q       <= entry_q;
-              blind_time_q <= '0;
-            end else if (trk_lock_i || marker_lock_i || start_q) begin
-              blind_time_q <= '0;
-            end else if (power_block) begin
-              blind_time_q <= blind_time_q + TIME_W'(32 * SAMPLE_UNITS);
-            end
-            if (trk_freq_valid_i && !carry_timeout) begin
-              // Saturate where the two top bits of the sum differ
-              if (tracked[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
-              else if (tracked[NCO_W:NCO_W-1] == 2'b10) freq_q <= 32'sh8000_0000;
-              else freq_q <= NCO_W'(tracked);
-            end
-          end
-          default: state_q <= ACQ_SEARCH;
-        endcase
+        end
       end
     end
+  end
+
+  // Public state code
+  always_comb begin
+    unique case (state_q)
+      ACQ_SEARCH: state_o = CODE_SEARCH;
+      ACQ_LOCATE: state_o = CODE_LOCATE;
+      ACQ_PULL, ACQ_PULL_STARTED: state_o = CODE_PULL;
+      ACQ_BLIND, ACQ_BLIND_STARTED: state_o = CODE_BLIND;
+      default: state_o = CODE_TRACK;
+    endcase
   end
 
   assign freq_offset_o = freq_q;
   assign trk_start_o = start_q;
   assign detect_o = detect;
-  assign state_o = state_q;
 
   `MG_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
-  `MG_ASSERT(pull_room_current,
-             fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) |-> $stable(freq_q)
-             && $stable(entry_q) && $past($stable(freq_q)) && $past($stable(entry_q)), clk_i,
-             rst_ni)
-  `MG_ASSERT(step_freq_current, step_apply_q || (power_block && state_q == ACQ_PULL) |-> $stable
-                                (magnitude_q) && $stable(negative_q) && $stable(entry_q), clk_i,
-             rst_ni)
-  `MG_ASSERT(
-      next_magnitude_current,
-      power_block && state_q == ACQ_SEARCH && below_hail_q && dwell_q == 5'(DWELL_BLOCKS - 1) |-> $stable
-      (magnitude_q) && $stable(step_size_q) && $past($stable(step_size_q)), clk_i, rst_ni)
-  `MG_ASSERT_NEVER(step_apply_outside_search, step_apply_q && state_q != ACQ_SEARCH, clk_i, rst_ni)
-  `MG_ASSERT(locate_sums_current, state_q == ACQ_LOCATE && !locate_hold_q |-> $stable
-                                  (locate_offset_q) && $stable(best_offset_q) && $stable(entry_q)
-                                  && $stable(step_size_q), clk_i, rst_ni)
-  `MG_ASSERT_NEVER(start_outside_track,
-                   start_q && !(state_q == ACQ_TRACK || tracking_q && state_q != ACQ_SEARCH),
-                   clk_i, rst_ni)
+  `MG_ASSERT(pull_room_current, fll_done && in_pull |-> $stable(freq_q) && $stable(entry_q)
+                                && $past($stable(freq_q)) && $past($stable(entry_q)), clk_i, rst_ni)
+  `MG_ASSERT(pull_step_current, power_block && in_pull |-> $stable(step_freq) && $stable(entry_q),
+             clk_i, rst_ni)
+  `MG_ASSERT_NEVER(step_write_outside_search,
+                   step_freq_valid && !(state_q == ACQ_SEARCH || state_q == ACQ_LOCATE), clk_i,
+                   rst_ni)
+  `MG_ASSERT_NEVER(start_outside_track, start_q && !(in_track || started), clk_i, rst_ni)
+  `MG_ASSERT_NEVER(wait_without_count, in_wait && wait_q == '0, clk_i, rst_ni)
   `MG_ASSERT_NEVER(gear_beyond_limit, gear_q > GEAR_TRACKING, clk_i, rst_ni)
   `MG_ASSERT(
       pull_within_limit,
-      state_q != ACQ_PULL || ((NCO_W + 1)'(freq_q) - (NCO_W + 1)'(entry_q) <= (NCO_W + 1)'(LIMIT) && (NCO_W + 1)'(entry_q) - (NCO_W + 1)'(freq_q) <= (NCO_W + 1)'(LIMIT)),
+      !(state_q == ACQ_PULL || state_q == ACQ_PULL_STARTED) || ((NCO_W + 1)'(freq_q) - (NCO_W + 1)'(entry_q) <= (NCO_W + 1)'(LIMIT) && (NCO_W + 1)'(entry_q) - (NCO_W + 1)'(freq_q) <= (NCO_W + 1)'(LIMIT)),
       clk_i, rst_ni)
 
 endmodule
