@@ -40,6 +40,10 @@ module tb_mg_acq_pull;
   logic signed [NCO_W-1:0] freq_offset;
   logic                    trk_start;
   logic                    dmp_found;
+  logic                    trk_lock;
+  logic                    marker_lock;
+  logic                    trk_freq_valid;
+  logic signed [NCO_W-1:0] trk_freq_adj;
   logic                    detect;
   logic        [      2:0] state;
 
@@ -54,12 +58,12 @@ module tb_mg_acq_pull;
       .restart_i       (1'b0),
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
-      .trk_lock_i      (1'b0),
+      .trk_lock_i      (trk_lock),
       .trk_loss_i      (1'b0),
-      .marker_lock_i   (1'b0),
+      .marker_lock_i   (marker_lock),
       .dmp_found_i     (dmp_found),
-      .trk_freq_valid_i(1'b0),
-      .trk_freq_adj_i  ('0),
+      .trk_freq_valid_i(trk_freq_valid),
+      .trk_freq_adj_i  (trk_freq_adj),
       .freq_offset_o   (freq_offset),
       .trk_start_o     (trk_start),
       .detect_o        (detect),
@@ -415,8 +419,12 @@ module tb_mg_acq_pull;
     end
     // The FLL runs on after the start at up to gear 5, and the marker ends it
     if (steps.size() != handoff_step + STEPS_AFTER || found_at != handoff_step + STEPS_AFTER) begin
-      fail($sformatf("%0d FLL steps, marker found after %0d, expected %0d and no step after it",
-                     steps.size(), found_at, handoff_step + STEPS_AFTER));
+      fail($sformatf(
+           "%0d FLL steps, marker found after %0d, expected %0d and no step after it",
+           steps.size(),
+           found_at,
+           handoff_step + STEPS_AFTER
+           ));
     end
     if (starts != 1 || start_step != handoff_step) begin
       fail($sformatf(
@@ -486,11 +494,127 @@ module tb_mg_acq_pull;
         fail($sformatf("first start in block %0d, expected %0d", starts[0], expected_first));
       if (starts[1] != expected_second)
         fail($sformatf("second start in block %0d, expected %0d", starts[1], expected_second));
-      if (states[0] != 3 || states[1] != 3) fail($sformatf("states %p at the starts, expected 3", states));
+      if (states[0] != 3 || states[1] != 3)
+        fail($sformatf("states %p at the starts, expected 3", states));
     end
-    if (freq_offset !== '0) fail($sformatf("frequency %0d, expected 0 without the FLL", freq_offset));
+    if (freq_offset !== '0)
+      fail($sformatf("frequency %0d, expected 0 without the FLL", freq_offset));
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+
+  // Large build at R = 1: marker lock without carrier lock holds the 2,048-symbol bound
+  // off, and the hand-off ends when four lock windows (4,096 symbols) have passed since the
+  // start or the last lock, counted in whole power blocks. Without a last good frequency
+  // the burst, still detected, starts the FLL. With one, tracking starts again from it.
+  localparam int CARRIER_SYMBOLS = 4096;
+  localparam int DETECT_BLOCK = 20;
+
+  task automatic carrier_bound_case(input bit with_good);
+    int limit_blocks;
+    int start_block;
+    int lock_block;
+    int end_block;
+    int end_state;
+    int starts;
+    int expected_block;
+    logic signed [NCO_W-1:0] good;
+    logic signed [NCO_W-1:0] end_freq;
+
+    // Blocks of 160 units (32 CIC samples) to 4,096 symbols of 24 units per 5
+    limit_blocks = (CARRIER_SYMBOLS * 24 + 159) / 160;
+    $display("carrier bound%s: expected %0d power blocks after the start or the last lock",
+             with_good ? " after a lock" : "", limit_blocks);
+
+    rx_phy.rate_div = RATE_DIV_W'(1);
+    restart_from_reset();
+    check_state = 1'b0;
+    start_block = -1;
+    lock_block = -1;
+    end_block = -1;
+    end_state = -1;
+    starts = 0;
+    good = '0;
+    fork
+      begin
+        feed_blocks(DETECT_BLOCK - 1, 0, 0);
+        feed_blocks(DETECT_BLOCK + EARLY_BLOCKS + 2 * limit_blocks, 4000, 0);
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (trk_start) begin
+            starts++;
+            if (start_block < 0) begin
+              start_block = (sample_index + 1) / BLOCK;
+              marker_lock <= 1'b1;
+            end else if (end_block < 0) begin
+              end_block = (sample_index + 1) / BLOCK;
+              end_state = int'(state);
+              end_freq  = freq_offset;
+            end
+          end
+          if (state !== 3'd3 && start_block >= 0 && end_block < 0) begin
+            end_block = (sample_index + 1) / BLOCK;
+            end_state = int'(state);
+            end_freq  = freq_offset;
+          end
+          if (end_block >= 0) break;
+
+          // Lock for a while in mid-block, with a correction while locked and one after
+          if (with_good && start_block >= 0 && lock_block < 0
+              && sample_index == (start_block + 10) * BLOCK + BLOCK / 2) begin
+            lock_block = start_block + 10;
+            trk_lock <= 1'b1;
+            trk_freq_valid <= 1'b1;
+            trk_freq_adj <= NCO_W'(5000);
+            @(posedge clk);
+            trk_freq_valid <= 1'b0;
+            repeat (3) @(posedge clk);
+            good = freq_offset;
+            trk_lock <= 1'b0;
+            trk_freq_valid <= 1'b1;
+            trk_freq_adj <= NCO_W'(7000);
+            @(posedge clk);
+            trk_freq_valid <= 1'b0;
+          end
+        end
+      end
+    join_any
+    disable fork;
+    marker_lock = 1'b0;
+    trk_lock = 1'b0;
+    trk_freq_valid = 1'b0;
+
+    expected_block = with_good ? lock_block + limit_blocks : start_block + limit_blocks;
+    $display(
+        "carrier bound: start in block %0d, end in block %0d (expected %0d), state %0d, frequency %0d",
+        start_block, end_block, expected_block, end_state, end_freq);
+    if (start_block != DETECT_BLOCK + EARLY_BLOCKS)
+      fail($sformatf("start in block %0d, expected %0d", start_block, DETECT_BLOCK + EARLY_BLOCKS));
+    if (end_block != expected_block)
+      fail($sformatf("hand-off ended in block %0d, expected %0d", end_block, expected_block));
+    if (with_good) begin
+      // Tracking starts again from the last good frequency and stays in the track state
+      if (end_state != 3 || starts != 2 || end_freq !== good || good !== NCO_W'(5000))
+        fail($sformatf(
+             "after the bound: state %0d, %0d starts, frequency %0d, expected 3, 2 and %0d",
+             end_state,
+             starts,
+             end_freq,
+             good
+             ));
+    end else begin
+      // The burst is still detected, so the FLL starts in the pull state without a start
+      if (end_state != 1 || starts != 1)
+        fail($sformatf(
+             "after the bound: state %0d, %0d starts, expected the pull and 1 start",
+             end_state,
+             starts
+             ));
+    end
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
   endtask
 
   initial begin
@@ -500,6 +624,10 @@ module tb_mg_acq_pull;
     cic_valid = 1'b0;
     cic_sample = '0;
     dmp_found = 1'b0;
+    trk_lock = 1'b0;
+    marker_lock = 1'b0;
+    trk_freq_valid = 1'b0;
+    trk_freq_adj = '0;
     rx_phy = '0;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     rx_phy.rolloff = ROLLOFF_035;
@@ -513,7 +641,11 @@ module tb_mg_acq_pull;
 
     short_burst_case();
     steady_tone_case();
-    if (!IS_SMALL) early_blind_case();
+    if (!IS_SMALL) begin
+      early_blind_case();
+      carrier_bound_case(1'b0);
+      carrier_bound_case(1'b1);
+    end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

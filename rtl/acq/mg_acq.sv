@@ -58,8 +58,9 @@ module mg_acq
   localparam int unsigned SYMBOL_UNITS = IS_SMALL ? 8 : 24;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned BLOCK_UNITS = 32 * SAMPLE_UNITS;
-  // Two windows of the tracking unit's default lock detector
+  // Two and four windows of the tracking unit's default lock detector
   localparam int unsigned BOUND_SYMBOLS = 2048;
+  localparam int unsigned CARRIER_SYMBOLS = 4096;
   localparam int unsigned LOST_BLOCKS = 8;
   localparam int unsigned GEAR_BLOCKS = 6;
   localparam logic [2:0] GEAR_MAX = 3'd4;
@@ -90,6 +91,7 @@ module mg_acq
   logic                         good_valid_q;
   logic        [           3:0] lost_q;
   logic        [    TIME_W-1:0] time_q;
+  logic        [    TIME_W-1:0] carrier_time_q;
   logic        [           4:0] wait_q;
   logic        [    TIME_W-1:0] settle_time_q;
   logic        [           2:0] gear_q;
@@ -116,17 +118,20 @@ module mg_acq
   logic        [    TIME_W-1:0] settle_limit_q;
   logic        [    TIME_W-1:0] blind_limit_q;
   logic        [    TIME_W-1:0] bound_limit;
+  logic        [    TIME_W-1:0] carrier_limit;
   logic                         in_pull;
   logic                         in_wait;
   logic                         in_track;
   logic                         started;
   logic                         leadin_over;
   logic                         bound_over;
+  logic                         carrier_over;
   logic                         reenter;
   logic                         rejoin;
   logic                         carry;
   logic                         pull_lost;
   logic                         fll_step;
+  logic                         restart_carrier;
   logic                         end_to_search;
   logic                         track_adjust;
   logic                         wait_load;
@@ -305,10 +310,11 @@ module mg_acq
   end
 
   assign bound_limit = TIME_W'(BOUND_SYMBOLS * SYMBOL_UNITS);
+  assign carrier_limit = TIME_W'(CARRIER_SYMBOLS * SYMBOL_UNITS);
 
   // Search steps and locate below the hailing rate
-  assign step_clear  = reenter;
-  assign step_dwell  = !reenter && power_block && state_q == ACQ_SEARCH && below_hail_q && !detect;
+  assign step_clear = reenter;
+  assign step_dwell = !reenter && power_block && state_q == ACQ_SEARCH && below_hail_q && !detect;
   assign step_locate = !reenter && power_block && state_q == ACQ_SEARCH && below_hail_q && detect;
 
   mg_acq_step #(
@@ -338,9 +344,10 @@ module mg_acq
   assign in_track = in_wait || state_q == ACQ_TRACK || state_q == ACQ_TRACK_BLIND;
 
   // Timers at a power block: the lead-in in the search state, and in the track
-  // state the bound without any lock
+  // state the bound without any lock and the one without carrier lock
   assign leadin_over = time_q + TIME_W'(BLOCK_UNITS) >= blind_limit_q;
   assign bound_over = time_q + TIME_W'(BLOCK_UNITS) >= bound_limit;
+  assign carrier_over = carrier_time_q + TIME_W'(BLOCK_UNITS) >= carrier_limit;
 
   // Search again from the last good frequency on a restart or a loss of lock,
   // or start mg_trk again at once while the burst is still detected
@@ -357,14 +364,15 @@ module mg_acq
 
   // Next state, and the events that move the frequency register
   always_comb begin
-    state_d       = state_q;
-    fll_start     = 1'b0;
-    start_d       = 1'b0;
-    pull_lost     = 1'b0;
-    fll_step      = 1'b0;
-    end_to_search = 1'b0;
-    track_adjust  = 1'b0;
-    wait_load     = 1'b0;
+    state_d         = state_q;
+    fll_start       = 1'b0;
+    start_d         = 1'b0;
+    pull_lost       = 1'b0;
+    fll_step        = 1'b0;
+    restart_carrier = 1'b0;
+    end_to_search   = 1'b0;
+    track_adjust    = 1'b0;
+    wait_load       = 1'b0;
 
     if (reenter) begin
       state_d = rejoin ? ACQ_TRACK : ACQ_SEARCH;
@@ -467,6 +475,19 @@ module mg_acq
               end_to_search = 1'b1;
               state_d       = ACQ_SEARCH;
             end
+          end else if (power_block && !trk_lock_i && carrier_over) begin
+            // No carrier lock within four windows, whatever the framer holds
+            if (good_valid_q) begin
+              restart_carrier = 1'b1;
+              start_d         = 1'b1;
+              state_d         = ACQ_TRACK;
+            end else if (detect) begin
+              fll_start = 1'b1;
+              state_d   = ACQ_PULL;
+            end else begin
+              end_to_search = 1'b1;
+              state_d       = ACQ_SEARCH;
+            end
           end else begin
             if (trk_lock_i) begin
               state_d = ACQ_TRACK;
@@ -482,19 +503,20 @@ module mg_acq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ACQ_SEARCH;
-      start_q       <= 1'b0;
-      freq_q        <= '0;
-      entry_q       <= '0;
-      good_q        <= '0;
-      good_valid_q  <= 1'b0;
-      lost_q        <= '0;
-      time_q        <= '0;
-      wait_q        <= '0;
-      settle_time_q <= '0;
-      gear_q        <= '0;
-      gear_count_q  <= '0;
-      smooth_q      <= '0;
+      state_q        <= ACQ_SEARCH;
+      start_q        <= 1'b0;
+      freq_q         <= '0;
+      entry_q        <= '0;
+      good_q         <= '0;
+      good_valid_q   <= 1'b0;
+      lost_q         <= '0;
+      time_q         <= '0;
+      carrier_time_q <= '0;
+      wait_q         <= '0;
+      settle_time_q  <= '0;
+      gear_q         <= '0;
+      gear_count_q   <= '0;
+      smooth_q       <= '0;
     end else begin
       state_q <= state_d;
       start_q <= start_d;
@@ -509,6 +531,8 @@ module mg_acq
       if (reenter) begin
         freq_q  <= good_q;
         entry_q <= good_q;
+      end else if (restart_carrier) begin
+        freq_q <= good_q;
       end else if (end_to_search) begin
         freq_q <= entry_q;
       end else if (pull_lost) begin
@@ -532,7 +556,8 @@ module mg_acq
 
       // Lead-in and hand-off timers, cleared with every change of state
       if (reenter || state_d != state_q) begin
-        time_q <= '0;
+        time_q         <= '0;
+        carrier_time_q <= '0;
       end else if (state_q == ACQ_SEARCH) begin
         if (power_block) time_q <= time_q + TIME_W'(BLOCK_UNITS);
       end else if (in_track) begin
@@ -540,6 +565,11 @@ module mg_acq
           time_q <= '0;
         end else if (power_block) begin
           time_q <= time_q + TIME_W'(BLOCK_UNITS);
+        end
+        if (trk_lock_i || start_q) begin
+          carrier_time_q <= '0;
+        end else if (power_block) begin
+          carrier_time_q <= carrier_time_q + TIME_W'(BLOCK_UNITS);
         end
       end
 
