@@ -271,14 +271,28 @@ module tb_mg_rxchain;
       trace_lock   <= trk_lock;
       trace_marker <= marker_lock;
       if (detect != trace_detect)
-        $display("%0t: symbol %0.1f, burst detect %0b, NCO offset %0.0f Hz", $time,
-                 symbols_since_start(), detect, offset_hz());
+        $display(
+            "%0t: symbol %0.1f, burst detect %0b, NCO offset %0.0f Hz",
+            $time,
+            symbols_since_start(),
+            detect,
+            offset_hz()
+        );
       if (trk_start && !trace_start)
-        $display("%0t: symbol %0.1f, tracking starts at NCO offset %0.0f Hz", $time,
-                 symbols_since_start(), offset_hz());
+        $display(
+            "%0t: symbol %0.1f, tracking starts at NCO offset %0.0f Hz",
+            $time,
+            symbols_since_start(),
+            offset_hz()
+        );
       if (trk_lock != trace_lock)
-        $display("%0t: symbol %0.1f, carrier lock %0b, NCO offset %0.0f Hz", $time,
-                 symbols_since_start(), trk_lock, offset_hz());
+        $display(
+            "%0t: symbol %0.1f, carrier lock %0b, NCO offset %0.0f Hz",
+            $time,
+            symbols_since_start(),
+            trk_lock,
+            offset_hz()
+        );
       if (marker_lock != trace_marker)
         $display("%0t: symbol %0.1f, marker lock %0b", $time, symbols_since_start(), marker_lock);
     end
@@ -391,6 +405,57 @@ module tb_mg_rxchain;
         bound_errors++;
         $display("%0t: still tracking without lock %0.1f symbols after the hand-off", $time,
                  held_symbols);
+      end
+    end
+  end
+
+  // Carrier bound of the acquisition chapter: a hand-off that tracking does not lock within
+  // 4,096 symbols ends or starts again then, whatever the framer holds. An earlier end
+  // must be one of the bound above, 2,048 symbols without lock of either kind.
+  localparam real CARRIER_SYMBOLS = 4096.0;
+  bit check_carrier;
+  longint unsigned carrier_clock;
+  longint unsigned quiet_clock;
+  longint unsigned carrier_loss_clock;
+  int unsigned carrier_exits = 0;
+  int unsigned carrier_errors = 0;
+  bit carrier_overdue;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carrier_clock <= clock_count;
+      quiet_clock <= clock_count;
+      carrier_loss_clock <= 0;
+      carrier_overdue <= 1'b0;
+    end else if (check_carrier) begin
+      real held_symbols;
+      real quiet_symbols;
+      bit  ended;
+      held_symbols  = clocks_to_symbols(clock_count - carrier_clock);
+      quiet_symbols = clocks_to_symbols(clock_count - quiet_clock);
+      if (acq_state != 3'd3 || trk_start || trk_lock) carrier_clock <= clock_count;
+      if (acq_state != 3'd3 || trk_start || trk_lock || marker_lock) quiet_clock <= clock_count;
+      if (trk_loss) carrier_loss_clock <= clock_count;
+
+      ended = previous_state == 3'd3 && (acq_state != 3'd3 || trk_start) && !trk_lock &&
+          clock_count > carrier_loss_clock + 8;
+      if (ended && held_symbols >= CARRIER_SYMBOLS - POWER_BLOCK_SYMBOLS - 1.0) begin
+        carrier_exits++;
+        $display("%0t: hand-off without carrier lock %s after %0.1f symbols, marker lock %0b",
+                 $time, acq_state == 3'd3 ? "started again" : "ended", held_symbols, marker_lock);
+        if (held_symbols > CARRIER_SYMBOLS + POWER_BLOCK_SYMBOLS + 1.0) carrier_errors++;
+      end else if (ended && acq_state != 3'd3 &&
+                   quiet_symbols < BOUND_SYMBOLS - POWER_BLOCK_SYMBOLS - 1.0) begin
+        carrier_errors++;
+        $display("%0t: hand-off ended after %0.1f symbols, %0.1f without marker lock", $time,
+                 held_symbols, quiet_symbols);
+      end
+      if (previous_state == 3'd3 && acq_state == 3'd3 && !trk_lock && !carrier_overdue &&
+          held_symbols > CARRIER_SYMBOLS + POWER_BLOCK_SYMBOLS + 1.0) begin
+        carrier_overdue <= 1'b1;
+        carrier_errors++;
+        $display("%0t: still tracking without carrier lock %0.1f symbols after the hand-off",
+                 $time, held_symbols);
       end
     end
   end
@@ -546,9 +611,9 @@ module tb_mg_rxchain;
       adc_valid = 1'b0;
       repeat (CLKS_PER_SAMPLE - 2) @(negedge clk);
       if (n % 200000 == 0 && n > 0) begin
-        $display("%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b, %0d clocks, %0d s",
-                 $time, n, burst_samples, acq_state, trk_lock, marker_lock, clock_count,
-                 wall_seconds());
+        $display(
+            "%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b, %0d clocks, %0d s",
+            $time, n, burst_samples, acq_state, trk_lock, marker_lock, clock_count, wall_seconds());
       end
     end
     $fclose(fd);
@@ -630,9 +695,10 @@ module tb_mg_rxchain;
         if (fed == burst_start_sample) burst_start_clock = clock_count;
         fed++;
         if (fed % 100000 == 0) begin
-          $display("%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b, %0d clocks, %0d s",
-                   $time, fed, tx_re.size(), acq_state, trk_lock, marker_lock, clock_count,
-                   wall_seconds());
+          $display(
+              "%0t: sample %0d of %0d, acq state %0d, trk lock %0b, marker lock %0b, %0d clocks, %0d s",
+              $time, fed, tx_re.size(), acq_state, trk_lock, marker_lock, clock_count,
+              wall_seconds());
         end
         @(negedge clk);
         adc_valid = 1'b0;
@@ -769,6 +835,7 @@ module tb_mg_rxchain;
     if (!$value$plusargs("recover_symbols=%f", recover_symbols)) recover_symbols = 1500.0;
     if (!$value$plusargs("slips=%d", expected_slips)) expected_slips = -1;
     check_bound = $test$plusargs("handoff_bound");
+    check_carrier = $test$plusargs("carrier_bound");
     fd = $fopen({directory, "/config.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", directory);
     code = $fscanf(fd, "%d %d %d %d", bursts, rate_div, modulation, rolloff);
@@ -908,8 +975,27 @@ module tb_mg_rxchain;
         $display("%0d hand-offs ended without lock, %0d outside the bound", bound_exits,
                  bound_errors);
         if (bound_errors != 0 || bound_exits < min_exits)
-          $fatal(1, "%0d hand-offs ended without lock, %0d needed, %0d outside the bound",
-                 bound_exits, min_exits, bound_errors);
+          $fatal(
+              1,
+              "%0d hand-offs ended without lock, %0d needed, %0d outside the bound",
+              bound_exits,
+              min_exits,
+              bound_errors
+          );
+      end
+      if (check_carrier) begin
+        int unsigned min_exits;
+        if (!$value$plusargs("min_carrier_exits=%d", min_exits)) min_exits = 1;
+        $display("%0d hand-offs ended or started again without carrier lock, %0d faults",
+                 carrier_exits, carrier_errors);
+        if (carrier_errors != 0 || carrier_exits < min_exits)
+          $fatal(
+              1,
+              "%0d hand-offs ended without carrier lock, %0d needed, %0d faults",
+              carrier_exits,
+              min_exits,
+              carrier_errors
+          );
       end
       if (event_failures != 0) $fatal(1, "%0d event checks failed", event_failures);
       if (total_blocks == 0 && !$test$plusargs("channel")) $fatal(1, "no data block was counted");

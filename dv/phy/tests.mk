@@ -113,6 +113,16 @@ phy_rx_handoff_bound_FILES := dv/phy/rxchain_large.f
 phy_rx_handoff_bound_PRE := $(PHY_STREAM) --ratio 1 --modulation qpsk --esn0 14 --cfo 100e3 --ppm 50 --lead 2000 --rates 0 --blocks 40 --dropout 2500:16000 --out $(BUILD)/phy_rx_handoff_bound/stream
 phy_rx_handoff_bound_ARGS := +stream=$(BUILD)/phy_rx_handoff_bound/stream +fer_max=1 +handoff_bound +min_bound_exits=3
 
+# A hand-off far off the carrier at 25 Msym/s: 2.2 MHz (0.088 Rs) is beyond the pull-in of
+# the carrier loop, while the marker search still finds markers now and then, so marker
+# lock comes and goes and holds off the bound above. The hand-off must end 4,096 symbols
+# after the start without carrier lock, and the burst must reach marker lock after it.
+TESTS += phy_rx_carrier_bound
+phy_rx_carrier_bound_TOP := tb_mg_rxchain
+phy_rx_carrier_bound_FILES := dv/phy/rxchain_large.f
+phy_rx_carrier_bound_PRE := $(PHY_STREAM) --ratio 1 --modulation qpsk --esn0 14 --cfo 2.2e6 --ppm 50 --lead 2000 --rates 0 --blocks 12 --out $(BUILD)/phy_rx_carrier_bound/stream
+phy_rx_carrier_bound_ARGS := +stream=$(BUILD)/phy_rx_carrier_bound/stream +fer_max=1 +carrier_bound +min_carrier_exits=1
+
 # Channel class against the Python channel model
 TESTS += phy_channel
 phy_channel_TOP := tb_mg_channel
