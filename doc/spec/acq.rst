@@ -238,33 +238,123 @@ to 0.1 Rs, which the tracking loops must pull in.
 States
 ------
 
+The main state machine has ten states, and ``state_o`` gives the group of
+the current one, which is what the host reads.
+
 .. list-table::
    :header-rows: 1
 
    * - ``state_o``
-     - State
+     - Group
+     - States
      - FLL
      - ``FR``
    * - 0
+     - search
      - search
      - off
      - E, or a search step around E
    * - 1
      - pull
+     - pull, pull started
      - on
      - FLL
    * - 2
      - blind
+     - blind, blind started
      - on
      - FLL
    * - 3
      - track
+     - wait, blind wait, track, blind track
      - off
      - plus ``trk_freq_adj_i`` on each ``trk_freq_valid_i``
    * - 4
      - locate
+     - locate
      - off
      - a candidate step around the detection
+
+A state named "started" is entered when ``trk_start_o`` pulses during the
+pull, and the FLL keeps running in it (see `Acquisition at low Es/N0`_). The
+wait states count 16 power blocks before ``trk_start_o`` pulses. The blind
+states follow a start without a detection (the lead-in timeout), until
+``trk_lock_i`` is seen or a detection ends them. The stepped search and the locate state below the
+hailing rate run in ``mg_acq_step``, which the main machine starts and
+whose result it takes.
+
+The exits of each state are listed below in their order of priority. A
+restart, and a loss of lock in a track state, come before all of them (see
+`Re-entry`_). Any other event keeps the state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Next state, action
+   * - search, at or above the hailing rate, at a power block
+     - G valid, ``leadin_symbols`` not 0, and a detection or the lead-in over
+     - wait when the FLL is not used, otherwise track with a start, FR stays E
+   * -
+     - a detection, or the lead-in over with ``leadin_symbols`` not 0
+     - without the FLL: wait (detection) or blind wait. Otherwise the FLL
+       starts in pull (detection) or blind.
+   * - search, below the hailing rate, at a power block
+     - a detection
+     - locate
+   * -
+     - no detection
+     - search, and the dwell of the current step advances
+   * - locate
+     - ``mg_acq_step`` has chosen the candidate
+     - pull, the FLL starts
+   * - pull, blind, pull started, blind started
+     - ``dmp_found_i``
+     - track, FR holds
+   * - blind, at a power block
+     - a detection
+     - pull, the FLL starts again
+   * - blind started, at a power block
+     - a detection
+     - pull started
+   * - pull, pull started, at a power block
+     - the eighth block in a row without detection
+     - search, FR takes the current search step
+   * - pull, blind, at the end of an FLL block
+     - the settled time reaches ``settle_symbols``
+     - pull started or blind started, ``trk_start_o`` pulses
+   * - blind wait, at a power block
+     - a detection without ``marker_lock_i`` or ``trk_lock_i``
+     - wait, the count of 16 blocks starts again
+   * - wait, blind wait
+     - the 16th power block
+     - track (blind track from the blind wait without ``trk_lock_i``),
+       ``trk_start_o`` pulses
+   * -
+     - ``trk_lock_i`` in the blind wait
+     - wait
+   * - blind track, at a power block
+     - a detection without ``marker_lock_i`` or ``trk_lock_i``
+     - without the FLL: wait. Otherwise pull, the FLL starts.
+   * - track, blind track, at a power block
+     - 2,048 symbols without ``trk_lock_i`` or ``marker_lock_i``
+     - pull with the FLL when the burst is detected, otherwise search with
+       FR at E
+   * -
+     - 4,096 symbols without ``trk_lock_i``
+     - with G valid: track, FR takes G and ``trk_start_o`` pulses. Otherwise
+       as at 2,048 symbols.
+   * - blind track
+     - ``trk_lock_i``
+     - track
+
+The lead-in time counts from the entry to the search state. Both hand-off
+bounds count from the entry to a track state, from the last ``trk_start_o``
+and from the last ``trk_lock_i``, and the bound of 2,048 symbols also from
+the last ``marker_lock_i``. All three are counted in power blocks of 32 CIC
+samples and compared at the end of each block, so a bound ends at the first
+power block by which its time has passed.
 
 In the search state ``mg_acq`` waits for ``detect_o``. When it is set at the
 end of a power block, the FLL starts and the state becomes pull. In the pull
@@ -287,17 +377,29 @@ Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection, or the blind timeout, then moves search
 straight to track with FR at E (which is G after a restart or a loss of
-lock) and pulses ``trk_start_o``. If neither ``trk_lock_i`` nor
-``marker_lock_i`` has been high for 2,048 symbols (two windows of the default
-lock detector) in the track state, after this or any other hand-off or since
-the last lock, the FLL starts in the pull state when the burst is detected at
-the end of a power block, and otherwise the search starts again at E. The
-bound keeps a hand-off to noise, or a loop that never locks, from holding the
-receiver in the track state for good. The carrier offset between two fixed modems changes
-little from burst to burst, so G is usually closer than a new FLL estimate.
-G lags the carrier loop, though, because ``mg_trk`` moves its frequency to
-the NCO by one quantum per 16 symbols at most. A ``leadin_symbols`` of 0
-turns the carried hand-off off.
+lock) and pulses ``trk_start_o``. The carrier offset between two fixed
+modems changes little from burst to burst, so G is usually closer than a new
+FLL estimate. G lags the carrier loop, though, because ``mg_trk`` moves its
+frequency to the NCO by one quantum per 16 symbols at most. A
+``leadin_symbols`` of 0 turns the carried hand-off off.
+
+Two bounds keep a hand-off to noise, or a loop that never locks, from
+holding the receiver in the track state for good. If neither ``trk_lock_i``
+nor ``marker_lock_i`` has been high for 2,048 symbols (two windows of the
+default lock detector), the FLL starts in the pull state when the burst is
+detected at the end of a power block, and otherwise the search starts again
+at E. Marker lock holds this bound off, because the framer may follow the
+burst before the lock detector confirms it. It holds it off for four
+windows at most. If ``trk_lock_i`` has not been high for 4,096 symbols
+(four windows of the default lock detector), tracking starts again from G even while ``marker_lock_i``
+is high: FR takes G and ``trk_start_o`` pulses, which resets the loops of
+``mg_trk`` and returns the framer to its search, so marker lock drops with
+it. The bound counts again from that start. Without a valid G the hand-off
+ends as at 2,048 symbols instead, because G is then the channel frequency
+and the hand-off itself was the best estimate there was. Such a hand-off is
+seen when the carrier loop is loaded far off the carrier while the marker
+search, whose frequency bins reach further, still finds markers now and
+then (``make test T=phy_rx_carrier_bound``, 2.2 MHz at 25 Msym/s).
 
 Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
 through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``
@@ -371,6 +473,13 @@ room. A search step reaches FR two clocks after the dwell ends, and the
 locate state waits one clock after each move of its candidate before it
 reads the sums formed from it.
 
+``mg_acq_step`` holds the search step, the dwell count and the candidates of
+the locate state, with a state for each of these steps: dwell, step wait and
+step apply for the search, then rewind, move, measure and end for the
+locate state, each move followed by a wait state. It hands the main machine
+a write of FR and, at the end of the locate state, a pulse that starts the
+FLL. A restart or a loss of lock returns it to step 0.
+
 Acquisition at low Es/N0
 ------------------------
 
@@ -388,9 +497,9 @@ in the search state moves to the track state without starting the FLL, so FR
 stays at E, and ``trk_start_o`` pulses 16 power blocks later (about 107
 symbols), when the AGC has settled on the burst. Started at once, the
 equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in BPSK
-while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same,
-with the blind flag set as for a blind hand-off, and a detection during the 16
-blocks after a blind start begins the wait again.
+while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same
+through the blind wait state, and a detection during the 16 blocks after a
+blind start begins the wait again.
 
 At every other rate the FLL pulls as before, and ``trk_start_o`` pulses when
 the settled time first reaches ``settle_symbols``. The state stays pull (or
