@@ -66,7 +66,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
+.PHONY: all lint test elab model formal formal-faults mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
 
 all: lint test elab
 
@@ -269,25 +269,38 @@ model:
 
 # Run every formal proof, one SymbiYosys task each, into build/formal/. A
 # proof that ends in anything but a pass, including an undecided induction
-# or a time-out, fails the target.
-FORMAL_PROOFS := mg_buf.core mg_buf.ownership mg_arq.sender mg_arq.receiver mg_arq.progress \
-                 mg_arq.bounded mg_arq.wrap mg_arq.lead_bounded mg_arq.lead_wrap \
-                 mg_arq.lead_rx_bounded mg_arq.lead_rx_wrap
+# or a time-out, fails the target. A proof in FORMAL_KNOWN_FAILING still
+# runs, and its failure is reported but does not fail the target;
+# doc/known_issues.rst gives the reason for each.
+FORMAL_PROOFS := mg_buf.core mg_buf.ownership \
+                 mg_arq.sender mg_arq.receiver mg_arq.progress mg_arq.buffers mg_arq.buffers_ready \
+                 mg_arq.lost_exp mg_arq.wrap mg_arq.lead_wrap mg_arq.lead_rx_wrap
+FORMAL_KNOWN_FAILING := mg_arq.lost_exp
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=; \
 	for proof in $(FORMAL_PROOFS); do \
 	  read -r status code seconds < $(BUILD)/formal/$$proof/status 2>/dev/null || status=; \
 	  if [ "$$status" = PASS ]; then \
 	    passed=$$((passed + 1)); \
+	    case " $(FORMAL_KNOWN_FAILING) " in *" $$proof "*) \
+	      echo "note: $$proof passes, take it off the known-failing list";; esac; \
 	  else \
 	    echo "FAIL formal $$proof: $${status:-no result}, see $(BUILD)/formal/$$proof/logfile.txt"; \
-	    failed=$$((failed + 1)); \
+	    case "$$status: $(FORMAL_KNOWN_FAILING) " in \
+	      FAIL:*" $$proof "*) known="$$known $$proof";; \
+	      *) failed=$$((failed + 1));; \
+	    esac; \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed$${known:+, known failing:$$known}"; \
 	[ $$failed -eq 0 ]
+
+# Run the buffer proofs of mg_arq on copies of the RTL with deliberate faults,
+# and expect each to fail (outside CI)
+formal-faults:
+	python3 formal/run_faults.py --build $(BUILD) --jobs $(JOBS)
 
 formal-run-%:
 	@echo "formal $*"

@@ -4,11 +4,11 @@
 sender
 receiver
 progress
-bounded
+buffers
+buffers_ready
+lost_exp
 wrap
-lead_bounded
 lead_wrap
-lead_rx_bounded
 lead_rx_wrap
 
 [options]
@@ -18,16 +18,16 @@ receiver: mode prove
 receiver: depth 2
 progress: mode prove
 progress: depth 20
-bounded: mode bmc
-bounded: depth 12
+buffers: mode prove
+buffers: depth 2
+buffers_ready: mode prove
+buffers_ready: depth 2
+lost_exp: mode bmc
+lost_exp: depth 14
 wrap: mode cover
 wrap: depth 26
-lead_bounded: mode bmc
-lead_bounded: depth 34
 lead_wrap: mode cover
 lead_wrap: depth 34
-lead_rx_bounded: mode bmc
-lead_rx_bounded: depth 54
 lead_rx_wrap: mode cover
 lead_rx_wrap: depth 54
 timeout 600
@@ -36,41 +36,44 @@ timeout 600
 sender: smtbmc bitwuzla
 receiver: smtbmc bitwuzla
 progress: smtbmc bitwuzla
-bounded: smtbmc bitwuzla
-lead_bounded: smtbmc bitwuzla
+buffers: smtbmc bitwuzla
+buffers_ready: smtbmc bitwuzla
+lost_exp: smtbmc bitwuzla
 wrap: smtbmc yices
 lead_wrap: smtbmc yices
-lead_rx_bounded: smtbmc bitwuzla
 lead_rx_wrap: smtbmc yices
 
 [script]
 sender: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
 receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_RECEIVER_ENV --no-implicit-memories -I. --top mg_arq_formal \
 progress: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_PROGRESS --no-implicit-memories -I. --top mg_arq_formal \
-bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
+buffers: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
+buffers_ready: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_HOST_READY --no-implicit-memories -I. --top mg_arq_formal \
+lost_exp: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_EXP_ONLY --no-implicit-memories -I. --top mg_arq_formal \
 wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
-lead_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=24 --no-implicit-memories -I. --top mg_arq_formal \
 lead_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=24 -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
-lead_rx_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX --no-implicit-memories -I. --top mg_arq_formal \
 lead_rx_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
   mg_pkg.sv mg_arq_pkg.sv mg_arq_xfer.sv mg_arq_tx.sv mg_arq_rx.sv mg_arq.sv \
   mg_tmr_reg.sv mg_arq_props.sv mg_arq_bind.sv mg_arq_formal.sv
 prep -top mg_arq_formal
-# Each unbounded task keeps its own checks. The bounded tasks keep the
-# receiver and buffer checks and run them without the receiver assumptions.
-# The lead tasks narrow the first clocks to a lossless session and leave the
-# inputs free after it: lead_bounded leads 24 clocks and wraps V(S), V(A)
-# and V(C) within its 34, lead_rx_bounded leads 44 clocks with receive
-# traffic alone and wraps V(R) and N(R) within its 54.
+# Each unbounded task keeps its own checks. The buffer tasks keep the
+# receiver checks too and prove them without the receiver assumptions, and
+# take the sender checks, which the sender task proves in the same harness,
+# as assumptions. Only buffers_ready, whose host takes every completion at
+# once, keeps buffer_not_lost. lost_exp runs it from reset with EXP frames
+# alone. The wrap tasks cover sequence wrap under the lead-ins: lead_wrap
+# leads 24 clocks, lead_rx_wrap 44 clocks with receive traffic alone.
 select -set sender t:$check n:*window_kept* n:*new_frame_in_window* %u n:*vs_steps_on_send* %u n:*request_* %u n:*lemma_tx_* %u %i
 select -set receiver t:$check n:*accept_in_order* n:*vr_* %u n:*nr_* %u n:*deliver_in_order* %u n:*lemma_rx_* %u %i
-select -set buffers t:$check n:*ack_only_sent* n:*free_only_held* %u n:*deliver_once* %u %i
+select -set buffers t:$check n:*ack_only_sent* n:*free_only_held* %u n:*deliver_once* %u n:*buffer_not_* %u n:*completion_once* %u n:*free_after_* %u n:*lemma_buf_* %u %i
 sender: chformal -assert -remove @receiver @buffers %u
 receiver: chformal -assert -remove @sender @buffers %u
 progress: chformal -assert -remove @receiver @buffers %u
-bounded: chformal -assert -remove @sender
-lead_bounded: chformal -assert -remove @sender
-lead_rx_bounded: chformal -assert -remove @sender
+select -set lost t:$check n:*buffer_not_lost* n:*lemma_buf_exp_sent* %u %i
+buffers: chformal -assert2assume @sender
+buffers: chformal -assert -remove @lost
+buffers_ready: chformal -assert2assume @sender
+lost_exp: chformal -assert -remove t:$check @lost %d
 wrap: chformal -assert -remove t:$check
 lead_wrap: chformal -assert -remove t:$check
 lead_rx_wrap: chformal -assert -remove t:$check

@@ -465,6 +465,174 @@ module mg_arq_formal
     end
   end
 
+  // Invariants of the buffer transfers that the induction needs
+  localparam int unsigned TX_SLOTS = 1 << PROOF_SEQ_BITS;
+
+  logic [NUM_BUFS-1:0] free_noted;
+  logic [NUM_BUFS-1:0] host_holds;
+  logic                xfer_consistent;
+  logic                sent_consistent;
+  logic                accepted_consistent;
+  logic                issue_consistent;
+  mg_buf_id_t          issue_buf;
+  xfer_op_e            issue_op;
+  xfer_op_e            issue_table_op;
+  seq_t                rx_head_offset;
+
+  assign issue_buf = u_dut.u_xfer.issue_q.buf_id;
+  assign issue_op = u_dut.u_xfer.issue_q.op;
+  assign issue_table_op = u_dut.u_xfer.op_q[issue_buf[SLOT_W-1:0]];
+
+  always_comb begin
+    xfer_consistent = 1'b1;
+    for (int index = 0; index < NUM_BUFS; index++) begin
+      free_noted[index] = u_dut.u_xfer.op_q[index] == XOP_SEQ_FREE
+                       || u_dut.u_xfer.op_q[index] == XOP_EXP_FREE
+                       || u_dut.u_xfer.tx_set_q && 32'(u_dut.u_xfer.tx_buf_q) == index
+                       || u_dut.u_xfer.exp_set_q && 32'(u_dut.u_xfer.exp_buf_q) == index;
+      host_holds[index] = u_dut.u_rx.state_q.dlv == 2'd2
+                       && 32'(u_dut.u_rx.state_q.dlv_item.buf_id) == index;
+      if (32'(u_dut.u_xfer.op_q[index]) > 32'(XOP_EXP_FREE)) xfer_consistent = 1'b0;
+      if (u_dut.u_xfer.op_q[index] == XOP_ACCEPT && !rx_held[index]) xfer_consistent = 1'b0;
+    end
+    if (u_dut.u_xfer.tx_set_q && u_dut.u_xfer.tx_op_q != XOP_SEQ_FREE) xfer_consistent = 1'b0;
+    if (u_dut.u_xfer.rx_set_q) begin
+      if (u_dut.u_xfer.rx_op_q != XOP_ACCEPT && u_dut.u_xfer.rx_op_q != XOP_DROP) begin
+        xfer_consistent = 1'b0;
+      end
+      if (u_dut.u_xfer.rx_op_q == XOP_ACCEPT
+          && (u_dut.u_xfer.rx_buf_q >= BUF_ID_W'(NUM_BUFS)
+              || !rx_held[u_dut.u_xfer.rx_buf_q[SLOT_W-1:0]]
+              || u_dut.u_xfer.op_q[u_dut.u_xfer.rx_buf_q[SLOT_W-1:0]] != XOP_NONE
+              || u_dut.u_xfer.release_q[u_dut.u_xfer.rx_buf_q[SLOT_W-1:0]]
+              || u_dut.rx_release[u_dut.u_xfer.rx_buf_q[SLOT_W-1:0]])) begin
+        xfer_consistent = 1'b0;
+      end
+    end
+
+    issue_consistent = !(u_dut.u_xfer.issue_q.issue && u_dut.u_xfer.issue_q.waiting)
+                    && u_dut.u_xfer.issue_q.waiting == xfer_taken_q;
+    if (u_dut.u_xfer.issue_q.issue
+        && (issue_buf >= BUF_ID_W'(NUM_BUFS) || issue_op == XOP_NONE
+            || !(issue_table_op == issue_op
+                 || issue_op == XOP_ACCEPT && issue_table_op == XOP_DROP))) begin
+      issue_consistent = 1'b0;
+    end
+
+    // Frames the sender has sent have their buffers marked sent
+    sent_consistent = tx_flushing || seq_diff(tx_va, tx_vc) <= seq_diff(tx_vs, tx_vc)
+                   && seq_diff(tx_vs, tx_vc) <= seq_diff(tx_vt, tx_vc);
+    for (int slot = 0; slot < TX_SLOTS; slot++) begin
+      if ((!tx_flushing && seq_diff(seq_t'(slot), tx_vc) < seq_diff(tx_vs, tx_vc)
+           || seq_diff(seq_t'(slot), tx_vc) < seq_diff(tx_va, tx_vc)
+           && seq_diff(tx_va, tx_vc) <= seq_diff(tx_vt, tx_vc))
+          && !u_dut.u_props.sent_q[u_dut.u_tx.seq_table_q[slot].buf_id[SLOT_W-1:0]]) begin
+        sent_consistent = 1'b0;
+      end
+    end
+    if (tx_offered && tx_frame.ftype == FRAME_SEQ && tx_frame_seq == tx_vs
+        && (tx_vs == tx_vt || tx_frame.buf_id != u_dut.u_tx.seq_table_q[tx_vs].buf_id)) begin
+      sent_consistent = 1'b0;
+    end
+
+    // Frames waiting for delivery are marked accepted
+    accepted_consistent = 1'b1;
+    for (int slot = 0; slot < RX_SLOTS; slot++) begin
+      rx_head_offset = seq_t'(slot) - seq_t'(u_dut.u_rx.state_q.nr[1:0]);
+      if (u_dut.u_rx.held[slot]
+          && !(rx_head_offset[1:0] == '0 && u_dut.u_rx.head_busy && u_dut.u_rx.state_q.dlv == 2'd2)
+          && !u_dut.u_props.accepted_q[u_dut.u_rx.rx_table_q[slot].buf_id[SLOT_W-1:0]]) begin
+        accepted_consistent = 1'b0;
+      end
+    end
+    for (int entry = 0; entry < RX_EXP_SLOTS; entry++) begin
+      if (u_dut.u_rx.exp_held[entry]
+          && !u_dut.u_props.accepted_q[u_dut.u_rx.exp_table_q[entry].buf_id[SLOT_W-1:0]]) begin
+        accepted_consistent = 1'b0;
+      end
+    end
+    if (u_dut.u_rx.state_q.dlv == 2'd1
+        && !u_dut.u_props.accepted_q[u_dut.u_rx.state_q.dlv_item.buf_id[SLOT_W-1:0]]) begin
+      accepted_consistent = 1'b0;
+    end
+  end
+
+  lemma_buf_xfer :
+  assert property (@(posedge clk_i) !rst_ni || xfer_consistent && issue_consistent);
+  lemma_buf_sent :
+  assert property (@(posedge clk_i) !rst_ni || sent_consistent);
+  lemma_buf_done :
+  assert property (@(posedge clk_i) !rst_ni || u_dut.u_props.done_q == free_noted);
+  lemma_buf_host :
+  assert property (@(posedge clk_i)
+      !rst_ni || u_dut.u_props.host_q == host_holds
+      && handed_q == (u_dut.u_rx.state_q.dlv == 2'd2)
+      && (!handed_q || handed_buf_q == u_dut.u_rx.state_q.dlv_item.buf_id)
+      && sending_q == (u_dut.u_tx.state_q.req == 2'd2)
+      && (!sending_q || sending_buf_q == tx_frame.buf_id));
+  lemma_buf_accepted :
+  assert property (@(posedge clk_i) !rst_ni || accepted_consistent);
+  lemma_buf_head :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.u_rx.head_busy
+      || u_dut.u_rx.rx_table_q[u_dut.u_rx.state_q.nr[1:0]].buf_id
+      == u_dut.u_rx.state_q.dlv_item.buf_id);
+  lemma_buf_held :
+  assert property (@(posedge clk_i)
+      !rst_ni || (rx_held & ~held) == '0
+      && (u_dut.u_props.accepted_q & ~rx_held) == '0
+      && (u_dut.u_props.done_q & ~(held & ~rx_held)) == '0);
+  lemma_buf_status :
+  assert property (@(posedge clk_i)
+      !rst_ni || (!u_dut.u_tx.state_q.exp_sent
+                  || u_dut.u_tx.state_q.exp_sent_item.status inside {TXD_SENT, TXD_DROPPED})
+      && (u_dut.u_tx.state_q.done != 2'd2
+          || u_dut.u_tx.state_q.done_item.status inside {TXD_SENT, TXD_DROPPED})
+      && (u_dut.u_tx.state_q.done != 2'd1
+          || u_dut.u_tx.state_q.done_item.status inside {TXD_ACKED, TXD_UNCONFIRMED}));
+  lemma_buf_flushed :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.u_tx.state_q.reset_pending || tx_flushing
+      || tx_vc == tx_vt && u_dut.u_tx.state_q.exp_count == '0 && !u_dut.u_tx.state_q.exp_sent
+      && u_dut.u_tx.state_q.done == 2'd0 && u_dut.u_tx.state_q.req == 2'd0);
+  lemma_buf_queues :
+  assert property (@(posedge clk_i)
+      !rst_ni || 32'(u_dut.u_tx.state_q.exp_count) <= EXP_SLOTS
+      && (!(tx_offered && tx_frame.ftype == FRAME_EXP) || u_dut.u_tx.state_q.exp_count != '0
+          && tx_frame.buf_id == u_dut.u_tx.exp_table_q[u_dut.u_tx.state_q.exp_head].buf_id));
+
+`ifdef MG_ARQ_HOST_READY
+  // Let the host take every completion in the clock it is offered
+  always_comb begin
+    assume (tx_done_ready_i);
+  end
+
+  // A sent EXP frame then waits at most two clocks for its completion, so
+  // no other EXP frame can finish in the meantime
+  lemma_buf_exp_sent :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.u_tx.state_q.exp_sent
+      || u_dut.u_tx.state_q.req != 2'd2
+      && (u_dut.u_tx.state_q.done == 2'd0 || u_dut.u_tx.state_q.req == 2'd0));
+`endif
+
+`ifdef MG_ARQ_EXP_ONLY
+  // Send EXP frames alone in one committed session, reset once at the start
+  logic exp_only_started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    exp_only_started_q <= started_q;
+  end
+
+  always_comb begin
+    if (exp_only_started_q) assume (rst_ni);
+    assume (session_i.active && session_i.committed && session_i.full_duplex);
+    assume (!session_end_i && !session_reset_i);
+    assume (!rx_frame_valid_i && !rx_cw_valid_i && !ded_valid_i);
+    if (txq_valid_i) assume (txq_i.ftype == FRAME_EXP);
+  end
+`endif
+
 `ifdef MG_ARQ_PROGRESS
   // Run a committed full-duplex session with a lossless peer and bounded
   // answers: the framing unit takes a request within REQ_WAIT clocks and
