@@ -298,7 +298,7 @@ formal:
 	[ $$failed -eq 0 ]
 
 # Run the buffer proofs of mg_arq on copies of the RTL with deliberate faults,
-# and expect each to fail (outside CI)
+# and expect each to fail
 formal-faults:
 	python3 formal/run_faults.py --build $(BUILD) --jobs $(JOBS)
 

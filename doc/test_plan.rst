@@ -30,6 +30,8 @@ Every target below is run from the top of the repository.
      - Both builds as synthesis reads them, and the voted registers after synthesis.
    * - ``make formal``
      - The proofs of ``mg_arq`` and ``mg_buf``.
+   * - ``make formal-faults``
+     - The buffer proofs of ``mg_arq`` on copies of the RTL with deliberate faults, each expected to fail.
    * - ``make mutants``
      - The drawn one-line faults against the test that must catch each.
    * - ``make coverage BUILD=build/cov``
@@ -37,7 +39,7 @@ Every target below is run from the top of the repository.
    * - ``make model``
      - The session and receive-pipeline protocol models, outside CI.
 
-``.ci/run`` runs ``make lint test elab``, ``make formal``, ``make mutants``,
+``.ci/run`` runs ``make lint test elab``, ``make formal``, ``make formal-faults``, ``make mutants``,
 ``make coverage`` and ``make scenario``. The long runs (``make phy-long``,
 ``make e2e-long``, ``make e2e-hail``, ``make reneg-long``, ``make periphery``)
 are run by name.

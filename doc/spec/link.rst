@@ -534,16 +534,17 @@ than the sequence space, and the largest window must not exceed half of it.
 in the small build: the window is never exceeded, requests skip no
 unacknowledged frame and follow every go-back, the receiver accepts only
 V(R) and delivers in order, N(R) never passes V(R), and a queued frame is
-requested within a bound when the peer answers in time. These proofs are
-unbounded. The buffer checks (only sent frames are acknowledged, only held
-buffers are freed, a frame is delivered once) are bounded. One run covers 12
-clocks from reset with free inputs. A second covers 34 clocks, of which the
-first 24 carry a lossless committed session and the last 10 are free, and in
-it V(S), V(A) and V(C) wrap at clocks 28, 29 and 30. A third covers 54 clocks, of
-which the first 44 carry receive traffic alone, and in it V(R) wraps at clock
-34 and N(R) at clock 50. Each property also runs as a concurrent assertion in
-the simulator. The proofs, their assumptions and their results are described
-in ``formal/README.rst``.
+requested within a bound when the peer answers in time. The buffer checks
+are proved as well: only sent frames are acknowledged, only held buffers are
+freed, every held buffer has exactly one place in the unit, a sender buffer
+is freed only after its completion and a received one never while the host
+holds it, and a frame is delivered once. Every proof is unbounded, and
+sequence wrap is shown reachable by covers. That every held buffer keeps a
+place is proved only for a host that takes every completion at once, because
+an EXP frame that finishes while an earlier one waits for its completion is
+lost (``doc/known_issues.rst``). Each property also runs as a concurrent
+assertion in the simulator. The proofs, their assumptions and their results
+are described in ``formal/README.rst``.
 
 Sessions
 --------

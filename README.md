@@ -61,6 +61,8 @@ make lint test elab     # the checks that run on every change
 make model              # protocol models (rumur)
 make periphery          # every top-level host periphery and error containment test
 make synth              # synthesis at the slow corner
+make formal             # the proofs of mg_arq and mg_buf
+make formal-faults      # the buffer proofs of mg_arq against deliberate faults
 make mutants            # the drawn RTL faults against their tests
 make coverage BUILD=build/cov   # line, branch and test-plan coverage of the unit tests
 make e2e-long           # end-to-end traffic tests outside CI, both builds
@@ -70,7 +72,7 @@ make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`,
-`make formal`, `make mutants`, `make coverage` and `make scenario`. From a
+`make formal`, `make formal-faults`, `make mutants`, `make coverage` and `make scenario`. From a
 clean clone it took 37 minutes on 8 cores, of which `make scenario` took 11.5
 (six jobs at once), against an aim of half an hour. `doc/test_plan.rst` lists the features and
 corner cases with their tests and cover points.
@@ -97,6 +99,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.5% of lines, 95.8% of branches, 50 test-plan cover points hit, none missed, 17 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
+| Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, except that nothing is lost only for a host that takes every completion at once: from reset `buffer_not_lost` fails at clock 13 on an RTL fault (`doc/known_issues.rst`); 3 of 3 deliberate faults caught | `make formal`, `make formal-faults` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +43 ps, small +81 ps | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
