@@ -85,4 +85,4 @@ Weaknesses of the checks
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI, and ``.ci/run`` took 37 minutes against an aim of half an hour. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passes with seeds 1 and 2 (``make test T=top_large_errors``). In a run with seed 4 B's scrub read a buffer that had not been written since the test's mark 606 times in 137,000 clocks of an idle link, which was not explained.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
-* Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
+* No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.

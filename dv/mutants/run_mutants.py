@@ -6,7 +6,8 @@ own (an error, a failed assertion or the cycle watchdog). A copy that does not
 build, or a run that hits the wall-clock limit, is reported as such and is no
 kill. Mutants of a unit whose own tests do not pass on the design are skipped.
 A mutant listed in the equivalence table is not run against its tests. Its
-proof compares the mutated copy with the design and counts only if it passes.
+proof compares the mutated copy with the design (eqy), or shows on the copy
+that the changed value is never read (sby), and counts only if it passes.
 """
 import argparse
 import concurrent.futures
@@ -62,16 +63,25 @@ def outcome(root, tests, build):
 
 
 def prove(root, proof, log):
-    # The proof reads the design from gold/ and the mutated copy from the root
-    shutil.copytree("rtl", os.path.join(root, "gold", "rtl"))
+    # An equivalence proof reads the design from gold/ and the mutated copy
+    # from the root. A property proof runs on the mutated copy alone.
+    if proof.endswith(".sby"):
+        command = ["sby", "-f", proof, "-d", "sby"]
+        status = os.path.join(root, "sby", "status")
+    else:
+        shutil.copytree("rtl", os.path.join(root, "gold", "rtl"))
+        command = ["eqy", "-f", "-j", "2", "-d", "eqy", proof]
+        status = os.path.join(root, "eqy", "PASS")
     try:
-        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "eqy", proof], cwd=root,
-                                capture_output=True, text=True, timeout=PROOF_LIMIT)
+        result = subprocess.run(command, cwd=root, capture_output=True, text=True,
+                                timeout=PROOF_LIMIT)
     except subprocess.TimeoutExpired:
         return "time-out"
     with open(log, "w") as handle:
         handle.write(result.stdout + result.stderr)
-    passed = result.returncode == 0 and os.path.exists(os.path.join(root, "eqy", "PASS"))
+    passed = result.returncode == 0 and os.path.exists(status)
+    if passed and proof.endswith(".sby"):
+        passed = open(status).read().split()[0] == "PASS"
     return "equivalent" if passed else "not proved"
 
 
@@ -93,7 +103,7 @@ def run_one(row, build, proofs):
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     if row["id"] in proofs:
-        result = prove(root, proofs[row["id"]], root + ".eqy.log")
+        result = prove(root, proofs[row["id"]], root + ".proof.log")
     else:
         result = outcome(root, row["test"], "build")
     shutil.rmtree(root, ignore_errors=True)
