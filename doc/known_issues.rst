@@ -31,7 +31,7 @@ target.
    * - Proof
      - Reason
    * - ``mg_arq.lost_exp``
-     - ``buffer_not_lost`` fails at clock 13 from reset: an EXP frame's buffer is never completed or freed. ``mg_arq_tx`` keeps a sent EXP frame in one register (``exp_sent``) until its completion can be offered. EXP frames in buffers 9, 15 and 11 are queued at clocks 2 to 4, the host holds the completion of buffer 9 back from clock 7 to 10, buffer 15 finishes at clock 8 and buffer 11 at clock 11. In clock 11 the completion of buffer 15 is loaded and the register is cleared, which drops the finish of buffer 11 written in the same clock. If the host still held the first completion, the second finish would overwrite the first instead. The link chapter requires a completion for every EXP frame. The fault lies in the RTL and is left to its owner. ``mg_arq.buffers_ready`` proves the buffer checks with a host that takes every completion at once.
+     - ``buffer_not_lost`` fails at step 13 from reset: an EXP frame's buffer is never completed or freed. ``mg_arq_tx`` keeps a sent EXP frame in one register (``exp_sent``) until its completion can be offered. In the trace of the last run, EXP frames in buffers 13, 3 and 15 are queued at clocks 2, 4 and 8, the host holds the completion of buffer 13 back from clock 7 and takes it at clock 10, buffer 3 finishes at clock 8 and buffer 15 at clock 11. In clock 11 the completion of buffer 3 is loaded and the register is cleared, which drops the finish of buffer 15 written in the same clock. If the host still held the first completion, the second finish would overwrite the first instead. The link chapter requires a completion for every EXP frame. The fault lies in the RTL and is left to its owner. ``mg_arq.buffers_ready`` proves the buffer checks with a host that takes every completion at once.
 
 Targets
 -------
