@@ -186,7 +186,7 @@ module mg_buf_props
   list_pointers :
   assert property (@(posedge clk_i)
       !rst_ni || list_count_q <= COUNT_W'(NUM_BUFS)
-      && list_wr_ptr_q == list_wr_expected);
+      && 32'(list_rd_ptr_q) < NUM_BUFS && list_wr_ptr_q == list_wr_expected);
   init_fill :
   assert property (@(posedge clk_i)
       !rst_ni || !init_q || list_rd_ptr_q == '0 && (init_free_done_q
@@ -213,6 +213,8 @@ module mg_buf_props
   end
 
   for (genvar index = 0; index < NUM_BUFS; index++) begin : g_buf
+    entry_in_range :
+    assert property (@(posedge clk_i) !rst_ni || 32'(entry_of_q[index]) < NUM_BUFS);
     free_listed :
     assert property (@(posedge clk_i)
         !rst_ni || !init_free_done_q || owner_q[index] != OWN_FREE || listed[index]);
@@ -282,8 +284,8 @@ module mg_buf_props
 `else
 
   // Free-list pointers and the initial fill
-  `MG_ASSERT(list_pointers, list_count_q <= COUNT_W'(NUM_BUFS) && list_wr_ptr_q == list_wr_expected,
-             clk_i, rst_ni)
+  `MG_ASSERT(list_pointers, list_count_q <= COUNT_W'(NUM_BUFS) && 32'(list_rd_ptr_q) < NUM_BUFS
+             && list_wr_ptr_q == list_wr_expected, clk_i, rst_ni)
   `MG_ASSERT(
       init_fill,
       init_q |-> list_rd_ptr_q == '0 && (init_free_done_q || init_free_q < BUF_ID_W'(NUM_BUFS) && list_count_q == COUNT_W'(init_free_q) && init_addr_q == INIT_ADDR_W'(init_free_q) + INIT_ADDR_W'(list_active_q)),
@@ -305,6 +307,7 @@ module mg_buf_props
   end
 
   for (genvar index = 0; index < NUM_BUFS; index++) begin : g_buf
+    `MG_ASSERT(entry_in_range, 32'(entry_of_q[index]) < NUM_BUFS, clk_i, rst_ni)
     `MG_ASSERT(free_listed, init_free_done_q && owner_q[index] == OWN_FREE |-> listed[index], clk_i,
                rst_ni)
     `MG_ASSERT(listed_free, listed[index] |-> owner_q[index] == OWN_FREE, clk_i, rst_ni)
