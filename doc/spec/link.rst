@@ -211,7 +211,10 @@ session with cause 2. With a limit of 0 the first go-back ends the session.
 
 Completed frames leave in order: from V(C) up to V(A), ``mg_arq`` offers
 ``tx_done`` {buffer, status acknowledged (0)} and, after the handshake,
-frees the buffer. EXP completions go ahead of SEQ ones.
+frees the buffer. EXP completions go ahead of SEQ ones. A sent EXP frame
+waits in a completion slot of one frame, so while the host has not taken its
+completion the sender offers no further EXP frame, and SEQ frames wait behind
+the queued EXP frames as usual.
 
 ``mg_arq`` registers every control word it receives, so a PLCW taken on
 ``rx_cw`` in one clock is applied in the next. In one clock the sender
@@ -539,10 +542,7 @@ are proved as well: only sent frames are acknowledged, only held buffers are
 freed, every held buffer has exactly one place in the unit, a sender buffer
 is freed only after its completion and a received one never while the host
 holds it, and a frame is delivered once. Every proof is unbounded, and
-sequence wrap is shown reachable by covers. That every held buffer keeps a
-place is proved only for a host that takes every completion at once, because
-an EXP frame that finishes while an earlier one waits for its completion is
-lost (``doc/known_issues.rst``). Each property also runs as a concurrent
+sequence wrap is shown reachable by covers. Each property also runs as a concurrent
 assertion in the simulator. The proofs, their assumptions and their results
 are described in ``formal/README.rst``.
 

@@ -299,7 +299,10 @@ module mg_arq_tx
   logic offer_resend;
   logic offer_new;
 
-  assign offer_exp = state_q.exp_count != '0 && !exp_table_q[state_q.exp_head].bad;
+  // Hold the next EXP frame while the last one's completion waits, because
+  // the completion slot holds one frame
+  assign offer_exp = state_q.exp_count != '0 && !exp_table_q[state_q.exp_head].bad
+                  && !state_q.exp_sent;
   assign offer_resend = state_q.exp_count == '0 && state_q.ns != state_q.vs;
   assign offer_new = state_q.exp_count == '0 && state_q.vs != state_q.vt && seq_diff(
       state_q.vs, state_q.va
