@@ -273,9 +273,9 @@ model:
 # runs, and its failure is reported but does not fail the target;
 # doc/known_issues.rst gives the reason for each.
 FORMAL_PROOFS := mg_buf.core mg_buf.ownership \
-                 mg_arq.sender mg_arq.receiver mg_arq.progress mg_arq.buffers mg_arq.buffers_ready \
+                 mg_arq.sender mg_arq.receiver mg_arq.progress mg_arq.buffers \
                  mg_arq.lost_exp mg_arq.wrap mg_arq.lead_wrap mg_arq.lead_rx_wrap
-FORMAL_KNOWN_FAILING := mg_arq.lost_exp
+FORMAL_KNOWN_FAILING :=
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true

@@ -18,21 +18,6 @@ Failing tests
    * - ``top_small_e2e_rates``
      - Stalls in its uncoded phase at 25.8 M clocks (``make test T=top_small_e2e_rates``, seed 1), with 1 of 6 SEQ frames from A and 2 of 6 from B delivered and the session still up. At Es/N0 12 dB most uncoded frames of up to 2,040 bytes fail their CRC, and each repeated loss of a held frame waits a sender timeout of 10,856 us, as the link chapter allows, so no frame was delivered for the test's stall limit of 15 M clocks. Shorter frames (600 bytes, as in ``top_small_e2e_duplex``) or 15 dB for the uncoded phase would fit the test to the small build, and neither has been tried.
 
-Failing proofs
---------------
-
-A proof named here runs in ``make formal`` and is listed in
-``FORMAL_KNOWN_FAILING``, so its failure is reported without failing the
-target.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Reason
-   * - ``mg_arq.lost_exp``
-     - ``buffer_not_lost`` fails at step 13 from reset: an EXP frame's buffer is never completed or freed. ``mg_arq_tx`` keeps a sent EXP frame in one register (``exp_sent``) until its completion can be offered. In the trace of the last run, EXP frames in buffers 13, 3 and 15 are queued at clocks 2, 4 and 8, the host holds the completion of buffer 13 back from clock 7 and takes it at clock 10, buffer 3 finishes at clock 8 and buffer 15 at clock 11. In clock 11 the completion of buffer 3 is loaded and the register is cleared, which drops the finish of buffer 15 written in the same clock. If the host still held the first completion, the second finish would overwrite the first instead. The link chapter requires a completion for every EXP frame. The fault lies in the RTL and is left to its owner. ``mg_arq.buffers_ready`` proves the buffer checks with a host that takes every completion at once.
-
 Targets
 -------
 
@@ -66,7 +51,7 @@ Weaknesses of the checks
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * The hand-off bound of ``mg_acq`` is held off while the framer has marker lock, even when the carrier loop's lock detector fails every window, so such a hand-off keeps the receiver in track until the burst ends. This was seen in ``top_large_e2e_max_frame`` before a carried hand-off at R = 1 waited for the gain to settle (``make test T=acq_carry_large``), when the tracking unit was loaded far off the carrier and failed four lock windows while the framer held marker lock. With the wait, the test brings its session up after 1.07 M clocks (seed 1).
-* The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved only for a host that takes every completion in the clock it is offered (``buffers_ready``), because of the fault under Failing proofs. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions and pass (``make test T="formal_arq_progress formal_arq_props"``), so their traffic never met that case.
+* The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved too. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions (``make test T="formal_arq_progress formal_arq_props"``). They passed before the sender held a second EXP frame back while the first one's completion waits, so their traffic never met the case that ``lost_exp`` found.
 * The frame store's ownership proofs run in the small build only. In the large build the induction of ``core_large`` ended undecided after 221 s at depth 2 and after 176 s at depth 3, and with range checks on the free-list entries added it had no answer within 600 s at depth 2. ``ownership_large`` had no answer within 600 s (``formal/mg_buf.sby``, outside ``make formal``).
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.

@@ -5,7 +5,6 @@ sender
 receiver
 progress
 buffers
-buffers_ready
 lost_exp
 wrap
 lead_wrap
@@ -20,8 +19,6 @@ progress: mode prove
 progress: depth 20
 buffers: mode prove
 buffers: depth 2
-buffers_ready: mode prove
-buffers_ready: depth 2
 lost_exp: mode bmc
 lost_exp: depth 14
 wrap: mode cover
@@ -37,7 +34,6 @@ sender: smtbmc bitwuzla
 receiver: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 buffers: smtbmc bitwuzla
-buffers_ready: smtbmc bitwuzla
 lost_exp: smtbmc bitwuzla
 wrap: smtbmc yices
 lead_wrap: smtbmc yices
@@ -48,7 +44,6 @@ sender: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories 
 receiver: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_RECEIVER_ENV --no-implicit-memories -I. --top mg_arq_formal \
 progress: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_PROGRESS --no-implicit-memories -I. --top mg_arq_formal \
 buffers: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL --no-implicit-memories -I. --top mg_arq_formal \
-buffers_ready: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_HOST_READY --no-implicit-memories -I. --top mg_arq_formal \
 lost_exp: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_EXP_ONLY --no-implicit-memories -I. --top mg_arq_formal \
 wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
 lead_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=24 -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
@@ -59,9 +54,8 @@ prep -top mg_arq_formal
 # Each unbounded task keeps its own checks. The buffer tasks keep the
 # receiver checks too and prove them without the receiver assumptions, and
 # take the sender checks, which the sender task proves in the same harness,
-# as assumptions. Only buffers_ready, whose host takes every completion at
-# once, keeps buffer_not_lost. lost_exp runs it from reset with EXP frames
-# alone. The wrap tasks cover sequence wrap under the lead-ins: lead_wrap
+# as assumptions. lost_exp checks buffer_not_lost from reset with EXP
+# frames alone. The wrap tasks cover sequence wrap under the lead-ins: lead_wrap
 # leads 24 clocks, lead_rx_wrap 44 clocks with receive traffic alone.
 select -set sender t:$check n:*window_kept* n:*new_frame_in_window* %u n:*vs_steps_on_send* %u n:*request_* %u n:*lemma_tx_* %u %i
 select -set receiver t:$check n:*accept_in_order* n:*vr_* %u n:*nr_* %u n:*deliver_in_order* %u n:*lemma_rx_* %u %i
@@ -69,10 +63,8 @@ select -set buffers t:$check n:*ack_only_sent* n:*free_only_held* %u n:*deliver_
 sender: chformal -assert -remove @receiver @buffers %u
 receiver: chformal -assert -remove @sender @buffers %u
 progress: chformal -assert -remove @receiver @buffers %u
-select -set lost t:$check n:*buffer_not_lost* n:*lemma_buf_exp_sent* %u %i
+select -set lost t:$check n:*buffer_not_lost* %i
 buffers: chformal -assert2assume @sender
-buffers: chformal -assert -remove @lost
-buffers_ready: chformal -assert2assume @sender
 lost_exp: chformal -assert -remove t:$check @lost %d
 wrap: chformal -assert -remove t:$check
 lead_wrap: chformal -assert -remove t:$check

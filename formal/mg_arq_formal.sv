@@ -601,20 +601,12 @@ module mg_arq_formal
       && (!(tx_offered && tx_frame.ftype == FRAME_EXP) || u_dut.u_tx.state_q.exp_count != '0
           && tx_frame.buf_id == u_dut.u_tx.exp_table_q[u_dut.u_tx.state_q.exp_head].buf_id));
 
-`ifdef MG_ARQ_HOST_READY
-  // Let the host take every completion in the clock it is offered
-  always_comb begin
-    assume (tx_done_ready_i);
-  end
-
-  // A sent EXP frame then waits at most two clocks for its completion, so
-  // no other EXP frame can finish in the meantime
-  lemma_buf_exp_sent :
+  // The completion slot of a sent EXP frame holds one frame, so no other EXP
+  // frame is offered or sent while it is full
+  lemma_buf_exp_one :
   assert property (@(posedge clk_i)
-      !rst_ni || !u_dut.u_tx.state_q.exp_sent
-      || u_dut.u_tx.state_q.req != 2'd2
-      && (u_dut.u_tx.state_q.done == 2'd0 || u_dut.u_tx.state_q.req == 2'd0));
-`endif
+      !rst_ni || !u_dut.u_tx.state_q.exp_sent || u_dut.u_tx.state_q.req == 2'd0
+      || tx_frame.ftype != FRAME_EXP);
 
 `ifdef MG_ARQ_EXP_ONLY
   // Send EXP frames alone in one committed session, reset once at the start

@@ -23,11 +23,15 @@ FAULTS = [
     ("release_loses_accept", "rtl/arq/mg_arq_xfer.sv",
      "op_d[b] = (op_d[b] == XOP_ACCEPT) ? XOP_DROP : XOP_RX_FREE;",
      "op_d[b] = (op_d[b] == XOP_ACCEPT) ? XOP_NONE : XOP_RX_FREE;",
-     "buffers_ready", "buffer_not_lost"),
+     "buffers", "buffer_not_lost"),
     ("end_frees_handed", "rtl/arq/mg_arq_rx.sv",
      "if (held[k] && !(offset[k] == '0 && head_busy)) rel_rx[k] = 1'b1;",
      "if (held[k]) rel_rx[k] = 1'b1;",
      "buffers", "buffer_not_doubled"),
+    ("exp_offer_while_full", "rtl/arq/mg_arq_tx.sv",
+     "&& !state_q.exp_sent;",
+     ";",
+     "lost_exp", "buffer_not_lost"),
 ]
 
 FAILED = re.compile(r"failed assertion \S*?\.?\\?(?:u_dut\.u_props\.)?(\w+) at")

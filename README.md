@@ -99,7 +99,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.5% of lines, 95.8% of branches, 50 test-plan cover points hit, none missed, 17 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
-| Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, except that nothing is lost only for a host that takes every completion at once: from reset `buffer_not_lost` fails at step 13 on an RTL fault (`doc/known_issues.rst`); 3 of 3 deliberate faults caught | `make formal`, `make formal-faults` |
+| Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +43 ps, small +81 ps | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
