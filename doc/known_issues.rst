@@ -53,7 +53,8 @@ Weaknesses of the checks
 * Marker lock holds the hand-off bound of ``mg_acq`` off for four lock windows at most. Tracking that has not locked within 4,096 symbols starts again from the last good frequency, or without one ends as at the bound of 2,048 symbols. This was first seen in ``top_large_e2e_max_frame``, before a carried hand-off at R = 1 waited for the gain to settle, when the tracking unit was loaded far off the carrier and failed four lock windows while the framer held marker lock. ``phy_rx_carrier_bound`` reaches the rule only without a last good frequency, at 25 Msym/s in the large build, where a hand-off 2.2 MHz off the carrier ended after 4,100 symbols and the FLL then pulled the carrier in (``make test T=phy_rx_carrier_bound``). The start again from the last good frequency is reached only in the unit testbench (``make test T=acq_pull_large``, both paths at R = 1 in the large build), and neither path has been run in the small build or below the hailing rate.
 * The drawn mutants M12, M26 and M27 of ``dv/mutants/mutants.tsv`` name lines of ``rtl/acq/mg_acq.sv`` that moved when the search steps and the locate state went to ``mg_acq_step``: M12 (the clamp of the rate divisor) is now line 164, and M26 and M27 (the clears of the lost-block and gear counts at the start of the FLL) are lines 585 and 587. Until the table follows them, ``make mutants`` reports the three rows as ``line gone`` and runs nothing for them, and ``mg_acq_step`` has no drawn mutant.
 * ``make synth-unit U=acq`` meets the clock by 2 ps by the layout estimate, against 12 ps before the hand-off paths became states. The latest path, from ``trk_freq_adj_i`` through the 33-bit sum and its saturation to the frequency register, is the same in both.
-* The bounded checks of the ``mg_arq`` proofs (``ack_only_sent``, ``free_only_held``, ``deliver_once``) reach sequence wrap only after a lead-in of lossless traffic, with 10 free clocks around the wrap of V(S), V(A) and V(C) and 10 around the wrap of N(R) (``make formal``, tasks ``lead_bounded``, ``lead_rx_bounded`` and their covers). From reset with free inputs they reach 12 clocks. No property checks that every buffer given to ``mg_arq`` is freed, and a planted completion that names the buffer of the previous frame at the wrap of V(C) was not caught. The same properties run as concurrent assertions through many wraps in ``formal_arq_progress``.
+* The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved too. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions (``make test T="formal_arq_progress formal_arq_props"``). They passed before the sender held a second EXP frame back while the first one's completion waits, so their traffic never met the case that ``lost_exp`` found.
+* The frame store's ownership proofs run in the small build only. In the large build the induction of ``core_large`` ended undecided after 221 s at depth 2 and after 176 s at depth 3, and with range checks on the free-list entries added it had no answer within 600 s at depth 2. ``ownership_large`` had no answer within 600 s (``formal/mg_buf.sby``, outside ``make formal``).
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
 * The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
@@ -71,4 +72,4 @@ Weaknesses of the checks
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI, and ``.ci/run`` took 37 minutes against an aim of half an hour. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passes with seeds 1 and 2 (``make test T=top_large_errors``). In a run with seed 4 B's scrub read a buffer that had not been written since the test's mark 606 times in 137,000 clocks of an idle link, which was not explained.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
-* Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
+* No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.

@@ -211,7 +211,10 @@ session with cause 2. With a limit of 0 the first go-back ends the session.
 
 Completed frames leave in order: from V(C) up to V(A), ``mg_arq`` offers
 ``tx_done`` {buffer, status acknowledged (0)} and, after the handshake,
-frees the buffer. EXP completions go ahead of SEQ ones.
+frees the buffer. EXP completions go ahead of SEQ ones. A sent EXP frame
+waits in a completion slot of one frame, so while the host has not taken its
+completion the sender offers no further EXP frame, and SEQ frames wait behind
+the queued EXP frames as usual.
 
 ``mg_arq`` registers every control word it receives, so a PLCW taken on
 ``rx_cw`` in one clock is applied in the next. In one clock the sender
@@ -534,16 +537,14 @@ than the sequence space, and the largest window must not exceed half of it.
 in the small build: the window is never exceeded, requests skip no
 unacknowledged frame and follow every go-back, the receiver accepts only
 V(R) and delivers in order, N(R) never passes V(R), and a queued frame is
-requested within a bound when the peer answers in time. These proofs are
-unbounded. The buffer checks (only sent frames are acknowledged, only held
-buffers are freed, a frame is delivered once) are bounded. One run covers 12
-clocks from reset with free inputs. A second covers 34 clocks, of which the
-first 24 carry a lossless committed session and the last 10 are free, and in
-it V(S), V(A) and V(C) wrap at clocks 28, 29 and 30. A third covers 54 clocks, of
-which the first 44 carry receive traffic alone, and in it V(R) wraps at clock
-34 and N(R) at clock 50. Each property also runs as a concurrent assertion in
-the simulator. The proofs, their assumptions and their results are described
-in ``formal/README.rst``.
+requested within a bound when the peer answers in time. The buffer checks
+are proved as well: only sent frames are acknowledged, only held buffers are
+freed, every held buffer has exactly one place in the unit, a sender buffer
+is freed only after its completion and a received one never while the host
+holds it, and a frame is delivered once. Every proof is unbounded, and
+sequence wrap is shown reachable by covers. Each property also runs as a concurrent
+assertion in the simulator. The proofs, their assumptions and their results
+are described in ``formal/README.rst``.
 
 Sessions
 --------
