@@ -100,7 +100,6 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +43 ps, small +81 ps | `make synth` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large -38 ps (not met), small +127 ps | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
