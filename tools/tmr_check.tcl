@@ -1,6 +1,6 @@
 # Voted register survival check
 
-lassign $argv out_dir top expected_bits libs sources owners complete
+lassign $argv out_dir top expected_bits libs sources owners complete excused
 file mkdir $out_dir
 
 # Synthesize at the slow corner
@@ -89,7 +89,19 @@ set plain [lsort [lmap cell [dict keys $flops] {
   if {[dict exists $voted_cells $cell]} continue
   set cell
 }]]
-puts "tmr check: $top has [llength $plain] flip-flops outside the voted copies"
+
+# Take out the flip-flops that the caller excuses by name, and fail a
+# pattern that matches none, so that a stale exception is seen
+foreach pattern $excused {
+  set matched [lsearch -all -inline -glob $plain $pattern]
+  puts "tmr check: $top excuses [llength $matched] flip-flops outside the copies as $pattern"
+  if {[llength $matched] == 0} {
+    puts "tmr check: $top has no flip-flop that matches the exception $pattern"
+    incr failures
+  }
+  set plain [lsearch -all -inline -not -glob $plain $pattern]
+}
+puts "tmr check: $top has [llength $plain] other flip-flops outside the voted copies"
 if {$complete eq "1" && [llength $plain] != 0} {
   puts "tmr check: $top must vote every flip-flop, first of the others: [lrange $plain 0 4]"
   incr failures

@@ -11,7 +11,7 @@ elab_design = gatesyn lint --top $(2) $(ELAB_FLAGS) -f $(1)
 # Synthesize a design and check that each voted bit keeps three flip-flops,
 # that each named register is voted and, where asked, that no flip-flop is
 # left outside the voted copies
-tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) $(3) "$(strip $(4))" "$(strip $(5))" "$(strip $(6))" $(if $(7),1,0)
+tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) $(3) "$(strip $(4))" "$(strip $(5))" "$(strip $(6))" $(if $(7),1,0) "$(strip $(8))"
 
 # Synthesize a top at the slow corner with the memory macros, and report its
 # timing and area
