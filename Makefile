@@ -52,6 +52,12 @@ TMR_REGISTERS_mac := u_state u_cfg u_outputs u_turn.u_state u_turn.u_words_out.u
                      u_ladder.u_state
 TMR_COMPLETE := arq mac
 
+# The one exception in a complete unit: the first stage of the upset gathering
+# (mg_tmr_gather) holds each register's mismatch for one clock and is not
+# voted. It holds no link or session state, and an upset in it can only add
+# one count to TMR_UPSET. The stage after it is voted.
+TMR_EXCUSED := *u_tmr_gather.mismatch_q*
+
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,
 # _TOP and _FILES, and where needed _PRE (run first), _ARGS (plusargs),
 # _SEEDS (1 unless set) and _RANDOM_INIT (modules that start from random
@@ -168,7 +174,7 @@ tmr-check-survival:
 # Each unit alone, large build; a unit without its file list fails
 tmr-check-%:
 	@[ -f rtl/$*/$*.f ] || { echo "tmr check: rtl/$*/$*.f is missing, so mg_$* is not checked"; exit 1; }
-	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*),$(TMR_REGISTERS_$*),$(filter $*,$(TMR_COMPLETE)))
+	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*),$(TMR_REGISTERS_$*),$(filter $*,$(TMR_COMPLETE)),$(TMR_EXCUSED))
 
 # Synthesize one unit of the large build alone: make synth-unit U=dmp
 synth-unit:

@@ -497,6 +497,9 @@ Interrupt
    * - 9
      - ``rx_waiting``
      - a received frame waits with no receive descriptor
+   * - 10
+     - ``tmr_upset``
+     - a voted register of ``mg_arq`` or ``mg_mac`` outvoted an upset copy (as ``TMR_UPSET``)
 
 A status bit is cleared by writing 1 to it. If its event happens in the same
 clock as the clearing write, the bit stays set.
@@ -605,6 +608,9 @@ same clock is lost.
    * - 0x474
      - ``CYCLE_SLIP``
      - cycle slips, those of the carrier loop and the changes of rotation found at a marker check
+   * - 0x478
+     - ``TMR_UPSET``
+     - upsets corrected by the voted registers, one per unit (``mg_arq``, ``mg_mac``) and clock
 
 The first eleven are the rows of the reference scenario's counter table.
 

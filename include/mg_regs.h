@@ -57,6 +57,7 @@
 #define MG_IRQ_SHADOW_PARITY    (1u << 7)
 #define MG_IRQ_DOUBLE_ERROR     (1u << 8)
 #define MG_IRQ_RX_WAITING       (1u << 9)
+#define MG_IRQ_TMR_UPSET        (1u << 10)
 
 #define MG_END_NONE             0u
 #define MG_END_HOST             1u
@@ -182,6 +183,7 @@ struct mg_desc {
 #define MG_CNT_PARITY           0x46Cu
 #define MG_CNT_LOSS_OF_LOCK     0x470u
 #define MG_CNT_CYCLE_SLIP       0x474u
+#define MG_CNT_TMR_UPSET        0x478u
 
 /* Snapshot */
 #define MG_SNAP_AGC             0x800u

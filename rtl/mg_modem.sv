@@ -185,6 +185,7 @@ module mg_modem
   mg_seq_t           arq_vr;
   mg_seq_t           arq_nr;
   mg_arq_evt_t       arq_evt;
+  logic              mac_upset;
 
   // frame store
   logic                                  buf_init_done;
@@ -501,7 +502,8 @@ module mg_modem
     .session_start_o     (session_start),
     .sender_timeout_us_o (sender_timeout_us),
     .plcw_floor_us_o     (plcw_floor_us),
-    .state_o             (mac_state)
+    .state_o             (mac_state),
+    .tmr_upset_o         (mac_upset)
   );
 
   // Frame store
@@ -635,6 +637,7 @@ module mg_modem
     .dmp_evt_i            (dmp_evt),
     .cs_evt_i             (cs_evt),
     .arq_evt_i            (arq_evt),
+    .mac_upset_i          (mac_upset),
     .buf_evt_i            (buf_evt),
     .tx_evt_i             (tx_evt),
     .trk_evt_i            (trk_evt),

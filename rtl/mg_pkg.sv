@@ -547,6 +547,7 @@ package mg_pkg;
     logic plcw_rx;
     logic go_back;
     logic timeout;
+    logic tmr_upset;
   } mg_arq_evt_t;
 
   typedef struct packed {

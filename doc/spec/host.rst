@@ -207,6 +207,8 @@ after the status and enable bits that set it.
      - ``ded_valid_i``, whatever the owner
    * - ``rx_waiting``
      - ``rxq_valid_i`` is high while delivery is idle and the receive ring offers no descriptor, once per such wait
+   * - ``tmr_upset``
+     - ``arq_evt_i.tmr_upset`` or ``mac_upset_i``, the corrected-upset events of the link chapter
 
 AXI4 manager
 ------------
@@ -443,6 +445,8 @@ more than one.
      - ``dmp_evt.marker_lost``
    * - ``PARITY``
      - configuration copies entering their error state
+   * - ``TMR_UPSET``
+     - ``arq_evt.tmr_upset`` + ``mac_upset``
 
 ``CMD.clear_counters`` zeroes every counter in the clock after the write is
 carried out, and the events of that clock are lost.

@@ -444,7 +444,8 @@ Structure of mg_arq
 
 ``mg_arq`` holds three blocks: the sender (``u_tx``), the receiver (``u_rx``)
 and the buffer transfers to ``mg_buf`` (``u_xfer``). Every flip-flop of the
-unit sits in a triplicated register (``mg_tmr_reg``). Each register has three
+unit sits in a triplicated register (``mg_tmr_reg``), except the first stage
+of the upset reporting described under Corrected upsets. Each register has three
 copies in modules of their own, each copy writes back the vote of all three
 in every clock, and the unit reads only the vote, so a single upset in one
 copy never shows at the ports and is gone one clock later. The frame tables
@@ -460,7 +461,7 @@ out from the vote.
    * - ``u_edge``
      - the timeout terms, the received PLCW and double-error report, the
        retransmission-limit pulse and ``evt_o``
-     - 126
+     - 151
    * - ``u_tx.u_state``
      - V(C), V(A), N(S), V(S), the next number to give, the retransmission
        count, the hold, the sender timer, the request to ``mg_cs`` and the
@@ -505,20 +506,53 @@ large build, and meets the 2,083 ps clock alone at the slow corner, with
 215 ps of slack by the layout estimate and 49 ps in the netlist
 (``make synth-unit U=arq``).
 
-``make elab`` synthesizes the unit alone and checks that each of the 4,756
-voted bits is held by three flip-flops of its own (14,268 in all), that each
-register above is present, and that no other flip-flop is left. The test
+``make elab`` synthesizes the unit alone and checks that each of the 4,781
+voted bits is held by three flip-flops of its own (14,343 in all), that each
+register above is present, and that no other flip-flop is left but the 12 of
+the upset reporting. The test
 ``link_arq_upset`` runs the traffic of ``link_arq`` while it flips one bit of
 one copy of a random register about every 300 clocks, choosing entries that
 hold frames where there are any. It checks that the vote hides every upset,
-that the copy is written back one clock later, and that both directions
+that the copy is written back one clock later, that ``evt_o.tmr_upset``
+pulses once for each upset in the clock given below, and that both directions
 still deliver every SEQ frame exactly once and in order against the
-transaction model. ``link_arq_netlist`` repeats the upsets on the synthesized
+transaction model. The testbench makes the upset through a module of its own
+(``dv/common/mg_tmr_upset.sv``) bound into every copy, which inverts the
+chosen bits of the copy's register for one clock. ``link_arq_netlist``
+repeats the upsets on the synthesized
 netlist of the unit with the ASAP7 cell models, started from X. There the
 output of one flip-flop of a voted copy is forced to the opposite value up to
 the next clock edge, which is the same as a flipped bit, because every copy
 is written again in every clock. ``mac_unit_upset`` and ``mac_unit_netlist``
 do the same for the voted state of ``mg_mac`` under the session unit test.
+
+Corrected upsets
+----------------
+
+``mg_arq`` and ``mg_mac`` report the upsets that their voters correct, as
+``mg_buf`` reports corrected memory errors. Each ``mg_tmr_reg`` raises
+``mismatch_o`` while its three copies disagree, which after a single upset
+lasts exactly one clock, because the upset copy is written again at the next
+edge. Each module registers the mismatch of each of its voted registers in
+``mg_tmr_gather``, so that the reduction of a wide table and the OR across
+the unit fall in different clocks. The unit then ORs these flip-flops into
+one voted event bit: ``evt_o.tmr_upset`` of ``mg_arq``, carried in
+``u_edge``, and ``tmr_upset_o`` of ``mg_mac``, held in ``u_upset``.
+
+One event is one clock in which at least one voted register of the unit
+disagreed. Upsets in several registers of one unit in the same clock give
+one event, and upsets in both units give one event each. If the copies
+disagree in clock n, the event is high in clock n + 2 for one clock.
+``mg_host`` counts both events in ``TMR_UPSET`` and sets
+``IRQ_STATUS.tmr_upset`` (see ``doc/interface.rst``). The counter reads the
+new value from clock n + 4 and behaves as every other counter: 32 bits
+wide, wrapping, and cleared by ``CMD`` bit 2.
+
+The first stage (``u_tmr_gather`` in each module) is not voted. It holds no
+link or session state, and an upset in it can only add one count without a
+corrected upset. ``make elab`` excuses exactly these flip-flops from the
+rule that a complete unit has none outside the voted copies (``TMR_EXCUSED``
+in the Makefile), and fails if the exception matches none.
 
 Proofs of mg_arq
 ----------------
@@ -996,11 +1030,14 @@ that the ladder of renegotiation starts from are held with the rest.
        condition and hold timer of each direction, the millisecond prescaler
        and the mark that stops renegotiation up
      - 85
+   * - ``u_upset``
+     - the corrected-upset event (``tmr_upset_o``)
+     - 1
 
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
-that each of the 1,564 voted bits is held by three flip-flops of its own
-(4,692 in all), that each register above is present, and that no other
-flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
+that each of the 1,565 voted bits is held by three flip-flops of its own
+(4,695 in all), that each register above is present, and that no other
+flip-flop is left but the 11 of the upset reporting. The unit meets the 2,083 ps clock alone at the slow
 corner, with 72 ps of slack in the netlist and 307 ps by the layout
 estimate (``make synth-unit U=mac``). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters

@@ -125,6 +125,7 @@ interface mg_host_tb_if
   mg_dmp_evt_t             dmp_evt;
   mg_cs_evt_t              cs_evt;
   mg_arq_evt_t             arq_evt;
+  logic                    mac_upset;
   mg_buf_evt_t             buf_evt;
   mg_tx_evt_t              tx_evt;
   mg_trk_evt_t             trk_evt;

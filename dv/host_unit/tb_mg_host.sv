@@ -40,6 +40,7 @@ module tb_mg_host;
   localparam int IRQ_SHADOW_PARITY = 7;
   localparam int IRQ_DOUBLE_ERROR = 8;
   localparam int IRQ_RX_WAITING = 9;
+  localparam int IRQ_TMR_UPSET = 10;
 
   localparam int SEQ = 0;
   localparam int EXP = 1;
@@ -159,6 +160,7 @@ module tb_mg_host;
       .dmp_evt_i           (vif.dmp_evt),
       .cs_evt_i            (vif.cs_evt),
       .arq_evt_i           (vif.arq_evt),
+      .mac_upset_i         (vif.mac_upset),
       .buf_evt_i           (vif.buf_evt),
       .tx_evt_i            (vif.tx_evt),
       .trk_evt_i           (vif.trk_evt),
@@ -1123,7 +1125,9 @@ module tb_mg_host;
   // Counters and snapshot
   // ---------------------------------------------------------------------------
 
-  int unsigned expected_count[30];
+  localparam int COUNTERS = 31;
+
+  int unsigned expected_count[COUNTERS];
 
   task automatic drive_events(int length);
     for (int c = 0; c < length; c++) begin
@@ -1134,6 +1138,7 @@ module tb_mg_host;
       mg_buf_evt_t buf_evt;
       mg_tx_evt_t  tx;
       mg_trk_evt_t trk;
+      logic        mac_upset;
       ldd = $urandom();
       dmp = $urandom();
       cs = $urandom();
@@ -1141,6 +1146,7 @@ module tb_mg_host;
       buf_evt = $urandom();
       tx = $urandom();
       trk = $urandom();
+      mac_upset = $urandom_range(1);
       vif.ldd_evt <= ldd;
       vif.dmp_evt <= dmp;
       vif.cs_evt  <= cs;
@@ -1148,6 +1154,7 @@ module tb_mg_host;
       vif.buf_evt <= buf_evt;
       vif.tx_evt  <= tx;
       vif.trk_evt <= trk;
+      vif.mac_upset <= mac_upset;
       expected_count[0] += arq_evt.exp_tx;
       expected_count[1] += arq_evt.seq_tx;
       expected_count[2] += arq_evt.seq_retx;
@@ -1177,6 +1184,7 @@ module tb_mg_host;
       expected_count[26] += dmp.marker_lost;
       expected_count[28] += trk.loss;
       expected_count[29] += trk.slip + dmp.slip;
+      expected_count[30] += arq_evt.tmr_upset + mac_upset;
       clocks(1);
     end
     vif.ldd_evt <= '0;
@@ -1186,11 +1194,12 @@ module tb_mg_host;
     vif.buf_evt <= '0;
     vif.tx_evt  <= '0;
     vif.trk_evt <= '0;
+    vif.mac_upset <= 1'b0;
     clocks(4);
   endtask
 
   task automatic check_counters(string what);
-    for (int k = 0; k < 30; k++) begin
+    for (int k = 0; k < COUNTERS; k++) begin
       expect_reg(CNT + 16'(4 * k), expected_count[k], $sformatf("%s, counter %0d", what, k));
     end
   endtask
@@ -1244,9 +1253,11 @@ module tb_mg_host;
       regs.write(CMD, 32'h4);
       begin
         while (!(dut.u_axil.aw_full_q && dut.u_axil.w_full_q)) @(negedge clk);
-        vif.arq_evt <= '1;
+        vif.arq_evt   <= '1;
+        vif.mac_upset <= 1'b1;
         @(posedge clk);
-        vif.arq_evt <= '0;
+        vif.arq_evt   <= '0;
+        vif.mac_upset <= 1'b0;
       end
     join
     foreach (expected_count[k]) expected_count[k] = 0;
@@ -1254,6 +1265,29 @@ module tb_mg_host;
     check_counters("after clear");
     drive_events(50);
     check_counters("after clear and more events");
+
+    note(
+        "upset interrupt: set by either unit's event, raises irq_o when enabled, cleared by a write of one");
+    regs.write(IRQ_STATUS, 32'd1 << IRQ_TMR_UPSET);
+    expect_irq(IRQ_TMR_UPSET, 0, "upset bit after its clear");
+    regs.write(IRQ_ENABLE, 32'd1 << IRQ_TMR_UPSET);
+    for (int unit = 0; unit < 2; unit++) begin
+      @(negedge clk);
+      if (unit == 0) vif.arq_evt.tmr_upset = 1'b1;
+      else vif.mac_upset = 1'b1;
+      @(negedge clk);
+      vif.arq_evt   = '0;
+      vif.mac_upset = 1'b0;
+      clocks(3);
+      if (!vif.irq)
+        fail($sformatf("irq_o low after an upset event of %s", unit == 0 ? "mg_arq" : "mg_mac"));
+      expected_count[30]++;
+      expect_irq(IRQ_TMR_UPSET, 1, unit == 0 ? "upset in mg_arq" : "upset in mg_mac");
+      clocks(3);
+      if (vif.irq) fail("irq_o high after the upset bit was cleared");
+    end
+    regs.write(IRQ_ENABLE, 0);
+    check_counters("after two upset events");
 
     note("capture: scalars and symbols of one clock, then frozen until released");
     snap_drive = 1;
@@ -1512,6 +1546,7 @@ module tb_mg_host;
     vif.dmp_evt = '0;
     vif.cs_evt = '0;
     vif.arq_evt = '0;
+    vif.mac_upset = 1'b0;
     vif.buf_evt = '0;
     vif.tx_evt = '0;
     vif.trk_evt = '0;

@@ -83,7 +83,8 @@ package mg_top_regs_pkg;
   localparam logic [31:0] IRQ_SHADOW_PARITY = 32'h1 << 7;
   localparam logic [31:0] IRQ_DOUBLE_ERROR = 32'h1 << 8;
   localparam logic [31:0] IRQ_RX_WAITING = 32'h1 << 9;
-  localparam logic [31:0] IRQ_ALL = 32'h3FF;
+  localparam logic [31:0] IRQ_TMR_UPSET = 32'h1 << 10;
+  localparam logic [31:0] IRQ_ALL = 32'h7FF;
 
   // Session end causes
   localparam int unsigned END_NONE = 0;
@@ -236,8 +237,9 @@ package mg_top_regs_pkg;
   localparam logic [15:0] CNT_PARITY = 16'h46C;
   localparam logic [15:0] CNT_LOSS_OF_LOCK = 16'h470;
   localparam logic [15:0] CNT_CYCLE_SLIP = 16'h474;
+  localparam logic [15:0] CNT_TMR_UPSET = 16'h478;
 
-  localparam int unsigned NUM_COUNTERS = 30;
+  localparam int unsigned NUM_COUNTERS = 31;
   localparam int unsigned NUM_SCENARIO_ROWS = 11;
 
   // Counter index k sits at CNT_EXP_TX + 4 k
@@ -271,7 +273,8 @@ package mg_top_regs_pkg;
       "Marker lost",
       "Parity",
       "Loss of lock",
-      "Cycle slip"
+      "Cycle slip",
+      "TMR upset"
   };
 
   function automatic logic [15:0] counter_addr(int unsigned index);

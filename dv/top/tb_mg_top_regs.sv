@@ -8,7 +8,7 @@ module tb_mg_top_regs;
   int seen[string];
 
   // Every header name the package mirrors
-  localparam int NUM_NAMES = 158;
+  localparam int NUM_NAMES = 160;
   string names[NUM_NAMES] = '{
       "MG_ID", "MG_BUILD", "MG_CMD", "MG_STATUS", "MG_IRQ_STATUS", "MG_IRQ_ENABLE",
       "MG_END_CAUSE", "MG_ARQ_STATE", "MG_PHY_IN_USE", "MG_PHY_IN_USE_TX_RATE_DIV",
@@ -22,6 +22,7 @@ module tb_mg_top_regs;
       "MG_STATUS_CODE_RATE", "MG_STATUS_ESN0", "MG_IRQ_SEQ_DONE", "MG_IRQ_EXP_DONE",
       "MG_IRQ_RX_DONE", "MG_IRQ_SESSION_UP", "MG_IRQ_SESSION_END", "MG_IRQ_DMA_ERROR",
       "MG_IRQ_LIVE_PARITY", "MG_IRQ_SHADOW_PARITY", "MG_IRQ_DOUBLE_ERROR", "MG_IRQ_RX_WAITING",
+      "MG_IRQ_TMR_UPSET",
       "MG_END_NONE", "MG_END_HOST", "MG_END_RETX_LIMIT", "MG_END_WATCHDOG",
       "MG_END_REFETCH_ERROR", "MG_END_PEER", "MG_END_NEW_SESSION", "MG_CFG_ADDR",
       "MG_CFG_MODE", "MG_CFG_FWD_FREQ", "MG_CFG_FWD_PHY", "MG_CFG_REV_FREQ", "MG_CFG_REV_PHY",
@@ -43,7 +44,7 @@ module tb_mg_top_regs;
       "MG_CNT_BLK_DROPPED_BUSY", "MG_CNT_HDR_BAD", "MG_CNT_CRC_ERROR", "MG_CNT_LEN_ERROR",
       "MG_CNT_PARTIAL_DROP", "MG_CNT_CTRL_BAD", "MG_CNT_NO_BUFFER", "MG_CNT_ADDR_MISMATCH",
       "MG_CNT_SEC", "MG_CNT_DED", "MG_CNT_TX_ABORT", "MG_CNT_GO_BACK", "MG_CNT_TIMEOUT",
-      "MG_CNT_MARKER_LOST", "MG_CNT_PARITY", "MG_CNT_LOSS_OF_LOCK", "MG_CNT_CYCLE_SLIP", "MG_SNAP_AGC", "MG_SNAP_NCO", "MG_SNAP_TIMING",
+      "MG_CNT_MARKER_LOST", "MG_CNT_PARITY", "MG_CNT_LOSS_OF_LOCK", "MG_CNT_CYCLE_SLIP", "MG_CNT_TMR_UPSET", "MG_SNAP_AGC", "MG_SNAP_NCO", "MG_SNAP_TIMING",
       "MG_SNAP_TIMING_FREQ", "MG_SNAP_CARRIER_FREQ", "MG_SNAP_TAP", "MG_SNAP_SYM",
       "sizeof(struct_mg_desc)", "offsetof(mg_desc.addr)", "offsetof(mg_desc.ctrl)",
       "offsetof(mg_desc.reserved)"
@@ -104,6 +105,7 @@ module tb_mg_top_regs;
       "MG_IRQ_SHADOW_PARITY": value = IRQ_SHADOW_PARITY;
       "MG_IRQ_DOUBLE_ERROR": value = IRQ_DOUBLE_ERROR;
       "MG_IRQ_RX_WAITING": value = IRQ_RX_WAITING;
+      "MG_IRQ_TMR_UPSET": value = IRQ_TMR_UPSET;
       "MG_END_NONE": value = END_NONE;
       "MG_END_HOST": value = END_HOST;
       "MG_END_RETX_LIMIT": value = END_RETX_LIMIT;
@@ -205,6 +207,7 @@ module tb_mg_top_regs;
       "MG_CNT_PARITY": value = CNT_PARITY;
       "MG_CNT_LOSS_OF_LOCK": value = CNT_LOSS_OF_LOCK;
       "MG_CNT_CYCLE_SLIP": value = CNT_CYCLE_SLIP;
+      "MG_CNT_TMR_UPSET": value = CNT_TMR_UPSET;
       "MG_SNAP_AGC": value = SNAP_AGC;
       "MG_SNAP_NCO": value = SNAP_NCO;
       "MG_SNAP_TIMING": value = SNAP_TIMING;
@@ -269,7 +272,7 @@ module tb_mg_top_regs;
     end
 
     // Counter names follow the map, four bytes apart
-    if (CNT_CYCLE_SLIP != counter_addr(NUM_COUNTERS - 1) || CNT_PLCW_RX != counter_addr(NUM_SCENARIO_ROWS - 1)) begin
+    if (CNT_TMR_UPSET != counter_addr(NUM_COUNTERS - 1) || CNT_PLCW_RX != counter_addr(NUM_SCENARIO_ROWS - 1)) begin
       fail("counter table out of step with the map");
     end
 

@@ -104,9 +104,11 @@ edge_t
 
   edge_t                     edge_q;
   edge_t                     edge_d;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                      edge_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      edge_upset;
+  logic                      tx_upset;
+  logic                      rx_upset;
+  logic                      xfer_upset;
 
   logic       [        23:0] allowance_q;
   logic       [        23:0] airtime_q;
@@ -183,6 +185,7 @@ edge_t
     edge_d.evt.plcw_rx = edge_q.plcw_valid;
     edge_d.evt.go_back = evt_go_back;
     edge_d.evt.timeout = evt_timeout;
+    edge_d.evt.tmr_upset = edge_upset || tx_upset || rx_upset || xfer_upset;
   end
 
   mg_tmr_reg #(
@@ -195,6 +198,16 @@ edge_t
       .d_i       (edge_d),
       .q_o       (edge_q),
       .mismatch_o(edge_mismatch)
+  );
+
+  // Gather the upsets of the voted registers, voted again in the edge register
+  mg_tmr_gather #(
+      .REGISTERS(1)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i(edge_mismatch),
+      .upset_o   (edge_upset)
   );
 
   assign allowance_q = edge_q.allowance;
@@ -254,7 +267,8 @@ edge_t
       .evt_seq_retx_o    (evt_seq_retx),
       .evt_exp_tx_o      (evt_exp_tx),
       .evt_go_back_o     (evt_go_back),
-      .evt_timeout_o     (evt_timeout)
+      .evt_timeout_o     (evt_timeout),
+      .upset_o           (tx_upset)
   );
 
   assign txq_ready_o = txq_ready && ready_q;
@@ -296,7 +310,8 @@ edge_t
       .evt_seq_rx_gap_o    (evt_seq_rx_gap),
       .evt_seq_rx_rep_o    (evt_seq_rx_rep),
       .evt_exp_rx_ok_o     (evt_exp_rx_ok),
-      .evt_plcw_tx_o       (evt_plcw_tx)
+      .evt_plcw_tx_o       (evt_plcw_tx),
+      .upset_o             (rx_upset)
   );
 
   assign rx_frame_ready_o = rx_frame_ready && ready_q;
@@ -321,7 +336,8 @@ edge_t
       .xfer_req_ready_i(xfer_req_ready_i),
       .xfer_req_o      (xfer_req_o),
       .xfer_rsp_valid_i(xfer_rsp_valid_i),
-      .xfer_rsp_i      (xfer_rsp_i)
+      .xfer_rsp_i      (xfer_rsp_i),
+      .upset_o         (xfer_upset)
   );
 
   assign vs_o = mg_seq_t'(vs);

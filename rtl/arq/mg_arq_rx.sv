@@ -49,7 +49,8 @@ module mg_arq_rx
     output logic                            evt_seq_rx_gap_o,
     output logic                            evt_seq_rx_rep_o,
     output logic                            evt_exp_rx_ok_o,
-    output logic                            evt_plcw_tx_o
+    output logic                            evt_plcw_tx_o,
+    output logic                            upset_o
 );
 
   localparam int unsigned EXP_PTR_W = $clog2(RX_EXP_SLOTS);
@@ -92,19 +93,15 @@ module mg_arq_rx
   state_t state_d;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // frame tables, voted like the protocol state
   rx_entry_t [RX_SLOTS-1:0] rx_table_q;
   rx_entry_t [RX_SLOTS-1:0] rx_table_d;
   exp_entry_t [RX_EXP_SLOTS-1:0] exp_table_q;
   exp_entry_t [RX_EXP_SLOTS-1:0] exp_table_d;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rx_table_mismatch;
   logic exp_table_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic record_take;
   logic answer;
@@ -413,9 +410,7 @@ module mg_arq_rx
 
   release_t release_q;
   release_t release_d;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic release_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [RX_SLOTS-1:0] rel_rx_q;
   logic [RX_SLOTS-1:0][BUF_ID_W-1:0] rel_rx_buf_q;
@@ -529,6 +524,16 @@ module mg_arq_rx
   assign vr_o = state_q.vr;
   assign nr_o = state_q.nr;
   assign evt_plcw_tx_o = plcw_valid_o && plcw_ready_i;
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(4)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i({state_mismatch, release_mismatch, rx_table_mismatch, exp_table_mismatch}),
+      .upset_o   (upset_o)
+  );
 
   `MG_ASSERT(rxq_stable, rxq_valid_o && !rxq_ready_i |=> rxq_valid_o && $stable(rxq_o), clk_i,
              rst_ni)

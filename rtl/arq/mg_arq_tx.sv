@@ -54,7 +54,8 @@ module mg_arq_tx
     output logic                          evt_seq_retx_o,
     output logic                          evt_exp_tx_o,
     output logic                          evt_go_back_o,
-    output logic                          evt_timeout_o
+    output logic                          evt_timeout_o,
+    output logic                          upset_o
 );
 
   localparam int unsigned EXP_PTR_W = $clog2(EXP_SLOTS);
@@ -121,19 +122,15 @@ module mg_arq_tx
   state_t state_d;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // frame tables, voted like the protocol state
   seq_entry_t [SLOTS-1:0] seq_table_q;
   seq_entry_t [SLOTS-1:0] seq_table_d;
   exp_entry_t [EXP_SLOTS-1:0] exp_table_q;
   exp_entry_t [EXP_SLOTS-1:0] exp_table_d;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic seq_table_mismatch;
   logic exp_table_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic txq_take;
   logic req_take;
@@ -518,6 +515,16 @@ module mg_arq_tx
   assign va_o = state_q.va;
   assign evt_go_back_o = go_back && !limit_hit;
   assign evt_timeout_o = expired;
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(3)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i({state_mismatch, seq_table_mismatch, exp_table_mismatch}),
+      .upset_o   (upset_o)
+  );
 
   `MG_ASSERT(req_stable, frame_req_valid_o && !frame_req_ready_i |=> frame_req_valid_o && $stable
                          (frame_req_o), clk_i, rst_ni)

@@ -30,8 +30,9 @@ module mg_arq_xfer
     input  logic                            xfer_rsp_valid_i,
     // only ok is read; the buffer and length echo the request
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_buf_xfer_rsp_t                xfer_rsp_i
+    input  mg_buf_xfer_rsp_t                xfer_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            upset_o
 );
 
   localparam int unsigned SLOT_W = $clog2(NUM_BUFS);
@@ -61,11 +62,9 @@ module mg_arq_xfer
   issue_t issue_q;
   issue_t issue_d;
 
-  /* verilator lint_off UNUSEDSIGNAL */
   logic   ops_mismatch;
   logic   lengths_mismatch;
   logic   issue_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The identifier is wider than the small build needs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -135,9 +134,7 @@ module mg_arq_xfer
 
   request_t                  request_q;
   request_t                  request_d;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                      request_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                      tx_set_q;
   mg_buf_id_t                tx_buf_q;
@@ -303,6 +300,16 @@ module mg_arq_xfer
       if (op_q[b] != XOP_NONE) busy_o = 1'b1;
     end
   end
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(4)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i({request_mismatch, ops_mismatch, lengths_mismatch, issue_mismatch}),
+      .upset_o   (upset_o)
+  );
 
   `MG_ASSERT_INIT(whole_groups, NUM_BUFS % GROUP == 0 && GROUPS > 1)
   `MG_ASSERT(req_stable, xfer_req_valid_o && !xfer_req_ready_i |=> xfer_req_valid_o && $stable

@@ -16,6 +16,7 @@ rtl/common/mg_secded_39_32_enc.sv
 rtl/common/mg_secded_39_32_dec.sv
 rtl/common/mg_tmr_copy.sv
 rtl/common/mg_tmr_reg.sv
+rtl/common/mg_tmr_gather.sv
 rtl/common/macro_models/mg_fakeram_model.sv
 rtl/common/macro_models/mg_fakeregfile_model.sv
 rtl/common/macro_models/fakeram7_2048x39.sv

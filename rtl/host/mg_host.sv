@@ -120,6 +120,7 @@ module mg_host
     input  mg_dmp_evt_t                   dmp_evt_i,
     input  mg_cs_evt_t                    cs_evt_i,
     input  mg_arq_evt_t                   arq_evt_i,
+    input  logic                          mac_upset_i,
     input  mg_buf_evt_t                   buf_evt_i,
     input  mg_tx_evt_t                    tx_evt_i,
     input  mg_trk_evt_t                   trk_evt_i,
@@ -312,6 +313,7 @@ module mg_host
       .dmp_evt_i      (dmp_evt_i),
       .cs_evt_i       (cs_evt_i),
       .arq_evt_i      (arq_evt_i),
+      .mac_upset_i    (mac_upset_i),
       .buf_evt_i      (buf_evt_i),
       .tx_evt_i       (tx_evt_i),
       .trk_evt_i      (trk_evt_i),
@@ -732,6 +734,7 @@ module mg_host
     irq_event[IRQ_SHADOW_PARITY_BIT] = shadow_parity;
     irq_event[IRQ_DOUBLE_ERROR_BIT] = ded_valid_i;
     irq_event[IRQ_RX_WAITING_BIT] = rx_waiting && !rx_waiting_q;
+    irq_event[IRQ_TMR_UPSET_BIT] = arq_evt_i.tmr_upset || mac_upset_i;
   end
 
   // Checks

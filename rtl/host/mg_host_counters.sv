@@ -13,6 +13,7 @@ module mg_host_counters
     input  mg_dmp_evt_t                 dmp_evt_i,
     input  mg_cs_evt_t                  cs_evt_i,
     input  mg_arq_evt_t                 arq_evt_i,
+    input  logic                        mac_upset_i,
     input  mg_buf_evt_t                 buf_evt_i,
     input  mg_tx_evt_t                  tx_evt_i,
     input  mg_trk_evt_t                 trk_evt_i,
@@ -28,6 +29,7 @@ module mg_host_counters
   mg_dmp_evt_t dmp_q;
   mg_cs_evt_t cs_q;
   mg_arq_evt_t arq_q;
+  logic mac_upset_q;
   mg_buf_evt_t buf_q;
   mg_tx_evt_t tx_q;
   mg_trk_evt_t trk_q;
@@ -36,23 +38,25 @@ module mg_host_counters
   // Register the events where they enter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ldd_q    <= '0;
-      dmp_q    <= '0;
-      cs_q     <= '0;
-      arq_q    <= '0;
-      buf_q    <= '0;
-      tx_q     <= '0;
-      trk_q    <= '0;
-      parity_q <= '0;
+      ldd_q       <= '0;
+      dmp_q       <= '0;
+      cs_q        <= '0;
+      arq_q       <= '0;
+      mac_upset_q <= 1'b0;
+      buf_q       <= '0;
+      tx_q        <= '0;
+      trk_q       <= '0;
+      parity_q    <= '0;
     end else begin
-      ldd_q    <= ldd_evt_i;
-      dmp_q    <= dmp_evt_i;
-      cs_q     <= cs_evt_i;
-      arq_q    <= arq_evt_i;
-      buf_q    <= buf_evt_i;
-      tx_q     <= tx_evt_i;
-      trk_q    <= trk_evt_i;
-      parity_q <= parity_errors_i;
+      ldd_q       <= ldd_evt_i;
+      dmp_q       <= dmp_evt_i;
+      cs_q        <= cs_evt_i;
+      arq_q       <= arq_evt_i;
+      mac_upset_q <= mac_upset_i;
+      buf_q       <= buf_evt_i;
+      tx_q        <= tx_evt_i;
+      trk_q       <= trk_evt_i;
+      parity_q    <= parity_errors_i;
     end
   end
 
@@ -93,6 +97,7 @@ module mg_host_counters
     step[cnt_index(REG_CNT_PARITY)] = parity_q;
     step[cnt_index(REG_CNT_LOSS_OF_LOCK)] = STEP_W'(trk_q.loss);
     step[cnt_index(REG_CNT_CYCLE_SLIP)] = STEP_W'(trk_q.slip) + STEP_W'(dmp_q.slip);
+    step[cnt_index(REG_CNT_TMR_UPSET)] = STEP_W'(arq_q.tmr_upset) + STEP_W'(mac_upset_q);
   end
 
   // Count, wrapping at 32 bits
@@ -124,7 +129,7 @@ module mg_host_counters
                         cs_q.tx_ctrl_blk, buf_q.alloc_refused, buf_q.xfer_refused, tx_q.blk_start,
                         tx_q.blk_done, tx_q.idle_sent, tx_q.burst_start, tx_q.burst_end};
 
-  `MG_ASSERT_KNOWN(events_known, {ldd_evt_i, dmp_evt_i, cs_evt_i, arq_evt_i, buf_evt_i, tx_evt_i, trk_evt_i},
-                   clk_i, rst_ni)
+  `MG_ASSERT_KNOWN(events_known, {ldd_evt_i, dmp_evt_i, cs_evt_i, arq_evt_i, mac_upset_i,
+                                  buf_evt_i, tx_evt_i, trk_evt_i}, clk_i, rst_ni)
 
 endmodule

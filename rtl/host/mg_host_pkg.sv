@@ -70,7 +70,8 @@ package mg_host_pkg;
   localparam int unsigned IRQ_SHADOW_PARITY_BIT = 7;
   localparam int unsigned IRQ_DOUBLE_ERROR_BIT = 8;
   localparam int unsigned IRQ_RX_WAITING_BIT = 9;
-  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned IRQ_TMR_UPSET_BIT = 10;
+  localparam int unsigned IRQ_BITS = 11;
 
   // END_CAUSE and ARQ_STATE fields
   localparam int unsigned END_CAUSE_LSB = 0;
@@ -291,9 +292,10 @@ package mg_host_pkg;
   localparam mg_reg_addr_t REG_CNT_PARITY = 16'h46C;
   localparam mg_reg_addr_t REG_CNT_LOSS_OF_LOCK = 16'h470;
   localparam mg_reg_addr_t REG_CNT_CYCLE_SLIP = 16'h474;
+  localparam mg_reg_addr_t REG_CNT_TMR_UPSET = 16'h478;
 
   localparam mg_reg_addr_t REG_CNT_FIRST = REG_CNT_EXP_TX;
-  localparam int unsigned COUNTERS = 30;
+  localparam int unsigned COUNTERS = 31;
   localparam int unsigned CNT_IDX_W = 6;
 
   function automatic int unsigned cnt_index(mg_reg_addr_t addr);

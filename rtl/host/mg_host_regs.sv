@@ -95,7 +95,7 @@ module mg_host_regs
   assign rd_cfg_shadow = in_range(rd_addr_i, REG_CFG_ADDR, REG_CFG_TX1);
   assign rd_cfg_live = in_range(rd_addr_i, REG_CFG_ADDR + LIVE_OFFSET, REG_CFG_TX1 + LIVE_OFFSET);
   assign rd_ring_area = in_range(rd_addr_i, REG_SEQ_RING, REG_RX_RING + 16'h1F);
-  assign rd_cnt = in_range(rd_addr_i, REG_CNT_FIRST, REG_CNT_CYCLE_SLIP);
+  assign rd_cnt = in_range(rd_addr_i, REG_CNT_FIRST, REG_CNT_TMR_UPSET);
   assign rd_snap = in_range(rd_addr_i, REG_SNAP_AGC, REG_SNAP_TAP + 16'(4 * (SNAP_TAPS - 1)));
   assign rd_sym = in_range(rd_addr_i, REG_SNAP_SYM, REG_SNAP_SYM + 16'(4 * SNAP_SYMS - 4));
 

@@ -43,7 +43,8 @@ module mg_mac
     output logic                          session_start_o,
     output logic             [      23:0] sender_timeout_us_o,
     output logic             [      23:0] plcw_floor_us_o,
-    output logic             [       3:0] state_o
+    output logic             [       3:0] state_o,
+    output logic                          tmr_upset_o
 );
 
   localparam int unsigned TIMER_W = 24;
@@ -90,11 +91,15 @@ module mg_mac
   outputs_t             outputs_d;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                 state_mismatch;
   logic                 cfg_mismatch;
   logic                 outputs_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 upset_mismatch;
+  logic                 own_upset;
+  logic                 ladder_upset;
+  logic                 rate_upset;
+  logic                 words_upset;
+  logic                 turn_upset;
 
   logic                 fifo_empty;
   logic                 proposal_valid;
@@ -184,7 +189,8 @@ module mg_mac
       .revert_i        (ladder_revert),
       .due_o           (ladder_due),
       .fwd_o           (ladder_fwd),
-      .rev_o           (ladder_rev)
+      .rev_o           (ladder_rev),
+      .upset_o         (ladder_upset)
   );
 
   mg_mac_rate u_rate (
@@ -197,7 +203,8 @@ module mg_mac
       .hold_i        (hold),
       .report_valid_i(peer_esn0_valid_i),
       .report_i      (peer_esn0_i),
-      .rate_o        (rate)
+      .rate_o        (rate),
+      .upset_o       (rate_upset)
   );
 
   mg_mac_words u_words (
@@ -210,7 +217,8 @@ module mg_mac
       .tx_phy_i        (tx_phy_o),
       .rx_phy_i        (rx_phy_o),
       .airtime_us_o    (airtime),
-      .plcw_floor_us_o (plcw_floor_us_o)
+      .plcw_floor_us_o (plcw_floor_us_o),
+      .upset_o         (words_upset)
   );
 
   mg_mac_turn u_turn (
@@ -253,7 +261,8 @@ module mg_mac
       .accept_sent_o       (accept_sent),
       .renegotiation_sent_o(renegotiation_sent),
       .queue_empty_o       (fifo_empty),
-      .word_sent_o         (word_sent)
+      .word_sent_o         (word_sent),
+      .upset_o             (turn_upset)
   );
 
   always_comb begin
@@ -658,6 +667,27 @@ module mg_mac
   assign session_end_o = outputs_q.session_end;
   assign session_start_o = outputs_q.session_start;
   assign end_cause_o = outputs_q.end_cause;
+
+  // Gather the upsets of the voted registers into one event per clock
+  mg_tmr_gather #(
+      .REGISTERS(4)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i({state_mismatch, cfg_mismatch, outputs_mismatch, upset_mismatch}),
+      .upset_o   (own_upset)
+  );
+
+  mg_tmr_reg #(
+      .WIDTH(1)
+  ) u_upset (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (own_upset || ladder_upset || rate_upset || words_upset || turn_upset),
+      .q_o       (tmr_upset_o),
+      .mismatch_o(upset_mismatch)
+  );
 
   assign tx_phy_o = caller ? state_q.in_use.fwd : state_q.in_use.rev;
   assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;

@@ -33,7 +33,8 @@ module mg_mac_ladder
     input  logic                     revert_i,
     output logic                     due_o,
     output mg_phy_cfg_t              fwd_o,
-    output mg_phy_cfg_t              rev_o
+    output mg_phy_cfg_t              rev_o,
+    output logic                     upset_o
 );
 
   localparam int unsigned US_PER_MS = 1000;
@@ -90,9 +91,7 @@ module mg_mac_ladder
   level_t                  rev_next;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                    state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Parameters of one level: BPSK below a QPSK level 0, then R doubled per
   // level. R saturates at the build's largest divisor, or at R0 if that is
@@ -294,6 +293,16 @@ module mg_mac_ladder
       renegotiating_i ? state_q.rev_proposed : rev_current,
       state_q.rev_bottom,
       state_q.rev_bottom_rate
+  );
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(1)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i(state_mismatch),
+      .upset_o   (upset_o)
   );
 
   `MG_ASSERT_NEVER(proposal_moves_nothing,

@@ -15,7 +15,8 @@ module mg_mac_queue #(
     output logic               pop_valid_o,
     input  logic               pop_ready_i,
     output logic [  WIDTH-1:0] pop_data_o,
-    output logic [COUNT_W-1:0] count_o
+    output logic [COUNT_W-1:0] count_o,
+    output logic               upset_o
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -34,9 +35,7 @@ module mg_mac_queue #(
   logic [PTR_W-1:0] tail;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   `MG_ASSERT_INIT(depth_power_of_two, DEPTH == 2 ** PTR_W)
 
@@ -75,6 +74,16 @@ module mg_mac_queue #(
       .d_i       (state_d),
       .q_o       (state_q),
       .mismatch_o(state_mismatch)
+  );
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(1)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i(state_mismatch),
+      .upset_o   (upset_o)
   );
 
   `MG_ASSERT(count_bound, state_q.count <= COUNT_W'(DEPTH), clk_i, rst_ni)

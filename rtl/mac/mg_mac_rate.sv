@@ -16,7 +16,8 @@ module mg_mac_rate
     input  logic                     hold_i,
     input  logic                     report_valid_i,
     input  logic        [ESN0_W-1:0] report_i,
-    output mg_rate_e                 rate_o
+    output mg_rate_e                 rate_o,
+    output logic                     upset_o
 );
 
   typedef struct packed {
@@ -28,9 +29,7 @@ module mg_mac_rate
   state_t              state_d;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic   [ESN0_W-1:0] adapt_up;
   logic   [ESN0_W-1:0] adapt_down;
@@ -91,5 +90,15 @@ module mg_mac_rate
   );
 
   assign rate_o = state_q.rate;
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(1)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i(state_mismatch),
+      .upset_o   (upset_o)
+  );
 
 endmodule

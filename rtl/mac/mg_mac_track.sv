@@ -17,7 +17,8 @@ module mg_mac_track #(
     input  logic               blk_done_i,
     output logic               sent_o,
     output logic               on_air_o,
-    output logic [        1:0] blocks_after_o
+    output logic [        1:0] blocks_after_o,
+    output logic               upset_o
 );
 
   localparam int unsigned QUEUE_W = 3;
@@ -42,9 +43,7 @@ module mg_mac_track #(
   state_t state_d;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic   state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     state_d = state_q;
@@ -112,6 +111,16 @@ module mg_mac_track #(
   assign sent_o = state_q.track == TRACK_NONE;
   assign on_air_o = state_q.track == TRACK_AIR;
   assign blocks_after_o = state_q.after;
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(1)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i(state_mismatch),
+      .upset_o   (upset_o)
+  );
 
   `MG_ASSERT_NEVER(queue_overflow, state_q.queued > QUEUE_W'(QUEUE_MAX), clk_i, rst_ni)
   `MG_ASSERT_NEVER(start_unqueued, blk_start_i && !tx_taken_i && state_q.queued == '0, clk_i,

@@ -55,7 +55,8 @@ module mg_mac_turn
     output logic                     accept_sent_o,
     output logic                     renegotiation_sent_o,
     output logic                     queue_empty_o,
-    output logic                     word_sent_o
+    output logic                     word_sent_o,
+    output logic                     upset_o
 );
 
   localparam int unsigned TIMER_W = 24;
@@ -82,9 +83,10 @@ module mg_mac_turn
   state_t                                 state_d;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                   state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   state_upset;
+  logic                                   words_upset;
+  logic                                   track_upset;
 
   logic                                   caller;
   logic                                   holding;
@@ -354,7 +356,8 @@ module mg_mac_turn
       .pop_valid_o (mac_cw_valid_o),
       .pop_ready_i (mac_cw_ready_i),
       .pop_data_o  (mac_cw_o),
-      .count_o     (fifo_count)
+      .count_o     (fifo_count),
+      .upset_o     (words_upset)
   );
 
   mg_mac_track #(
@@ -371,7 +374,8 @@ module mg_mac_turn
       .blk_done_i     (tx_evt_i.blk_done),
       .sent_o         (word_sent),
       .on_air_o       (word_on_air),
-      .blocks_after_o (blocks_after)
+      .blocks_after_o (blocks_after),
+      .upset_o        (track_upset)
   );
 
   // A responder stops transmitting at the end of the block that carries its
@@ -391,6 +395,18 @@ module mg_mac_turn
   assign sending_o = state_q.turn == TURN_SENDING;
   assign queue_empty_o = fifo_empty;
   assign word_sent_o = word_sent;
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(1)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i(state_mismatch),
+      .upset_o   (state_upset)
+  );
+
+  assign upset_o = state_upset || words_upset || track_upset;
 
   `MG_ASSERT_NEVER(push_full, push && !push_ready, clk_i, rst_ni)
   `MG_ASSERT(cw_stable, mac_cw_valid_o && !mac_cw_ready_i |=> mac_cw_valid_o && $stable(mac_cw_o),

@@ -17,7 +17,8 @@ module mg_mac_words
     input  mg_phy_cfg_t            tx_phy_i,
     input  mg_phy_cfg_t            rx_phy_i,
     output logic        [    23:0] airtime_us_o,
-    output logic        [    23:0] plcw_floor_us_o
+    output logic        [    23:0] plcw_floor_us_o,
+    output logic                   upset_o
 );
 
   localparam int unsigned PARTS = 6;
@@ -59,10 +60,8 @@ module mg_mac_words
   logic        [22:0]       sum;
 
   // An upset copy is outvoted and written back by the register itself
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                     collect_mismatch;
   logic                     airtime_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag  = rx_cw_i[23:22];
   assign part = rx_cw_i[21:19];
@@ -189,6 +188,16 @@ module mg_mac_words
   assign unused = ^data_q[0][1:0] ^ ^data_q[1][3:0] ^ ^rx_cw_i[18:16] ^ ^tx_phy_i.chan_freq
                 ^ ^rx_phy_i.chan_freq ^ ^tx_phy_i.rolloff ^ ^rx_phy_i.rolloff;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Gather the upsets of the voted registers
+  mg_tmr_gather #(
+      .REGISTERS(2)
+  ) u_tmr_gather (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .mismatch_i({collect_mismatch, airtime_mismatch}),
+      .upset_o   (upset_o)
+  );
 
   `MG_ASSERT(part_bound, part_q < 3'(PARTS), clk_i, rst_ni)
 
