@@ -188,8 +188,8 @@ that the requirements name are marked as such.
    * - Reset of one modem while the other runs, in mid-traffic
      - ``top_small_reset_ports``, ``top_large_reset_ports``
      - ``periphery_reset_cover.modem``, ``periphery_reset_cover.busy``
-   * - Single upsets in the voted registers of ``mg_arq`` and ``mg_mac``
-     - ``top_large_voted``, ``top_small_voted``, ``top_large_voted_session``
+   * - Single upsets in the voted registers of ``mg_arq`` and ``mg_mac``, each counted once in ``TMR_UPSET`` with its interrupt
+     - ``common_tmr``, ``link_arq_upset``, ``mac_unit_upset``, ``host_counters``, ``top_large_voted``, ``top_small_voted``, ``top_large_voted_session``
      - ``periphery_voted_cover.unit``
    * - Adaptation of the code rate from the Es/N0 estimate, one rate at a time each way
      - ``top_large_adapt``

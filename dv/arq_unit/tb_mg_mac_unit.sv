@@ -56,6 +56,7 @@ module tb_mg_mac_unit;
   logic             [    23:0] airtime        [2];
   logic             [    23:0] plcw_floor     [2];
   logic             [     3:0] state          [2];
+  logic                        tmr_upset      [2];
   logic                        esn0_valid     [2];
   logic             [     7:0] esn0           [2];
   // block header each side sends, and the one each side last heard
@@ -106,7 +107,8 @@ module tb_mg_mac_unit;
         .session_start_o    (session_start[side]),
         .sender_timeout_us_o(airtime[side]),
         .plcw_floor_us_o    (plcw_floor[side]),
-        .state_o            (state[side])
+        .state_o            (state[side]),
+        .tmr_upset_o        (tmr_upset[side])
     );
   end
 
@@ -606,41 +608,98 @@ module tb_mg_mac_unit;
   int unsigned upset_period = 0;
   int unsigned upsets = 0;
 
+  // Each side reports every clock with an upset in its event, two clocks
+  // after the edge that samples the disagreement. The testbench keeps that
+  // edge of every upset it makes, and a reset drops the upsets in flight.
+  localparam int unsigned UPSET_LATENCY = 2;
+
+  longint      upset_edges [2][$];
+  int unsigned upsets_made [2];
+  int unsigned upset_events[2];
+  int unsigned upsets_cut  [2];
+
+  for (genvar side = 0; side < 2; side++) begin : g_upset_events
+    always @(posedge clk) begin
+      if (!rst_n[side]) begin
+        upsets_cut[side] += upset_edges[side].size();
+        upset_edges[side].delete();
+      end else begin
+        if (tmr_upset[side] === 1'b1) begin
+          if (upset_edges[side].size() == 0 || cycle != upset_edges[side][0] + UPSET_LATENCY) begin
+            fail($sformatf("side %0d: upset event with no upset made %0d clocks before", side,
+                           UPSET_LATENCY));
+          end else begin
+            void'(upset_edges[side].pop_front());
+            upset_events[side]++;
+          end
+        end
+        while (upset_edges[side].size() != 0 && upset_edges[side][0] + UPSET_LATENCY < cycle) begin
+          fail($sformatf("side %0d: no upset event for the upset sampled in cycle %0d", side,
+                         upset_edges[side][0]));
+          void'(upset_edges[side].pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic void upset_made(int unsigned side, longint sampled);
+    upset_edges[side].push_back(sampled);
+    upsets_made[side]++;
+  endfunction
+
+  function automatic void upset_events_summary();
+    for (int side = 0; side < 2; side++) begin
+      $display("side %0d: %0d upset events for %0d upsets, %0d cut by a reset, %0d in flight",
+               side, upset_events[side], upsets_made[side], upsets_cut[side],
+               upset_edges[side].size());
+      if (upset_events[side] + upsets_cut[side] + upset_edges[side].size() != upsets_made[side]) begin
+        fail($sformatf("side %0d: %0d upsets made, %0d recorded", side, upsets_made[side],
+                       upset_events[side] + upsets_cut[side] + upset_edges[side].size()));
+      end
+    end
+    if (upsets != 0 && upset_events[0] + upset_events[1] == 0) fail("no upset event was seen");
+  endfunction
+
 `ifdef MG_MAC_NETLIST
 
   // The units are synthesized netlists. The generated task forces the output
-  // of one flip-flop of a voted copy up to the next clock edge.
+  // of one flip-flop of a voted copy up to the next clock edge, which samples
+  // the disagreement.
   `include "tb_mac_netlist_upsets.svh"
 
   task automatic upset_one();
     int unsigned index = $urandom_range(NETLIST_UPSETS - 1);
     bit          taken;
+    longint      sampled;
     @(negedge clk);
     #0.6ns;
     if (!rst_n[0] || !rst_n[1]) return;
+    sampled = cycle;
     netlist_upset(index, taken);
     if (!taken)
       fail($sformatf("flip-flop of %s did not take its upset", netlist_upset_name(index)));
+    upset_made(netlist_upset_instance(index), sampled);
     upsets++;
   endtask
 
 `else
 
-  // Flip one bit of one copy of a voted register for one clock edge, check
-  // that the vote hides it, and that the copy is written back on the next edge
-  `define TB_MAC_FLIP(side, path, flip) \
+  // Flip one bit of one copy of a voted register for the clock after the
+  // next edge, check that the vote hides it, and that the copy is written
+  // back on the edge after
+  `define TB_MAC_FLIP(side, path) \
   case (copy) \
-    0: g_side[side].dut.path.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
-    1: g_side[side].dut.path.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
-    default: g_side[side].dut.path.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
+    0: g_side[side].dut.path.g_copy[0].u_copy.u_upset.arm_bit(bit_index); \
+    1: g_side[side].dut.path.g_copy[1].u_copy.u_upset.arm_bit(bit_index); \
+    default: g_side[side].dut.path.g_copy[2].u_copy.u_upset.arm_bit(bit_index); \
   endcase
 
   `define TB_MAC_UPSET(side, path) \
   begin \
     bit_index = $urandom_range($bits(g_side[side].dut.path.q_o) - 1); \
-    `TB_MAC_FLIP(side, path, 1'b1) \
+    `TB_MAC_FLIP(side, path) \
+    upset_made(side, cycle + 1); \
     @(negedge clk); \
-    `TB_MAC_FLIP(side, path, 1'b0) \
     for (int index = 0; index < 3; index++) begin \
       copies[index] = g_side[side].dut.path.copy_value[index][bit_index]; \
     end \
@@ -660,10 +719,11 @@ module tb_mg_mac_unit;
     6: `TB_MAC_UPSET(side, u_words.u_airtime) \
     7: `TB_MAC_UPSET(side, u_ladder.u_state) \
     8: `TB_MAC_UPSET(side, u_turn.u_state) \
-    default: `TB_MAC_UPSET(side, u_rate.u_state) \
+    9: `TB_MAC_UPSET(side, u_rate.u_state) \
+    default: `TB_MAC_UPSET(side, u_upset) \
   endcase
 
-  localparam string REGISTER_NAMES[10] = '{
+  localparam string REGISTER_NAMES[11] = '{
       "u_state",
       "u_cfg",
       "u_outputs",
@@ -673,13 +733,14 @@ module tb_mg_mac_unit;
       "u_words.u_airtime",
       "u_ladder.u_state",
       "u_turn.u_state",
-      "u_rate.u_state"
+      "u_rate.u_state",
+      "u_upset"
   };
 
   task automatic upset_one();
     int unsigned side = $urandom_range(1);
     int unsigned copy = $urandom_range(2);
-    int unsigned register = $urandom_range(9);
+    int unsigned register = $urandom_range(10);
     int unsigned bit_index;
     logic [2:0] copies;
     logic voted;
@@ -1320,6 +1381,7 @@ module tb_mg_mac_unit;
     if (upset_period != 0) begin
       $display("%0d upsets", upsets);
       if (upsets == 0) fail("no upset was made");
+      upset_events_summary();
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

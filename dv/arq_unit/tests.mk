@@ -11,7 +11,8 @@ arq_unit_RANDOM_INIT := mg_arq_tx mg_arq_rx mg_arq_xfer
 
 TESTS += mac_unit
 mac_unit_TOP := tb_mg_mac_unit
-mac_unit_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/mac/mac.f dv/arq_unit/tb_mg_mac_unit.sv
+mac_unit_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/mac/mac.f dv/common/mg_tmr_upset.sv \
+                  dv/arq_unit/tb_mg_mac_unit.sv
 mac_unit_RANDOM_INIT := mg_mac mg_mac_words mg_mac_ladder mg_mac_turn mg_mac_rate
 
 # Single upsets in one copy of the voted session state of either side

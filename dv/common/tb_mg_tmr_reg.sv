@@ -18,6 +18,8 @@ module tb_mg_tmr_reg;
   int unsigned errors = 0;
   int unsigned upsets = 0;
   int unsigned repairs = 0;
+  int unsigned upset_clocks = 0;
+  int unsigned mismatch_clocks = 0;
   int unsigned cycle = 0;
   bit reset_seen = 1'b0;
 
@@ -51,20 +53,19 @@ module tb_mg_tmr_reg;
     $error("%s", what);
   endtask
 
-  // Flip bits of one copy at the next rising edge
+  // Flip bits of one copy for the clock after the next rising edge
   task automatic upset(int unsigned copy, logic [WIDTH-1:0] mask);
     case (copy)
-      0: dut.g_copy[0].u_copy.upset_mask = mask;
-      1: dut.g_copy[1].u_copy.upset_mask = mask;
-      default: dut.g_copy[2].u_copy.upset_mask = mask;
+      0: dut.g_copy[0].u_copy.u_upset.arm(mask);
+      1: dut.g_copy[1].u_copy.u_upset.arm(mask);
+      default: dut.g_copy[2].u_copy.u_upset.arm(mask);
     endcase
   endtask
 
-  task automatic clear_upsets();
-    dut.g_copy[0].u_copy.upset_mask = '0;
-    dut.g_copy[1].u_copy.upset_mask = '0;
-    dut.g_copy[2].u_copy.upset_mask = '0;
-  endtask
+  // Count the clocks in which the copies disagree
+  always @(posedge clk) begin
+    if (rst_n && mismatch) mismatch_clocks++;
+  end
 
   // Model and checks on the rising edge
   always @(negedge rst_n) begin
@@ -102,8 +103,8 @@ module tb_mg_tmr_reg;
     en = $urandom_range(1);
     d  = WIDTH'($urandom);
     upset(copy, mask);
+    upset_clocks++;
     @(negedge clk);
-    clear_upsets();
     en = 1'b0;
     upsets++;
     if (!mismatch || copies[copy] === copies[(copy+1)%3]) begin
@@ -126,8 +127,8 @@ module tb_mg_tmr_reg;
     upset(0, order & 16'h00FF);
     upset(1, ~order & 16'h0F0F);
     upset(2, order & 16'hF000);
+    upset_clocks++;
     @(negedge clk);
-    clear_upsets();
     @(negedge clk);
     if (mismatch) begin
       fail("spread upset not repaired");
@@ -142,11 +143,11 @@ module tb_mg_tmr_reg;
     en = 1'b0;
     upset(0, mask);
     upset(2, mask);
+    upset_clocks++;
     @(posedge clk);
     #1ps;
     model = model ^ mask;
     @(negedge clk);
-    clear_upsets();
     @(negedge clk);
     if (mismatch || copies[1] !== model) begin
       fail("double upset did not take over all copies");
@@ -190,7 +191,14 @@ module tb_mg_tmr_reg;
       if (round % 4 == 3) begin
         reset_pulse();
       end
-      $display("[%0d] round %0d, %0d upsets repaired", cycle, round, repairs);
+      $display("[%0d] round %0d, %0d upsets repaired, mismatch in %0d of %0d upset clocks", cycle,
+               round, repairs, mismatch_clocks, upset_clocks);
+    end
+
+    // The mismatch flag pulses for exactly the clocks that held an upset
+    if (mismatch_clocks != upset_clocks) begin
+      fail($sformatf(
+           "mismatch in %0d clocks, %0d clocks held an upset", mismatch_clocks, upset_clocks));
     end
 
     if (errors != 0 || repairs != upsets || upsets == 0) begin

@@ -21,7 +21,7 @@ common_secded_RANDOM_INIT := mg_secded_dec
 
 TESTS += common_tmr
 common_tmr_TOP := tb_mg_tmr_reg
-common_tmr_FILES := rtl/common/common.f dv/common/tb_mg_tmr_reg.sv
+common_tmr_FILES := rtl/common/common.f dv/common/mg_tmr_upset.sv dv/common/tb_mg_tmr_reg.sv
 common_tmr_SEEDS := 1 2 3
 common_tmr_RANDOM_INIT := mg_tmr_reg
 

@@ -58,7 +58,12 @@ def main():
     ]
     for index, (source, _) in enumerate(chosen):
         lines.append(f'    {index}: return "{source}";')
-    lines += ['    default: return "";', "  endcase", "endfunction", "",
+    lines += ['    default: return "";', "  endcase", "endfunction", ""]
+
+    # Name the instance of each upset, in the order of --instance
+    lines += ["function automatic int unsigned netlist_upset_instance(int unsigned index);",
+              f"  return index / {len(picked)};",
+              "endfunction", "",
               "task automatic netlist_upset(int unsigned index, output bit taken);",
               "  logic value;",
               "  taken = 1'b0;",

@@ -1021,38 +1021,82 @@ module tb_mg_arq_side #(
   // Single upsets in the voted registers
   // ---------------------------------------------------------------------------
 
+  // The unit reports each clock with an upset in its event, two clocks after
+  // the edge that samples the disagreement. The testbench keeps that edge of
+  // every upset it makes, and a reset drops the upsets still in flight.
+  localparam int unsigned UPSET_LATENCY = 2;
+
+  longint unsigned upset_edges[$];
+  int unsigned     upset_events = 0;
+  int unsigned     upsets_cut = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      upsets_cut += upset_edges.size();
+      upset_edges.delete();
+    end else begin
+      if (evt.tmr_upset) begin
+        if (upset_edges.size() == 0 || cycle != upset_edges[0] + UPSET_LATENCY) begin
+          fail($sformatf("upset event with no upset made %0d clocks before", UPSET_LATENCY));
+        end else begin
+          void'(upset_edges.pop_front());
+          upset_events++;
+        end
+      end
+      while (upset_edges.size() != 0 && upset_edges[0] + UPSET_LATENCY < cycle) begin
+        fail($sformatf("no upset event for the upset sampled in cycle %0d", upset_edges[0]));
+        void'(upset_edges.pop_front());
+      end
+    end
+  end
+
+  function automatic void upset_events_summary(int unsigned made);
+    $display("tb_mg_arq: %s: %0d upset events for %0d upsets, %0d cut by a reset, %0d in flight",
+             NAME, upset_events, made, upsets_cut, upset_edges.size());
+    if (upset_events + upsets_cut + upset_edges.size() != made) begin
+      fail($sformatf("%0d upsets made, %0d recorded", made,
+                     upset_events + upsets_cut + upset_edges.size()));
+    end
+    if (made != 0 && upset_events == 0) fail("no upset event was seen");
+  endfunction
+
 `ifdef MG_ARQ_NETLIST
 
-  // The unit is a synthesized netlist. The generated task forces the data
-  // input of one flip-flop of a voted copy for one clock edge.
+  // The unit is a synthesized netlist. The generated task forces the output
+  // of one flip-flop of a voted copy up to the next clock edge, which samples
+  // the disagreement.
   `include "tb_arq_netlist_upsets.svh"
 
   int unsigned upsets;
 
   task automatic upset_one();
-    int unsigned index = $urandom_range(NETLIST_UPSETS - 1);
-    bit          taken;
+    int unsigned     index = $urandom_range(NETLIST_UPSETS - 1);
+    bit              taken;
+    longint unsigned sampled;
     @(negedge clk_i);
     #0.8ns;
     if (!rst_ni) return;
+    sampled = cycle;
     netlist_upset(index, taken);
     if (!rst_ni) return;
     if (!taken)
       fail($sformatf("flip-flop of %s did not take its upset", netlist_upset_name(index)));
+    upset_edges.push_back(sampled);
     upsets++;
   endtask
 
   function automatic void upset_summary();
     $display("tb_mg_arq: %s: %0d upsets in the netlist", NAME, upsets);
+    upset_events_summary(upsets);
   endfunction
 
 `else
 
   `define TB_ARQ_UPSET(path) \
   case (copy) \
-    0: path.g_copy[0].u_copy.upset_mask[bit_index] = flip; \
-    1: path.g_copy[1].u_copy.upset_mask[bit_index] = flip; \
-    default: path.g_copy[2].u_copy.upset_mask[bit_index] = flip; \
+    0: path.g_copy[0].u_copy.u_upset.arm_bit(bit_index); \
+    1: path.g_copy[1].u_copy.u_upset.arm_bit(bit_index); \
+    default: path.g_copy[2].u_copy.u_upset.arm_bit(bit_index); \
   endcase
 
   `define TB_ARQ_VOTE(path) \
@@ -1080,12 +1124,12 @@ module tb_mg_arq_side #(
   };
 
   int unsigned upsets;
+  int unsigned made;
   int unsigned upsets_in_use;
   int unsigned upsets_by_register[VOTED_REGISTERS];
   int unsigned upsets_in_use_by_register[VOTED_REGISTERS];
 
-  function automatic void set_upset(int unsigned target, int unsigned copy, int unsigned bit_index,
-                                    bit flip);
+  function automatic void set_upset(int unsigned target, int unsigned copy, int unsigned bit_index);
     case (target)
       0: `TB_ARQ_UPSET(u_arq.u_tx.u_seq_table)
       1: `TB_ARQ_UPSET(u_arq.u_tx.u_exp_table)
@@ -1210,8 +1254,8 @@ module tb_mg_arq_side #(
     return in_use;
   endfunction
 
-  // Flip one bit of one copy for one clock edge, check that the vote hides
-  // it, and that the copy is written back on the next edge
+  // Flip one bit of one copy for the clock after the next edge, check that
+  // the vote hides it, and that the copy is written back on the edge after
   task automatic upset_one();
     int unsigned       target;
     int unsigned       copy;
@@ -1224,9 +1268,10 @@ module tb_mg_arq_side #(
     @(negedge clk_i);
     if (!rst_ni) return;
     in_use = pick_upset(target, copy, bit_index);
-    set_upset(target, copy, bit_index, 1'b1);
+    set_upset(target, copy, bit_index);
+    upset_edges.push_back(cycle + 1);
+    made++;
     @(negedge clk_i);
-    set_upset(target, copy, bit_index, 1'b0);
     if (!rst_ni) return;
     read_vote(target, copy, bit_index, upset_bit, kept_bits, voted_bit, mismatch);
     if (upset_bit === kept_bits[0] || kept_bits[0] !== kept_bits[1] || voted_bit !== kept_bits[0]
@@ -1270,6 +1315,7 @@ module tb_mg_arq_side #(
     end
     $display("tb_mg_arq: %s: %0d upsets, %0d in entries in use:%s", NAME, upsets, upsets_in_use,
              line);
+    upset_events_summary(made);
   endfunction
 
   `undef TB_ARQ_UPSET

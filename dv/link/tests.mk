@@ -49,7 +49,7 @@ link_cs_long_SEEDS := 11 12 13 14
 link_cs_long_RANDOM_INIT := mg_buf mg_cs mg_cs_tx mg_cs_rx
 
 LINK_ARQ_FILES := rtl/mg_pkg.sv rtl/common/common.f rtl/arq/arq.f dv/link/mg_buf_model.sv \
-                  dv/link/mg_link_model.sv dv/link/tb_mg_arq_side.sv
+                  dv/link/mg_link_model.sv dv/common/mg_tmr_upset.sv dv/link/tb_mg_arq_side.sv
 
 TESTS += link_arq
 link_arq_TOP := tb_mg_arq

@@ -32,7 +32,7 @@ package mg_top_probe_pkg;
 
     pure virtual function logic [63:0] copy(int unsigned index);
     pure virtual function bit mismatch();
-    pure virtual task upset(int unsigned index, logic [63:0] mask);
+    pure virtual task upset(int unsigned index, int unsigned bit_index);
   endclass
 
   // Memory macro wider than the 64 bits of the shared backdoor's peek and poke
@@ -165,7 +165,7 @@ module mg_top_cfg_probe;
   end
 endmodule
 
-// Bound into mg_tmr_reg; upset_mask flips a copy at the next rising edge
+// Bound into mg_tmr_reg; an upset flips a copy for the clock after the next rising edge
 module mg_top_tmr_probe #(
     parameter int unsigned WIDTH = 8
 ) (
@@ -190,17 +190,14 @@ module mg_top_tmr_probe #(
       return mismatch_i;
     endfunction
 
-    task upset(int unsigned index, logic [63:0] mask);
+    task upset(int unsigned index, int unsigned bit_index);
       @(negedge clk_i);
       case (index)
-        0: g_copy[0].u_copy.upset_mask = WIDTH'(mask);
-        1: g_copy[1].u_copy.upset_mask = WIDTH'(mask);
-        default: g_copy[2].u_copy.upset_mask = WIDTH'(mask);
+        0: g_copy[0].u_copy.u_upset.arm_bit(bit_index);
+        1: g_copy[1].u_copy.u_upset.arm_bit(bit_index);
+        default: g_copy[2].u_copy.u_upset.arm_bit(bit_index);
       endcase
       @(negedge clk_i);
-      g_copy[0].u_copy.upset_mask = '0;
-      g_copy[1].u_copy.upset_mask = '0;
-      g_copy[2].u_copy.upset_mask = '0;
     endtask
   endclass
 

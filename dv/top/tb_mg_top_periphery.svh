@@ -2054,11 +2054,16 @@ task automatic periphery_errors_test();
   modem_finish(1'b0);
 endtask
 
-// One copy of a voted register upset at a time, with and without traffic
+// One copy of a voted register upset at a time, with and without traffic.
+// TMR_UPSET must count each upset clock made in its modem, and raise its
+// interrupt.
 task automatic periphery_voted_test();
   mg_top_probe_pkg::tmr_handle units[2][2][$];
   int unsigned upsets = arg("upsets", 40);
   bit session = arg("session", 0);
+  int unsigned made[2] = '{0, 0};
+  int unsigned count_before[2];
+  int unsigned count_after[2];
   modem_setup();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
@@ -2081,22 +2086,45 @@ task automatic periphery_voted_test();
     for (int m = 0; m < 2; m++) host[m].start();
   end
 
+  // Start from a clear interrupt bit and the counter as it stands
+  for (int m = 0; m < 2; m++) begin
+    regs[m].wr(IRQ_STATUS, IRQ_TMR_UPSET);
+    periphery_counter(m, CNT_TMR_UPSET, count_before[m]);
+    if (count_before[m] != 0) begin
+      fail($sformatf("%s: TMR_UPSET reads %0d before the first upset", modem_name[m], count_before[m]));
+    end
+  end
+
   for (int k = 0; k < upsets; k++) begin
     int unsigned m = $urandom_range(1);
     int unsigned unit = $urandom_range(1);
     mg_top_probe_pkg::tmr_handle register = units[m][unit][$urandom_range(units[m][unit].size() - 1)];
     int unsigned copy = $urandom_range(2);
-    logic [63:0] mask = 64'h1 << $urandom_range(register.width - 1);
+    int unsigned bit_index = $urandom_range(register.width - 1);
     repeat ($urandom_range(20000, 2000)) @(posedge clk);
-    register.upset(copy, mask);
+    register.upset(copy, bit_index);
+    made[m]++;
     cover_voted_unit = unit;
     voted_cover.sample();
     @(negedge clk);
-    if (register.copy(0) !== register.copy(1) || register.copy(1) !== register.copy(2)) begin
+    if (register.copy(0) !== register.copy(1) || register.copy(1) !== register.copy(2) || register.mismatch()) begin
       fail($sformatf("%s: copy %0d of %s not repaired one clock after its upset", modem_name[m], copy, register.path));
     end
   end
   progress($sformatf("%0d upsets outvoted and repaired", upsets));
+
+  // One count for each upset clock, then the interrupt with its mask and clear
+  repeat (16) @(posedge clk);
+  for (int m = 0; m < 2; m++) begin
+    periphery_counter(m, CNT_TMR_UPSET, count_after[m]);
+    progress($sformatf("%s: TMR_UPSET moved from %0d to %0d over %0d upset clocks", modem_name[m],
+                       count_before[m], count_after[m], made[m]));
+    if (count_after[m] - count_before[m] != made[m]) begin
+      fail($sformatf("%s: TMR_UPSET moved by %0d over %0d upset clocks", modem_name[m],
+                     count_after[m] - count_before[m], made[m]));
+    end
+    if (made[m] != 0) periphery_check_irq_bit(m, $clog2(IRQ_TMR_UPSET));
+  end
   if (session) begin
     wait_idle(arg("phase_limit", 100_000_000));
     if (host[0].session_ends + host[1].session_ends != 0) fail("the session ended under voted-register upsets");

@@ -2,6 +2,7 @@
 dv/phy/mg_wall_clock.c
 dv/phy/mg_channel.sv
 dv/link/mg_macro_backdoor.sv
+dv/common/mg_tmr_upset.sv
 dv/top/mg_top_probe.sv
 dv/top/mg_top_regs_pkg.sv
 dv/top/mg_top_pkg.sv

@@ -19,21 +19,10 @@ module mg_tmr_copy #(
   logic [WIDTH-1:0] voted;
   logic [WIDTH-1:0] value_d;
 
-`ifndef SYNTHESIS
-  // Upset hook for testbenches. A bit set here inverts this copy at the next
-  // clock edge. Synthesis never sees it.
-  logic [WIDTH-1:0] upset_mask = '0;
-`endif
-
   // Vote over all three copies
-  assign voted = (value_q & peer_a_i) | (value_q & peer_b_i) | (peer_a_i & peer_b_i);
+  assign voted   = (value_q & peer_a_i) | (value_q & peer_b_i) | (peer_a_i & peer_b_i);
 
-  always_comb begin
-    value_d = en_i ? d_i : voted;
-`ifndef SYNTHESIS
-    value_d = value_d ^ upset_mask;
-`endif
-  end
+  assign value_d = en_i ? d_i : voted;
 
   // Write back every clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
