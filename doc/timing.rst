@@ -253,7 +253,9 @@ the copies.
      - ``make pnr PNR_TOPS=mg_mac``
 
 Before layout, the same runs gave 215 ps (``mg_arq``, 88,017 cells) and
-245 ps (``mg_mac``, 32,465 cells) by the layout estimate.
+245 ps (``mg_mac``, 32,465 cells) by the layout estimate. These layouts
+predate the upset reporting of the link chapter, which brought the units to
+105,762 and 37,570 cells before layout, and have not been run again.
 
 What has not been run
 ---------------------

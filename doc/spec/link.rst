@@ -501,10 +501,11 @@ out from the vote.
      - the transfer on the ``mg_buf`` port and the scan position
      - 27
 
-The triplicated unit has 14,268 flip-flops and about 88,000 cells in the
+The triplicated unit has 14,355 flip-flops and about 105,800 cells in the
 large build, and meets the 2,083 ps clock alone at the slow corner, with
-215 ps of slack by the layout estimate and 49 ps in the netlist
-(``make synth-unit U=arq``).
+248 ps of slack by the layout estimate and 76 ps in the netlist
+(``make synth-unit U=arq``). The mismatch logic of the upset reporting
+accounts for most of the growth from about 88,000 cells.
 
 ``make elab`` synthesizes the unit alone and checks that each of the 4,781
 voted bits is held by three flip-flops of its own (14,343 in all), that each
@@ -1037,9 +1038,12 @@ that the ladder of renegotiation starts from are held with the rest.
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
 that each of the 1,565 voted bits is held by three flip-flops of its own
 (4,695 in all), that each register above is present, and that no other
-flip-flop is left but the 11 of the upset reporting. The unit meets the 2,083 ps clock alone at the slow
-corner, with 72 ps of slack in the netlist and 307 ps by the layout
-estimate (``make synth-unit U=mac``). The bottom of each ladder and its
+flip-flop is left but the 11 of the upset reporting. Alone at the slow
+corner the unit meets the 2,083 ps clock by the layout estimate with 188 ps
+of slack, and misses it by 70 ps in the netlist (ideal clock, wide nets
+unbuffered), on paths from ``rx_cw_i`` into ``u_state``
+(``make synth-unit U=mac``, 37,570 cells). The same run without the upset
+reporting gave 320 ps and 101 ps (32,414 cells). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
 them. ``mac_unit_upset`` flips one bit of

@@ -340,7 +340,7 @@ Error containment
    * - Configuration parity error
      - live copy reloaded from its shadow, interrupt
    * - Single upset in a triplicated register
-     - outvoted, and the voted value is written back every clock
+     - outvoted, the voted value is written back every clock, counted in ``TMR_UPSET``, interrupt
    * - DMA error response
      - ring stopped, interrupt with the cause
    * - Retransmission limit, watchdog expiry

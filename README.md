@@ -44,7 +44,8 @@ scoreboard (see "Status" for what is not yet covered).
   retransmission limit, hailing, negotiation with commit and revert, recovery
   to the hailing parameters and teardown. Every register of `mg_arq` and
   `mg_mac` is triplicated and voted, and the elaboration check counts three
-  flip-flops per voted bit after synthesis.
+  flip-flops per voted bit after synthesis. The upsets that the voters
+  correct are counted in `TMR_UPSET` and raise an interrupt.
 - Frame store in SECDED-protected SRAM macros with ownership tracking, quotas and
   a background scrub.
 - Host interface with shadowed configuration registers carrying parity, three
