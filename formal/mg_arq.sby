@@ -54,7 +54,7 @@ lead_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=24 -DM
 lead_rx_bounded: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX --no-implicit-memories -I. --top mg_arq_formal \
 lead_rx_wrap: read_slang -DFORMAL -DSYNTHESIS -DMG_BUILD_SMALL -DMG_ARQ_LEAD=44 -DMG_ARQ_LEAD_RX -DMG_ARQ_WRAP --no-implicit-memories -I. --top mg_arq_formal \
   mg_pkg.sv mg_arq_pkg.sv mg_arq_xfer.sv mg_arq_tx.sv mg_arq_rx.sv mg_arq.sv \
-  mg_tmr_reg.sv mg_arq_props.sv mg_arq_bind.sv mg_arq_formal.sv
+  mg_tmr_reg.sv mg_tmr_gather.sv mg_arq_props.sv mg_arq_bind.sv mg_arq_formal.sv
 prep -top mg_arq_formal
 # Each unbounded task keeps its own checks. The bounded tasks keep the
 # receiver and buffer checks and run them without the receiver assumptions.
@@ -83,6 +83,7 @@ rtl/arq/mg_arq_xfer.sv
 rtl/arq/mg_arq_tx.sv
 rtl/arq/mg_arq_rx.sv
 rtl/arq/mg_arq.sv
+rtl/common/mg_tmr_gather.sv
 formal/abstract/mg_tmr_reg.sv
 formal/mg_arq_props.sv
 formal/mg_arq_bind.sv
