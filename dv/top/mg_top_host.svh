@@ -134,7 +134,7 @@ class mg_top_host;
   int unsigned end_cause = 0;
   int unsigned dma_errors = 0;
   int unsigned double_errors = 0;
-  int unsigned irq_counts[10];
+  int unsigned irq_counts[11];
   longint unsigned state_seen[16];
   int unsigned polls = 0;
 
@@ -424,7 +424,7 @@ class mg_top_host;
     end
     status = value;
 
-    for (int b = 0; b < 10; b++) if (pending[b]) irq_counts[b]++;
+    for (int b = 0; b < 11; b++) if (pending[b]) irq_counts[b]++;
     seq_done = advance(seq_ring, seq_tail);
     exp_done = advance(exp_ring, exp_tail);
     rx_done = advance(rx_ring, rx_tail);

@@ -2064,6 +2064,7 @@ task automatic periphery_voted_test();
   int unsigned made[2] = '{0, 0};
   int unsigned count_before[2];
   int unsigned count_after[2];
+  int unsigned polls_before[2];
   modem_setup();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
@@ -2090,6 +2091,7 @@ task automatic periphery_voted_test();
   for (int m = 0; m < 2; m++) begin
     regs[m].wr(IRQ_STATUS, IRQ_TMR_UPSET);
     periphery_counter(m, CNT_TMR_UPSET, count_before[m]);
+    polls_before[m] = host[m].irq_counts[$clog2(IRQ_TMR_UPSET)];
     if (count_before[m] != 0) begin
       fail($sformatf("%s: TMR_UPSET reads %0d before the first upset", modem_name[m], count_before[m]));
     end
@@ -2113,7 +2115,9 @@ task automatic periphery_voted_test();
   end
   progress($sformatf("%0d upsets outvoted and repaired", upsets));
 
-  // One count for each upset clock, then the interrupt with its mask and clear
+  // One count for each upset clock, then the interrupt with its mask and
+  // clear. In a session the host model services the interrupt and clears the
+  // status itself, so there the bit must have been seen in its polls.
   repeat (16) @(posedge clk);
   for (int m = 0; m < 2; m++) begin
     periphery_counter(m, CNT_TMR_UPSET, count_after[m]);
@@ -2123,7 +2127,12 @@ task automatic periphery_voted_test();
       fail($sformatf("%s: TMR_UPSET moved by %0d over %0d upset clocks", modem_name[m],
                      count_after[m] - count_before[m], made[m]));
     end
-    if (made[m] != 0) periphery_check_irq_bit(m, $clog2(IRQ_TMR_UPSET));
+    if (made[m] != 0 && !session) periphery_check_irq_bit(m, $clog2(IRQ_TMR_UPSET));
+    if (made[m] != 0 && session) begin
+      int unsigned polls = host[m].irq_counts[$clog2(IRQ_TMR_UPSET)] - polls_before[m];
+      progress($sformatf("%s: the host model saw and cleared tmr_upset in %0d polls", modem_name[m], polls));
+      if (polls == 0) fail($sformatf("%s: tmr_upset never seen by the host model", modem_name[m]));
+    end
   end
   if (session) begin
     wait_idle(arg("phase_limit", 100_000_000));
