@@ -25,8 +25,8 @@ Targets
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 400 us after reacquisition, 0.25 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: ``make synth`` has not been run since the upset reporting of ``mg_arq`` and ``mg_mac`` was added, which grew ``mg_mac`` alone from 32,414 to 37,570 cells and took its layout estimate from 320 ps to 188 ps of slack and its netlist slack from 101 ps to -70 ps (``make synth-unit U=mac``). ``mg_arq`` alone now has 105,762 cells and 248 ps by the layout estimate (``make synth-unit U=arq``). The figures below are from the RTL before it.
-* Timing: ``make synth`` on the RTL before the upset reporting met the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
+* Timing: not met. With the upset reporting of ``mg_arq`` and ``mg_mac`` in place, the full design misses the 2,083 ps clock by the layout estimate by 24 ps in the large build (773,178 cells) and by 19 ps in the small build (665,162 cells), each at a stage of the angle pipeline of a lag correlator (``u_trk.u_refine.u_lag.u_angle`` in the large build, ``u_dmp.u_carrier.u_lag.u_angle`` in the small one), which the change does not touch (``make synth-run-large.mg_modem``, ``make synth-run-small.mg_modem``). The same runs on the RTL just before the change gave -9 ps in the large build, at ``u_acq.step_size_q`` to ``u_acq.next_magnitude_q``, and +65 ps in the small build. The upset reporting adds the mismatch logic of every voted bit, about 3 cells a bit, which grew ``mg_mac`` alone from 32,414 to 37,570 cells and took its layout estimate from 320 ps to 188 ps of slack and its netlist slack from 101 ps to -70 ps (``make synth-unit U=mac``). ``mg_arq`` alone now has 105,762 cells and 248 ps by the layout estimate (``make synth-unit U=arq``). The figures of ``doc/timing.rst`` are from an earlier RTL.
+* Timing: ``make synth`` on the earlier RTL of ``doc/timing.rst`` met the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
 Features not yet built
 ----------------------
