@@ -55,7 +55,7 @@ TMR_COMPLETE := arq mac
 # The one exception in a complete unit: the first stage of the upset gathering
 # (mg_tmr_gather) holds each register's mismatch for one clock and is not
 # voted. It holds no link or session state, and an upset in it can only add
-# one count to TMR_UPSET. The stage after it is voted.
+# or lose one count of TMR_UPSET. The stage after it is voted.
 TMR_EXCUSED := *u_tmr_gather.mismatch_q*
 
 # Each dv/<area>/tests.mk adds its test names to TESTS and sets, per name,

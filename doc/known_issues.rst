@@ -63,7 +63,7 @@ Weaknesses of the checks
 * The top-level voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through a testbench module bound into each copy (``dv/common/mg_tmr_upset.sv``). It deposits the inverted value 1 ps after a clock edge with a force that is released at once, and relies on the simulator keeping a released variable until its next write, which poppy does in ``common_tmr``. Verilator, which runs the unit tests for ``make coverage``, was tried with it on one 8-bit register outside the project, and ``make coverage`` has not been run since.
 * Before the upset count was checked, the top-level voted test drew its upset as a 64-bit mask, so a bit drawn above bit 63 of a wide table flipped nothing and still passed. It now draws a bit index over the whole register.
 * The interrupt cover point ``periphery_irq_cover.bit_index`` has bins for bits 0 to 9 only. Bit 10 (``tmr_upset``) is raised, masked, enabled and cleared in ``top_*_voted`` and ``host_counters``, not in the interrupt tests.
-* The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds one count to ``TMR_UPSET`` without a corrected upset. No test upsets those flip-flops.
+* The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds a count to ``TMR_UPSET`` without a corrected upset, or loses the count of an upset corrected in the same clock. No test upsets those flip-flops.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 96.5% of the RTL's lines (7,138 of 7,400) and 95.8% of its branches (2,562 of 2,674) from 148 unit tests, against a goal of 90% each, with 50 cover points of the test plan hit, none missed and 17 not run, because their tests run only outside ``make test``.
 * Four unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.

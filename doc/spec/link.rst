@@ -551,7 +551,7 @@ wide, wrapping, and cleared by ``CMD`` bit 2.
 
 The first stage (``u_tmr_gather`` in each module) is not voted. It holds no
 link or session state, and an upset in it can only add one count without a
-corrected upset. ``make elab`` excuses exactly these flip-flops from the
+corrected upset, or lose the count of an upset in the same clock. ``make elab`` excuses exactly these flip-flops from the
 rule that a complete unit has none outside the voted copies (``TMR_EXCUSED``
 in the Makefile), and fails if the exception matches none.
 
