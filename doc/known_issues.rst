@@ -61,7 +61,6 @@ Weaknesses of the checks
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
 * The top-level voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through a testbench module bound into each copy (``dv/common/mg_tmr_upset.sv``). It deposits the inverted value 1 ps after a clock edge with a force that is released at once, and relies on the simulator keeping a released variable until its next write, which poppy does in ``common_tmr``. Verilator, which runs the unit tests for ``make coverage``, was tried with it on one 8-bit register outside the project, and ``make coverage`` has not been run since.
-* Before the upset count was checked, the top-level voted test drew its upset as a 64-bit mask, so a bit drawn above bit 63 of a wide table flipped nothing and still passed. It now draws a bit index over the whole register.
 * The interrupt cover point ``periphery_irq_cover.bit_index`` has bins for bits 0 to 9 only. Bit 10 (``tmr_upset``) is raised, masked, enabled and cleared in ``top_*_voted`` and ``host_counters``, not in the interrupt tests.
 * The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds a count to ``TMR_UPSET`` without a corrected upset, or loses the count of an upset corrected in the same clock. No test upsets those flip-flops.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
