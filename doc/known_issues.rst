@@ -25,7 +25,8 @@ Targets
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build. The first SEQ delivery comes 2,727.5 us after reacquisition, 1.69 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB), the same on the RTL before ``mg_acq_step``. Marker lock came back 35.1 us after the loss of lock, so the rest of the time passes in the link layer, which has not been traced. An earlier RTL gave 400 us. Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in the large build. ``make synth`` on the current RTL misses the 2,083 ps clock by 38 ps by the layout estimate in the large build, with the latest path in the carrier loop of ``mg_trk`` (``u_trk.u_carrier.extra_q`` to ``u_trk.u_carrier.phase_q[31]``), and meets it with 127 ps to spare in the small build. The RTL before the search steps of ``mg_acq`` moved to ``mg_acq_step`` already missed by 9 ps in the large build, with the latest path in that search step (``make synth-run-large.mg_modem``). The figures of ``doc/timing.rst`` (43 and 81 ps to spare) come from an earlier RTL. The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -508 ps (large) and -156 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
+* Timing: not met. With the upset reporting of ``mg_arq`` and ``mg_mac`` in place, the full design misses the 2,083 ps clock by the layout estimate by 24 ps in the large build (773,178 cells) and by 19 ps in the small build (665,162 cells), each at a stage of the angle pipeline of a lag correlator (``u_trk.u_refine.u_lag.u_angle`` in the large build, ``u_dmp.u_carrier.u_lag.u_angle`` in the small one), which the change does not touch (``make synth-run-large.mg_modem``, ``make synth-run-small.mg_modem``). The same runs on the RTL just before the change gave -9 ps in the large build, at ``u_acq.step_size_q`` to ``u_acq.next_magnitude_q``, and +65 ps in the small build. The upset reporting adds the mismatch logic of every voted bit, about 3 cells a bit, which grew ``mg_mac`` alone from 32,414 to 37,570 cells and took its layout estimate from 320 ps to 188 ps of slack and its netlist slack from 101 ps to -70 ps (``make synth-unit U=mac``). ``mg_arq`` alone now has 105,762 cells and 248 ps by the layout estimate (``make synth-unit U=arq``). The figures of ``doc/timing.rst`` are from an earlier RTL.
+* Timing: ``make synth`` on the earlier RTL of ``doc/timing.rst`` met the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
 Features not yet built
 ----------------------
@@ -62,7 +63,9 @@ Weaknesses of the checks
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
-* The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
+* The top-level voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through a testbench module bound into each copy (``dv/common/mg_tmr_upset.sv``). It deposits the inverted value 1 ps after a clock edge with a force that is released at once, and relies on the simulator keeping a released variable until its next write, which poppy does in ``common_tmr``. Verilator, which runs the unit tests for ``make coverage``, was tried with it on one 8-bit register outside the project, and ``make coverage`` has not been run since.
+* The interrupt cover point ``periphery_irq_cover.bit_index`` has bins for bits 0 to 9 only. Bit 10 (``tmr_upset``) is raised, masked, enabled and cleared in ``top_*_voted`` and ``host_counters``, not in the interrupt tests.
+* The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds a count to ``TMR_UPSET`` without a corrected upset, or loses the count of an upset corrected in the same clock. No test upsets those flip-flops.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 96.5% of the RTL's lines (7,138 of 7,400) and 95.8% of its branches (2,562 of 2,674) from 148 unit tests, against a goal of 90% each, with 50 cover points of the test plan hit, none missed and 17 not run, because their tests run only outside ``make test``.
 * Four unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.

@@ -44,7 +44,8 @@ scoreboard (see "Status" for what is not yet covered).
   retransmission limit, hailing, negotiation with commit and revert, recovery
   to the hailing parameters and teardown. Every register of `mg_arq` and
   `mg_mac` is triplicated and voted, and the elaboration check counts three
-  flip-flops per voted bit after synthesis.
+  flip-flops per voted bit after synthesis. The upsets that the voters
+  correct are counted in `TMR_UPSET` and raise an interrupt.
 - Frame store in SECDED-protected SRAM macros with ownership tracking, quotas and
   a background scrub.
 - Host interface with shadowed configuration registers carrying parity, three
@@ -100,7 +101,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large -38 ps (not met), small +127 ps | `make synth` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | not met: large -24 ps, small -19 ps (see `doc/known_issues.rst`) | `make synth` |
 | `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
 | `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
