@@ -146,6 +146,14 @@ module mg_trk_carrier
   assign refine_apply = waiting_q && pipe_q[2] && ready_q;
   assign refine_stale = waiting_q && pd_valid_i && extra_q;
 
+  // Add both estimates before the choice, because the late flag can settle in
+  // the clock of the update and would otherwise lead the carry chain
+  logic signed [PHASE_W-1:0] phase_refined;
+  logic signed [PHASE_W-1:0] phase_refined_late;
+
+  assign phase_refined = phase_q + refine_phase_q;
+  assign phase_refined_late = phase_q + refine_late_q;
+
   always_ff @(posedge clk_i) begin
     if (refine_valid_i) begin
       refine_phase_q <= refine_phase_i;
@@ -306,7 +314,7 @@ module mg_trk_carrier
 
       // Second estimate
       if (refine_apply) begin
-        phase_q <= phase_q + (extra_q ? refine_late_q : refine_phase_q);
+        phase_q <= extra_q ? phase_refined_late : phase_refined;
         if (refine_freq_q > room_high_q) begin
           freq_q <= FREQ_LIMIT;
         end else if (refine_freq_q < room_low_q) begin
