@@ -57,7 +57,8 @@ TMR_COMPLETE := arq mac
 # _SEEDS (1 unless set) and _RANDOM_INIT (modules that start from random
 # values drawn from the seed). A test in KNOWN_FAILING still runs, and its
 # failure is reported but does not fail the target; doc/known_issues.rst
-# gives the reason for each.
+# gives the reason for each. Every other failing test fails the target,
+# long forms included, so each known failure is listed by its own name.
 TESTS :=
 KNOWN_FAILING :=
 include tools/tools.mk

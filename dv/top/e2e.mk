@@ -303,18 +303,8 @@ SCENARIO_GROUPS := $(foreach rate,$(SCENARIO_RATES),\
   $(rate)=$(subst $(SCENARIO_SPACE),$(SCENARIO_COMMA),$(strip $(SCENARIO_TESTS_$(rate)))))
 LONG_TESTS += $(SCENARIO_TESTS)
 
-# Long forms seen to pass
-E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap \
-                    top_large_e2e_half_duplex top_large_e2e_bpsk top_large_e2e_dbpsk \
-                    top_large_e2e_rx_wait top_large_e2e_one_loss top_small_cycle_slip \
-                    top_large_e2e_control_hits top_large_e2e_hail top_large_e2e_rates top_large_e2e_max_frame \
-                    top_small_e2e_plcw_loss top_small_e2e_hail top_small_e2e_seq_wrap \
-                    top_small_e2e_max_frame top_small_e2e_bpsk top_small_e2e_dbpsk top_small_e2e_dqpsk \
-                    top_small_e2e_control_hits top_small_e2e_half_duplex top_small_e2e_rx_wait
-
-# Long forms that fail: top_small_e2e_rates, which stalls in its uncoded
-# phase
-KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG) $(E2E_HAIL))
+# Long forms that fail, each with its entry in doc/known_issues.rst
+KNOWN_FAILING += top_small_e2e_rates
 
 .PHONY: e2e-long e2e-hail scenario
 e2e-long:
