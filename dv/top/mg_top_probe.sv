@@ -71,11 +71,16 @@ package mg_top_probe_pkg;
     return null;
   endfunction
 
-  function automatic void find_voted(string modem, string unit, ref tmr_handle found[$]);
-    found.delete();
+  // Returned, not passed by reference, because Verilator refuses a reference
+  // argument in a function that reads a package variable
+  typedef tmr_handle tmr_list[$];
+
+  function automatic tmr_list find_voted(string modem, string unit);
+    tmr_list found;
     foreach (voted[i]) begin
       if (has_part(voted[i].path, modem) && has_part(voted[i].path, unit)) found.push_back(voted[i]);
     end
+    return found;
   endfunction
 
 endpackage

@@ -170,6 +170,9 @@ corner_plcw_cover plcw_cover = new();
 corner_wrap_cover wrap_cover = new();
 corner_max_frame_cover max_frame_cover = new();
 
+// Under Verilator the bins go to its coverage file, because it has no
+// coverage methods on a coverpoint
+`ifndef VERILATOR
 // Print the corner-case cover points for the coverage report
 final begin
   $display("cover point corner_drop_cover.block %0.1f", drop_cover.block.get_inst_coverage());
@@ -179,6 +182,7 @@ final begin
   $display("cover point corner_wrap_cover.go_back %0.1f", wrap_cover.go_back.get_inst_coverage());
   $display("cover point corner_max_frame_cover.rate %0.1f", max_frame_cover.rate.get_inst_coverage());
 end
+`endif
 
 // Symbols of one block on air
 function automatic int unsigned block_symbols(int unsigned rate, int unsigned size);

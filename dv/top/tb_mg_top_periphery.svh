@@ -115,6 +115,9 @@ periphery_reset_cover reset_cover = new();
 periphery_voted_cover voted_cover = new();
 periphery_apply_cover apply_cover = new();
 
+// Under Verilator the bins go to its coverage file, because it has no
+// coverage methods on a coverpoint
+`ifndef VERILATOR
 // Print every coverpoint and cross for the coverage report
 function automatic void periphery_cover_points();
   $display("cover point periphery_irq_cover.bit_index %0.1f", irq_cover.bit_index.get_inst_coverage());
@@ -138,6 +141,7 @@ endfunction
 
 // Print them from every test, also those that end through the session checks
 final periphery_cover_points();
+`endif
 
 function automatic void periphery_pass();
   progress($sformatf("cover: interrupts %0.0f%%, parity %0.0f%%, memories %0.0f%%, rings %0.0f%%, ends %0.0f%%, rates %0.0f%%, resets %0.0f%%, voted %0.0f%%",
@@ -2063,8 +2067,8 @@ task automatic periphery_voted_test();
   setup[0].code_rate = RATE_UNCODED;
   setup[1].code_rate = RATE_UNCODED;
   for (int m = 0; m < 2; m++) begin
-    mg_top_probe_pkg::find_voted(periphery_modem(m), mg_top_probe_pkg::ARQ_UNIT, units[m][0]);
-    mg_top_probe_pkg::find_voted(periphery_modem(m), mg_top_probe_pkg::MAC_UNIT, units[m][1]);
+    units[m][0] = mg_top_probe_pkg::find_voted(periphery_modem(m), mg_top_probe_pkg::ARQ_UNIT);
+    units[m][1] = mg_top_probe_pkg::find_voted(periphery_modem(m), mg_top_probe_pkg::MAC_UNIT);
     if (units[m][0].size() == 0 || units[m][1].size() == 0) begin
       fail($sformatf("%s: %0d voted registers in mg_arq and %0d in mg_mac", modem_name[m], units[m][0].size(), units[m][1].size()));
       periphery_pass();

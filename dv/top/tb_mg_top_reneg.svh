@@ -64,6 +64,9 @@ endgroup
 
 reneg_cover renegotiation_cover = new();
 
+// Under Verilator the bins go to its coverage file, because it has no
+// coverage methods on a coverpoint
+`ifndef VERILATOR
 // Print the renegotiation cover points for the coverage report
 final begin
   $display("cover point reneg_cover.direction_by_move %0.1f", renegotiation_cover.direction_by_move.get_inst_coverage());
@@ -72,6 +75,7 @@ final begin
   $display("cover point reneg_cover.forward_down_full %0.1f", renegotiation_cover.forward_down_full.get_inst_coverage());
   $display("cover point reneg_cover.reverse_down_full %0.1f", renegotiation_cover.reverse_down_full.get_inst_coverage());
 end
+`endif
 
 function automatic bit reneg_one_bit(int unsigned modulation);
   return modulation == MOD_BPSK || modulation == MOD_DBPSK;

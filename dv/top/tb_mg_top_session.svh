@@ -119,6 +119,9 @@ always @(posedge clk) begin
   end
 end
 
+// Under Verilator the bins go to its coverage file, because it has no
+// coverage methods on a coverpoint
+`ifndef VERILATOR
 // Print the session cover points for the coverage report
 final begin
   $display("cover point session_cover.hail %0.1f", mac_cover.hail.get_inst_coverage());
@@ -132,6 +135,7 @@ final begin
   $display("cover point session_cover.end_peer %0.1f", mac_cover.end_peer.get_inst_coverage());
   $display("cover point session_cover.end_new_session %0.1f", mac_cover.end_new_session.get_inst_coverage());
 end
+`endif
 
 // Control words of the session unit, readable headers, frames for another
 // address and go-back events, printed with +trace_words=1. PLCWs are left out.
