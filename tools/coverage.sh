@@ -35,6 +35,7 @@ build_model() {
   fi
   if [ ! -f "$model/status" ]; then
     echo "coverage: building $TEST_TOP for $TEST_NAME"
+    local started=$SECONDS
     source_arguments "$TEST_FILES"
     if verilator "${verilator_options[@]}" --top-module "$TEST_TOP" --Mdir "$model/obj" \
       "${sources[@]}" > "$model/build.log" 2>&1; then
@@ -42,13 +43,24 @@ build_model() {
     else
       echo failed > "$model/status"
     fi
+    times > "$model/times"
+    echo "$((SECONDS - started)) $(processor_seconds "$model/times")" > "$model/seconds"
+    echo "coverage: $TEST_TOP for $TEST_NAME $(cat "$model/status") in $((SECONDS - started)) s"
   fi
   exec 9>&-
 }
 
+# Processor seconds of the children from the output of times
+processor_seconds() {
+  awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); sum += part[1] * 60 + part[2] } }
+       END { printf "%.0f", sum }' "$1"
+}
+
 finish() {
+  times > "$dir/coverage_times"
   echo "$1" > "$dir/coverage_status"
   echo "$2" >> "$dir/coverage_status"
+  echo "$((SECONDS - started)) $(processor_seconds "$dir/coverage_times")" > "$dir/coverage_seconds"
   echo "$1 $TEST_NAME: $2"
   exit 0
 }
@@ -75,7 +87,7 @@ run_test() {
     options=(+verilator+seed+"$seed" +verilator+coverage+file+"$dir/coverage_seed_$seed.dat")
     [ -z "$TEST_RANDOM_INIT" ] || options+=(+verilator+rand+reset+2)
     # shellcheck disable=SC2086
-    timeout "${TEST_TIMEOUT:-1800}" "$model/obj/sim" "${options[@]}" $TEST_ARGS > "$log" 2>&1
+    timeout "${TEST_LIMIT:-${TEST_TIMEOUT:-1800}}" "$model/obj/sim" "${options[@]}" $TEST_ARGS > "$log" 2>&1
     code=$?
     [ $code -eq 0 ] || finish FAIL "seed $seed exited with $code, see $log"
     grep -q '^TEST PASSED\s*$' "$log" || finish FAIL "seed $seed printed no TEST PASSED, see $log"
@@ -117,6 +129,7 @@ case $mode in
     model=$coverage_dir/models/${TEST_TOP}_$key
     if [ "$mode" = build ]; then
       [ -z "$TEST_TOP" ] || build_model nowait
+      [ ! -f "$model/seconds" ] || cp "$model/seconds" "$coverage_dir/models/$TEST_NAME.seconds"
     else
       run_test
     fi

@@ -6,9 +6,19 @@ name=$TEST_NAME
 dir=$TEST_DIR
 started=$SECONDS
 
+# Record the wall and processor seconds of the children for the schedule.
+# times runs in this shell, not in a pipe, so that it sees the children. With
+# TEST_STOP set a failure also fails the make rule, so a run stops at the
+# first failing test.
 finish() {
+  local cpu
+  times > "$dir/times"
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); sum += part[1] * 60 + part[2] } }
+             END { printf "%.0f", sum }' "$dir/times")
   echo "$1" > "$dir/status"
-  echo "$1 $name: $2"
+  echo "$((SECONDS - started)) $cpu" > "$dir/seconds"
+  echo "$1 $name: $2, $cpu s processor, in $((SECONDS - started)) s"
+  [ "$1" = PASS ] || [ -z "${TEST_STOP:-}" ] || exit 1
   exit 0
 }
 
@@ -41,7 +51,7 @@ for seed in ${TEST_SEEDS:-1}; do
     done
   fi
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1800}" poppy sim "${sources[@]}" "${options[@]}" $TEST_ARGS > "$log" 2>&1
+  timeout "${TEST_LIMIT:-${TEST_TIMEOUT:-1800}}" poppy sim "${sources[@]}" "${options[@]}" $TEST_ARGS > "$log" 2>&1
   code=$?
   [ $code -eq 0 ] || finish FAIL "seed $seed exited with $code, see $log"
   grep -q '^TEST PASSED\s*$' "$log" || finish FAIL "seed $seed printed no TEST PASSED, see $log"
@@ -50,4 +60,4 @@ for seed in ${TEST_SEEDS:-1}; do
   fi
 done
 
-finish PASS "seeds ${TEST_SEEDS:-1} in $((SECONDS - started)) s"
+finish PASS "seeds ${TEST_SEEDS:-1}"
