@@ -39,6 +39,14 @@ module tb_mg_ldd_unit;
   mg_dec_beat_t dec;
   mg_ldd_evt_t evt;
 
+  // A coded block that ran all 30 iterations, timed against the budget
+  int unsigned budget_iterations;
+  covergroup ldd_budget_cover;
+    full_iterations: coverpoint budget_iterations {bins thirty = {30};}
+  endgroup
+
+  ldd_budget_cover budget_cover = new();
+
   mg_ldd dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -364,6 +372,10 @@ module tb_mg_ldd_unit;
             end
             void'(timing_step.pop_front());
             if (decode_time > worst_decode) worst_decode = decode_time;
+            if (check_budget && b.rate != 0) begin
+              budget_iterations = dec.info.iterations;
+              budget_cover.sample();
+            end
             if (check_budget && decode_time > BUDGET) begin
               $display("ERROR: block %0d took %0d clocks, budget %0d", b.number, decode_time,
                        BUDGET);
@@ -504,6 +516,7 @@ module tb_mg_ldd_unit;
   endgroup
 
   ldd_drop_cover drop_cover = new();
+
   buffer_single_error :
   cover property (@(negedge clk) disable iff (!rst_n) evt.sec_corrected);
   buffer_double_error :

@@ -76,6 +76,14 @@ endgroup
 
 session_cover mac_cover = new();
 
+// SEQ delivery after a loss of lock and a reacquisition
+bit cover_recovered;
+covergroup recovery_cover;
+  resumed: coverpoint cover_recovered {bins resumed = {1'b1};}
+endgroup
+
+recovery_cover lock_recovery_cover = new();
+
 always_comb begin
   tx_phy_now[0] = g_modem[0].u_modem.tx_phy;
   tx_phy_now[1] = g_modem[1].u_modem.tx_phy;
@@ -134,6 +142,7 @@ final begin
   $display("cover point session_cover.end_refetch %0.1f", mac_cover.end_refetch.get_inst_coverage());
   $display("cover point session_cover.end_peer %0.1f", mac_cover.end_peer.get_inst_coverage());
   $display("cover point session_cover.end_new_session %0.1f", mac_cover.end_new_session.get_inst_coverage());
+  $display("cover point recovery_cover.resumed %0.1f", lock_recovery_cover.resumed.get_inst_coverage());
 end
 `endif
 
@@ -474,6 +483,8 @@ task automatic recovery_test();
     if (cycle - regained_at > 8_000_000) stall("no SEQ delivery to B after reacquisition");
   end
   delivered_at = cycle;
+  cover_recovered = 1'b1;
+  lock_recovery_cover.sample();
   figure_us = to_us(delivered_at - regained_at);
   progress($sformatf("recovery: first SEQ delivery %0.1f us after reacquisition, %0.2f sender timeouts of %0.0f us",
                      figure_us, figure_us / sender_timeout_us, sender_timeout_us));
