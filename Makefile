@@ -67,7 +67,8 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
+.PHONY: all lint test test-summary elab model formal formal-summary mutants format clean tmr-check synth-unit synth pnr \
+        coverage coverage-top coverage-report ci ci-mutants job-seconds
 
 all: lint test elab
 
@@ -80,10 +81,22 @@ lint-%:
 	@echo "lint $*: slang"
 	slang -q -Werror -f $(FLIST_$*) --top $(TOP)
 
-# Run the tests in parallel, one line each, then the totals
+# Expected processor seconds of each job of a parallel run, by target name.
+# make starts jobs in the order they are named, so the longest go first and
+# the short ones fill the cores at the end. A job with no entry goes first,
+# because it may be long. make job-seconds writes the file from a run.
+JOB_SECONDS := dv/job_seconds.txt
+longest_first = $(shell printf '%s\n' $(1) | awk -v table=$(JOB_SECONDS) \
+  'BEGIN { while ((getline line < table) > 0) { split(line, field, " "); seconds[field[1]] = field[2] } } \
+   { print ($$1 in seconds ? seconds[$$1] : 1000000), NR, $$1 }' | sort -k1,1nr -k2,2n | cut -d' ' -f3)
+
+# Run the tests in parallel, longest first and one line each, then the totals
 test:
 	@[ -n "$(RUN_TESTS)" ] || { echo "no tests declared"; exit 1; }
-	@$(MAKE) --no-print-directory -j$(JOBS) $(RUN_TESTS:%=test-run-%)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(call longest_first,$(RUN_TESTS:%=test-run-%)) STOP_AT_FAILURE=$(STOP_AT_FAILURE)
+	@$(MAKE) --no-print-directory test-summary
+
+test-summary:
 	@passed=0; failed=0; known=""; \
 	for name in $(RUN_TESTS); do \
 	  if [ "$$(cat $(BUILD)/$$name/status 2>/dev/null)" = PASS ]; then \
@@ -93,7 +106,7 @@ test:
 	  else \
 	    case " $(KNOWN_FAILING) " in \
 	      *" $$name "*) known="$$known $$name";; \
-	      *) failed=$$((failed + 1));; \
+	      *) failed=$$((failed + 1)); echo "FAIL $$name, see $(BUILD)/$$name";; \
 	    esac; \
 	  fi; \
 	done; \
@@ -101,32 +114,41 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-test-run-%: export TEST_NAME = $*
+# Each test's declaration, for the simulator and for the coverage runs. A
+# test's _TIMEOUT sets its wall-clock limit per seed, and TEST_TIMEOUT the
+# limit of those that set none.
+TEST_RULES := test-run-% coverage-model-% coverage-run-%
+$(TEST_RULES): export TEST_NAME = $*
+$(TEST_RULES): export TEST_TOP = $($*_TOP)
+$(TEST_RULES): export TEST_FILES = $($*_FILES)
+$(TEST_RULES): export TEST_PRE = $($*_PRE)
+$(TEST_RULES): export TEST_ARGS = $($*_ARGS)
+$(TEST_RULES): export TEST_SEEDS = $($*_SEEDS)
+$(TEST_RULES): export TEST_RANDOM_INIT = $($*_RANDOM_INIT)
+$(TEST_RULES): export TEST_LIMIT = $(or $($*_TIMEOUT),$(TEST_TIMEOUT),1800)
 test-run-%: export TEST_DIR = $(BUILD)/$*
-test-run-%: export TEST_TOP = $($*_TOP)
-test-run-%: export TEST_FILES = $($*_FILES)
-test-run-%: export TEST_PRE = $($*_PRE)
-test-run-%: export TEST_ARGS = $($*_ARGS)
-test-run-%: export TEST_SEEDS = $($*_SEEDS)
-test-run-%: export TEST_RANDOM_INIT = $($*_RANDOM_INIT)
+test-run-%: export TEST_STOP = $(STOP_AT_FAILURE)
 test-run-%:
 	@$(SIM_TEST)
 
 # Line and branch coverage of the RTL from the unit tests. Each test runs as
-# declared, with the coverage runner in place of the simulator, so give it a
-# build folder of its own: make coverage BUILD=build/cov. Models are built
-# first, then the tests run, and the report and the annotated sources go to
-# $(BUILD)/coverage/. A test that does not build or pass counts nothing and
-# fails the target, unless it is known to fail.
+# declared, with the coverage runner in place of the simulator, in a build
+# folder of its own: make coverage BUILD=build/cov, or COVERAGE_BUILD. One
+# model is built for each testbench and file list, and the tests that share
+# it run once it is built. The report and the annotated sources go to
+# $(COVERAGE_BUILD)/coverage/. A test that does not build or pass counts
+# nothing and fails the target, unless it is known to fail.
 #
 # The cover points of doc/test_plan.rst are checked too. Those of the tests
 # run here come from their coverage files. The two-modem tests run only in
 # make test, so theirs are read from the passing logs that make test left in
 # COVERAGE_RESULTS, provided those logs are newer than every source. Any
 # other cover point is reported as not run, and only a missed one fails.
-# A unit test that cannot run under the coverage simulator is named in the
-# exclusions as test:NAME with its reason, and is left out.
-COVERAGE_DIR = $(BUILD)/coverage
+# make coverage-top runs the two-modem tests under the coverage simulator as
+# well. A unit test that cannot run under the coverage simulator is named in
+# the exclusions as test:NAME with its reason, and is left out.
+COVERAGE_BUILD ?= $(BUILD)
+COVERAGE_DIR = $(COVERAGE_BUILD)/coverage
 COVERAGE_GOAL := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_SKIPPED := $(shell sed -n 's/^test:\([^ ]*\) .*/\1/p' $(COVERAGE_EXCLUSIONS))
@@ -134,25 +156,48 @@ COVERAGE_TESTS ?= $(or $(T),$(filter-out top_% $(COVERAGE_SKIPPED),$(TESTS)))
 COVERAGE_PLAN := doc/test_plan.rst
 COVERAGE_RESULTS ?= build
 
+# Name each model by the first declared test of its testbench and file list
+EMPTY :=
+SPACE := $(EMPTY) $(EMPTY)
+coverage_key = $(subst $(SPACE),+,$(strip $($(1)_TOP) $($(1)_FILES)))
+$(foreach test,$(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS),$(if $(COVERAGE_FIRST_$(call coverage_key,$(test))),,\
+  $(eval COVERAGE_FIRST_$(call coverage_key,$(test)) := $(test))))
+coverage_model = $(COVERAGE_FIRST_$(call coverage_key,$(1)))
+COVERAGE_MODELS = $(sort $(foreach test,$(COVERAGE_TESTS),$(call coverage_model,$(test))))
+COVERAGE_JOBS = $(call longest_first,$(BUILDS:%=coverage-design-%) $(COVERAGE_MODELS:%=coverage-model-%) \
+  $(COVERAGE_TESTS:%=coverage-run-%))
+
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	@started=$$SECONDS; \
-	$(MAKE) --no-print-directory -j$(JOBS) $(BUILDS:%=coverage-design-%) $(COVERAGE_TESTS:%=test-run-%) \
-	  SIM_TEST='$(call coverage_test,build,$(COVERAGE_DIR))'; \
-	echo "coverage: models built in $$((SECONDS - started)) s"; \
-	$(MAKE) --no-print-directory -j$(JOBS) $(COVERAGE_TESTS:%=test-run-%) \
-	  SIM_TEST='$(call coverage_test,run,$(COVERAGE_DIR))'; \
-	status=0; \
+	@started=$$SECONDS; status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_JOBS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report COVERAGE_TESTS='$(COVERAGE_TESTS)' || status=1; \
 	echo "Run time: $$((SECONDS - started)) s on $(JOBS) jobs" | tee -a $(COVERAGE_DIR)/coverage.txt; \
 	exit $$status
 
+# The same with the two-modem tests of make test, and any long forms named
+# in COVERAGE_LONG, outside CI because it is slow
+COVERAGE_LONG ?=
+coverage-top:
+	@$(MAKE) --no-print-directory coverage \
+	  COVERAGE_TESTS='$(filter-out $(COVERAGE_SKIPPED),$(TESTS)) $(COVERAGE_LONG)'
+
 # Report again from the last run, after a change of the exclusions
 coverage-report:
-	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
+	@$(call coverage_report,$(COVERAGE_DIR),$(COVERAGE_BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
 
 coverage-design-%:
 	@$(call coverage_design,$(COVERAGE_DIR),$*,$(FLIST_$*),$(TOP))
+
+coverage-model-%: export TEST_DIR = $(COVERAGE_BUILD)/$*
+coverage-model-%:
+	@$(call coverage_test,build,$(COVERAGE_DIR))
+
+# A test runs once the model of its testbench is built
+coverage-run-%: export TEST_DIR = $(COVERAGE_BUILD)/$*
+.SECONDEXPANSION:
+coverage-run-%: | coverage-model-$$(call coverage_model,$$*)
+	@$(call coverage_test,run,$(COVERAGE_DIR))
 
 # Read each build as synthesis does, then check the voted registers
 elab: $(BUILDS:%=elab-%) tmr-check
@@ -276,7 +321,10 @@ FORMAL_PROOFS := mg_buf.core mg_buf.ownership mg_arq.sender mg_arq.receiver mg_a
                  mg_arq.lead_rx_bounded mg_arq.lead_rx_wrap
 
 formal:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=formal-run-%) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(call longest_first,$(FORMAL_PROOFS:%=formal-run-%)) || true
+	@$(MAKE) --no-print-directory formal-summary
+
+formal-summary:
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  read -r status code seconds < $(BUILD)/formal/$$proof/status 2>/dev/null || status=; \
@@ -287,7 +335,7 @@ formal:
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 formal-run-%:
@@ -298,11 +346,73 @@ formal-run-%:
 	@read -r status code rest < $(BUILD)/formal/$*/status 2>/dev/null || status="no result"; \
 	seconds=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' $(BUILD)/formal/$*/logfile.txt 2>/dev/null \
 	  | grep -o '([0-9]*)' | tr -d '()'); \
+	echo "$${seconds:-?}" > $(BUILD)/formal/$*.seconds; \
 	echo "formal $*: $$status in $${seconds:-?} s"
 
-# Run each drawn mutant of a unit whose tests pass against those tests
+# Run each drawn mutant of a unit whose tests pass against those tests. Each
+# mutant's tests stop at the first that fails.
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD) --jobs $(JOBS)
+
+# Continuous integration: lint, the tests and the reference scenario, elab,
+# the proofs, the mutants and coverage as one pool of JOBS jobs, longest first,
+# then the totals of each. The mutants start once the unit tests they need
+# have passed, with MUTANT_JOBS of their own. The two-modem cover points are
+# read from the logs of this run.
+CI_TESTS = $(TESTS) $(SCENARIO_TESTS)
+CI_COVERAGE_BUILD = $(BUILD)/cov
+MUTANT_TESTS = $(sort $(shell awk -F'\t' -v only=',$(MUTANT_ONLY),' \
+  'NR > 1 && (only == ",," || index(only, "," $$1 ",")) { print $$8 }' dv/mutants/mutants.tsv))
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_ONLY ?=
+CI_POOL = $(call longest_first,ci-mutants $(CI_TESTS:%=test-run-%) $(FORMAL_PROOFS:%=formal-run-%) \
+  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) tmr-check-survival $(TMR_UNITS:%=tmr-check-%) \
+  $(BUILDS:%=coverage-design-%) $(COVERAGE_MODELS:%=coverage-model-%) $(COVERAGE_TESTS:%=coverage-run-%))
+
+ci:
+	@rm -rf $(CI_COVERAGE_BUILD)/coverage && mkdir -p $(CI_COVERAGE_BUILD)/coverage
+	@started=$$SECONDS; status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_POOL) COVERAGE_BUILD=$(CI_COVERAGE_BUILD) \
+	  2>&1 | tee $(BUILD)/ci.log || status=1; \
+	echo "ci: every job ended after $$((SECONDS - started)) s"; \
+	grep -E '^(PASS|FAIL) top_large_scenario_' $(BUILD)/ci.log > $(BUILD)/scenario.log || true; \
+	$(MAKE) --no-print-directory test-summary T='$(CI_TESTS)' || status=1; \
+	$(MAKE) --no-print-directory formal-summary || status=1; \
+	$(MAKE) --no-print-directory scenario-summary || status=1; \
+	$(MAKE) --no-print-directory coverage-report COVERAGE_BUILD=$(CI_COVERAGE_BUILD) COVERAGE_RESULTS=$(BUILD) \
+	  || status=1; \
+	echo "ci: $$([ $$status -eq 0 ] && echo passed || echo FAILED) in $$((SECONDS - started)) s on $(JOBS) jobs"; \
+	exit $$status
+
+ci-mutants: $(MUTANT_TESTS:%=test-run-%)
+	@started=$$SECONDS; status=0; \
+	python3 dv/mutants/run_mutants.py --build $(BUILD) --jobs $(MUTANT_JOBS) $(if $(MUTANT_ONLY),--only $(MUTANT_ONLY)) \
+	  > $(BUILD)/mutants.log 2>&1 || status=$$?; \
+	echo $$((SECONDS - started)) > $(BUILD)/mutants.seconds; \
+	cat $(BUILD)/mutants.log; \
+	exit $$status
+
+# Write the expected seconds of the jobs of the last run to JOB_SECONDS,
+# keeping the entries of jobs that did not run or did not pass
+job-seconds:
+	@{ grep -v '^#' $(JOB_SECONDS) 2>/dev/null; \
+	  for name in $(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)); do \
+	    [ "$$(cat $(BUILD)/$$name/status 2>/dev/null)" != PASS ] \
+	      || echo "test-run-$$name $$(cut -d' ' -f2 $(BUILD)/$$name/seconds)"; \
+	    [ ! -f $(CI_COVERAGE_BUILD)/$$name/coverage_seconds ] \
+	      || echo "coverage-run-$$name $$(cut -d' ' -f2 $(CI_COVERAGE_BUILD)/$$name/coverage_seconds)"; \
+	    [ ! -f $(CI_COVERAGE_BUILD)/coverage/models/$$name.seconds ] \
+	      || echo "coverage-model-$$name $$(cut -d' ' -f2 $(CI_COVERAGE_BUILD)/coverage/models/$$name.seconds)"; \
+	  done; \
+	  for proof in $(FORMAL_PROOFS); do \
+	    seconds=$$(cat $(BUILD)/formal/$$proof.seconds 2>/dev/null); \
+	    [[ ! "$$seconds" =~ ^[0-9]+$$ ]] || echo "formal-run-$$proof $$seconds"; \
+	  done; \
+	  [ ! -f $(BUILD)/mutants.seconds ] || echo "ci-mutants $$(cat $(BUILD)/mutants.seconds)"; \
+	} | awk '{ seconds[$$1] = $$2 } END { for (name in seconds) print name, seconds[name] }' | sort \
+	  | { echo "# Expected seconds of each job of make ci, written by make job-seconds"; cat; } > $(JOB_SECONDS).new
+	@mv $(JOB_SECONDS).new $(JOB_SECONDS)
+	@echo "job-seconds: $$(wc -l < $(JOB_SECONDS)) jobs in $(JOB_SECONDS)"
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv' -o -name '*.svh')

@@ -27,7 +27,7 @@ BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.MULTILINE)
 
 def run_tests(root, tests, build):
     result = subprocess.run(["make", "--no-print-directory", "-C", root, "test", f"T={tests}",
-                             f"BUILD={build}", "JOBS=1"], capture_output=True, text=True)
+                             f"BUILD={build}", "JOBS=1", "STOP_AT_FAILURE=1"], capture_output=True, text=True)
     return result.returncode == 0, result.stdout + result.stderr
 
 

@@ -292,6 +292,7 @@ top_large_scenario_$(1)_$(2)_TOP := tb_mg_top
 top_large_scenario_$(1)_$(2)_FILES := $(E2E_LARGE)
 top_large_scenario_$(1)_$(2)_ARGS := $(SCENARIO_ARGS) +rate=$(SCENARIO_RATE_$(1)) +first_frame=$(2) \
                                       +slice_frames=$(3)
+top_large_scenario_$(1)_$(2)_TIMEOUT := 3600
 endef
 $(foreach rate,$(SCENARIO_RATES),$(foreach slice,$(SCENARIO_SLICES_$(rate)), \
   $(eval $(call scenario_slice,$(rate),$(word 1,$(subst :, ,$(slice))),$(word 2,$(subst :, ,$(slice)))))))
@@ -306,7 +307,7 @@ LONG_TESTS += $(SCENARIO_TESTS)
 # Long forms that fail, each with its entry in doc/known_issues.rst
 KNOWN_FAILING += top_small_e2e_rates
 
-.PHONY: e2e-long e2e-hail scenario
+.PHONY: e2e-long e2e-hail scenario scenario-summary
 e2e-long:
 	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_LONG)"
 
@@ -317,10 +318,13 @@ e2e-hail:
 scenario:
 	@mkdir -p $(BUILD)
 	@started=$$SECONDS; \
-	TEST_TIMEOUT=3600 $(MAKE) --no-print-directory test JOBS=$(words $(SCENARIO_TESTS)) \
-	  T="$(SCENARIO_TESTS)" | tee $(BUILD)/scenario.log; \
+	$(MAKE) --no-print-directory test JOBS=$(words $(SCENARIO_TESTS)) T="$(SCENARIO_TESTS)" \
+	  | tee $(BUILD)/scenario.log; \
 	echo "scenario: $(words $(SCENARIO_TESTS)) jobs in $$((SECONDS - started)) s" | tee -a $(BUILD)/scenario.log; \
-	python3 dv/top/scenario_sum.py --build $(BUILD) --run-log $(BUILD)/scenario.log \
+	$(MAKE) --no-print-directory scenario-summary
+
+scenario-summary:
+	@python3 dv/top/scenario_sum.py --build $(BUILD) --run-log $(BUILD)/scenario.log \
 	  $(SCENARIO_GROUPS) \
 	  | tee -a $(BUILD)/scenario.log; \
 	[ $${PIPESTATUS[0]} -eq 0 ]
