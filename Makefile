@@ -84,8 +84,10 @@ lint-%:
 # Expected processor seconds of each job of a parallel run, by target name.
 # make starts jobs in the order they are named, so the longest go first and
 # the short ones fill the cores at the end. A job with no entry goes first,
-# because it may be long. make job-seconds writes the file from a run.
-JOB_SECONDS := dv/job_seconds.txt
+# because it may be long. make job-seconds writes the file from a run. It
+# stays outside dv/ so that writing it leaves the test logs newer than the
+# sources for the coverage report.
+JOB_SECONDS := .ci/job_seconds.txt
 longest_first = $(shell printf '%s\n' $(1) | awk -v table=$(JOB_SECONDS) \
   'BEGIN { while ((getline line < table) > 0) { split(line, field, " "); seconds[field[1]] = field[2] } } \
    { print ($$1 in seconds ? seconds[$$1] : 1000000), NR, $$1 }' | sort -k1,1nr -k2,2n | cut -d' ' -f3)
