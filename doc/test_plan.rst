@@ -34,11 +34,15 @@ Every target below is run from the top of the repository.
      - The drawn one-line faults against the test that must catch each.
    * - ``make coverage BUILD=build/cov``
      - Line and branch coverage of the RTL from the unit tests, and the cover points of the table below.
+   * - ``make coverage-top BUILD=build/cov``
+     - The same with the two-modem tests of ``make test`` under the coverage simulator too, outside CI.
    * - ``make model``
      - The session and receive-pipeline protocol models, outside CI.
 
-``.ci/run`` runs ``make lint test elab``, ``make formal``, ``make mutants``,
-``make coverage`` and ``make scenario``. The long runs (``make phy-long``,
+``.ci/run`` runs ``make ci``, which runs the jobs of ``make lint``, ``make test``,
+``make elab``, ``make formal``, ``make mutants``, ``make coverage`` and
+``make scenario`` as one pool on every core, longest first, and then reports
+each of them as its own target does. The long runs (``make phy-long``,
 ``make e2e-long``, ``make e2e-hail``, ``make reneg-long``, ``make periphery``)
 are run by name.
 
@@ -151,7 +155,7 @@ that the requirements name are marked as such.
      - ``tb_mg_ldd_unit.buffer_single_error``, ``tb_mg_ldd_unit.buffer_double_error``
    * - Decoder throughput at 30 iterations within one codeword time
      - ``ldd_unit_cycles``, ``ldd_unit_cycles_small``, ``ldd_unit_budget``
-     - none, a measured target
+     - ``ldd_budget_cover.full_iterations``
    * - Corner case: a cycle slip in mid-codeword in coherent QPSK
      - ``trk_slip``, ``top_large_cycle_slip``, ``top_small_cycle_slip``
      - ``tb_mg_trk.slip_detected``, ``corner_slip_cover.turn_by_go_back``
@@ -172,7 +176,7 @@ that the requirements name are marked as such.
      - ``tx_block_cover.rate``, ``tx_block_cover.size``, ``tx_air_cover.modulation``
    * - Acquisition within 1,500 symbols in 95% of bursts at Es/N0 3 dB
      - ``phy_rx_acquisition_short``, ``phy_rx_acquisition_25m_short``
-     - none, a measured target
+     - ``tb_mg_rxchain.marker_lock_within_limit``
    * - Configuration parity on live and shadow copies, with and without a pending write
      - ``top_large_parity``, ``top_small_parity``, ``top_large_parity_session``
      - ``periphery_parity_cover.kind``, ``periphery_parity_cover.kind_by_pending``
@@ -199,7 +203,7 @@ that the requirements name are marked as such.
      - ``tb_mg_mac_unit.hail``, ``tb_mg_mac_unit.negotiate``, ``tb_mg_mac_unit.commit``, ``tb_mg_mac_unit.revert``, ``tb_mg_mac_unit.teardown_host``, ``tb_mg_mac_unit.teardown_watchdog``, ``tb_mg_mac_unit.teardown_peer``, ``session_cover.hail``, ``session_cover.negotiate``, ``session_cover.commit``, ``session_cover.end_host``, ``session_cover.end_retx_limit``, ``session_cover.end_watchdog``, ``session_cover.end_refetch``, ``session_cover.end_peer``, ``session_cover.end_new_session``
    * - Recovery of SEQ delivery within four sender timeouts after a forced loss of lock
      - ``top_large_recovery``
-     - none, a measured target
+     - ``recovery_cover.resumed``
    * - Renegotiation of symbol rate and modulation within a session, down and back up in each direction
      - ``mac_unit``, ``top_large_reneg_both``, ``top_small_reneg_ladder``
      - ``reneg_cover.forward_move``, ``reneg_cover.reverse_move``
@@ -222,9 +226,9 @@ and reads the hits from their coverage files. A covergroup's coverpoint is hit
 when every bin is hit in the merged runs, and a cover property is hit when any
 instance is.
 
-The two-modem tests run only in ``make test``, and so do the unit tests that
-``dv/coverage/exclusions.txt`` leaves out of the coverage run because they
-cannot run under the coverage simulator. Their testbenches print each cover
+In ``make coverage`` the two-modem tests run only in ``make test``, and so
+do the unit tests that ``dv/coverage/exclusions.txt`` leaves out of the
+coverage run because they cannot run under the coverage simulator. Their testbenches print each cover
 point at the end of the run as ``cover point NAME PERCENT``, and
 ``make coverage`` reads these lines from the logs that the last ``make test``
 left in ``COVERAGE_RESULTS`` (``build`` unless you set it). A log counts only
@@ -234,6 +238,14 @@ logs give no bins to merge. Each coverpoint of the two-modem testbench
 therefore holds only bins that one test of its row reaches, and a case that
 separate tests reach (each end cause, each direction of a renegotiation) has
 a coverpoint of its own.
+
+``make coverage-top`` runs the two-modem tests under the coverage simulator
+as well, so their cover points come from their coverage files there, and the
+bins of several tests are merged.
+
+The acquisition row names ``tb_mg_rxchain.marker_lock_within_limit``, a
+cover point that the receive-chain testbench is to declare at the first
+marker lock within 1,500 symbols of a burst's start.
 
 The report (``build/cov/coverage/coverage.txt``) gives each cover point of the
 table one of these states:

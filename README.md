@@ -58,23 +58,53 @@ ports and registers. `include/mg_regs.h` is the register header for software.
 
 ```
 make lint test elab     # the checks that run on every change
+make ci                 # every check of .ci/run as one pool of jobs, longest first
 make model              # protocol models (rumur)
 make periphery          # every top-level host periphery and error containment test
 make synth              # synthesis at the slow corner
 make mutants            # the drawn RTL faults against their tests
 make coverage BUILD=build/cov   # line, branch and test-plan coverage of the unit tests
+make coverage-top BUILD=build/cov   # the same with the two-modem tests too, outside CI
+make job-seconds        # the job times of the last run, for the longest-first order
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5, as six parallel jobs
 make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
-`.ci/run` installs the packages these need and runs `make lint test elab`,
-`make formal`, `make mutants`, `make coverage` and `make scenario`. From a
-clean clone it took 37 minutes on 8 cores, of which `make scenario` took 11.5
-(six jobs at once), against an aim of half an hour. `doc/test_plan.rst` lists the features and
-corner cases with their tests and cover points.
-`tools/README.rst` names the tools behind each step and their versions.
+`.ci/run` installs the packages these need and runs `make ci`, which runs the
+jobs of `make lint`, `make test` with the reference scenario, `make elab`,
+`make formal`, `make mutants` and `make coverage` as one pool of jobs on
+every core. `make` starts jobs in the order it is given them, so the pool is
+ordered longest first by the expected processor seconds in
+`.ci/job_seconds.txt` (a job without an entry goes first), and the short jobs
+fill the cores at the end. The mutants start as soon as the unit tests they
+need have passed, and each mutant stops at its first failing test. A
+coverage test starts as soon as the model of its testbench is built. After
+the pool, `make ci` reports each step as its own target does and fails if
+any of them fails. `make job-seconds` updates `.ci/job_seconds.txt` from the
+last run.
+
+The table gives the processor time of each step and what it adds to a run of
+`make ci`. The processor times were measured on 8 cores shared with other
+work at a load average of 20 to 66, which stretches wall time far more than
+processor time, so the wall times of the pool are estimates from the
+processor times, on the assumption that the pool keeps every core busy until
+its longest job ends. They were not measured.
+
+| Step | Processor time | 8 cores | 2 cores | Measured by |
+|---|---|---|---|---|
+| Lint, both builds | 45 s (measured) | under 1 min (estimated) | under 1 min (estimated) | `make lint` |
+| Tests, 188 | 5,500 s (measured, two-modem tests 3,900 s of it) | 11.5 min (estimated) | 46 min (estimated) | `make test JOBS=4` |
+| Reference scenario, 6 jobs | not measured here | not measured here | not measured here | `make scenario` (689 s for six jobs at once on 8 cores in the last run of the former `.ci/run`) |
+| Elab and TMR check | 22 s (measured) | under 1 min (estimated) | under 1 min (estimated) | `make elab` |
+| Formal, 11 proofs | 448 s (measured) | 1 min (estimated) | 4 min (estimated) | `make formal JOBS=4` |
+| Mutants, 30 | see below | | | `make mutants` |
+| Coverage, 148 unit tests | not measured here | | | `make coverage` (77 min of processor time for 106 tests in an earlier run) |
+
+`doc/test_plan.rst` lists the features and corner cases with their tests and
+cover points. `tools/README.rst` names the tools behind each step and their
+versions.
 
 ## Measured results
 
