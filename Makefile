@@ -68,7 +68,7 @@ RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
 .PHONY: all lint test test-summary elab model formal formal-summary mutants format clean tmr-check synth-unit synth pnr \
-        coverage coverage-top coverage-report ci ci-mutants job-seconds
+        coverage coverage-top coverage-report ci ci-coverage ci-mutants job-seconds
 
 all: lint test elab
 
@@ -134,12 +134,12 @@ test-run-%:
 	@$(SIM_TEST)
 
 # Line and branch coverage of the RTL from the unit tests. Each test runs as
-# declared, with the coverage runner in place of the simulator, in a build
-# folder of its own: make coverage BUILD=build/cov, or COVERAGE_BUILD. One
-# model is built for each testbench and file list, and the tests that share
-# it run once it is built. The report and the annotated sources go to
-# $(COVERAGE_BUILD)/coverage/. A test that does not build or pass counts
-# nothing and fails the target, unless it is known to fail.
+# declared, with the coverage runner in place of the simulator, so give it a
+# build folder of its own: make coverage BUILD=build/cov. One model is built
+# for each testbench and file list, and the tests that share it run once it
+# is built. The report and the annotated sources go to $(BUILD)/coverage/. A
+# test that does not build or pass counts nothing and fails the target,
+# unless it is known to fail.
 #
 # The cover points of doc/test_plan.rst are checked too. Those of the tests
 # run here come from their coverage files. The two-modem tests run only in
@@ -149,8 +149,7 @@ test-run-%:
 # make coverage-top runs the two-modem tests under the coverage simulator as
 # well. A unit test that cannot run under the coverage simulator is named in
 # the exclusions as test:NAME with its reason, and is left out.
-COVERAGE_BUILD ?= $(BUILD)
-COVERAGE_DIR = $(COVERAGE_BUILD)/coverage
+COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_GOAL := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_SKIPPED := $(shell sed -n 's/^test:\([^ ]*\) .*/\1/p' $(COVERAGE_EXCLUSIONS))
@@ -186,17 +185,17 @@ coverage-top:
 
 # Report again from the last run, after a change of the exclusions
 coverage-report:
-	@$(call coverage_report,$(COVERAGE_DIR),$(COVERAGE_BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
+	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
 
 coverage-design-%:
 	@$(call coverage_design,$(COVERAGE_DIR),$*,$(FLIST_$*),$(TOP))
 
-coverage-model-%: export TEST_DIR = $(COVERAGE_BUILD)/$*
+coverage-model-%: export TEST_DIR = $(BUILD)/$*
 coverage-model-%:
 	@$(call coverage_test,build,$(COVERAGE_DIR))
 
 # A test runs once the model of its testbench is built
-coverage-run-%: export TEST_DIR = $(COVERAGE_BUILD)/$*
+coverage-run-%: export TEST_DIR = $(BUILD)/$*
 .SECONDEXPANSION:
 coverage-run-%: | coverage-model-$$(call coverage_model,$$*)
 	@$(call coverage_test,run,$(COVERAGE_DIR))
@@ -367,23 +366,29 @@ MUTANT_TESTS = $(sort $(shell awk -F'\t' -v only=',$(MUTANT_ONLY),' \
   'NR > 1 && (only == ",," || index(only, "," $$1 ",")) { print $$8 }' dv/mutants/mutants.tsv))
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ONLY ?=
-CI_POOL = $(call longest_first,ci-mutants $(CI_TESTS:%=test-run-%) $(FORMAL_PROOFS:%=formal-run-%) \
-  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) tmr-check-survival $(TMR_UNITS:%=tmr-check-%) \
-  $(BUILDS:%=coverage-design-%) $(COVERAGE_MODELS:%=coverage-model-%) $(COVERAGE_TESTS:%=coverage-run-%))
+CI_POOL = $(call longest_first,ci-mutants ci-coverage $(CI_TESTS:%=test-run-%) $(FORMAL_PROOFS:%=formal-run-%) \
+  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) tmr-check-survival $(TMR_UNITS:%=tmr-check-%))
 
 ci:
 	@rm -rf $(CI_COVERAGE_BUILD)/coverage && mkdir -p $(CI_COVERAGE_BUILD)/coverage
 	@started=$$SECONDS; status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_POOL) COVERAGE_BUILD=$(CI_COVERAGE_BUILD) \
-	  2>&1 | tee $(BUILD)/ci.log || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_POOL) 2>&1 | tee $(BUILD)/ci.log || status=1; \
 	echo "ci: every job ended after $$((SECONDS - started)) s"; \
 	grep -E '^(PASS|FAIL) top_large_scenario_' $(BUILD)/ci.log > $(BUILD)/scenario.log || true; \
 	$(MAKE) --no-print-directory test-summary T='$(CI_TESTS)' || status=1; \
 	$(MAKE) --no-print-directory formal-summary || status=1; \
 	$(MAKE) --no-print-directory scenario-summary || status=1; \
-	$(MAKE) --no-print-directory coverage-report COVERAGE_BUILD=$(CI_COVERAGE_BUILD) COVERAGE_RESULTS=$(BUILD) \
-	  || status=1; \
+	$(MAKE) --no-print-directory coverage-report BUILD=$(CI_COVERAGE_BUILD) COVERAGE_RESULTS=$(BUILD) || status=1; \
 	echo "ci: $$([ $$status -eq 0 ] && echo passed || echo FAILED) in $$((SECONDS - started)) s on $(JOBS) jobs"; \
+	exit $$status
+
+# The coverage jobs run in a make of their own with the coverage folder as
+# BUILD, because the test declarations fix their input paths under BUILD when
+# they are read. That make takes its jobs from the same pool.
+ci-coverage:
+	@started=$$SECONDS; status=0; \
+	$(MAKE) --no-print-directory -k $(COVERAGE_JOBS) BUILD=$(CI_COVERAGE_BUILD) || status=$$?; \
+	echo $$((SECONDS - started)) > $(CI_COVERAGE_BUILD)/coverage.seconds; \
 	exit $$status
 
 ci-mutants: $(MUTANT_TESTS:%=test-run-%)
@@ -411,6 +416,7 @@ job-seconds:
 	    [[ ! "$$seconds" =~ ^[0-9]+$$ ]] || echo "formal-run-$$proof $$seconds"; \
 	  done; \
 	  [ ! -f $(BUILD)/mutants.seconds ] || echo "ci-mutants $$(cat $(BUILD)/mutants.seconds)"; \
+	  [ ! -f $(CI_COVERAGE_BUILD)/coverage.seconds ] || echo "ci-coverage $$(cat $(CI_COVERAGE_BUILD)/coverage.seconds)"; \
 	} | awk '{ seconds[$$1] = $$2 } END { for (name in seconds) print name, seconds[name] }' | sort \
 	  | { echo "# Expected seconds of each job of make ci, written by make job-seconds"; cat; } > $(JOB_SECONDS).new
 	@mv $(JOB_SECONDS).new $(JOB_SECONDS)
