@@ -85,22 +85,36 @@ the pool, `make ci` reports each step as its own target does and fails if
 any of them fails. `make job-seconds` updates `.ci/job_seconds.txt` from the
 last run.
 
-The table gives the processor time of each step and what it adds to a run of
-`make ci`. The processor times were measured on 8 cores shared with other
-work at a load average of 20 to 66, which stretches wall time far more than
-processor time, so the wall times of the pool are estimates from the
-processor times, on the assumption that the pool keeps every core busy until
-its longest job ends. They were not measured.
+The table gives the processor time of each step, measured on 8 cores shared
+with other work at a load average of 20 to 66. Such a load stretches wall
+time far more than processor time, so the time of `make ci` itself was not
+measured. The last two columns are estimates from the processor times, on
+the assumption that the pool keeps every core busy. On 8 cores the pool
+needs at least the processor time over 8 and at least its longest job, a
+scenario slice. On 2 cores it needs the processor time over 2.
 
-| Step | Processor time | 8 cores | 2 cores | Measured by |
-|---|---|---|---|---|
-| Lint, both builds | 45 s (measured) | under 1 min (estimated) | under 1 min (estimated) | `make lint` |
-| Tests, 188 | 5,500 s (measured, two-modem tests 3,900 s of it) | 11.5 min (estimated) | 46 min (estimated) | `make test JOBS=4` |
-| Reference scenario, 6 jobs | not measured here | not measured here | not measured here | `make scenario` (689 s for six jobs at once on 8 cores in the last run of the former `.ci/run`) |
-| Elab and TMR check | 22 s (measured) | under 1 min (estimated) | under 1 min (estimated) | `make elab` |
-| Formal, 11 proofs | 448 s (measured) | 1 min (estimated) | 4 min (estimated) | `make formal JOBS=4` |
-| Mutants, 30 | see below | | | `make mutants` |
-| Coverage, 148 unit tests | not measured here | | | `make coverage` (77 min of processor time for 106 tests in an earlier run) |
+| Step | Processor time | Measured by |
+|---|---|---|
+| Lint, both builds | 45 s (measured) | `make lint` |
+| Tests, 188 | 5,448 s (measured), of which 4,298 s in the 31 two-modem tests, the longest `top_small_e2e_duplex` at 515 s | `make test JOBS=4` |
+| Reference scenario, 6 jobs | about 4,800 s (estimated from 3.0 M of the first uncoded slice's 15 to 21 M clocks, 300 s) | `make test T=top_large_scenario_uncoded_0` |
+| Elab and TMR check | 22 s (measured) | `make elab` |
+| Formal, 11 proofs | 448 s (measured) | `make formal JOBS=4` |
+| Mutants, 30 | 277 s (measured), 25 killed, 3 proved equivalent, 2 waived | `make mutants JOBS=2` |
+| Coverage, 148 unit tests | not measured; 77 min for 106 tests in an earlier run | `make coverage BUILD=build/cov` |
+| All of `make ci` | about 260 to 300 min (estimated) | |
+
+| Cores | `make ci`, estimated | Aim |
+|---|---|---|
+| 8 | 33 to 37 min | 30 min |
+| 2 | 130 to 150 min | well under 120 min |
+
+By these figures neither aim is shown to be met. The processor times were
+inflated by the shared load by a factor that was not measured. The former
+`.ci/run`, which ran the same steps one after another, took 37 minutes on
+8 cores, with cores idle in the serial lint and elab steps and at the end
+of every step, so its processor time on a quiet machine was well below
+8 × 37 minutes.
 
 `doc/test_plan.rst` lists the features and corner cases with their tests and
 cover points. `tools/README.rst` names the tools behind each step and their
