@@ -71,7 +71,7 @@ Weaknesses of the checks
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
 * ``.ci/run`` runs ``make ci``, one pool of jobs ordered longest first. Its run time has not been measured on 8 or on 2 cores, because the machine was shared at a load average of 20 to 66 during the work. By the processor times in the README, measured under that load, ``make ci`` needs 33 to 37 minutes on 8 cores against the aim of 30, and 130 to 150 minutes on 2 cores, beyond the two hours at which CI stops a run, so neither aim is shown to be met. The processor time of the coverage step and of four of the six scenario jobs was not measured, and a ``make test`` of the lint, test and elab steps restricted to 2 cores was not run.
 * ``make job-seconds`` records the processor seconds of each test, not its wall time, and the wall-clock seconds of each proof. ``top_large_e2e_duplex``, ``top_small_e2e_duplex`` and ``top_large_cycle_slip`` carry processor times read from the process table of a run whose result line was lost. The scenario jobs and the coverage jobs have no entry yet, so they start first.
-* poppy was run with its default threads and with ``--threads 1`` on ``top_large_hail_reply`` side by side, and both took the same processor time (117 s and 116 s), so the thread setting saves no processor time there.
+* The simulator's thread setting was tried on one two-modem test and saved no processor time (``tools/README.rst``), so it was left at its default.
 * Every formal proof has a wall-clock limit of 600 s. In ``make formal JOBS=4`` on the shared machine (load average about 24) ``mg_arq.lead_rx_wrap`` reached that limit, and ``mg_arq.lead_rx_bounded`` passed after 593 s, while the eleven proofs together took 448 s of processor time. On a busy or small CI machine a proof can therefore fail on time, not on a fault.
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.
 * ``make coverage-top`` runs the two-modem tests under the coverage simulator. The testbench builds there after two changes (the printed cover points and the probe's voted-register search), but no full run of ``make coverage-top`` has been made, and the voted-register tests that use the changed search (``top_*_voted``, ``make periphery``) have not been run again under the simulator.
