@@ -23,7 +23,7 @@ Targets
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 400 us after reacquisition, 0.25 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 2,727.5 us after reacquisition, 1.69 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
