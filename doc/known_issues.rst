@@ -74,5 +74,5 @@ Weaknesses of the checks
 * The simulator's thread setting was tried on one two-modem test and saved no processor time (``tools/README.rst``), so it was left at its default.
 * Every formal proof has a wall-clock limit of 600 s. In ``make formal JOBS=4`` on the shared machine (load average about 24) ``mg_arq.lead_rx_wrap`` reached that limit, and ``mg_arq.lead_rx_bounded`` passed after 593 s, while the eleven proofs together took 448 s of processor time. On a busy or small CI machine a proof can therefore fail on time, not on a fault.
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.
-* ``make coverage-top`` runs the two-modem tests under the coverage simulator. The testbench builds there after two changes (the printed cover points and the probe's voted-register search), but no full run of ``make coverage-top`` has been made, and the voted-register tests that use the changed search (``top_*_voted``, ``make periphery``) have not been run again under the simulator.
+* ``make coverage-top`` runs the two-modem tests under the coverage simulator. The testbench passes its elaboration there in both builds after two changes (the printed cover points and the probe's voted-register search), but the C++ models did not finish compiling in the time available (``tools/README.rst``), so no two-modem test has run under the coverage simulator, ``mg_modem``'s own lines are still counted from no test, and ``make coverage-top`` has given no figures. The voted-register tests that use the changed search (``top_*_voted``, ``make periphery``) have not been run again under the simulator.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
