@@ -95,7 +95,7 @@ longest_first = $(shell printf '%s\n' $(1) | awk -v table=$(JOB_SECONDS) \
 # Run the tests in parallel, longest first and one line each, then the totals
 test:
 	@[ -n "$(RUN_TESTS)" ] || { echo "no tests declared"; exit 1; }
-	@$(MAKE) --no-print-directory -j$(JOBS) $(call longest_first,$(RUN_TESTS:%=test-run-%)) STOP_AT_FAILURE=$(STOP_AT_FAILURE)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(call longest_first,$(RUN_TESTS:%=test-run-%))
 	@$(MAKE) --no-print-directory test-summary
 
 test-summary:
