@@ -69,8 +69,8 @@ Weaknesses of the checks
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passes with seeds 1 and 2 (``make test T=top_large_errors``). In a run with seed 4 B's scrub read a buffer that had not been written since the test's mark 606 times in 137,000 clocks of an idle link, which was not explained.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
-* ``.ci/run`` runs ``make ci``, one pool of jobs ordered longest first. Its run time has not been measured on 8 or on 2 cores, because the machine was shared at a load average of 20 to 66 during the work. By the processor times in the README, measured under that load, ``make ci`` needs 33 to 41 minutes on 8 cores against the aim of 30, and 130 to 165 minutes on 2 cores, beyond the two hours at which CI stops a run, so neither aim is shown to be met. The processor time of the coverage step and of four of the six scenario jobs was not measured, and a ``make test`` of the lint, test and elab steps restricted to 2 cores was not run.
-* ``make job-seconds`` records the processor seconds of each test, not its wall time, and the wall-clock seconds of each proof. ``top_large_e2e_duplex``, ``top_small_e2e_duplex`` and ``top_large_cycle_slip`` carry processor times read from the process table of a run whose result line was lost. The scenario jobs and the coverage jobs have no entry yet, so they start first.
+* ``.ci/run`` runs ``make ci``, one pool of jobs ordered longest first. Its run time has not been measured on 8 or on 2 cores, because the machine was shared at a load average of 20 to 66 during the work. By the processor times in the README, measured under that load, ``make ci`` needs 32 to 39 minutes on 8 cores against the aim of 30, and 128 to 156 minutes on 2 cores, beyond the two hours at which CI stops a run, so neither aim is shown to be met. The processor time of the coverage step and of five of the six scenario jobs was not measured. Of the lint, test and elab steps only lint and elab were run restricted to 2 cores (129 s), because the tests alone need about 45 minutes there.
+* ``make job-seconds`` records the processor seconds of each test, not its wall time, and the wall-clock seconds of each proof. ``top_large_e2e_duplex``, ``top_small_e2e_duplex`` and ``top_large_cycle_slip`` carry processor times read from the process table of a run whose result line was lost. Five of the scenario jobs and the coverage jobs have no entry yet, so they start first.
 * The simulator's thread setting was tried on one two-modem test and saved no processor time (``tools/README.rst``), so it was left at its default.
 * Every formal proof has a wall-clock limit of 600 s. In ``make formal JOBS=4`` on the shared machine (load average about 24) ``mg_arq.lead_rx_wrap`` reached that limit, and ``mg_arq.lead_rx_bounded`` passed after 593 s, while the eleven proofs together took 448 s of processor time. On a busy or small CI machine a proof can therefore fail on time, not on a fault.
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.

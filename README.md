@@ -96,18 +96,19 @@ scenario slice. On 2 cores it needs the processor time over 2.
 | Step | Processor time | Measured by |
 |---|---|---|
 | Lint, both builds | 45 s (measured) | `make lint` |
+| Lint and elab on 2 cores | 75 s, in 129 s of wall time on 2 cores shared with other work (measured) | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
 | Tests, 188 | 5,448 s (measured), of which 4,298 s in the 31 two-modem tests, the longest `top_small_e2e_duplex` at 515 s | `make test JOBS=4` |
-| Reference scenario, 6 jobs | 4,800 to 7,000 s (estimated: the first uncoded slice reached 5.0 M of its 15 to 21 M clocks in 409 s and was then stopped) | `make test T=top_large_scenario_uncoded_0` |
+| Reference scenario, 6 jobs | 838 s for `top_large_scenario_uncoded_0` (measured, 15.1 M clocks), 4,500 to 6,000 s for the six (estimated from the slices' 15 to 21 M clocks uncoded and about half that at rate 4/5) | `make test T=top_large_scenario_uncoded_0` |
 | Elab and TMR check | 22 s (measured) | `make elab` |
 | Formal, 11 proofs | 448 s (measured) | `make formal JOBS=4` |
 | Mutants, 30 | 277 s (measured), 25 killed, 3 proved equivalent, 2 waived | `make mutants JOBS=2` |
 | Coverage, 148 unit tests | 4,600 to 6,500 s (estimated from 77 min for 106 tests in an earlier run) | `make coverage BUILD=build/cov` |
-| All of `make ci` | 260 to 330 min (estimated) | |
+| All of `make ci` | 255 to 315 min (estimated) | |
 
 | Cores | `make ci`, estimated | Aim |
 |---|---|---|
-| 8 | 33 to 41 min | 30 min |
-| 2 | 130 to 165 min | well under 120 min |
+| 8 | 32 to 39 min | 30 min |
+| 2 | 128 to 156 min | well under 120 min |
 
 By these figures neither aim is shown to be met. The processor times were
 inflated by the shared load by a factor that was not measured. The former
