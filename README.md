@@ -59,6 +59,7 @@ ports and registers. `include/mg_regs.h` is the register header for software.
 
 ```
 make lint test elab     # the checks that run on every change
+make ci                 # every check of .ci/run as one pool of jobs, longest first
 make model              # protocol models (rumur)
 make periphery          # every top-level host periphery and error containment test
 make synth              # synthesis at the slow corner
@@ -66,18 +67,62 @@ make formal             # the proofs of mg_arq and mg_buf
 make formal-faults      # the buffer proofs of mg_arq against deliberate faults
 make mutants            # the drawn RTL faults against their tests
 make coverage BUILD=build/cov   # line, branch and test-plan coverage of the unit tests
+make coverage-top BUILD=build/cov   # the same with the two-modem tests too, outside CI
+make job-seconds        # the job times of the last run, for the longest-first order
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5, as six parallel jobs
 make reneg-long         # renegotiation down and up the ladder, both builds
 ```
 
-`.ci/run` installs the packages these need and runs `make lint test elab`,
-`make formal`, `make formal-faults`, `make mutants`, `make coverage` and `make scenario`. From a
-clean clone it took 37 minutes on 8 cores, of which `make scenario` took 11.5
-(six jobs at once), against an aim of half an hour. `doc/test_plan.rst` lists the features and
-corner cases with their tests and cover points.
-`tools/README.rst` names the tools behind each step and their versions.
+`.ci/run` installs the packages these need and runs `make ci`, which runs the
+jobs of `make lint`, `make test` with the reference scenario, `make elab`,
+`make formal`, `make formal-faults`, `make mutants` and `make coverage` as one pool of jobs on
+every core. `make` starts jobs in the order it is given them, so the pool is
+ordered longest first by the expected processor seconds in
+`.ci/job_seconds.txt` (a job without an entry goes first), and the short jobs
+fill the cores at the end. The mutants start as soon as the unit tests they
+need have passed, and each mutant stops at its first failing test. A
+coverage test starts as soon as the model of its testbench is built. After
+the pool, `make ci` reports each step as its own target does and fails if
+any of them fails. `make job-seconds` updates `.ci/job_seconds.txt` from the
+last run.
+
+The table gives the processor time of each step, measured on 8 cores shared
+with other work at a load average of 20 to 66. Such a load stretches wall
+time far more than processor time, so the time of `make ci` itself was not
+measured. The last two columns are estimates from the processor times, on
+the assumption that the pool keeps every core busy. On 8 cores the pool
+needs at least the processor time over 8 and at least its longest job, a
+scenario slice. On 2 cores it needs the processor time over 2.
+
+| Step | Processor time | Measured by |
+|---|---|---|
+| Lint, both builds | 45 s (measured) | `make lint` |
+| Lint and elab on 2 cores | 75 s, in 129 s of wall time on 2 cores shared with other work (measured) | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
+| Tests, 188 | 5,448 s (measured), of which 4,298 s in the 31 two-modem tests, the longest `top_small_e2e_duplex` at 515 s | `make test JOBS=4` |
+| Reference scenario, 6 jobs | 838 s for `top_large_scenario_uncoded_0` (measured, 15.1 M clocks), 4,500 to 6,000 s for the six (estimated from the slices' 15 to 21 M clocks uncoded and about half that at rate 4/5) | `make test T=top_large_scenario_uncoded_0` |
+| Elab and TMR check | 22 s (measured) | `make elab` |
+| Formal, 11 proofs | 448 s (measured) | `make formal JOBS=4` |
+| Mutants, 30 | 277 s (measured), 25 killed, 3 proved equivalent, 2 waived | `make mutants JOBS=2` |
+| Coverage, 148 unit tests | 4,600 to 6,500 s (estimated from 77 min for 106 tests in an earlier run) | `make coverage BUILD=build/cov` |
+| All of `make ci` | 255 to 315 min (estimated) | |
+
+| Cores | `make ci`, estimated | Aim |
+|---|---|---|
+| 8 | 32 to 39 min | 30 min |
+| 2 | 128 to 156 min | well under 120 min |
+
+By these figures neither aim is shown to be met. The processor times were
+inflated by the shared load by a factor that was not measured. The former
+`.ci/run`, which ran the same steps one after another, took 37 minutes on
+8 cores, with cores idle in the serial lint and elab steps and at the end
+of every step, so its processor time on a quiet machine was well below
+8 × 37 minutes.
+
+`doc/test_plan.rst` lists the features and corner cases with their tests and
+cover points. `tools/README.rst` names the tools behind each step and their
+versions.
 
 ## Measured results
 
