@@ -81,7 +81,6 @@ module tb_mg_mac_unit;
         .teardown_i         (teardown[side]),
         .hdr_valid_i        (hdr_valid[side]),
         .hdr_i              (heard_hdr[side]),
-        .marker_lock_i      (1'b0),
         .rx_cw_valid_i      (rx_cw_valid[side]),
         .rx_cw_i            (rx_cw[side]),
         .mac_cw_valid_o     (cw_valid[side]),
@@ -91,7 +90,8 @@ module tb_mg_mac_unit;
         .peer_esn0_i        (esn0[side]),
         .retx_limit_i       (1'b0),
         .refetch_error_i    (1'b0),
-        .tx_evt_i           (tx_evt[side]),
+        .tx_blk_start_i     (tx_evt[side].blk_start),
+        .tx_blk_done_i      (tx_evt[side].blk_done),
         .tx_taken_i         (tx_taken[side]),
         .tx_taken_ctrl_i    (tx_taken[side]),
         .tx_phy_o           (tx_phy[side]),
@@ -151,7 +151,7 @@ module tb_mg_mac_unit;
           words_in_block[side] = 0;
           tx_evt[side].blk_done <= 1'b1;
           if (leadin_left[side] > 0) leadin_left[side]--;
-          if (heard_by_peer(side)) begin
+          if (heard_by_peer(side) && !(side == 1 && mute_headers)) begin
             hdr_valid[1-side] <= 1'b1;
             heard_hdr[1-side] <= air_hdr[side];
           end
@@ -319,6 +319,8 @@ module tb_mg_mac_unit;
   // drop the caller's proposal words on air, or keep its turn word queued
   bit                 drop_proposals = 1'b0;
   bit                 hold_turn_word = 1'b0;
+  // the caller hears no block header of the responder
+  bit                 mute_headers = 1'b0;
   longint             turn_word_held = 0;
   longint             turn_to_caller = 0;
   int                 model_fwd_level;
@@ -1222,13 +1224,20 @@ module tb_mg_mac_unit;
     cfg[0].reneg_hold_ms = 8'd0;
 
     $display("case 22: no responder, the watchdog ends the hailing");
+    // Switch the responder off: its enable is read when its own session ends
     enabled[1] = 1'b0;
     cfg[1].enable = 1'b0;
     teardown[0] <= 1'b1;
+    teardown[1] <= 1'b1;
     clocks(1);
     teardown[0] <= 1'b0;
+    teardown[1] <= 1'b0;
     begin
       automatic longint start = cycle;
+      clocks(2000);
+      if (state[1] != 4'(mg_mac_pkg::MAC_OFF)) begin
+        fail($sformatf("case 22: the responder is in state %0d after its end, not off", state[1]));
+      end
       while (end_cause[0] != END_WATCHDOG && cycle - start < 600_000) clocks(100);
       if (end_cause[0] != END_WATCHDOG) fail("case 22: no watchdog end");
       else $display("case 22: watchdog ended the session at cycle %0d", cycle);
@@ -1312,6 +1321,125 @@ module tb_mg_mac_unit;
       end else begin
         $display(
             "case 24: steps 0, 1 and 2 proposed, the last reject ended the session with cause 5");
+      end
+    end
+
+    $display(
+        "case 25: code rate controls written in a session are taken at the next report or header");
+    // Bring the responder back. The recovery time, taken at the start of the
+    // session, outlasts the headers muted below.
+    cfg[1].recovery_us = 24'd20000;
+    cfg[1].enable = 1'b1;
+    enabled[1] = 1'b1;
+    connect[1] <= 1'b1;
+    clocks(1);
+    connect[1] <= 1'b0;
+    begin
+      automatic longint start = cycle;
+      while (state[0] != 4'(mg_mac_pkg::MAC_HAIL) && cycle - start < 400_000) clocks(10);
+      if (state[0] != 4'(mg_mac_pkg::MAC_HAIL)) fail("case 25: the caller does not hail again");
+    end
+    cfg[0].recovery_us = 24'd20000;
+    wait_committed("case 25", 1_000_000);
+    model_rate = RATE_1_2;
+    model_run = 0;
+    model_fwd_level = 0;
+    model_rev_level = 0;
+    // The forward direction is low from here on, with renegotiation off
+    cfg[0].reneg_hold_ms = 8'd0;
+    report_esn0(40, "case 25 forward low");
+    // A hold written and written back while nothing is heard never applies
+    mute_headers = 1'b1;
+    cfg[0].reneg_hold_ms = 8'(HOLD_MS);
+    expect_quiet("case 25 hold written, nothing heard", 3 * HOLD_MS * MS_CLOCKS);
+    cfg[0].reneg_hold_ms = 8'd0;
+    clocks(10);
+    mute_headers = 1'b0;
+    expect_quiet("case 25 hold written back before a header", 3 * HOLD_MS * MS_CLOCKS);
+    // A hold written while nothing is heard applies at the next report. The
+    // direction has been low for longer than the hold, so the caller
+    // proposes at once.
+    mute_headers = 1'b1;
+    cfg[0].reneg_hold_ms = 8'(HOLD_MS);
+    expect_quiet("case 25 hold written again, nothing heard", 3 * HOLD_MS * MS_CLOCKS);
+    begin
+      automatic longint taken;
+      report_esn0(40, "case 25 report takes the hold");
+      taken = cycle;
+      mute_headers = 1'b0;
+      expect_proposal("case 25 hold taken", 1, 0, 3 * HOLD_MS * MS_CLOCKS);
+      if (proposal_cycle + 5 < taken || proposal_cycle > taken + 1000) begin
+        fail($sformatf(
+             "case 25: proposal %0d clocks after the report that took the hold",
+             proposal_cycle - taken
+             ));
+      end
+    end
+    expect_switch("case 25", 1, 0);
+    cfg[0].reneg_hold_ms = 8'd0;
+
+    $display("case 26: the enable and CFG_MODE bit 2 written in a session take effect at its end");
+    cfg[0].auto_rehail = 1'b0;
+    cfg[1].enable = 1'b0;
+    expect_quiet("case 26 written in the session", 20_000);
+    if (!tx_enable[1]) fail("case 26: the responder stopped sending in its session");
+    begin
+      automatic int unsigned ended[2] = '{ends[0], ends[1]};
+      automatic longint start = cycle;
+      automatic bit left_off[2] = '{1'b0, 1'b0};
+      teardown[0] <= 1'b1;
+      clocks(1);
+      teardown[0] <= 1'b0;
+      while ((ends[0] == ended[0] || ends[1] == ended[1]) && cycle - start < 100_000) clocks(10);
+      if (ends[0] == ended[0] || ends[1] == ended[1]) begin
+        fail("case 26: the teardown ended the session on one side only");
+      end else if (end_cause[0] != END_HOST || end_cause[1] != END_PEER) begin
+        fail($sformatf("case 26: end causes %0d and %0d", end_cause[0], end_cause[1]));
+      end
+      // Both must reach off and stay there: no hail, no listening
+      start = cycle;
+      while (cycle - start < 40_000) begin
+        clocks(1);
+        for (int side = 0; side < 2; side++) begin
+          if (state[side] == 4'(mg_mac_pkg::MAC_OFF)) left_off[side] = 1'b1;
+          else if (left_off[side]) left_off[side] = 1'b0;
+        end
+        if (state[0] inside {4'(mg_mac_pkg::MAC_QUIET), 4'(mg_mac_pkg::MAC_HAIL)}) begin
+          fail("case 26: the caller hails again with bit 2 cleared in the session");
+          break;
+        end
+        if (state[1] == 4'(mg_mac_pkg::MAC_LISTEN)) begin
+          fail("case 26: the responder listens again with its enable cleared in the session");
+          break;
+        end
+      end
+      if (!left_off[0] || !left_off[1]) begin
+        fail($sformatf("case 26: states %0d and %0d after the end, not off", state[0], state[1]));
+      end
+    end
+    // Setting the enable again does not connect by itself
+    cfg[1].enable = 1'b1;
+    clocks(2000);
+    if (state[1] != 4'(mg_mac_pkg::MAC_OFF))
+      fail("case 26: the responder left off without a connect");
+    connect[1] <= 1'b1;
+    clocks(1);
+    connect[1] <= 1'b0;
+    clocks(10);
+    if (state[1] != 4'(mg_mac_pkg::MAC_LISTEN))
+      fail("case 26: the responder does not listen after a connect");
+    connect[0] <= 1'b1;
+    clocks(1);
+    connect[0] <= 1'b0;
+    wait_committed("case 26 connected again", 1_000_000);
+    // Bit 2 set in a session that started without it makes the caller hail again
+    begin
+      automatic mg_session_t earlier = session[0].session;
+      cfg[0].auto_rehail = 1'b1;
+      clocks(1000);
+      end_and_commit_again("case 26 bit 2 set in the session", 1_000_000);
+      if (session[0].session != earlier + 1'b1) begin
+        fail($sformatf("case 26: session %0d after session %0d", session[0].session, earlier));
       end
     end
 

@@ -14,9 +14,6 @@ module mg_mac
     input  logic                          teardown_i,
     input  logic                          hdr_valid_i,
     input  mg_rx_blk_t                    hdr_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                          marker_lock_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          rx_cw_valid_i,
     input  logic             [  CW_W-1:0] rx_cw_i,
     output logic                          mac_cw_valid_o,
@@ -26,9 +23,8 @@ module mg_mac
     input  logic             [ESN0_W-1:0] peer_esn0_i,
     input  logic                          retx_limit_i,
     input  logic                          refetch_error_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_tx_evt_t                    tx_evt_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          tx_blk_start_i,
+    input  logic                          tx_blk_done_i,
     input  logic                          tx_taken_i,
     input  logic                          tx_taken_ctrl_i,
     output mg_phy_cfg_t                   tx_phy_o,
@@ -84,6 +80,10 @@ module mg_mac
 
   mg_mac_cfg_t          cfg_q;
   mg_mac_cfg_t          cfg_d;
+  rate_cfg_t            rate_cfg_live;
+  rate_cfg_t            rate_cfg_held;
+  rate_cfg_t            rate_cfg;
+  logic                 take_rate_cfg;
   state_t               state_q;
   state_t               state_d;
   outputs_t             outputs_q;
@@ -166,7 +166,12 @@ module mg_mac
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .us_tick_i       (us_tick_i),
-      .cfg_i           (cfg_q),
+      .proposal_fwd_i  (cfg_q.proposal_fwd),
+      .proposal_rev_i  (cfg_q.proposal_rev),
+      .pin_params_i    (cfg_q.pin_params),
+      .up_esn0_i       (cfg_q.adapt_up_esn0),
+      .down_esn0_i     (cfg_q.adapt_down_esn0),
+      .hold_ms_i       (cfg_q.reneg_hold_ms),
       .step_i          (state_q.step),
       .renegotiating_i (state_q.renegotiating),
       .tx_rate_i       (rate),
@@ -190,7 +195,7 @@ module mg_mac
   mg_mac_rate u_rate (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cfg_i         (cfg_q),
+      .cfg_i         (rate_cfg),
       .modulation_i  (tx_phy_o.modulation),
       .start_i       (start_pulse),
       .run_i         (state_q.state == MAC_RUN),
@@ -217,7 +222,11 @@ module mg_mac
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .us_tick_i           (us_tick_i),
-      .cfg_i               (cfg_q),
+      .caller_i            (caller),
+      .local_addr_i        (cfg_q.local_addr),
+      .peer_addr_i         (cfg_q.peer_addr),
+      .burst_blocks_i      (cfg_q.burst_blocks),
+      .turn_timeout_us_i   (cfg_q.turn_timeout_us),
       .state_i             (state_q.state),
       .next_state_i        (state_d.state),
       .session_i           (state_q.session),
@@ -240,11 +249,12 @@ module mg_mac
       .hold_i              (hold),
       .hdr_valid_i         (hdr_valid_i),
       .rx_cw_valid_i       (rx_cw_valid_i),
-      .rx_cw_i             (rx_cw_i),
+      .rx_head_i           (rx_cw_i[CW_W-1-:$bits(cw_head_t)]),
       .mac_cw_valid_o      (mac_cw_valid_o),
       .mac_cw_ready_i      (mac_cw_ready_i),
       .mac_cw_o            (mac_cw_o),
-      .tx_evt_i            (tx_evt_i),
+      .blk_start_i         (tx_blk_start_i),
+      .blk_done_i          (tx_blk_done_i),
       .tx_taken_i          (tx_taken_i),
       .tx_taken_ctrl_i     (tx_taken_ctrl_i),
       .holding_o           (holding),
@@ -438,7 +448,7 @@ module mg_mac
         if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2
             || state_q.phase >= cfg_q.recovery_us) begin
           state_d.state = MAC_OFF;
-          state_d.want  = cfg_q.auto_rehail || !caller;
+          state_d.want  = cfg_i.enable && (cfg_i.auto_rehail || !caller);
         end
       end
 
@@ -602,20 +612,42 @@ module mg_mac
       .mismatch_o(state_mismatch)
   );
 
-  // Take the session parameters only outside a session. The enable and the
-  // code rate controls stay live, because the host may use them at any time.
+  // Code rate controls, as written and as held
+  assign rate_cfg_live = '{
+          pin: cfg_i.pin_code_rate,
+          pinned: cfg_i.pinned_code_rate,
+          up_esn0: cfg_i.adapt_up_esn0,
+          down_esn0: cfg_i.adapt_down_esn0,
+          hold_reports: cfg_i.adapt_hold_blocks
+      };
+  assign rate_cfg_held = '{
+          pin: cfg_q.pin_code_rate,
+          pinned: cfg_q.pinned_code_rate,
+          up_esn0: cfg_q.adapt_up_esn0,
+          down_esn0: cfg_q.adapt_down_esn0,
+          hold_reports: cfg_q.adapt_hold_blocks
+      };
+
+  // A report or a readable header of the peer takes the code rate controls,
+  // and the rate unit already steps on the values taken with the report
+  assign take_rate_cfg = peer_esn0_valid_i || hdr_valid_i;
+  assign rate_cfg = take_rate_cfg ? rate_cfg_live : rate_cfg_held;
+
+  // Follow the configuration outside a session, and hold it from the start
+  // of a session to the end of its teardown. The enable and CFG_MODE bit 2
+  // are read once more when the ending state is left.
   always_comb begin
     cfg_d = cfg_i;
     if (in_session || state_q.state == MAC_ENDING) begin
       cfg_d = cfg_q;
-      cfg_d.enable = cfg_i.enable;
-      cfg_d.auto_rehail = cfg_i.auto_rehail;
-      cfg_d.pin_code_rate = cfg_i.pin_code_rate;
-      cfg_d.pinned_code_rate = cfg_i.pinned_code_rate;
-      cfg_d.adapt_up_esn0 = cfg_i.adapt_up_esn0;
-      cfg_d.adapt_down_esn0 = cfg_i.adapt_down_esn0;
-      cfg_d.adapt_hold_blocks = cfg_i.adapt_hold_blocks;
-      cfg_d.reneg_hold_ms = cfg_i.reneg_hold_ms;
+      if (take_rate_cfg) begin
+        cfg_d.pin_code_rate = cfg_i.pin_code_rate;
+        cfg_d.pinned_code_rate = cfg_i.pinned_code_rate;
+        cfg_d.adapt_up_esn0 = cfg_i.adapt_up_esn0;
+        cfg_d.adapt_down_esn0 = cfg_i.adapt_down_esn0;
+        cfg_d.adapt_hold_blocks = cfg_i.adapt_hold_blocks;
+        cfg_d.reneg_hold_ms = cfg_i.reneg_hold_ms;
+      end
     end
   end
 

@@ -10,9 +10,12 @@ module mg_mac_ladder
     input  logic                     rst_ni,
     input  logic                     us_tick_i,
     // the programmed parameters, thresholds and hold
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_mac_cfg_t              cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  mg_phy_cfg_t              proposal_fwd_i,
+    input  mg_phy_cfg_t              proposal_rev_i,
+    input  logic                     pin_params_i,
+    input  logic        [ESN0_W-1:0] up_esn0_i,
+    input  logic        [ESN0_W-1:0] down_esn0_i,
+    input  logic        [       7:0] hold_ms_i,
     input  logic        [       1:0] step_i,
     input  logic                     renegotiating_i,
     // forward: own transmit code rate and the reports of the peer
@@ -184,10 +187,10 @@ module mg_mac_ladder
   assign ms_tick = us_tick_i && state_q.prescale == PRESCALE_W'(US_PER_MS - 1);
 
   // Classify both directions from what was last seen
-  assign fwd_down_threshold = threshold(cfg_i.adapt_down_esn0, fwd_modulation_i);
-  assign fwd_up_threshold = threshold(cfg_i.adapt_up_esn0, fwd_modulation_i);
-  assign rev_down_threshold = threshold(cfg_i.adapt_down_esn0, rev_modulation_i);
-  assign rev_up_threshold = threshold(cfg_i.adapt_up_esn0, rev_modulation_i);
+  assign fwd_down_threshold = threshold(down_esn0_i, fwd_modulation_i);
+  assign fwd_up_threshold = threshold(up_esn0_i, fwd_modulation_i);
+  assign rev_down_threshold = threshold(down_esn0_i, rev_modulation_i);
+  assign rev_up_threshold = threshold(up_esn0_i, rev_modulation_i);
   assign fwd_condition = classify(
       state_q.fwd.seen, tx_rate_i, state_q.fwd.esn0, fwd_down_threshold, fwd_up_threshold
   );
@@ -196,17 +199,17 @@ module mg_mac_ladder
   );
 
   // Levels in force and the moves the timers allow
-  assign fwd_current = (step_i == 2'd1 && !cfg_i.pin_params) ? step_one(
-      cfg_i.proposal_fwd.modulation, state_q.fwd_level, state_q.fwd_bottom
+  assign fwd_current = (step_i == 2'd1 && !pin_params_i) ? step_one(
+      proposal_fwd_i.modulation, state_q.fwd_level, state_q.fwd_bottom
   ) : state_q.fwd_level;
-  assign rev_current = (step_i == 2'd1 && !cfg_i.pin_params) ? step_one(
-      cfg_i.proposal_rev.modulation, state_q.rev_level, state_q.rev_bottom
+  assign rev_current = (step_i == 2'd1 && !pin_params_i) ? step_one(
+      proposal_rev_i.modulation, state_q.rev_level, state_q.rev_bottom
   ) : state_q.rev_level;
 
-  assign fwd_reached = cfg_i.reneg_hold_ms != '0 && fwd_condition == state_q.fwd.condition
-                       && state_q.fwd.timer >= cfg_i.reneg_hold_ms;
-  assign rev_reached = cfg_i.reneg_hold_ms != '0 && rev_condition == state_q.rev.condition
-                       && state_q.rev.timer >= cfg_i.reneg_hold_ms;
+  assign fwd_reached = hold_ms_i != '0 && fwd_condition == state_q.fwd.condition
+                       && state_q.fwd.timer >= hold_ms_i;
+  assign rev_reached = hold_ms_i != '0 && rev_condition == state_q.rev.condition
+                       && state_q.rev.timer >= hold_ms_i;
   assign fwd_down = fwd_reached && fwd_condition == COND_LOW && fwd_current < state_q.fwd_bottom;
   assign rev_down = rev_reached && rev_condition == COND_LOW && rev_current < state_q.rev_bottom;
   assign fwd_up = fwd_reached && fwd_condition == COND_HIGH && fwd_current != '0 && !state_q.no_up;
@@ -221,10 +224,10 @@ module mg_mac_ladder
     // Find the bottom of each ladder a clock ahead, off the path to the
     // parameters in use. The programmed parameters are held from the
     // proposal on, and step 1 or a renegotiation comes far later.
-    state_d.fwd_bottom = bottom(cfg_i.proposal_fwd);
-    state_d.rev_bottom = bottom(cfg_i.proposal_rev);
-    state_d.fwd_bottom_rate = level_phy(cfg_i.proposal_fwd, state_d.fwd_bottom).rate_div;
-    state_d.rev_bottom_rate = level_phy(cfg_i.proposal_rev, state_d.rev_bottom).rate_div;
+    state_d.fwd_bottom = bottom(proposal_fwd_i);
+    state_d.rev_bottom = bottom(proposal_rev_i);
+    state_d.fwd_bottom_rate = level_phy(proposal_fwd_i, state_d.fwd_bottom).rate_div;
+    state_d.rev_bottom_rate = level_phy(proposal_rev_i, state_d.rev_bottom).rate_div;
 
     // Count microseconds to the next millisecond
     if (us_tick_i) begin
@@ -284,13 +287,13 @@ module mg_mac_ladder
 
   // Parameters of the proposal being made, or of the next one
   assign fwd_o = ladder_phy(
-      cfg_i.proposal_fwd,
+      proposal_fwd_i,
       renegotiating_i ? state_q.fwd_proposed : fwd_current,
       state_q.fwd_bottom,
       state_q.fwd_bottom_rate
   );
   assign rev_o = ladder_phy(
-      cfg_i.proposal_rev,
+      proposal_rev_i,
       renegotiating_i ? state_q.rev_proposed : rev_current,
       state_q.rev_bottom,
       state_q.rev_bottom_rate

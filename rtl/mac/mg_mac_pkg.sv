@@ -24,6 +24,25 @@ package mg_mac_pkg;
     logic        hailing;
   } params_t;
 
+  typedef logic [LINK_ADDR_W-1:0] link_addr_t;
+
+  // code rate controls of CFG_MODE and CFG_ADAPT
+  typedef struct packed {
+    logic              pin;
+    mg_rate_e          pinned;
+    logic [ESN0_W-1:0] up_esn0;
+    logic [ESN0_W-1:0] down_esn0;
+    logic [3:0]        hold_reports;
+  } rate_cfg_t;
+
+  // leading fields of a received control word
+  typedef struct packed {
+    logic [3:0]  kind;
+    mg_session_t session;
+    logic [1:0]  tag;
+    logic [2:0]  part;
+  } cw_head_t;
+
   // a decoded proposal, already in this build's rate divisors
   typedef struct packed {
     mg_session_t session;

@@ -4,19 +4,17 @@ module mg_mac_rate
   import mg_pkg::*;
   import mg_mac_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_mac_cfg_t              cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  mg_mod_e                  modulation_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  rate_cfg_t              cfg_i,
+    input  mg_mod_e                modulation_i,
     // commit, committed, and the session unit switched off
-    input  logic                     start_i,
-    input  logic                     run_i,
-    input  logic                     hold_i,
-    input  logic                     report_valid_i,
-    input  logic        [ESN0_W-1:0] report_i,
-    output mg_rate_e                 rate_o
+    input  logic                   start_i,
+    input  logic                   run_i,
+    input  logic                   hold_i,
+    input  logic                   report_valid_i,
+    input  logic      [ESN0_W-1:0] report_i,
+    output mg_rate_e               rate_o
 );
 
   typedef struct packed {
@@ -36,22 +34,22 @@ module mg_mac_rate
   logic   [ESN0_W-1:0] adapt_down;
 
   // Thresholds of the transmit modulation
-  assign adapt_up   = threshold(cfg_i.adapt_up_esn0, modulation_i);
-  assign adapt_down = threshold(cfg_i.adapt_down_esn0, modulation_i);
+  assign adapt_up   = threshold(cfg_i.up_esn0, modulation_i);
+  assign adapt_down = threshold(cfg_i.down_esn0, modulation_i);
 
   always_comb begin
     state_d = state_q;
 
     // Start at rate 1/2, or the pinned rate, at every commit
     if (start_i) begin
-      state_d.rate = cfg_i.pin_code_rate ? cfg_i.pinned_code_rate : RATE_1_2;
+      state_d.rate = cfg_i.pin ? cfg_i.pinned : RATE_1_2;
       state_d.rate_count = '0;
     end
 
     // Step from the peer's Es/N0 report
     if (run_i && report_valid_i) begin
-      if (cfg_i.pin_code_rate) begin
-        state_d.rate = cfg_i.pinned_code_rate;
+      if (cfg_i.pin) begin
+        state_d.rate = cfg_i.pinned;
       end else if (report_i < adapt_down) begin
         state_d.rate_count = '0;
         unique case (state_q.rate)
@@ -60,7 +58,7 @@ module mg_mac_rate
           default: state_d.rate = RATE_1_2;
         endcase
       end else if (report_i >= adapt_up) begin
-        if (state_q.rate_count + 1'b1 >= cfg_i.adapt_hold_blocks) begin
+        if (state_q.rate_count + 1'b1 >= cfg_i.hold_reports) begin
           state_d.rate_count = '0;
           unique case (state_q.rate)
             RATE_1_2: state_d.rate = RATE_2_3;

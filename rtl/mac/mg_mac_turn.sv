@@ -9,9 +9,11 @@ module mg_mac_turn
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     us_tick_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_mac_cfg_t              cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     caller_i,
+    input  link_addr_t               local_addr_i,
+    input  link_addr_t               peer_addr_i,
+    input  logic          [    15:0] burst_blocks_i,
+    input  logic          [    23:0] turn_timeout_us_i,
     // session state in use, and its next value
     input  mac_state_e               state_i,
     input  mac_state_e               next_state_i,
@@ -37,15 +39,12 @@ module mg_mac_turn
     // link
     input  logic                     hdr_valid_i,
     input  logic                     rx_cw_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [CW_W-1:0] rx_cw_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  cw_head_t                 rx_head_i,
     output logic                     mac_cw_valid_o,
     input  logic                     mac_cw_ready_i,
     output logic          [CW_W-1:0] mac_cw_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_tx_evt_t               tx_evt_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     blk_start_i,
+    input  logic                     blk_done_i,
     input  logic                     tx_taken_i,
     input  logic                     tx_taken_ctrl_i,
     // turn and words
@@ -108,11 +107,11 @@ module mg_mac_turn
   logic                                   responder_pause;
   logic                                   ending_send;
 
-  assign caller = cfg_i.caller;
+  assign caller = caller_i;
   assign holding = state_q.turn != TURN_NONE;
   assign in_session = state_i inside {MAC_WAIT, MAC_PROPOSE, MAC_SWITCH, MAC_RUN};
-  assign rx_type = rx_cw_i[31:28];
-  assign rx_session = rx_cw_i[27:24];
+  assign rx_type = rx_head_i.kind;
+  assign rx_session = rx_head_i.session;
   assign fifo_empty = fifo_count == '0;
 
   // The hailing flag stays local
@@ -130,7 +129,7 @@ module mg_mac_turn
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [23:0] reply_body(logic mark);
-    return {mark, IS_SMALL, 1'b1, 5'd0, cfg_i.local_addr};
+    return {mark, IS_SMALL, 1'b1, 5'd0, local_addr_i};
   endfunction
 
   // Words in order of priority: proposal, reject, confirm, burst, turn
@@ -159,16 +158,16 @@ module mg_mac_turn
     end
 
     // Reject a proposal heard while listening, for a session not held
-    if (state_i == MAC_LISTEN && rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_cw_i[21:19] == 3'd0
+    if (state_i == MAC_LISTEN && rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_head_i.part == 3'd0
         && push_ready) begin
       turn_push = 1'b1;
-      turn_word = word(CW_ACCEPT, rx_session, {1'b0, rx_cw_i[23:22], REJECT_SESSION, 18'd0});
+      turn_word = word(CW_ACCEPT, rx_session, {1'b0, rx_head_i.tag, REJECT_SESSION, 18'd0});
     end
 
     // Confirm in every block while no other word waits. Once committed,
     // confirm in every fourth block only, because each confirm opens a
     // control block and frames would otherwise wait for the deadline.
-    if (confirm_i && fifo_empty && !turn_push && tx_evt_i.blk_done
+    if (confirm_i && fifo_empty && !turn_push && blk_done_i
         && (!confirm_sparse_i || state_q.blocks[1:0] == 2'd3)) begin
       turn_push = 1'b1;
       turn_word = word(CW_CONFIRM, session_i, {tag_i, 22'd0});
@@ -187,7 +186,7 @@ module mg_mac_turn
       if (caller) begin
         if (state_i == MAC_HAIL) begin
           turn_push = 1'b1;
-          turn_word = word(CW_HAIL, session_i, {1'b1, 7'd0, cfg_i.peer_addr});
+          turn_word = word(CW_HAIL, session_i, {1'b1, 7'd0, peer_addr_i});
         end else if (state_i != MAC_PROPOSE && renegotiation_due_i) begin
           renegotiation_sent_o = 1'b1;
         end
@@ -221,7 +220,7 @@ module mg_mac_turn
     if (state_q.turn == TURN_SENDING && !full_duplex_i && fifo_empty && !turn_push
         && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
         && word_sent && !switch_pending_i
-        && (state_i != MAC_RUN || state_q.blocks >= cfg_i.burst_blocks)) begin
+        && (state_i != MAC_RUN || state_q.blocks >= burst_blocks_i)) begin
       turn_push  = 1'b1;
       turn_word  = word(CW_TURN, session_i, 24'h80_0000);
       turn_track = 1'b1;
@@ -266,7 +265,7 @@ module mg_mac_turn
       state_d.blocks = '0;
       state_d.burst_words = 1'b1;
     end
-    if (holding && tx_evt_i.blk_done) state_d.blocks = state_q.blocks + 1'b1;
+    if (holding && blk_done_i) state_d.blocks = state_q.blocks + 1'b1;
 
     // Take the words of this burst
     if (send_burst) begin
@@ -300,7 +299,7 @@ module mg_mac_turn
         state_d.blocks = '0;
         state_d.burst_words = state_q.burst_words
                             || state_i inside {MAC_WAIT, MAC_HAIL, MAC_PROPOSE};
-      end else if (caller && state_q.turn_wait >= cfg_i.turn_timeout_us) begin
+      end else if (caller && state_q.turn_wait >= turn_timeout_us_i) begin
         state_d.turn = TURN_SENDING;
         state_d.blocks = '0;
         state_d.burst_words = 1'b1;
@@ -367,8 +366,8 @@ module mg_mac_turn
       .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
       .tx_taken_i     (tx_taken_i),
       .tx_taken_ctrl_i(tx_taken_ctrl_i),
-      .blk_start_i    (tx_evt_i.blk_start),
-      .blk_done_i     (tx_evt_i.blk_done),
+      .blk_start_i    (blk_start_i),
+      .blk_done_i     (blk_done_i),
       .sent_o         (word_sent),
       .on_air_o       (word_on_air),
       .blocks_after_o (blocks_after)
