@@ -606,7 +606,7 @@ module mg_arq_formal
       .xfer_rsp_valid_i    (xfer_rsp_valid),
       .xfer_rsp_i          (xfer_rsp_i),
       .ded_valid_i         (ded_valid_i),
-      .ded_i               (ded_i),
+      .ded_buf_i           (ded_i.buf_id),
       .peer_esn0_valid_o   (peer_esn0_valid),
       .peer_esn0_o         (peer_esn0),
       .retx_limit_o        (retx_limit),

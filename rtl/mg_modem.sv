@@ -452,7 +452,7 @@ module mg_modem
     .xfer_rsp_valid_i     (xfer_rsp_valid[XFER_ARQ]),
     .xfer_rsp_i           (xfer_rsp[XFER_ARQ]),
     .ded_valid_i          (ded_valid),
-    .ded_i                (ded),
+    .ded_buf_i            (ded.buf_id),
     .peer_esn0_valid_o    (peer_esn0_valid),
     .peer_esn0_o          (peer_esn0),
     .retx_limit_o         (retx_limit),

@@ -127,7 +127,7 @@ module tb_arq_end
       .xfer_rsp_valid_i    (xfer_rsp_valid),
       .xfer_rsp_i          (xfer_rsp),
       .ded_valid_i         (ded_valid),
-      .ded_i               (ded),
+      .ded_buf_i           (ded.buf_id),
       .peer_esn0_valid_o   (peer_esn0_valid),
       .peer_esn0_o         (peer_esn0),
       .retx_limit_o        (retx_limit),

@@ -115,7 +115,7 @@ module tb_mg_arq_progress;
       .xfer_rsp_valid_i    (xfer_rsp_valid),
       .xfer_rsp_i          (xfer_rsp),
       .ded_valid_i         (1'b0),
-      .ded_i               ('0),
+      .ded_buf_i           ('0),
       .peer_esn0_valid_o   (peer_esn0_valid),
       .peer_esn0_o         (peer_esn0),
       .retx_limit_o        (retx_limit),

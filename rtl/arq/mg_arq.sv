@@ -52,10 +52,7 @@ module mg_arq
     input  logic                          xfer_rsp_valid_i,
     input  mg_buf_xfer_rsp_t              xfer_rsp_i,
     input  logic                          ded_valid_i,
-    // the owner is not needed: the buffer number alone finds the frame
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mg_buf_ded_t                   ded_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  mg_buf_id_t                    ded_buf_i,
     // mg_mac
     output logic                          peer_esn0_valid_o,
     output logic             [ESN0_W-1:0] peer_esn0_o,
@@ -168,7 +165,7 @@ edge_t
                      && rx_cw_i[27:24] == session_i.session;
     if (rx_cw_valid_i) edge_d.plcw = rx_cw_i;
     edge_d.ded_valid = ded_valid_i;
-    edge_d.ded_buf = ded_i.buf_id;
+    edge_d.ded_buf = ded_buf_i;
 
     // Register the limit pulse for mg_mac and the events for the counters
     edge_d.retx_limit = retx_limit;
