@@ -326,7 +326,8 @@ edge_t
   assign vr_o = mg_seq_t'(vr);
   assign nr_o = mg_seq_t'(nr);
 
-  // The idle flags serve the testbench's end checks through hierarchy
+  // The idle flags serve the testbench's end checks through hierarchy. Of the
+  // session record only the fields that gate the link are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = xfer_busy ^ tx_idle ^ ^session_i;

@@ -17,9 +17,10 @@ module mg_arq_rx
     input  logic                            session_reset_i,
     input  logic                            session_end_i,
     input  logic             [  ESN0_W-1:0] esn0_i,
-    // framing unit, which has checked the link address
+    // framing unit
     input  logic                            rx_frame_valid_i,
     output logic                            rx_frame_ready_o,
+    // the framing unit has already checked the link address
     /* verilator lint_off UNUSEDSIGNAL */
     input  mg_rx_frame_t                    rx_frame_i,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -184,6 +184,8 @@ module mg_mac_words
   // A quarter of the transmit airtime term, about four of the longest blocks
   assign plcw_floor_us_o = 24'(airtime_q.tx_product[21:2]);
 
+  // Zero bits of the proposal words, and the channel and roll-off, which do
+  // not change the airtime
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   assign unused = ^data_q[0][1:0] ^ ^data_q[1][3:0] ^ ^rx_cw_i[18:16] ^ ^tx_phy_i.chan_freq
