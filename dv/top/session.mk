@@ -13,6 +13,14 @@ top_large_quiet_before_hail_TOP := tb_mg_top
 top_large_quiet_before_hail_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_quiet_before_hail_ARGS := +test=quiet_before_hail $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
+# A pinned rate, the enable and CFG_MODE bit 2 written in a session take
+# effect at the next report of the peer and at the end of the session
+TESTS += top_large_session_controls
+top_large_session_controls_TOP := tb_mg_top
+top_large_session_controls_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_session_controls_ARGS := +test=session_controls +frames=4 +exp_frames=1 +max_len=200 $(TOP_CHANNEL) \
+                                   $(TOP_LARGE_HAIL)
+
 # Hailing that nobody answers ends at the watchdog with cause 3
 TESTS += top_large_hail_watchdog
 top_large_hail_watchdog_TOP := tb_mg_top

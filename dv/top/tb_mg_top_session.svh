@@ -531,6 +531,159 @@ task automatic check_cut_move(int unsigned m, longint unsigned cut_at);
   end
 endtask
 
+// Session controls written in a session: the live copy, the reports the
+// session unit takes the code rate controls with, and the rate it sends at
+mg_pkg::mg_mac_cfg_t controls_live[2];
+logic controls_report[2];
+mg_pkg::mg_rate_e controls_rate[2];
+int unsigned controls_point;
+
+always_comb begin
+  controls_live[0] = g_modem[0].u_modem.mac_cfg;
+  controls_live[1] = g_modem[1].u_modem.mac_cfg;
+  controls_report[0] = g_modem[0].u_modem.peer_esn0_valid;
+  controls_report[1] = g_modem[1].u_modem.peer_esn0_valid;
+  controls_rate[0] = g_modem[0].u_modem.session.tx_code_rate;
+  controls_rate[1] = g_modem[1].u_modem.session.tx_code_rate;
+end
+
+localparam int unsigned CONTROLS_RATE = 1;
+localparam int unsigned CONTROLS_OFF = 2;
+localparam int unsigned CONTROLS_HAIL = 3;
+
+covergroup controls_cover;
+  taken: coverpoint controls_point {
+    bins rate_at_report = {CONTROLS_RATE};
+    bins off_at_end = {CONTROLS_OFF};
+    bins hail_at_end = {CONTROLS_HAIL};
+  }
+endgroup
+
+controls_cover session_controls_cover = new();
+
+final begin
+  $display("cover point controls_cover.taken %0.1f", session_controls_cover.taken.get_inst_coverage());
+end
+
+function automatic void controls_hit(int unsigned point);
+  controls_point = point;
+  session_controls_cover.sample();
+endfunction
+
+// A pinned rate written in the session reaches the transmit code rate in the
+// clock after the first report of the peer that finds it in the live copy
+task automatic controls_watch_rate(int unsigned m, int unsigned rate, longint unsigned limit);
+  longint unsigned start = cycle;
+  longint unsigned taken = 0;
+  int unsigned was = controls_rate[m];
+  while (cycle - start < limit) begin
+    @(posedge clk);
+    if (taken != 0) begin
+      if (int'(controls_rate[m]) != rate) begin
+        fail($sformatf("%s: code rate %0d in the clock after the report that took the pinned rate %0d",
+                       modem_name[m], controls_rate[m], rate));
+      end else begin
+        progress($sformatf("%s: pinned rate %0d taken with a report %0.1f us after the write",
+                           modem_name[m], rate, to_us(taken - start)));
+        controls_hit(CONTROLS_RATE);
+      end
+      return;
+    end
+    if (int'(controls_rate[m]) != was) begin
+      fail($sformatf("%s: code rate %0d before a report took the pinned rate %0d", modem_name[m],
+                     controls_rate[m], rate));
+      return;
+    end
+    if (controls_report[m] === 1'b1 && controls_live[m].pin_code_rate
+        && int'(controls_live[m].pinned_code_rate) == rate) begin
+      taken = cycle;
+    end
+  end
+  fail($sformatf("%s: no report took the pinned rate %0d within %0d clocks", modem_name[m], rate, limit));
+endtask
+
+// The pinned code rate, the enable and CFG_MODE bit 2 written in a session
+// take effect at the points of the link chapter, under traffic
+task automatic session_controls_test();
+  int unsigned frames = arg("frames", 8);
+  int unsigned exp_frames = arg("exp_frames", 2);
+  longint unsigned silent_clocks, ending, rehail;
+  int unsigned ends_before;
+  logic [31:0] value;
+  modem_setup();
+  silent_clocks = longint'(setup[0].recovery_us) * CLOCKS_PER_US;
+  bring_up();
+  progress("session committed on both sides");
+
+  // While frames flow, pin another rate on both sides, set bit 2 on the
+  // caller, which connected without it, and clear the responder's enable.
+  // The rate changes at the next report, and both keep the session.
+  ends_before = host[0].session_ends + host[1].session_ends;
+  traffic = 1'b1;
+  queue_traffic(frames, exp_frames);
+  for (int m = 0; m < 2; m++) setup[m].code_rate = RATE_4_5;
+  setup[0].auto_rehail = 1'b1;
+  fork
+    controls_watch_rate(0, RATE_4_5, arg("rate_limit", 1_000_000));
+    controls_watch_rate(1, RATE_4_5, arg("rate_limit", 1_000_000));
+    begin
+      regs[0].wr(CFG_MODE, setup[0].mode());
+      regs[1].wr(CFG_MODE, setup[1].mode() & ~MODE_ENABLE);
+    end
+  join
+  wait_idle(arg("phase_limit", 20_000_000));
+  traffic = 1'b0;
+  check_code_rate(RATE_4_5);
+  regs[1].rd(16'(live(CFG_MODE)), value);
+  if (value[0]) fail($sformatf("B: live CFG_MODE 0x%08h still enabled after the traffic", value));
+  for (int m = 0; m < 2; m++) begin
+    regs[m].rd(STATUS, value);
+    if (!(value & STATUS_COMMITTED) || status_state(value) != 7) begin
+      fail($sformatf("%s: STATUS 0x%08h, the session left its commit after the write", modem_name[m], value));
+    end
+  end
+  if (host[0].session_ends + host[1].session_ends != ends_before) fail("a session ended after the write");
+  progress("both still committed with bit 2 set on A and B's enable clear");
+
+  // End from the caller: it hails again, the responder stays off
+  regs[0].wr(CMD, CMD_TEARDOWN);
+  ending = cycle;
+  begin
+    longint unsigned start = cycle;
+    while (host[0].session_ends + host[1].session_ends < ends_before + 2) begin
+      @(posedge clk);
+      if (cycle - start > 400_000) stall("the teardown did not end both sides");
+    end
+  end
+  if (host[0].end_cause != 1) fail($sformatf("caller ended with cause %0d, expected 1", host[0].end_cause));
+  if (host[1].end_cause != 5) fail($sformatf("responder ended with cause %0d, expected 5", host[1].end_cause));
+  begin
+    longint unsigned start = cycle;
+    while (first_after(mac_enter[0][2], ending) == 0) begin
+      @(posedge clk);
+      if (cycle - start > 4 * silent_clocks + 400_000) stall("the caller did not hail again");
+    end
+  end
+  rehail = first_after(mac_enter[0][2], ending);
+  progress($sformatf("A hails again %0.1f us after the teardown", to_us(rehail - ending)));
+  controls_hit(CONTROLS_HAIL);
+
+  // Let the caller's hail go on air, then the responder must still be off
+  repeat (arg("hail_us", 100) * CLOCKS_PER_US) @(posedge clk);
+  if (first_after(mac_enter[1][0], ending) == 0 || mac_state_now[1] != 0) begin
+    fail($sformatf("B is in state %0d after its end, not off", mac_state_now[1]));
+  end else if (first_after(mac_enter[1][3], ending) != 0) begin
+    fail("B listened for hails after its end with its enable clear");
+  end else begin
+    progress($sformatf("B off since %0.1f us after the teardown",
+                       to_us(first_after(mac_enter[1][0], ending) - ending)));
+    controls_hit(CONTROLS_OFF);
+  end
+  if (count_between(burst_on[0], rehail, cycle) == 0) fail("A sent no hail burst");
+  progress($sformatf("cover: session controls %0.0f%%", session_controls_cover.taken.get_inst_coverage()));
+  modem_finish(1'b0);
+endtask
+
 task automatic session_group(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -538,6 +691,7 @@ task automatic session_group(string name, output bit found);
     "quiet_before_hail": quiet_before_hail_test();
     "hail_watchdog": hail_watchdog_test();
     "recovery": recovery_test();
+    "session_controls": session_controls_test();
     default: found = 1'b0;
   endcase
 endtask
