@@ -116,7 +116,14 @@ stays in error until it is written again. Each case sets its status bit in
 
 Session parameters in use (channel, symbol rate, modulation, duplex mode) are
 taken into the session state when the session starts and are never read back
-from the configuration during the session.
+from the configuration during the session. The code rate controls
+(``CFG_MODE`` bits 7:5 and ``CFG_ADAPT``) are taken again with each Es/N0
+report and block header from the peer, so a write in a session changes the
+code rate at the next report. The enable and ``CFG_MODE`` bit 2 are read when
+a session ends. A cleared enable has no effect within a session, and the unit
+stays off after it until the enable is set and ``CMD.connect`` is written.
+The section "Voted state of mg_mac" of the link protocol chapter gives these
+points.
 
 .. list-table:: Register map
    :header-rows: 1

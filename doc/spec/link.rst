@@ -758,7 +758,9 @@ thresholds of ``CFG_ADAPT``:
 The reports that step the rate up are therefore consecutive. A step beyond
 1/2 or uncoded leaves the rate where it is. ``CFG_MODE`` bit 5 pins the rate
 to bits 7:6, from the commit and at every report. Hailing and control of the
-session always use rate 1/2 until commit.
+session always use rate 1/2 until commit. Within a session the unit takes
+these controls with each report and header of the peer (see Voted state of
+mg_mac), so a write changes the rate at the next report.
 
 The thresholds hold for QPSK and DQPSK. For a direction that uses BPSK or
 DBPSK both are taken 12 codes (3 dB) lower, saturated at 0, because BPSK
@@ -904,7 +906,8 @@ A side that ends a session pulses ``session_end_o`` with the cause, sends a
 teardown word with its cause (cause 5 and 6 excepted) and keeps transmitting
 until the word has left, for at most one recovery time, and stops at the end
 of the block that carries it. A caller then hails again after the silent recovery
-time when ``CFG_MODE`` bit 2 is set, and a responder listens again. A
+time when ``CFG_MODE`` bit 2 is set as it leaves the ending state, and a
+responder listens again if its enable is still set. A
 responder that ends its session for a marked hail (cause 6) enters the new
 session at once.
 
@@ -944,13 +947,37 @@ and ``target``) are part of the session state. The unit keeps its own voted
 copy of the configuration, which follows ``CFG_*`` only while no session is
 held (states 0 to 3). From the start of a session to the end of its teardown
 the copy holds the values it had, so a write, or a parity upset of a
-configuration register, never changes a parameter in use. The enable,
-``CFG_MODE`` bit 2 (hail again after an end) and the code rate controls
-(``CFG_MODE`` bit 5 and the pinned rate, ``CFG_ADAPT``) are the exception.
-They follow the configuration registers in a session too, because the host
-may pin the code rate or change the adaptation thresholds and the
-renegotiation hold at any time (see Code rate). The programmed parameters
-that the ladder of renegotiation starts from are held with the rest.
+configuration register, never changes a parameter in use. The programmed
+parameters that the ladder of renegotiation starts from are held with the
+rest.
+
+Two groups of controls are meant to be changed while a session runs. The
+copy takes them again at fixed points, so that a write takes effect where
+you can predict it and an upset of the register between those points is
+never seen:
+
+* The code rate controls (``CFG_MODE`` bits 7:5 and all of ``CFG_ADAPT``)
+  are taken in every clock in which an Es/N0 report in a PLCW or a readable
+  block header arrives from the peer. The code rate steps on the values
+  taken with the report itself, so a pinned rate, a threshold or a hold of
+  reports written in a session applies from the next report of the peer.
+  The renegotiation hold and the thresholds of the ladder apply from the
+  next report or header. A value written and written back before either
+  arrives is never used.
+* The enable and ``CFG_MODE`` bit 2 are read when the unit leaves the
+  ending state (8) at the end of a session. A cleared enable then leaves the
+  unit off (state 0), also on a responder, until you set it again and send
+  the connect command. A caller hails again only if bit 2 is set at that
+  point, whatever it was at the start of the session. Within the session a
+  cleared enable changes nothing, so to stop the modem at once you clear the
+  enable and send the teardown command (``CMD`` bit 1).
+
+While no session is held, a cleared enable turns the unit off at once and
+drops a connect command that has not been acted on.
+
+Note that a write reaches the live copy of a configuration register at the
+next frame boundary on transmit, or at once while no frame is being sent (see
+the interface document), and the unit takes it from the live copy.
 
 .. list-table:: Voted registers of ``mg_mac``
    :header-rows: 1
@@ -996,6 +1023,19 @@ that the ladder of renegotiation starts from are held with the rest.
        condition and hold timer of each direction, the millisecond prescaler
        and the mark that stops renegotiation up
      - 85
+
+Cases 25 and 26 of ``make test T=mac_unit`` check these points with a caller
+and a responder back to back. In case 25 a renegotiation hold written while
+the caller hears nothing is not used, a hold written back before the next
+header is never used, and a hold taken with a report starts a proposal at
+once when the forward direction has been low for longer than the hold. In
+case 26 a cleared bit 2 and a cleared enable leave both sides in the
+session until the host teardown, and then off, and bit 2 set in a session
+that started without it makes the caller hail again.
+``make test T=top_large_session_controls`` writes a pinned rate, bit 2 and
+the enable in a session of two modems under traffic, and checks the rate in
+the clock after the first report that takes it, the session kept through
+the traffic, the caller hailing after the teardown and the responder off.
 
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
 that each of the 1,564 voted bits is held by three flip-flops of its own
