@@ -1041,7 +1041,7 @@ the traffic, the caller hailing after the teardown and the responder off.
 that each of the 1,564 voted bits is held by three flip-flops of its own
 (4,692 in all), that each register above is present, and that no other
 flip-flop is left. The unit meets the 2,083 ps clock alone at the slow
-corner, with 72 ps of slack in the netlist and 307 ps by the layout
+corner, with 107 ps of slack in the netlist and 295 ps by the layout
 estimate (``make synth-unit U=mac``). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
