@@ -54,6 +54,7 @@ Weaknesses of the checks
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
+* The points at which ``mg_mac`` takes its code rate controls in a session are checked through the renegotiation hold (``mac_unit`` case 25) and the pinned rate (``top_large_session_controls``). The thresholds and the hold of reports share that take in the RTL, but no test writes one of them and back between two reports, so a take of those fields alone that went wrong would not be seen. The two-modem test checks only the large build, and only a responder's enable and a caller's ``CFG_MODE`` bit 2.
 * The voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through the test hook of each copy, which the specification does not name.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 96.5% of the RTL's lines (7,138 of 7,400) and 95.8% of its branches (2,562 of 2,674) from 148 unit tests, against a goal of 90% each, with 50 cover points of the test plan hit, none missed and 17 not run, because their tests run only outside ``make test``.
