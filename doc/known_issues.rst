@@ -28,11 +28,6 @@ Targets
 * Timing: not met. With the upset reporting of ``mg_arq`` and ``mg_mac`` in place, the full design misses the 2,083 ps clock by the layout estimate by 24 ps in the large build (773,178 cells) and by 19 ps in the small build (665,162 cells), each at a stage of the angle pipeline of a lag correlator (``u_trk.u_refine.u_lag.u_angle`` in the large build, ``u_dmp.u_carrier.u_lag.u_angle`` in the small one), which the change does not touch (``make synth-run-large.mg_modem``, ``make synth-run-small.mg_modem``). The same runs on the RTL just before the change gave -9 ps in the large build, at ``u_acq.step_size_q`` to ``u_acq.next_magnitude_q``, and +65 ps in the small build. The upset reporting adds the mismatch logic of every voted bit, about 3 cells a bit, which grew ``mg_mac`` alone from 32,414 to 37,570 cells and took its layout estimate from 320 ps to 188 ps of slack and its netlist slack from 101 ps to -70 ps (``make synth-unit U=mac``). ``mg_arq`` alone now has 105,762 cells and 248 ps by the layout estimate (``make synth-unit U=arq``). The figures of ``doc/timing.rst`` are from an earlier RTL.
 * Timing: ``make synth`` on the earlier RTL of ``doc/timing.rst`` met the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
-Features not yet built
-----------------------
-
-* The enable, ``CFG_MODE`` bit 2 and the code-rate controls of ``mg_mac`` follow the configuration registers during a session. Every other parameter in use is held in the voted state.
-
 Settings that differ from the specified defaults
 ------------------------------------------------
 
@@ -52,7 +47,6 @@ Weaknesses of the checks
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * Marker lock holds the hand-off bound of ``mg_acq`` off for four lock windows at most. Tracking that has not locked within 4,096 symbols starts again from the last good frequency, or without one ends as at the bound of 2,048 symbols. This was first seen in ``top_large_e2e_max_frame``, before a carried hand-off at R = 1 waited for the gain to settle, when the tracking unit was loaded far off the carrier and failed four lock windows while the framer held marker lock. ``phy_rx_carrier_bound`` reaches the rule only without a last good frequency, at 25 Msym/s in the large build, where a hand-off 2.2 MHz off the carrier ended after 4,100 symbols and the FLL then pulled the carrier in (``make test T=phy_rx_carrier_bound``). The start again from the last good frequency is reached only in the unit testbench (``make test T=acq_pull_large``, both paths at R = 1 in the large build), and neither path has been run in the small build or below the hailing rate.
-* The drawn mutants M12, M26 and M27 of ``dv/mutants/mutants.tsv`` name lines of ``rtl/acq/mg_acq.sv`` that moved when the search steps and the locate state went to ``mg_acq_step``: M12 (the clamp of the rate divisor) is now line 164, and M26 and M27 (the clears of the lost-block and gear counts at the start of the FLL) are lines 585 and 587. Until the table follows them, ``make mutants`` reports the three rows as ``line gone`` and runs nothing for them, and ``mg_acq_step`` has no drawn mutant.
 * ``make synth-unit U=acq`` meets the clock by 2 ps by the layout estimate, against 12 ps before the hand-off paths became states. The latest path, from ``trk_freq_adj_i`` through the 33-bit sum and its saturation to the frequency register, is the same in both.
 * The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved too. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions (``make test T="formal_arq_progress formal_arq_props"``). They passed before the sender held a second EXP frame back while the first one's completion waits, so their traffic never met the case that ``lost_exp`` found.
 * The frame store's ownership proofs run in the small build only. In the large build the induction of ``core_large`` ended undecided after 221 s at depth 2 and after 176 s at depth 3, and with range checks on the free-list entries added it had no answer within 600 s at depth 2. ``ownership_large`` had no answer within 600 s (``formal/mg_buf.sby``, outside ``make formal``).
@@ -66,6 +60,7 @@ Weaknesses of the checks
 * The top-level voted-register upsets reach every ``mg_tmr_reg`` whose instance path contains ``u_arq`` or ``u_mac``, through a testbench module bound into each copy (``dv/common/mg_tmr_upset.sv``). It deposits the inverted value 1 ps after a clock edge with a force that is released at once, and relies on the simulator keeping a released variable until its next write, which poppy does in ``common_tmr``. Verilator, which runs the unit tests for ``make coverage``, was tried with it on one 8-bit register outside the project, and ``make coverage`` has not been run since.
 * The interrupt cover point ``periphery_irq_cover.bit_index`` has bins for bits 0 to 9 only. Bit 10 (``tmr_upset``) is raised, masked, enabled and cleared in ``top_*_voted`` and ``host_counters``, not in the interrupt tests.
 * The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds a count to ``TMR_UPSET`` without a corrected upset, or loses the count of an upset corrected in the same clock. No test upsets those flip-flops.
+* The points at which ``mg_mac`` takes its code rate controls in a session are checked through the renegotiation hold (``mac_unit`` case 25) and the pinned rate (``top_large_session_controls``). The thresholds and the hold of reports share that take in the RTL, but no test writes one of them and back between two reports, so a take of those fields alone that went wrong would not be seen. The two-modem test checks only the large build, and only a responder's enable and a caller's ``CFG_MODE`` bit 2.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 96.5% of the RTL's lines (7,138 of 7,400) and 95.8% of its branches (2,562 of 2,674) from 148 unit tests, against a goal of 90% each, with 50 cover points of the test plan hit, none missed and 17 not run, because their tests run only outside ``make test``.
 * Four unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.
