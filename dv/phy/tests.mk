@@ -220,3 +220,25 @@ phy_rx_leadin_cut_pull_long_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull_long
 .PHONY: phy-long
 phy-long: phy-model
 	TEST_TIMEOUT=28800 $(MAKE) --no-print-directory test T="$(filter phy_%,$(LONG_TESTS))"
+
+# Uncoded QPSK at Es/N0 12 dB, 100 kHz and 50 ppm, the channel of the
+# two-modem tests, in both builds at the highest symbol rate. Each burst
+# acquires at 14 dB and steps to 12 dB 1,500 symbols before the data, as in
+# the implementation-loss runs, so the figure is the steady-state block error
+# rate. With Gray-mapped QPSK a bit is wrong with probability Q(sqrt(Es/N0)),
+# so a block of 1,024 bits is lost with probability 0.0345 at 12 dB and
+# 0.0838 at 11.5 dB. The limit is the latter, a loss of 0.5 dB against the
+# ideal receiver. Run by name.
+PHY_UNCODED_12DB := --modulation qpsk --rates 0 --esn0 12 --cfo 100e3 --ppm 50 --lead 4000 --acquire-esn0 14 \
+                    --acquire-symbols 2500 --blocks 200 --bursts 2 --seed 1201
+
+LONG_TESTS += phy_rx_uncoded_12db phy_rx_uncoded_12db_small
+phy_rx_uncoded_12db_TOP := tb_mg_rxchain
+phy_rx_uncoded_12db_FILES := dv/phy/rxchain_large.f
+phy_rx_uncoded_12db_PRE := $(PHY_STREAM) --ratio 1 $(PHY_UNCODED_12DB) --out $(BUILD)/phy_rx_uncoded_12db/stream
+phy_rx_uncoded_12db_ARGS := +stream=$(BUILD)/phy_rx_uncoded_12db/stream +fer_max=0.0838
+phy_rx_uncoded_12db_small_TOP := tb_mg_rxchain
+phy_rx_uncoded_12db_small_FILES := dv/phy/rxchain_small.f
+phy_rx_uncoded_12db_small_PRE := $(PHY_STREAM) --build small --ratio 1 $(PHY_UNCODED_12DB) \
+                                 --out $(BUILD)/phy_rx_uncoded_12db_small/stream
+phy_rx_uncoded_12db_small_ARGS := +stream=$(BUILD)/phy_rx_uncoded_12db_small/stream +fer_max=0.0838
