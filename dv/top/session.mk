@@ -29,3 +29,16 @@ top_large_recovery_TOP := tb_mg_top
 top_large_recovery_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_recovery_ARGS := +test=recovery +recovery_us=1000 +frames=24 +max_len=400 +drop_samples=16000 \
                            $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+
+# The same in the small build. Its lock detector gives up after two windows
+# of 1,024 symbols, so the dropout lasts 3,500 symbols (28,000 samples at
+# 32 MS/s), as in the receive chain's loss-of-lock test. The recovery time
+# holds the dropout, the reacquisition of about 1,250 symbols and a block
+# before and after (about 1.5 ms in all). The sender timeout in force is
+# 200 + 2 x 4,428 = 9,056 us, so the stall limit is raised above four of them.
+# Run by name.
+LONG_TESTS += top_small_recovery
+top_small_recovery_TOP := tb_mg_top
+top_small_recovery_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_recovery_ARGS := +test=recovery +recovery_us=3000 +stall_limit=20000000 +frames=24 +max_len=400 \
+                           +drop_samples=28000 +window=8 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)

@@ -419,7 +419,7 @@ endtask
 task automatic recovery_test();
   int unsigned frames = arg("frames", 24);
   int unsigned drop_samples = arg("drop_samples", 16000);
-  longint unsigned dropped_at, lost_at, regained_at, delivered_at, start;
+  longint unsigned dropped_at, lost_at, regained_at, delivered_at, start, delivery_limit;
   int unsigned delivered_before;
   int unsigned delivered_regained;
   real sender_timeout_us, figure_us;
@@ -465,9 +465,12 @@ task automatic recovery_test();
   progress($sformatf("B lost lock %0.1f us into the dropout and had marker lock again %0.1f us later",
                      to_us(lost_at - dropped_at), to_us(regained_at - lost_at)));
 
+  // Wait past four sender timeouts, so that a late delivery is reported with its figure
+  delivery_limit = longint'(4.0 * sender_timeout_us * real'(CLOCKS_PER_US)) + 1_000_000;
+  if (delivery_limit < 8_000_000) delivery_limit = 8_000_000;
   while (board.streams[0][0].delivered == delivered_regained) begin
     @(posedge clk);
-    if (cycle - regained_at > 8_000_000) stall("no SEQ delivery to B after reacquisition");
+    if (cycle - regained_at > delivery_limit) stall("no SEQ delivery to B after reacquisition");
   end
   delivered_at = cycle;
   figure_us = to_us(delivered_at - regained_at);
