@@ -23,7 +23,7 @@ Targets
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 400 us after reacquisition, 0.25 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later, and the first delivery waited for a go-back of the frames lost in the dropout. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
@@ -43,7 +43,7 @@ Settings that differ from the specified defaults
 Weaknesses of the checks
 ------------------------
 
-* The top-level tests run seed 1 only, so their margins against the channel draws are not known.
+* The two-modem tests of ``make test`` run seed 1 only, except ``top_large_reset`` (seeds 1 and 2), so their margins against the channel draws are not known. ``top_large_recovery`` has also been run with seeds 2 and 3, and ``top_large_errors`` with seed 4, by setting the test's ``_SEEDS`` on the make command line.
 * Half-duplex sessions pass at the top level in both builds (``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex`` of ``make e2e-long``, seed 1). In the large build the session stays committed with one commit on each side, also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.
 * A window of exact zeros, which the testbench's cut of a channel delivers, finds no marker and reads no header (``make test T="dmp_zeros_qpsk dmp_zeros_dbpsk"``). The teardown tests check from ``PHY_IN_USE`` that a side that hears nothing for its recovery time moves to the hailing parameters within its session, and that a side whose session ends sooner keeps its parameters. With both directions cut, A and B moved 581 us and 602 us after the cut (``make test T=top_large_teardown_watchdog``, recovery time 600 us) and 873 us and 1,011 us (``make test T=top_small_teardown_watchdog``, 1,000 us). In the other teardown tests the session ends inside the recovery time, so no session has been ended by the host or by a read error after the move.
 * In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The likely cause is the scoreboard fault that also failed ``top_large_reset_each``. A SEQ frame completed as unconfirmed, or lost in a reset, is queued again as a copy with the same payload, and the scoreboard matched the delivery of the copy to the undelivered first frame, which left the copy acknowledged but never delivered. The scoreboard now closes those frames when the receiver's next session comes up, and a later delivery of the payload is matched to the copy. The same test with ``+recovery_us=6000`` taken out of its arguments, so that the shared 600 us applies, passes after the change (seed 1), but no third session formed in that run, so the reported case was not reproduced.

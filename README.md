@@ -90,7 +90,8 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,567 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
-| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 400 us, 0.25 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
+| Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
+| The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (161 and 151 resent), 24 and 17 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; 689 s for the six jobs | `make scenario` (in `.ci/run`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
 | Long forms of the two-modem tests, both builds | pass | every form passes except `top_small_e2e_rates` (seed 1; see `doc/known_issues.rst`) | `make e2e-long`, `make e2e-hail`, `make reneg-long` |
