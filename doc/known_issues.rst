@@ -24,6 +24,7 @@ Targets
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later, and the first delivery waited for a go-back of the frames lost in the dropout. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
+* Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
 
