@@ -579,6 +579,146 @@ function automatic bit periphery_flip_written(periphery_macro_t list[$], longint
   return 1'b1;
 endfunction
 
+// ---------------------------------------------------------------------------
+// Scrub reads of the frame store
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned buffer;
+  int unsigned word;
+  mg_pkg::mg_owner_e owner;
+  int unsigned length;
+} periphery_scrub_read_t;
+
+bit periphery_scrub_watch[2];
+periphery_scrub_read_t periphery_scrub_reads[2][$];
+
+logic scrub_idle_now[2];
+logic scrub_read_now[2];
+logic [mg_pkg::BUF_ID_W-1:0] scrub_buffer_now[2];
+logic [mg_pkg::BUF_ADDR_W-1:0] scrub_word_now[2];
+mg_pkg::mg_owner_e scrub_owner_now[2];
+mg_pkg::mg_len_t scrub_length_now[2];
+
+always_comb begin
+  scrub_idle_now[0] = g_modem[0].u_modem.u_buf.scrub_state_q == 0;
+  scrub_idle_now[1] = g_modem[1].u_modem.u_buf.scrub_state_q == 0;
+  scrub_read_now[0] = g_modem[0].u_modem.u_buf.mem_grant[mg_pkg::MEM_CLIENTS];
+  scrub_read_now[1] = g_modem[1].u_modem.u_buf.mem_grant[mg_pkg::MEM_CLIENTS];
+  scrub_buffer_now[0] = g_modem[0].u_modem.u_buf.scrub_buf_q;
+  scrub_buffer_now[1] = g_modem[1].u_modem.u_buf.scrub_buf_q;
+  scrub_word_now[0] = g_modem[0].u_modem.u_buf.scrub_word_q;
+  scrub_word_now[1] = g_modem[1].u_modem.u_buf.scrub_word_q;
+  scrub_owner_now[0] = g_modem[0].u_modem.u_buf.owner_q[g_modem[0].u_modem.u_buf.scrub_buf_q];
+  scrub_owner_now[1] = g_modem[1].u_modem.u_buf.owner_q[g_modem[1].u_modem.u_buf.scrub_buf_q];
+  scrub_length_now[0] = g_modem[0].u_modem.u_buf.len_q[g_modem[0].u_modem.u_buf.scrub_buf_q];
+  scrub_length_now[1] = g_modem[1].u_modem.u_buf.len_q[g_modem[1].u_modem.u_buf.scrub_buf_q];
+end
+
+// Record each scrub read as it is granted, with the owner and length of its
+// buffer at the step that chose it, the last clock the scrub was idle. A
+// release can still fall between the step and the grant.
+mg_pkg::mg_owner_e scrub_step_owner[2];
+int unsigned scrub_step_length[2];
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (periphery_scrub_watch[m] && scrub_read_now[m] === 1'b1) begin
+      periphery_scrub_reads[m].push_back('{cycle: cycle, buffer: scrub_buffer_now[m], word: scrub_word_now[m],
+                                           owner: scrub_step_owner[m], length: scrub_step_length[m]});
+    end
+    if (scrub_idle_now[m] === 1'b1) begin
+      scrub_step_owner[m] = scrub_owner_now[m];
+      scrub_step_length[m] = scrub_length_now[m];
+    end
+  end
+end
+
+function automatic void periphery_scrub_start(int unsigned m);
+  periphery_scrub_reads[m].delete();
+  periphery_scrub_watch[m] = 1'b1;
+endfunction
+
+// Check the scrub reads since the start of the watch against the frame store
+// chapter and report them by buffer. A read must fall in a buffer that was
+// queued, held or awaiting delivery at its step, at a word from 0 to
+// ceil(len/8), and must follow the previous read of the scrub or start a
+// buffer at word 0. A buffer starts again at word 0 only after the walk has
+// stepped through every other buffer, which takes at least one step of 64
+// clocks per buffer.
+function automatic void periphery_scrub_report(int unsigned m, periphery_macro_t list[$], longint unsigned since,
+                                               string what);
+  int unsigned reads[int];
+  int unsigned passes[int];
+  int unsigned last_word[int];
+  longint unsigned last_cycle[int];
+  string owners[int];
+  bit written[int];
+  int unsigned outside = 0;
+  int unsigned early = 0;
+  int unsigned unwritten = 0;
+  longint unsigned minimum_lap = 64 * (longint'(NUM_BUFS) - 1);
+  periphery_scrub_read_t previous;
+  bit have_previous = 1'b0;
+  periphery_scrub_watch[m] = 1'b0;
+
+  // Buffers written since the mark
+  foreach (list[i]) begin
+    foreach (list[i].accesses[k]) begin
+      if (list[i].accesses[k].write && list[i].accesses[k].cycle >= since) begin
+        written[periphery_buffer_of(list[i].path, list[i].accesses[k].addr)] = 1'b1;
+      end
+    end
+  end
+
+  foreach (periphery_scrub_reads[m][k]) begin
+    periphery_scrub_read_t read = periphery_scrub_reads[m][k];
+    int buffer = read.buffer;
+    if (!(read.owner inside {mg_pkg::OWN_SEQ_QUEUE, mg_pkg::OWN_EXP_QUEUE, mg_pkg::OWN_HELD, mg_pkg::OWN_RX_DELIVERY})
+        || read.word > (read.length + 7) / 8) begin
+      if (outside == 0) begin
+        fail($sformatf("%s: scrub read buffer %0d word %0d owned by %s with length %0d at clock %0d", what,
+                       buffer, read.word, read.owner.name(), read.length, read.cycle));
+      end
+      outside++;
+    end
+    if (have_previous && read.word != 0 && !(read.buffer == previous.buffer && read.word == previous.word + 1)) begin
+      fail($sformatf("%s: scrub read buffer %0d word %0d at clock %0d after buffer %0d word %0d", what, buffer,
+                     read.word, read.cycle, previous.buffer, previous.word));
+    end
+    if (read.word == 0 && last_cycle.exists(buffer) && read.cycle - last_cycle[buffer] < minimum_lap) begin
+      if (early == 0) begin
+        fail($sformatf("%s: scrub started buffer %0d again %0d clocks after its last read, under one step per buffer",
+                       what, buffer, read.cycle - last_cycle[buffer]));
+      end
+      early++;
+    end
+    if (!reads.exists(buffer)) begin
+      reads[buffer] = 0;
+      passes[buffer] = 0;
+      owners[buffer] = "";
+    end
+    reads[buffer]++;
+    if (read.word == 0) passes[buffer]++;
+    if (!has_text(owners[buffer], read.owner.name())) owners[buffer] = {owners[buffer], " ", read.owner.name()};
+    last_word[buffer] = read.word;
+    last_cycle[buffer] = read.cycle;
+    if (!written.exists(buffer)) unwritten++;
+    previous = read;
+    have_previous = 1'b1;
+  end
+
+  progress($sformatf("%s: %0d scrub reads in %0d clocks, %0d of them in buffers not written since clock %0d", what,
+                     periphery_scrub_reads[m].size(), cycle - since, unwritten, since));
+  foreach (reads[buffer]) begin
+    progress($sformatf("%s: scrub of buffer %0d: %0d reads, %0d starts at word 0, last word %0d, owner%s, %s", what,
+                       buffer, reads[buffer], passes[buffer], last_word[buffer], owners[buffer],
+                       written.exists(buffer) ? "written since the mark" : "not written since the mark"));
+  end
+  periphery_scrub_reads[m].delete();
+endfunction
+
 // Buffer b, word w in its macro pair
 function automatic int unsigned periphery_store_addr(int unsigned buffer, int unsigned word);
   return 256 * (buffer % 8) + word;
@@ -1950,7 +2090,21 @@ task automatic periphery_errors_test();
       periphery_record(store[1], 1'b1);
       foreach (receive_counters[i]) periphery_counter(1, receive_counters[i], receive_before[i]);
       mark = cycle;
-      repeat (arg("receive_wait", 300_000)) @(posedge clk);
+      periphery_scrub_start(1);
+
+      // Wait for the three frames or the first loss. Three frames of 1,500 bytes take about 390,000 clocks
+      // uncoded at 25 Msym/s with their control blocks.
+      begin
+        longint unsigned waited = 0;
+        bit settled = 1'b0;
+        while (!settled && waited < arg("receive_wait", 600_000)) begin
+          repeat (10_000) @(posedge clk);
+          waited += 10_000;
+          foreach (receive_counters[i]) periphery_counter(1, receive_counters[i], receive_after[i]);
+          settled = receive_after[0] - receive_before[0] >= 3;
+          for (int i = 1; i < 6; i++) settled |= receive_after[i] != receive_before[i];
+        end
+      end
 
       // Check that every frame was accepted and none was dropped
       foreach (receive_counters[i]) periphery_counter(1, receive_counters[i], receive_after[i]);
@@ -1970,11 +2124,13 @@ task automatic periphery_errors_test();
         int next_access;
         periphery_cover_memory(0, 2, 4);
         periphery_wait_irq(1, IRQ_DOUBLE_ERROR, periphery_scrub_pass(2000), seen);
+        periphery_scrub_report(1, store[1], mark, $sformatf("B, attempt %0d", attempts));
         next_access = periphery_next_access(upset.macro, upset.addr, upset.cycle);
         progress($sformatf("B: first access to the flipped word after the flip: %s",
                            next_access > 0 ? "write" : next_access < 0 ? "read" : "none"));
         if (!seen) fail("B: double error in a frame awaiting delivery raised no double_error");
       end else begin
+        periphery_scrub_report(1, store[1], mark, $sformatf("B, attempt %0d", attempts));
         progress("B: not every frame was accepted, so the frames are delivered and sent again");
         periphery_record(store[1], 1'b0);
         regs[1].wr(RX_RING + RING_CTRL, RING_ENABLE);
