@@ -177,7 +177,7 @@ that the requirements name are marked as such.
      - ``top_large_parity``, ``top_small_parity``, ``top_large_parity_session``
      - ``periphery_parity_cover.kind``, ``periphery_parity_cover.kind_by_pending``
    * - Scrub of the frame store and codeword buffers with single and double errors
-     - ``top_large_scrub``, ``top_large_scrub_codewords``
+     - ``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_errors``
      - ``periphery_memory_cover.error_bits``, ``periphery_memory_cover.memory_by_bits``
    * - Every interrupt bit raised, masked and unmasked
      - ``top_small_irq``, ``top_large_irq``, ``top_large_irq_session``
