@@ -13,15 +13,13 @@
 # the frames outstanding and wait a sender timeout. At 12 dB about a third
 # of the uncoded frames fail their CRC, and a 2 KB head frame lost again and
 # again held SEQ delivery from A for longer than the shared limit of 8.3 ms.
-# In the small build the sender timeout in force is 10,856 us (5.2 M clocks),
-# so its stall limit is raised further to cover two of them with their
-# resends.
+# The small build's form takes its stall limit from that bound in full.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
 E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
                     +turn_10us=500 +stall_limit=12000000
 E2E_LARGE_FILL := +window=64 +delay=60000 +fill_len=60 $(E2E_DELAY_TIMERS) +session_limit=6000000
-E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 +stall_limit=15000000 $(E2E_DELAY_TIMERS) \
+E2E_SMALL_FILL := +window=8 +delay=15000 +fill_len=60 $(E2E_DELAY_TIMERS) \
                   +session_limit=8000000
 E2E_PROGRESS := +progress=1000000
 
@@ -120,10 +118,21 @@ top_large_e2e_rates_ARGS := +test=e2e_duplex $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(
                             +div=1 +rates=15 +frames=12 +exp_frames=4 +drops=2 +drop_spacing=150000
 top_large_e2e_rates_SEEDS := 1 2
 
+# In the small build every phase runs QPSK at 4 Msym/s, where the sender
+# timeout in force is T = 2,000 + 2 x 4,428 = 10,856 us. With the peer
+# present a stall ends only at the retransmission limit L = 8, after L + 1
+# sender timeouts and L resends of the window between them. A resend of 8
+# maximum frames at rate 1/2 takes at most 8 x 4,428 us, and a quarter more
+# for the control blocks that the PLCW floor allows, so the bound is
+# 9 x 10,856 + 8 x 44,280 = 451,944 us (216.9 M clocks). The stall limit is
+# set to that bound, ahead of the shared one, and the phase and cycle limits
+# above it.
 LONG_TESTS += top_small_e2e_rates
 top_small_e2e_rates_TOP := tb_mg_top
 top_small_e2e_rates_FILES := $(E2E_SMALL)
-top_small_e2e_rates_ARGS := +test=e2e_duplex $(E2E_SMALL_FILL) $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
+top_small_e2e_rates_ARGS := +test=e2e_duplex +stall_limit=216933120 +phase_limit=400000000 \
+                            +cycle_limit=1200000000 $(E2E_SMALL_FILL) \
+                            $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
                             +div=1 +rates=15 +frames=6 +exp_frames=2 +drops=2 +drop_spacing=400000
 
 # Other modulations, uncoded and at rate 1/2. In the small build the sender
@@ -310,10 +319,10 @@ E2E_LONG_PASSING := top_large_e2e_dqpsk top_large_e2e_seq_wrap \
                     top_large_e2e_control_hits top_large_e2e_hail top_large_e2e_rates top_large_e2e_max_frame \
                     top_small_e2e_plcw_loss top_small_e2e_hail top_small_e2e_seq_wrap \
                     top_small_e2e_max_frame top_small_e2e_bpsk top_small_e2e_dbpsk top_small_e2e_dqpsk \
-                    top_small_e2e_control_hits top_small_e2e_half_duplex top_small_e2e_rx_wait
+                    top_small_e2e_control_hits top_small_e2e_half_duplex top_small_e2e_rx_wait \
+                    top_small_e2e_rates
 
-# Long forms that fail: top_small_e2e_rates, which stalls in its uncoded
-# phase
+# Long forms that fail
 KNOWN_FAILING += $(filter-out $(E2E_LONG_PASSING),$(E2E_LONG) $(E2E_HAIL))
 
 .PHONY: e2e-long e2e-hail scenario
