@@ -48,18 +48,25 @@ end
 
 // Session steps and end causes, sampled at each state change and each session end.
 // A switch left with other parameters than it switched to, or back towards
-// hailing, is a revert, because a reverted renegotiation returns to Run.
+// hailing, is a revert, because a reverted renegotiation returns to Run. Both
+// directions are compared, because a renegotiation can leave a side's
+// transmit parameters as they were.
 int unsigned cover_mac_entered;
 int unsigned cover_switch_exit;
 int unsigned cover_session_end;
 mg_pkg::mg_phy_cfg_t switch_phy[2];
+mg_pkg::mg_phy_cfg_t switch_rx_phy[2];
 mg_pkg::mg_phy_cfg_t tx_phy_now[2];
+mg_pkg::mg_phy_cfg_t rx_phy_now[2];
 logic session_end_now[2];
 mg_pkg::mg_end_cause_e end_cause_now[2];
 logic [3:0] cover_state_was[2] = '{4'hF, 4'hF};
 
 localparam int unsigned SWITCH_COMMIT = 1;
 localparam int unsigned SWITCH_REVERT = 2;
+
+// Switches each modem has left by a revert
+int unsigned switch_reverts[2];
 
 covergroup session_cover;
   hail: coverpoint cover_mac_entered {bins hail = {mg_mac_pkg::MAC_HAIL};}
@@ -79,6 +86,8 @@ session_cover mac_cover = new();
 always_comb begin
   tx_phy_now[0] = g_modem[0].u_modem.tx_phy;
   tx_phy_now[1] = g_modem[1].u_modem.tx_phy;
+  rx_phy_now[0] = g_modem[0].u_modem.rx_phy;
+  rx_phy_now[1] = g_modem[1].u_modem.rx_phy;
   session_end_now[0] = g_modem[0].u_modem.session_end;
   session_end_now[1] = g_modem[1].u_modem.session_end;
   end_cause_now[0] = g_modem[0].u_modem.end_cause;
@@ -96,12 +105,17 @@ always @(posedge clk) begin
     if (mac_state_now[m] !== cover_state_was[m] && !$isunknown(mac_state_now[m])) begin
       cover_mac_entered = mac_state_now[m];
       cover_switch_exit = 0;
-      if (mac_state_now[m] == mg_mac_pkg::MAC_SWITCH) switch_phy[m] = tx_phy_now[m];
+      if (mac_state_now[m] == mg_mac_pkg::MAC_SWITCH) begin
+        switch_phy[m] = tx_phy_now[m];
+        switch_rx_phy[m] = rx_phy_now[m];
+      end
       if (cover_state_was[m] == mg_mac_pkg::MAC_SWITCH) begin
-        if (mac_state_now[m] == mg_mac_pkg::MAC_RUN && tx_phy_now[m] == switch_phy[m]) begin
+        if (mac_state_now[m] == mg_mac_pkg::MAC_RUN && tx_phy_now[m] == switch_phy[m]
+            && rx_phy_now[m] == switch_rx_phy[m]) begin
           cover_switch_exit = SWITCH_COMMIT;
         end else if (mac_state_now[m] inside {mg_mac_pkg::MAC_RUN, mg_mac_pkg::MAC_PROPOSE, mg_mac_pkg::MAC_WAIT}) begin
           cover_switch_exit = SWITCH_REVERT;
+          switch_reverts[m]++;
         end
       end
       cover_session_end = 0;
