@@ -84,7 +84,20 @@ top_small_reneg_ladder_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_
                                +div=1 +window=8 +fill_len=60 +exp_period=2000000 +reverse_period=1000000 \
                                $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS)
 
-RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder
+# A renegotiation down whose switch reverts: A's signal is cut from A's
+# switch until the switch deadline of 1 ms has passed, and both sides go back
+# to the committed parameters. The recovery time is raised above the cut, so
+# silence does not move either side to the hailing parameters first, and the
+# session limit holds the caller's silent recovery time before it hails.
+LONG_TESTS += top_large_reneg_revert
+top_large_reneg_revert_TOP := tb_mg_top
+top_large_reneg_revert_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_reneg_revert_ARGS := +test=reneg_revert $(RENEG_PLAN) +recovery_us=4000 +switch_deadline_us=1000 \
+                               +watchdog_us=40000 +session_limit=4000000 +div=1 +fill_len=60 $(TOP_CHANNEL) \
+                               $(TOP_LARGE_HAIL) $(E2E_PROGRESS)
+
+RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_small_reneg_ladder \
+              top_large_reneg_revert
 
 .PHONY: reneg-long
 reneg-long:

@@ -774,12 +774,92 @@ task automatic reneg_resume_test();
   e2e_finish(1'b0);
 endtask
 
+// A renegotiation whose switch fails one way. A's signal is cut from A's
+// switch until both switch deadlines have passed, so B never hears A on the
+// new parameters and keeps its transmitter off, and both sides revert to the
+// committed parameters. The channel stays low, so the next renegotiation down
+// commits. Frames flow both ways under the scoreboard throughout.
+task automatic reneg_revert_test();
+  int unsigned start_tenths[2];
+  int unsigned down_tenths[2];
+  int unsigned up_tenths[2];
+  int unsigned down_target[2];
+  int unsigned up_target[2];
+  int unsigned switches_before;
+  int unsigned reverts_before[2];
+  longint unsigned cut_clocks;
+  longint unsigned start;
+  longint unsigned step_us;
+
+  reneg_setup(1'b0, start_tenths, down_tenths, up_tenths, down_target, up_target);
+  reneg_deadline = longint'(setup[0].switch_deadline_us) * CLOCKS_PER_US;
+  reneg_timeout = reneg_sender_timeout(down_target[0], down_target[1]) * CLOCKS_PER_US;
+  cut_clocks = reneg_deadline + arg("cut_margin", 100_000);
+  step_us = 1000 * longint'(reneg_adapt[31:24]) + 2 * longint'(setup[0].switch_deadline_us) +
+            longint'(setup[0].recovery_us);
+  stall_limit = reneg_gap_bound(2, reneg_deadline, reneg_timeout) + cut_clocks + 2_000_000;
+  if (longint'(setup[0].recovery_us) * CLOCKS_PER_US <= cut_clocks) begin
+    $fatal(1, "recovery time %0d us within the cut of %0.1f us", setup[0].recovery_us, to_us(cut_clocks));
+  end
+
+  e2e_bring_up();
+  reneg_watch();
+  reneg_check_start();
+  reneg_feed();
+  repeat (arg("settle", 100_000)) @(posedge clk);
+
+  // Lower the forward channel and wait for A to switch
+  switches_before = mac_enter[0][mg_mac_pkg::MAC_SWITCH].size();
+  for (int m = 0; m < 2; m++) reverts_before[m] = switch_reverts[m];
+  reneg_set_channel(0, down_tenths[0]);
+  start = cycle;
+  while (mac_enter[0][mg_mac_pkg::MAC_SWITCH].size() == switches_before) begin
+    @(posedge clk);
+    if (cycle - start > step_us * CLOCKS_PER_US) stall("A did not switch after the forward channel fell");
+  end
+
+  // Cut A's signal past both deadlines
+  channel[0].cut = 1'b1;
+  progress($sformatf("A switched, its signal is cut for %0.1f us, switch deadline %0d us", to_us(cut_clocks),
+                     setup[0].switch_deadline_us));
+  repeat (cut_clocks) @(posedge clk);
+  channel[0].cut = 1'b0;
+
+  // Both sides are back on the committed parameters, and the session is up
+  for (int m = 0; m < 2; m++) begin
+    logic [31:0] value;
+    logic [31:0] wanted = reneg_expected(m, 0, 0);
+    regs[m].rd(PHY_IN_USE, value);
+    progress($sformatf("%s after the cut: %0d reverts, PHY_IN_USE %s", modem_name[m],
+                       switch_reverts[m] - reverts_before[m], reneg_show(value)));
+    if (switch_reverts[m] == reverts_before[m]) fail($sformatf("%s did not revert its switch", modem_name[m]));
+    if (value !== wanted) begin
+      fail($sformatf("%s: PHY_IN_USE %s after the revert, expected %s", modem_name[m], reneg_show(value),
+                     reneg_show(wanted)));
+    end
+    if (reneg_log[m].size() != 0) fail($sformatf("%s committed to new parameters in the cut", modem_name[m]));
+  end
+
+  // The channel is still low, so the next renegotiation goes down and commits
+  reneg_wait_levels(down_target[0], down_target[1], 2 * step_us * CLOCKS_PER_US);
+
+  reneg_feeding = 1'b0;
+  wait_idle(arg("phase_limit", 100_000_000));
+  traffic = 1'b0;
+  reneg_watching = 1'b0;
+  repeat (2 * arg("watch_period", 1000) + 200) @(posedge clk);
+  if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended in the revert");
+  progress($sformatf("cover: session revert %0.0f%%", mac_cover.revert.get_inst_coverage()));
+  e2e_finish(1'b0);
+endtask
+
 task automatic reneg_group(string name, output bit found);
   found = 1'b1;
   case (name)
     "reneg_ladder": reneg_ladder_test();
     "reneg_still": reneg_still_test();
     "reneg_resume": reneg_resume_test();
+    "reneg_revert": reneg_revert_test();
     default: found = 1'b0;
   endcase
 endtask
