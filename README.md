@@ -123,7 +123,8 @@ outstanding (`top_large_reneg_64`), a maximum-length frame whose last block is
 shortened (`top_*_e2e_max_frame`) and a double error in a held frame
 (`top_large_double_error`). The caller renegotiates symbol rate and
 modulation within a committed session down the ladder and back up in both
-builds. The reference scenario runs in CI. The receive chain meets the
+builds, and a switch that fails because one direction is silent reverts
+both sides to the committed parameters (`top_large_reneg_revert`). The reference scenario runs in CI. The receive chain meets the
 acquisition and implementation-loss targets on the receive-chain testbench,
 and the full design meets the clock in synthesis (`doc/timing.rst`).
 `doc/known_issues.rst` lists every failing test, unmet target, missing
