@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top_large_errors``
-     - Stalls with seed 1 (``make test T=top_large_errors``, the test's own seed, part of ``make periphery``) in its held-frame phase. A double flip was made at clock 3,992,000 in word 150 of buffer 32 of A, which held a SEQ frame of 2,040 bytes while B's acknowledgments were cut for 120,000 clocks. The link and host chapters expect the frame to be fetched again from host memory and delivered once. No frame was completed or delivered for 4,000,000 clocks after the cut ended, the frame was not delivered, and the session stayed up. A counted 4 double errors, 3 aborted transmissions, 5 sender timeouts and 6 go-backs, so the word was read with its double error at least three times after the first report, which suggests that the buffer was sent again before it was fetched again. The trace of the fetch was not taken, so whether the fault is in the design or only in the test's default stall limit of 8.3 ms (about five sender timeouts of 1,618 us, below the bound of the link chapter) is not known. Seed 1 was reported passing before each receive attempt waited for its frames. That change moved the timing of the later phases, and seed 1 has not been run on the current design without it. Seed 4 passes.
+     - Stalls with seed 1 (``make test T=top_large_errors``, the test's own seed, part of ``make periphery``) in its held-frame phase. A double flip was made at clock 3,992,000 in word 150 of buffer 32 of A, which held a SEQ frame of 2,040 bytes while B's acknowledgments were cut for 120,000 clocks. The link and host chapters expect the frame to be fetched again from host memory and delivered once. No frame was completed or delivered for 4,000,000 clocks after the cut ended, the frame was not delivered, and the session stayed up. A counted 4 double errors, 3 aborted transmissions, 5 sender timeouts and 6 go-backs, so the word was read with its double error at least three times after the first report, which suggests that the buffer was sent again before it was fetched again. The trace of the fetch was not taken, so whether the fault is in the design or only in the test's default stall limit of 8.3 ms (about five sender timeouts of 1,618 us, below the bound of the link chapter) is not known. Seed 1 was reported passing before each receive attempt waited for its frames. That change moved the timing of the later phases, and seed 1 has not been run on the current design without it. Seeds 2 and 4 pass (``make test T=top_large_errors top_large_errors_SEEDS="2 4"``).
 
 ``top_small_e2e_rates`` had stalled in its uncoded phase on the test's stall limit of 15 M clocks, which was shorter than a stall that the link chapter allows with the peer present. Its limit is now that bound, nine sender timeouts of 10,856 us with eight resends of a full window of maximum frames between them (216.9 M clocks), and it passes (``make test T=top_small_e2e_rates``, seed 1, 62.1 M clocks in 2,998 s). Its uncoded phase took 14.9 M clocks, and by the progress lines, printed every 1 M clocks, the longest time in which no delivery moved was 5 M to 7 M clocks, at the end of that phase with one SEQ frame from B outstanding. The uncoded frame losses do not come from the small build's receive chain, which loses uncoded blocks at 12 dB no more often than the large build's (see Targets).
 
@@ -73,6 +73,6 @@ Weaknesses of the checks
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI, and ``.ci/run`` took 37 minutes against an aim of half an hour. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passed with seeds 1 and 2 (``make test T=top_large_errors``) before the changes below.
 
-  An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 fails in the later held-frame phase (see Failing tests).
+  An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 fails in the later held-frame phase (see Failing tests).
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.
