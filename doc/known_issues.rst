@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top_large_errors``
-     - Stalls with seed 1 (``make test T=top_large_errors``, the test's own seed, part of ``make periphery``) in its held-frame phase. A double flip was made at clock 3,992,000 in word 150 of buffer 32 of A, which held a SEQ frame of 2,040 bytes while B's acknowledgments were cut for 120,000 clocks. The link and host chapters expect the frame to be fetched again from host memory and delivered once. No frame was completed or delivered for 4,000,000 clocks after the cut ended, the frame was not delivered, and the session stayed up. A counted 4 double errors, 3 aborted transmissions, 5 sender timeouts and 6 go-backs, so the word was read with its double error at least three times after the first report, which suggests that the buffer was sent again before it was fetched again. The trace of the fetch was not taken, so whether the fault is in the design or only in the test's default stall limit of 8.3 ms (about five sender timeouts of 1,618 us, below the bound of the link chapter) is not known. Seed 1 was reported passing before each receive attempt waited for its frames. That change moved the timing of the later phases, and seed 1 has not been run on the current design without it. Seeds 2 and 4 pass (``make test T=top_large_errors top_large_errors_SEEDS="2 4"``).
+     - Stalls with seed 1 (``make test T=top_large_errors``, the test's own seed, part of ``make periphery``) in its held-frame phase. A double flip was made at clock 3,992,000 in word 150 of buffer 32 of A, which held a SEQ frame of 2,040 bytes while B's acknowledgments were cut for 120,000 clocks. The link and host chapters expect the frame to be fetched again from host memory and delivered once. No frame was completed or delivered for 4,000,000 clocks after the cut ended, the frame was not delivered, and the session stayed up. Over the whole run A counted 4 double errors, 3 aborted transmissions, 5 sender timeouts and 6 go-backs, and B counted 6 CRC errors. A trace of A's frame store requests for buffer 32, taken in a copy of the testbench with a bound monitor, shows two problems outside the frame store, which answered every request as its chapter specifies. First, after the double error was reported at clock 3,994,439 (owner ``OWN_SEQ_QUEUE``), each aborted send ended and the next began 5 clocks later, while the host's transfer to ``OWN_REFETCH`` was refused (the sending flag was set) and tried again about every 20 clocks, so 13,258 refused tries and three aborted sends passed before a try fell between two sends at clock 4,246,427, 252,000 clocks later. Second, the fetch was complete 329 clocks later and no double error was read afterwards, but the frame was then sent five times, one sender timeout apart, without being delivered. B's CRC errors suggest that the frame fetched again did not go on air intact, but they were not taken per send. The cause in ``mg_host`` or ``mg_cs`` was not traced further. Seed 1 was reported passing before each receive attempt waited for its frames. That change moved the timing of the later phases, and seed 1 has not been run on the current design without it. Seeds 2 and 4 pass (``make test T=top_large_errors top_large_errors_SEEDS="2 4"``).
 
 ``top_small_e2e_rates`` had stalled in its uncoded phase on the test's stall limit of 15 M clocks, which was shorter than a stall that the link chapter allows with the peer present. Its limit is now that bound, nine sender timeouts of 10,856 us with eight resends of a full window of maximum frames between them (216.9 M clocks), and it passes (``make test T=top_small_e2e_rates``, seed 1, 62.1 M clocks in 2,998 s). Its uncoded phase took 14.9 M clocks, and by the progress lines, printed every 1 M clocks, the longest time in which no delivery moved was 5 M to 7 M clocks, at the end of that phase with one SEQ frame from B outstanding. The uncoded frame losses do not come from the small build's receive chain, which loses uncoded blocks at 12 dB no more often than the large build's (see Targets).
 
