@@ -15,15 +15,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_small_e2e_rates``
-     - Stalls in its uncoded phase at 25.8 M clocks (``make test T=top_small_e2e_rates``, seed 1), with 1 of 6 SEQ frames from A and 2 of 6 from B delivered and the session still up. At Es/N0 12 dB most uncoded frames of up to 2,040 bytes fail their CRC, and each repeated loss of a held frame waits a sender timeout of 10,856 us, as the link chapter allows, so no frame was delivered for the test's stall limit of 15 M clocks. Shorter frames (600 bytes, as in ``top_small_e2e_duplex``) or 15 dB for the uncoded phase would fit the test to the small build, and neither has been tried.
+   * - ``top_large_errors``
+     - Stalls with seed 1 (``make test T=top_large_errors``, the test's own seed, part of ``make periphery``) in its held-frame phase. A double flip was made at clock 3,992,000 in word 150 of buffer 32 of A, which held a SEQ frame of 2,040 bytes while B's acknowledgments were cut for 120,000 clocks. The link and host chapters expect the frame to be fetched again from host memory and delivered once. No frame was completed or delivered for 4,000,000 clocks after the cut ended, the frame was not delivered, and the session stayed up. Over the whole run A counted 4 double errors, 3 aborted transmissions, 5 sender timeouts and 6 go-backs, and B counted 6 CRC errors. A trace of A's frame store requests for buffer 32, taken in a copy of the testbench with a bound monitor, shows two problems outside the frame store, which answered every request as its chapter specifies. First, after the double error was reported at clock 3,994,439 (owner ``OWN_SEQ_QUEUE``), each aborted send ended and the next began 5 clocks later, while the host's transfer to ``OWN_REFETCH`` was refused (the sending flag was set) and tried again about every 20 clocks, so 13,258 refused tries and three aborted sends passed before a try fell between two sends at clock 4,246,427, 252,000 clocks later. Second, the fetch was complete 329 clocks later and no double error was read afterwards, but the frame was then sent five times, one sender timeout apart, without being delivered. B's CRC errors suggest that the frame fetched again did not go on air intact, but they were not taken per send. The cause in ``mg_host`` or ``mg_cs`` was not traced further. Seed 1 was reported passing before each receive attempt waited for its frames. That change moved the timing of the later phases, and seed 1 has not been run on the current design without it. Seeds 2 and 4 pass (``make test T=top_large_errors top_large_errors_SEEDS="2 4"``).
+
+``top_small_e2e_rates`` had stalled in its uncoded phase on the test's stall limit of 15 M clocks, which was shorter than a stall that the link chapter allows with the peer present. Its limit is now that bound, nine sender timeouts of 10,856 us with eight resends of a full window of maximum frames between them (216.9 M clocks), and it passes (``make test T=top_small_e2e_rates``, seed 1, 62.1 M clocks in 2,998 s). Its uncoded phase took 14.9 M clocks, and by the progress lines, printed every 1 M clocks, the longest time in which no delivery moved was 5 M to 7 M clocks, at the end of that phase with one SEQ frame from B outstanding. The uncoded frame losses do not come from the small build's receive chain, which loses uncoded blocks at 12 dB no more often than the large build's (see Targets).
 
 Targets
 -------
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
-* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build. The first SEQ delivery comes 2,727.5 us after reacquisition, 1.69 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB), the same on the RTL before ``mg_acq_step``. Marker lock came back 35.1 us after the loss of lock, so the rest of the time passes in the link layer, which has not been traced. An earlier RTL gave 400 us. Not measured in the small build.
+* Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
+* Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: not met. With the upset reporting of ``mg_arq`` and ``mg_mac`` in place, the full design misses the 2,083 ps clock by the layout estimate by 24 ps in the large build (773,178 cells) and by 19 ps in the small build (665,162 cells), each at a stage of the angle pipeline of a lag correlator (``u_trk.u_refine.u_lag.u_angle`` in the large build, ``u_dmp.u_carrier.u_lag.u_angle`` in the small one), which the change does not touch (``make synth-run-large.mg_modem``, ``make synth-run-small.mg_modem``). The same runs on the RTL just before the change gave -9 ps in the large build, at ``u_acq.step_size_q`` to ``u_acq.next_magnitude_q``, and +65 ps in the small build. The upset reporting adds the mismatch logic of every voted bit, about 3 cells a bit, which grew ``mg_mac`` alone from 32,414 to 37,570 cells and took its layout estimate from 320 ps to 188 ps of slack and its netlist slack from 101 ps to -70 ps (``make synth-unit U=mac``). ``mg_arq`` alone now has 105,762 cells and 248 ps by the layout estimate (``make synth-unit U=arq``). The figures of ``doc/timing.rst`` are from an earlier RTL.
 * Timing: ``make synth`` on the earlier RTL of ``doc/timing.rst`` met the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
@@ -39,7 +42,7 @@ Settings that differ from the specified defaults
 Weaknesses of the checks
 ------------------------
 
-* The top-level tests run seed 1 only, so their margins against the channel draws are not known.
+* The two-modem tests of ``make test`` run seed 1 only, except ``top_large_reset`` (seeds 1 and 2), so their margins against the channel draws are not known. ``top_large_recovery`` has also been run with seeds 2 and 3, and ``top_large_errors`` with seed 4, by setting the test's ``_SEEDS`` on the make command line.
 * Half-duplex sessions pass at the top level in both builds (``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex`` of ``make e2e-long``, seed 1). In the large build the session stays committed with one commit on each side, also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.
 * A window of exact zeros, which the testbench's cut of a channel delivers, finds no marker and reads no header (``make test T="dmp_zeros_qpsk dmp_zeros_dbpsk"``). The teardown tests check from ``PHY_IN_USE`` that a side that hears nothing for its recovery time moves to the hailing parameters within its session, and that a side whose session ends sooner keeps its parameters. With both directions cut, A and B moved 581 us and 602 us after the cut (``make test T=top_large_teardown_watchdog``, recovery time 600 us) and 873 us and 1,011 us (``make test T=top_small_teardown_watchdog``, 1,000 us). In the other teardown tests the session ends inside the recovery time, so no session has been ended by the host or by a read error after the move.
 * In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The likely cause is the scoreboard fault that also failed ``top_large_reset_each``. A SEQ frame completed as unconfirmed, or lost in a reset, is queued again as a copy with the same payload, and the scoreboard matched the delivery of the copy to the undelivered first frame, which left the copy acknowledged but never delivered. The scoreboard now closes those frames when the receiver's next session comes up, and a later delivery of the payload is matched to the copy. The same test with ``+recovery_us=6000`` taken out of its arguments, so that the shared 600 us applies, passes after the change (seed 1), but no third session formed in that run, so the reported case was not reproduced.
@@ -53,7 +56,7 @@ Weaknesses of the checks
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
 * The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
-* The long forms of ``make e2e-long`` all ran to the end in both builds (seed 1, ``top_large_e2e_rates`` also seed 2), but on two designs. ``top_small_e2e_plcw_loss``, ``_seq_wrap``, ``_max_frame``, ``_hail`` and ``_rates`` and every large-build long form ran before the PLCW period got its floor and the large-build tests their default lead-in, and the other small-build forms after the floor. The delayed-channel forms stop on a stall of 25 ms (31 ms in the small build), below the nine go-backs and sender timeouts after which the retransmission limit ends a session whose peer is present.
+* The long forms of ``make e2e-long`` all ran to the end in both builds (seed 1, ``top_large_e2e_rates`` also seed 2), but on two designs. ``top_small_e2e_plcw_loss``, ``_seq_wrap``, ``_max_frame`` and ``_hail`` and every large-build long form ran before the PLCW period got its floor and the large-build tests their default lead-in, and the other small-build forms after the floor. ``top_small_e2e_rates`` last ran on the current design. Its stall limit is the bound of the link chapter, nine sender timeouts with the resends between them. Every other long form still stops on a stall shorter than that bound (25 ms for the large-build delayed-channel forms, 8.3 ms to 25 ms for the others), so a stall that the link chapter allows can fail them.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
@@ -64,11 +67,14 @@ Weaknesses of the checks
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
 * ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone it covered 96.5% of the RTL's lines (7,138 of 7,400) and 95.8% of its branches (2,562 of 2,674) from 148 unit tests, against a goal of 90% each, with 50 cover points of the test plan hit, none missed and 17 not run, because their tests run only outside ``make test``.
 * Four unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.
-* The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (the periphery, session-end, corner-case and renegotiation points of the long runs), ``make coverage`` in CI reports it as not run. ``periphery_end_cover.cause`` (one end cause a test) and ``periphery_parity_cover.kind_by_pending`` (62.5% in ``top_large_parity_session``) cannot reach 100% in one run. ``session_cover.revert`` is reached by no two-modem test, so the plan names ``tb_mg_mac_unit.revert`` for it, and ``reneg_cover.reverse_down_full`` is printed but not named in the plan, because no test fills the reverse window at a switch.
+* The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (the periphery, session-end, corner-case and renegotiation points of the long runs), ``make coverage`` in CI reports it as not run. ``periphery_end_cover.cause`` (one end cause a test) and ``periphery_parity_cover.kind_by_pending`` (62.5% in ``top_large_parity_session``) cannot reach 100% in one run. ``session_cover.revert`` is reached by ``top_large_reneg_revert``, a long form of ``make reneg-long``, so CI reports it as not run, and ``reneg_cover.reverse_down_full`` is printed but not named in the plan, because no test fills the reverse window at a switch.
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and ``top_large_reneg_64`` reaches an 8 ms round trip by adding 4 ms of silence to both channels after the bring-up, which the receivers take as one dropout. It requires the full window of 64 frames at the first switch down only. At the second switch down A held 63, because B's last PLCW before its own switch freed a place that A had no time to fill, which the link chapter allows. It offers an EXP frame from A every 667 us, a third of what BPSK at R = 2 carries with a PLCW at every frame boundary, because a heavier EXP load holds SEQ frames back as the EXP priority allows. ``top_large_reneg_64`` passed on the design with the PLCW floor but at the lead-in of 5,000 symbols (``make test T=top_large_reneg_64``, seed 1, 77.6 M clocks). ``top_large_reneg_both`` and ``top_large_reneg_hold0`` passed before the floor, on the design that sends a frame block after every control block.
+* ``top_large_reneg_revert`` passes (``make test T=top_large_reneg_revert``, seed 1, 6.5 M clocks). The forward channel falls from 16 dB to 8 dB, and when A enters its switch its signal is cut for its switch deadline of 1,000 us and 208 us more. B, which had switched about 44 us earlier, and A each reverted to the committed parameters about 1,000 us after its own switch, as far as ``STATUS`` and ``PHY_IN_USE`` polled every 1,000 clocks show, and both showed the committed QPSK parameters when the cut ended. The next two renegotiations took the forward direction down to BPSK with R = 2 and committed, the session did not end, and the scoreboard found every SEQ frame delivered once and in order (65 from A, 26 from B). Seven of 25 EXP frames from A never arrived, which the EXP service allows. The test covers a switch that fails because one direction is silent. A switch that fails because the confirms are lost while both sides hear lead-ins, and a revert in the small build, are not tested at the top level. Until this test, the session cover took any switch that ended with the transmit parameters it had switched to for a commit, so a revert by a side whose transmit parameters the renegotiation left alone counted as a commit. It now compares both directions.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
-* The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passes with seeds 1 and 2 (``make test T=top_large_errors``). In a run with seed 4 B's scrub read a buffer that had not been written since the test's mark 606 times in 137,000 clocks of an idle link, which was not explained.
+* The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passed with seeds 1 and 2 (``make test T=top_large_errors``) before the changes below.
+
+  An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 fails in the later held-frame phase (see Failing tests).
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
 * No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.
 * ``.ci/run`` runs ``make ci``, one pool of jobs ordered longest first. Its run time has not been measured on 8 or on 2 cores, because the machine was shared at a load average of 20 to 66 during the work. By the processor times in the README, measured under that load, ``make ci`` needs 32 to 39 minutes on 8 cores against the aim of 30, and 128 to 156 minutes on 2 cores, beyond the two hours at which CI stops a run, so neither aim is shown to be met. The processor time of the coverage step and of five of the six scenario jobs was not measured. Of the lint, test and elab steps only lint and elab were run restricted to 2 cores (129 s), because the tests alone need about 45 minutes there.

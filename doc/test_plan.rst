@@ -183,7 +183,7 @@ that the requirements name are marked as such.
      - ``top_large_parity``, ``top_small_parity``, ``top_large_parity_session``
      - ``periphery_parity_cover.kind``, ``periphery_parity_cover.kind_by_pending``
    * - Scrub of the frame store and codeword buffers with single and double errors
-     - ``top_large_scrub``, ``top_large_scrub_codewords``
+     - ``top_large_scrub``, ``top_large_scrub_codewords``, ``top_large_errors``
      - ``periphery_memory_cover.error_bits``, ``periphery_memory_cover.memory_by_bits``
    * - Every interrupt bit raised, masked and unmasked
      - ``top_small_irq``, ``top_large_irq``, ``top_large_irq_session``
@@ -201,13 +201,13 @@ that the requirements name are marked as such.
      - ``top_large_adapt``
      - ``periphery_rate_cover.step``
    * - Hailing, negotiation, commit and revert, and teardown with its cause
-     - ``mac_unit``, ``top_large_accept_heard``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_large_reset_each``
-     - ``tb_mg_mac_unit.hail``, ``tb_mg_mac_unit.negotiate``, ``tb_mg_mac_unit.commit``, ``tb_mg_mac_unit.revert``, ``tb_mg_mac_unit.teardown_host``, ``tb_mg_mac_unit.teardown_watchdog``, ``tb_mg_mac_unit.teardown_peer``, ``session_cover.hail``, ``session_cover.negotiate``, ``session_cover.commit``, ``session_cover.end_host``, ``session_cover.end_retx_limit``, ``session_cover.end_watchdog``, ``session_cover.end_refetch``, ``session_cover.end_peer``, ``session_cover.end_new_session``
+     - ``mac_unit``, ``top_large_accept_heard``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_large_reset_each``, ``top_large_reneg_revert``
+     - ``tb_mg_mac_unit.hail``, ``tb_mg_mac_unit.negotiate``, ``tb_mg_mac_unit.commit``, ``tb_mg_mac_unit.revert``, ``session_cover.revert``, ``tb_mg_mac_unit.teardown_host``, ``tb_mg_mac_unit.teardown_watchdog``, ``tb_mg_mac_unit.teardown_peer``, ``session_cover.hail``, ``session_cover.negotiate``, ``session_cover.commit``, ``session_cover.end_host``, ``session_cover.end_retx_limit``, ``session_cover.end_watchdog``, ``session_cover.end_refetch``, ``session_cover.end_peer``, ``session_cover.end_new_session``
    * - Session controls written in a session: the code rate controls taken with the next report or header of the peer, the enable and ``CFG_MODE`` bit 2 read at the end of the session
      - ``mac_unit``, ``top_large_session_controls``
      - ``controls_cover.taken``
    * - Recovery of SEQ delivery within four sender timeouts after a forced loss of lock
-     - ``top_large_recovery``
+     - ``top_large_recovery``, ``top_small_recovery``
      - ``recovery_cover.resumed``
    * - Renegotiation of symbol rate and modulation within a session, down and back up in each direction
      - ``mac_unit``, ``top_large_reneg_both``, ``top_small_reneg_ladder``
