@@ -10,10 +10,8 @@ from mgphy.scenario import Scenario
 
 TARGET = 1e-2
 
-# Every burst acquires at Es/N0 14 dB, then the noise steps up to the test level
-# 1,500 symbols before the first data block.
-ACQUIRE_ESN0 = 14.0
-ACQUIRE_SYMBOLS = 2500
+# Every burst acquires at the test level on a lead-in of 4,000 symbols, and the blocks
+# of a burst that never reaches marker lock count as lost.
 LEAD_SYMBOLS = 4000
 
 
@@ -21,8 +19,7 @@ def burst(job):
     esn0, seed, args = job
     scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, args.rate,
                         data_blocks=args.blocks, seed=seed, esn0_db=esn0, cfo_hz=args.cfo,
-                        ppm=args.ppm, lead_symbols=LEAD_SYMBOLS, acquire_esn0_db=ACQUIRE_ESN0,
-                        acquire_symbols=ACQUIRE_SYMBOLS)
+                        ppm=args.ppm, lead_symbols=LEAD_SYMBOLS)
     result = scenario.evaluate(scenario.receive(scenario.transmit()))
     return esn0, seed, result
 
@@ -54,6 +51,7 @@ def main():
     parser.add_argument("--rate", type=int, default=1)
     parser.add_argument("--cfo", type=float, default=1.0e6)
     parser.add_argument("--ppm", type=float, default=200.0)
+    parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--out", help="file for the Es/N0 at FER 1e-2")
     args = parser.parse_args()
     bursts, args.blocks = (8, 250) if args.long else (4, 25)
@@ -62,33 +60,28 @@ def main():
     grid = [float(v) for v in np.round(np.arange(start, args.stop + step / 2, step), 3)]
     print(f"FER of the model: {args.modulation} code rate {args.rate}, R {args.ratio}, "
           f"{args.cfo / 1e3:.0f} kHz, {args.ppm:.0f} ppm, {bursts} bursts of {args.blocks} blocks "
-          f"per point, acquisition at {ACQUIRE_ESN0:.0f} dB", flush=True)
+          f"per point, acquisition at the test level", flush=True)
 
     # run every burst of every point in parallel
     jobs = [(esn0, 100 * k + 1, args) for esn0 in grid for k in range(bursts)]
     totals = {esn0: [0, 0, 0] for esn0 in grid}
-    with Pool(3) as pool:
+    with Pool(args.processes) as pool:
         for esn0, seed, result in pool.imap_unordered(burst, jobs):
-            state = f"{result['errors']} of {result['blocks']} lost"
-            if not result["acquired"]:
-                state = "not acquired"
+            lock = result["lock_symbols"]
+            state = f"{result['errors']} of {result['blocks']} lost, marker lock " + \
+                ("never" if lock is None else f"at {lock:.0f} symbols")
             print(f"  Es/N0 {esn0:5.2f} dB, seed {seed}: {state}", flush=True)
-            if result["acquired"]:
-                totals[esn0][0] += result["errors"]
-                totals[esn0][1] += result["blocks"]
-            else:
-                totals[esn0][2] += 1
+            totals[esn0][0] += result["errors"]
+            totals[esn0][1] += result["blocks"]
+            totals[esn0][2] += lock is None
 
-    # a point without a counted block cannot be judged
+    # every sent block counts, also those of a burst that never locked
     points = []
     for esn0 in grid:
-        errors, blocks, excluded = totals[esn0]
-        if blocks == 0:
-            print(f"Es/N0 {esn0:5.2f} dB: no burst acquired")
-            return 1
+        errors, blocks, unlocked = totals[esn0]
         points.append((esn0, errors / blocks, blocks))
         print(f"Es/N0 {esn0:5.2f} dB: FER {errors / blocks:.4f} ({errors} of {blocks}, "
-              f"{excluded} bursts not acquired)")
+              f"{unlocked} of {bursts} bursts never locked)")
     point = crossing(points)
     if point is None:
         print("FER does not cross 1e-2 in the range")

@@ -7,7 +7,7 @@ import numpy as np
 
 from mgphy import onair
 from mgphy.channel import Channel, write_samples
-from mgphy.scenario import Scenario
+from mgphy.scenario import LOCK_DELAY, POSITION_TOLERANCE, Scenario
 
 MODULATION_CODES = {"bpsk": 0, "qpsk": 1, "dbpsk": 2, "dqpsk": 3}
 ROLLOFF_CODES = {0.25: 0, 0.35: 1, 0.5: 2}
@@ -146,7 +146,19 @@ def transmit_only(args):
     with open(os.path.join(args.out, "config.txt"), "w") as out:
         out.write(f"{args.bursts} {args.ratio} {MODULATION_CODES[args.modulation]} "
                   f"{ROLLOFF_CODES[args.rolloff]}\n")
+    write_markers(os.path.join(args.out, "markers.txt"), scenario)
     print(f"transmitter burst: {len(wave)} samples, power {power:.0f}")
+
+
+def write_markers(path, scenario):
+    """Last marker symbol and header word of every sent block, for the lock position check."""
+    qm = onair.bits_per_symbol(scenario.modulation)
+    ends = scenario.burst.block_start + 64 // qm - 1
+    with open(path, "w") as out:
+        # blocks, marker event delay behind the last marker symbol, tolerance, in symbols
+        out.write(f"{len(ends)} {LOCK_DELAY} {POSITION_TOLERANCE}\n")
+        for end, block in zip(ends, scenario.burst.blocks):
+            out.write(f"{int(end)} {block.word:02x}\n")
 
 
 def channel_reference(out, seed):

@@ -70,6 +70,7 @@ module tb_mg_rxchain;
   logic dmp_searching;
   logic dmp_found;
   logic trk_held;
+  logic dmp_restart;
 
   mg_dfe u_dfe (
       .clk_i        (clk),
@@ -134,7 +135,7 @@ module tb_mg_rxchain;
       .rst_ni       (rst_n),
       .rx_phy_i     (rx_phy),
       .cfg_i        (dmp_cfg),
-      .restart_i    (1'b0),
+      .restart_i    (dmp_restart),
       .trk_lock_i   (trk_lock),
       .trk_slip_i   (trk_slip),
       .sym_valid_i  (sym_valid),
@@ -211,6 +212,7 @@ module tb_mg_rxchain;
   bit lock_pending;
   bit lock_seen;
   real lock_symbols;
+  logic [5:0] lock_word;
   real samples_per_symbol;
   int unsigned decoded_good;
   int unsigned decoded_bad;
@@ -227,6 +229,12 @@ module tb_mg_rxchain;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
+  // measurement modes
+  bit check_position;
+  bit survey;
+  bit noise_only;
+  real clock_ratio = 1.0;
+
   // marker lock counts once the header behind it is readable
   always @(posedge clk) begin
     if (rst_n) begin
@@ -238,8 +246,8 @@ module tb_mg_rxchain;
       if (hdr_valid) headers <= headers + 1;
       if (hdr_valid && lock_pending && !lock_seen) begin
         lock_seen <= 1'b1;
-        lock_symbols <= real'(lock_rise_clock - burst_start_clock) /
-            (real'(CLKS_PER_SAMPLE) * samples_per_symbol);
+        lock_symbols <= burst_symbol(lock_rise_clock);
+        lock_word <= hdr.hdr;
       end
     end
   end
@@ -281,6 +289,28 @@ module tb_mg_rxchain;
                  symbols_since_start(), trk_lock, offset_hz());
       if (marker_lock != trace_marker)
         $display("%0t: symbol %0.1f, marker lock %0b", $time, symbols_since_start(), marker_lock);
+    end
+  end
+
+  // Restart the framer after every marker it finds in a survey, so that the search never
+  // stops, and record each find
+  real hit_symbol[$];
+  real start_symbol;
+  bit start_seen;
+  logic survey_marker;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dmp_restart   <= 1'b0;
+      survey_marker <= 1'b0;
+    end else begin
+      survey_marker <= marker_lock;
+      dmp_restart   <= survey && marker_lock && !survey_marker;
+      if (marker_lock && !survey_marker) hit_symbol.push_back(burst_symbol(clock_count));
+      if (trk_start && !start_seen) begin
+        start_seen   <= 1'b1;
+        start_symbol <= burst_symbol(clock_count);
+      end
     end
   end
 
@@ -448,6 +478,59 @@ module tb_mg_rxchain;
   int unsigned burst_start_sample;
   int unsigned noise_step_sample;
 
+  // Sent markers of a channel burst: last marker symbol and header word of each block.
+  // A marker event counts at a sent marker from the model's delay minus its tolerance to
+  // that delay plus its tolerance and PIPELINE_CLOCKS, because the model leaves out the
+  // pipeline latency. The unit chapters give 75 clocks from a converter sample to the
+  // framer's decision without the equalizer.
+  localparam int unsigned MAX_MARKERS = 64;
+  localparam real PIPELINE_CLOCKS = 128.0;
+  int unsigned marker_count = 0;
+  longint marker_end[MAX_MARKERS];
+  logic [5:0] marker_word[MAX_MARKERS];
+  real lock_delay;
+  real position_tolerance;
+
+  task automatic load_markers();
+    int fd;
+    int code;
+    fd = $fopen({directory, "/markers.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/markers.txt", directory);
+    code = $fscanf(fd, "%d %f %f", marker_count, lock_delay, position_tolerance);
+    if (code != 3 || marker_count > MAX_MARKERS || marker_count < 2)
+      $fatal(1, "malformed %s/markers.txt", directory);
+    for (int unsigned k = 0; k < marker_count; k++) begin
+      code = $fscanf(fd, "%d %h", marker_end[k], marker_word[k]);
+      if (code != 2) $fatal(1, "short marker list in %s/markers.txt", directory);
+    end
+    $fclose(fd);
+  endtask
+
+  // symbols from the start of the burst as sent, clock offset included
+  function automatic real burst_symbol(longint unsigned clock);
+    real sample;
+    sample = real'(burst_start_sample) +
+        real'(longint'(clock) - longint'(burst_start_clock)) / real'(CLKS_PER_SAMPLE);
+    return (sample * clock_ratio - real'(burst_start_sample)) / samples_per_symbol;
+  endfunction
+
+  // offset of a marker event from a sent marker
+  function automatic real marker_offset(real position, int unsigned k);
+    return position - (real'(marker_end[k]) + lock_delay);
+  endfunction
+
+  // sent marker whose window holds a marker event, or -1
+  function automatic int marker_at(real position);
+    real late;
+    late = position_tolerance + PIPELINE_CLOCKS / (real'(CLKS_PER_SAMPLE) * samples_per_symbol);
+    for (int unsigned k = 0; k < marker_count; k++) begin
+      real offset;
+      offset = marker_offset(position, k);
+      if (offset >= -position_tolerance && offset <= late) return int'(k);
+    end
+    return -1;
+  endfunction
+
   task automatic load_expected(input string stem);
     int fd;
     int code;
@@ -596,6 +679,11 @@ module tb_mg_rxchain;
     $fclose(fd);
     if (code != 10) $fatal(1, "malformed %s/channel.txt", directory);
     samples_per_symbol = real'(sps_milli) / 1000.0;
+    clock_ratio = 1.0 + channel_ppm * 1.0e-6;
+    load_markers();
+
+    // noise alone has no marker, so every lock is false
+    if (noise_only) marker_count = 0;
     fd = $fopen({directory, "/tx.txt"}, "r");
     for (int unsigned n = 0; n < count; n++) begin
       code = $fscanf(fd, "%d %d", sample_re, sample_im);
@@ -619,7 +707,8 @@ module tb_mg_rxchain;
     channel.set_noise(channel_esn0, tx_power);
     channel.gain = 512.0 / $sqrt(tx_power + channel.noise_power);
     for (int unsigned n = 0; n < tx_re.size() && !(stop_at_lock && lock_seen); n++) begin
-      channel.put(tx_re[n], tx_im[n]);
+      if (noise_only) channel.put(0.0, 0.0);
+      else channel.put(tx_re[n], tx_im[n]);
       while (channel.get(
           re, im
       )) begin
@@ -741,6 +830,73 @@ module tb_mg_rxchain;
     return errors;
   endfunction
 
+  // First lock of a burst: at a sent marker and with its header, or false
+  int unsigned true_locks = 0;
+  int unsigned false_locks = 0;
+
+  function automatic bit classify_lock(int unsigned burst);
+    int k;
+    if (!check_position) return 1'b1;
+    k = marker_at(lock_symbols);
+    if (k < 0) begin
+      $display("burst %0d: false lock at %0.1f symbols, at no sent marker", burst, lock_symbols);
+      return 1'b0;
+    end
+    if (lock_word != marker_word[k]) begin
+      $display("burst %0d: false lock at marker %0d, header %02h read, %02h sent", burst, k,
+               lock_word, marker_word[k]);
+      return 1'b0;
+    end
+    $display("burst %0d: lock at marker %0d, %0.1f symbols after its last symbol, header %02h",
+             burst, k, lock_symbols - real'(marker_end[k]), lock_word);
+    return 1'b1;
+  endfunction
+
+  // Survey of one burst: markers that pass from survey_settle symbols after tracking starts
+  // up to one block after lock_max, the finds among them, and finds at no sent marker
+  int unsigned survey_markers = 0;
+  int unsigned survey_found = 0;
+  int unsigned survey_false = 0;
+  int unsigned survey_alarmed = 0;
+  int unsigned survey_bursts = 0;
+  real survey_settle;
+
+  function automatic void tally_survey(int unsigned burst, real last_symbol);
+    real settled;
+    int unsigned markers = 0;
+    int unsigned found = 0;
+    int unsigned wrong = 0;
+    if (!start_seen) begin
+      $display("burst %0d: tracking never started, left out of the survey", burst);
+      return;
+    end
+    settled = start_symbol + survey_settle;
+    for (int unsigned k = 0; k < marker_count; k++) begin
+      real at;
+      at = real'(marker_end[k]) + lock_delay;
+      if (at >= settled && at <= last_symbol) begin
+        bit hit = 1'b0;
+        markers++;
+        foreach (hit_symbol[h]) if (marker_at(hit_symbol[h]) == int'(k)) hit = 1'b1;
+        if (hit) found++;
+      end
+    end
+    foreach (hit_symbol[h]) begin
+      if (hit_symbol[h] >= settled && marker_at(hit_symbol[h]) < 0) begin
+        wrong++;
+        $display("burst %0d: marker found at %0.1f symbols, at no sent marker", burst,
+                 hit_symbol[h]);
+      end
+    end
+    $display("burst %0d: tracking starts at %0.1f symbols, %0d of %0d markers found, %0d false finds",
+             burst, start_symbol, found, markers, wrong);
+    survey_bursts++;
+    survey_markers += markers;
+    survey_found += found;
+    survey_false += wrong;
+    if (wrong != 0) survey_alarmed++;
+  endfunction
+
   // watchdog
   longint unsigned watchdog_limit;
   initial begin
@@ -753,6 +909,7 @@ module tb_mg_rxchain;
   real lock_limit;
   real lock_fraction;
   int unsigned require_all;
+  int unsigned first_burst;
 
   initial begin
     int fd;
@@ -769,6 +926,11 @@ module tb_mg_rxchain;
     if (!$value$plusargs("recover_symbols=%f", recover_symbols)) recover_symbols = 1500.0;
     if (!$value$plusargs("slips=%d", expected_slips)) expected_slips = -1;
     check_bound = $test$plusargs("handoff_bound");
+    survey = $test$plusargs("survey");
+    noise_only = $test$plusargs("noise_only");
+    check_position = $test$plusargs("channel");
+    if (!$value$plusargs("first_burst=%d", first_burst)) first_burst = 0;
+    if (!$value$plusargs("survey_settle=%f", survey_settle)) survey_settle = 400.0;
     fd = $fopen({directory, "/config.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/config.txt", directory);
     code = $fscanf(fd, "%d %d %d %d", bursts, rate_div, modulation, rolloff);
@@ -811,11 +973,11 @@ module tb_mg_rxchain;
     $display("receive chain: %0d bursts, R %0d, modulation %0d, roll-off code %0d", bursts,
              rate_div, modulation, rolloff);
 
-    for (int unsigned b = 0; b < bursts; b++) begin
+    for (int unsigned b = first_burst; b < first_burst + bursts; b++) begin
       string stem;
-      stem = $sformatf("%s/burst%0d", directory, b);
+      stem = $sformatf("%s/burst%0d", directory, b - first_burst);
       if ($test$plusargs("channel")) begin
-        if (b == 0) load_transmitter();
+        if (b == first_burst) load_transmitter();
       end else begin
         load_expected(stem);
       end
@@ -833,6 +995,10 @@ module tb_mg_rxchain;
       lock_seen = 1'b0;
       lock_pending = 1'b0;
       lock_symbols = 0.0;
+      lock_word = '0;
+      hit_symbol.delete();
+      start_seen = 1'b0;
+      start_symbol = 0.0;
       burst_start_clock = 0;
       acquired = 1'b1;
       event_locked = 1'b0;
@@ -872,12 +1038,19 @@ module tb_mg_rxchain;
           $display("burst %0d: no marker lock at the %s, left out of the FER", b,
                    use_events ? "first channel event" : "noise step");
         end
+        // a false first lock is a missed burst
         if (lock_seen) begin
           bursts_locked++;
-          lock_sum += lock_symbols;
-          if (lock_symbols > lock_worst) lock_worst = lock_symbols;
-          if (lock_symbols <= lock_limit) bursts_in_time++;
+          if (classify_lock(b)) begin
+            true_locks++;
+            lock_sum += lock_symbols;
+            if (lock_symbols > lock_worst) lock_worst = lock_symbols;
+            if (lock_symbols <= lock_limit) bursts_in_time++;
+          end else begin
+            false_locks++;
+          end
         end
+        if (survey) tally_survey(b, lock_limit + real'(marker_end[1] - marker_end[0]));
         $display(
             "burst %0d: marker lock %s at %0.1f symbols, %0d headers, %0d of %0d blocks good, %0d bad, %0d flagged, %0d clocks, %0d s",
             b, lock_seen ? "yes" : "no", lock_symbols, headers, counted - errors, counted,
@@ -894,9 +1067,19 @@ module tb_mg_rxchain;
       $display("FER %0.4f (%0d of %0d blocks lost, %0d bursts left out)", fer, total_errors,
                total_blocks, bursts_excluded);
       $display(
-          "marker lock in %0d of %0d bursts, %0d within %0.0f symbols (%0.3f), mean %0.1f, worst %0.1f",
-          bursts_locked, bursts, bursts_in_time, lock_limit, in_time,
-          bursts_locked ? lock_sum / bursts_locked : 0.0, lock_worst);
+          "marker lock in %0d of %0d bursts, %0d false, %0d at a sent marker within %0.0f symbols (%0.3f), mean %0.1f, worst %0.1f",
+          bursts_locked, bursts, false_locks, bursts_in_time, lock_limit, in_time,
+          true_locks ? lock_sum / true_locks : 0.0, lock_worst);
+      if (survey) begin
+        $display("survey of %0d bursts: %0d of %0d markers found, %0d false finds in %0d bursts",
+                 survey_bursts, survey_found, survey_markers, survey_false, survey_alarmed);
+      end
+
+      // totals for the summary over parallel runs
+      $display(
+          "RESULT bursts=%0d locked=%0d false_locks=%0d in_time=%0d blocks=%0d errors=%0d survey_bursts=%0d markers=%0d found=%0d alarmed=%0d",
+          bursts, bursts_locked, false_locks, bursts_in_time, total_blocks, total_errors,
+          survey_bursts, survey_markers, survey_found, survey_alarmed);
       if (use_events && dropout_bursts != 0) begin
         $display(
             "recovery in %0d bursts, mean %0.1f, worst %0.1f symbols from the end of the dropout",

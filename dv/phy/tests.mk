@@ -151,38 +151,76 @@ phy_rx_hail_4m_small_PRE := $(PHY_STREAM) --transmit-only $(PHY_SMALL) --modulat
 phy_rx_hail_4m_small_ARGS := +stream=$(BUILD)/phy_rx_hail_4m_small/stream $(PHY_ACQ_ARGS) +lock_fraction=0.75
 
 # Implementation loss at 25 Msym/s, QPSK rate 1/2, 1 MHz and 200 ppm. Each burst
-# acquires at Es/N0 14 dB, and the noise steps up to the test level 1,500 symbols before
-# the data. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB
+# acquires at the test level on a lead-in of 4,000 symbols plus one block, with the
+# settings for Es/N0 3 dB, and every sent block counts, also in a burst that never
+# locks. The short form runs 40 blocks at the model's FER 1e-2 point plus 0.5 dB
 # (PHY_LOSS_ESN0, from phy_fer.py --long) and allows 2 lost blocks, which a receiver at
 # FER 1e-2 stays within with probability 0.99.
-PHY_LOSS_ESN0 := 3.50
-PHY_LOSS_STREAM := $(PHY_STREAM) --ratio 1 --modulation qpsk --rates 1 --cfo 1e6 --ppm 200 --lead 4000 --acquire-esn0 14 --acquire-symbols 2500
+PHY_LOSS_ESN0 := 3.55
+PHY_LOSS_STREAM := $(PHY_STREAM) --ratio 1 --modulation qpsk --rates 1 --cfo 1e6 --ppm 200 --lead 4000
+PHY_LOSS_ARGS := +detect_ratio=4710 +settle_symbols=300
 
 TESTS += phy_rx_implementation_loss_short
 phy_rx_implementation_loss_short_TOP := tb_mg_rxchain
 phy_rx_implementation_loss_short_FILES := dv/phy/rxchain_large.f
 phy_rx_implementation_loss_short_PRE := $(PHY_LOSS_STREAM) --esn0 $(PHY_LOSS_ESN0) --blocks 40 --bursts 1 --seed 901 --out $(BUILD)/phy_rx_implementation_loss_short/stream
-phy_rx_implementation_loss_short_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss_short/stream +fer_max=0.05
+phy_rx_implementation_loss_short_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss_short/stream +fer_max=0.05 $(PHY_LOSS_ARGS)
 
-# Long forms, outside the per-landing set: make phy-long
-LONG_TESTS += phy_rx_acquisition
-phy_rx_acquisition_TOP := tb_mg_rxchain
-phy_rx_acquisition_FILES := dv/phy/rxchain_large.f
-phy_rx_acquisition_PRE := $(PHY_ACQ_STREAM) --bursts 200 --out $(BUILD)/phy_rx_acquisition/stream
-phy_rx_acquisition_ARGS := +stream=$(BUILD)/phy_rx_acquisition/stream $(PHY_ACQ_ARGS) +lock_fraction=0.95
+# Long forms, outside the per-landing set: make phy-long. Each 200-burst or 2,000-block
+# measurement runs as PHY_PARTS tests of its own, NAME_0 to NAME_7, over consecutive burst
+# numbers (the channel seed is the burst number plus one) or stream seeds, and
+# phy_join.py adds up their RESULT lines and applies the target. A part that is missing,
+# fails or prints no result fails the measurement, so every part has no target of its own.
+PHY_PARTS := 0 1 2 3 4 5 6 7
+PHY_JOIN := python3 dv/phy/phy_join.py --build $(BUILD)
 
-LONG_TESTS += phy_rx_acquisition_25m
-phy_rx_acquisition_25m_TOP := tb_mg_rxchain
-phy_rx_acquisition_25m_FILES := dv/phy/rxchain_large.f
-phy_rx_acquisition_25m_PRE := $(PHY_ACQ_STREAM_25M) --bursts 200 --out $(BUILD)/phy_rx_acquisition_25m/stream
-phy_rx_acquisition_25m_ARGS := +stream=$(BUILD)/phy_rx_acquisition_25m/stream $(PHY_ACQ_ARGS) +lock_fraction=0.95
+# channel bursts: NAME, bursts per part, stream options, plusargs
+define phy_channel_part
+LONG_TESTS += $(1)_$(2)
+PHY_PARTS_$(1) += $(1)_$(2)
+$(1)_$(2)_TOP := tb_mg_rxchain
+$(1)_$(2)_FILES := dv/phy/rxchain_large.f
+$(1)_$(2)_PRE := $(PHY_STREAM) --transmit-only $(4) --bursts $(3) --out $(BUILD)/$(1)_$(2)/stream
+$(1)_$(2)_ARGS := +stream=$(BUILD)/$(1)_$(2)/stream +first_burst=$(shell expr $(2) \* $(3)) $(5)
+endef
+phy_channel_parts = $(foreach part,$(PHY_PARTS),$(eval $(call phy_channel_part,$(1),$(part),$(2),$(3),$(4))))
 
-# Implementation loss: the RTL at the model's FER 1e-2 point plus 0.5 dB
-LONG_TESTS += phy_rx_implementation_loss
-phy_rx_implementation_loss_TOP := tb_mg_rxchain
-phy_rx_implementation_loss_FILES := dv/phy/rxchain_large.f
-phy_rx_implementation_loss_PRE := python3 dv/phy/phy_fer.py --long --out $(BUILD)/phy_rx_implementation_loss/model_esn0.txt && $(PHY_LOSS_STREAM) --esn0-file $(BUILD)/phy_rx_implementation_loss/model_esn0.txt --esn0-offset 0.5 --blocks 250 --bursts 8 --out $(BUILD)/phy_rx_implementation_loss/stream
-phy_rx_implementation_loss_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss/stream +fer_max=0.01
+PHY_ACQ_QPSK_1M := --ratio 25 --modulation qpsk --esn0 3 --cfo 1e6 --ppm 200 --blocks 0
+PHY_ACQ_QPSK_25M := --ratio 1 --modulation qpsk --esn0 3 --cfo 1e6 --ppm 200 --blocks 0
+PHY_ACQ_BPSK_1M := --ratio 25 --modulation bpsk --esn0 3 --cfo 1e6 --ppm 200 --blocks 0
+PHY_ACQ_LONG_ARGS := $(PHY_ACQ_ARGS) +lock_fraction=0
+PHY_SURVEY_ARGS := +channel +survey +lock_max=1500 +fer_max=1 +detect_ratio=4710 +settle_symbols=300 +lock_fraction=0
+PHY_NOISE_ARGS := $(PHY_ACQ_LONG_ARGS) +noise_only
+
+# First marker lock at a sent marker with the sent header, within 1,500 symbols, in 95%
+# of 200 bursts: QPSK at 1 and 25 Msym/s, and BPSK at the hailing parameters
+$(call phy_channel_parts,phy_rx_acquisition,25,$(PHY_ACQ_QPSK_1M),$(PHY_ACQ_LONG_ARGS))
+$(call phy_channel_parts,phy_rx_acquisition_25m,25,$(PHY_ACQ_QPSK_25M),$(PHY_ACQ_LONG_ARGS))
+$(call phy_channel_parts,phy_rx_acquisition_hail,25,$(PHY_ACQ_BPSK_1M),$(PHY_ACQ_LONG_ARGS))
+
+# Search that never stops, QPSK, 200 bursts at each rate: at least 99.5% of the markers
+# from 400 symbols after tracking starts found, a false find in at most 1% of lead-ins
+$(call phy_channel_parts,phy_rx_marker_survey,25,$(PHY_ACQ_QPSK_1M),$(PHY_SURVEY_ARGS))
+$(call phy_channel_parts,phy_rx_marker_survey_25m,25,$(PHY_ACQ_QPSK_25M),$(PHY_SURVEY_ARGS))
+
+# Noise alone for the length of a QPSK lead-in burst: a false marker lock (a marker
+# found and a header read) in at most 1% of runs, 200 runs at each rate
+$(call phy_channel_parts,phy_rx_noise_lock,25,$(PHY_ACQ_QPSK_1M),$(PHY_NOISE_ARGS))
+$(call phy_channel_parts,phy_rx_noise_lock_25m,25,$(PHY_ACQ_QPSK_25M),$(PHY_NOISE_ARGS))
+
+# Implementation loss: the RTL at the model's FER 1e-2 point plus 0.5 dB, taken by
+# phy-fer-model before the parts run, one burst of 250 blocks per part (stream seeds 1 to 8)
+PHY_FER_POINT := $(BUILD)/phy_fer/model_esn0.txt
+
+define phy_loss_part
+LONG_TESTS += phy_rx_implementation_loss_$(1)
+PHY_PARTS_phy_rx_implementation_loss += phy_rx_implementation_loss_$(1)
+phy_rx_implementation_loss_$(1)_TOP := tb_mg_rxchain
+phy_rx_implementation_loss_$(1)_FILES := dv/phy/rxchain_large.f
+phy_rx_implementation_loss_$(1)_PRE := $(PHY_LOSS_STREAM) --esn0-file $(PHY_FER_POINT) --esn0-offset 0.5 --blocks 250 --bursts 1 --seed $(shell expr $(1) + 1) --out $(BUILD)/phy_rx_implementation_loss_$(1)/stream
+phy_rx_implementation_loss_$(1)_ARGS := +stream=$(BUILD)/phy_rx_implementation_loss_$(1)/stream +fer_max=1 $(PHY_LOSS_ARGS)
+endef
+$(foreach part,$(PHY_PARTS),$(eval $(call phy_loss_part,$(part))))
 
 # Acquisition of the floating-point model at Es/N0 3 dB, 1 MHz and 200 ppm, QPSK, large
 # build, 200 bursts at 25 and at 1 Msym/s: marker lock, then the search that never stops
@@ -197,6 +235,13 @@ phy-model:
 	$(PHY_MODEL) --ratio 25
 	$(PHY_MODEL) --ratio 1 --survey
 	$(PHY_MODEL) --ratio 25 --survey --noise
+
+# FER of the model against Es/N0 and its FER 1e-2 point, for the implementation loss
+.PHONY: phy-fer-model
+phy-fer-model:
+	@mkdir -p $(BUILD)/phy_fer
+	PYTHONPATH=dv/phy OMP_NUM_THREADS=1 python3 dv/phy/phy_fer.py --long --processes $(JOBS) \
+	  --out $(PHY_FER_POINT) | tee $(BUILD)/phy_fer/model.log
 
 # Recovery after the dropouts above over 20 seeded bursts each
 LONG_TESTS += phy_rx_lock_loss_long
@@ -217,6 +262,34 @@ phy_rx_leadin_cut_pull_long_FILES := dv/phy/rxchain_large.f
 phy_rx_leadin_cut_pull_long_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_PULL) --bursts 20 --seed 301 --out $(BUILD)/phy_rx_leadin_cut_pull_long/stream
 phy_rx_leadin_cut_pull_long_ARGS := +stream=$(BUILD)/phy_rx_leadin_cut_pull_long/stream +events
 
-.PHONY: phy-long
-phy-long: phy-model
-	TEST_TIMEOUT=28800 $(MAKE) --no-print-directory test T="$(filter phy_%,$(LONG_TESTS))"
+# Every long run, the model first, the simulator tests as parallel jobs, then the totals
+# of each measurement. A failed test, part or target fails the target after every
+# summary has been printed.
+PHY_JOINS := phy-join-acquisition phy-join-survey phy-join-noise phy-join-loss
+
+.PHONY: phy-long phy-join $(PHY_JOINS)
+phy-long:
+	@status=0; \
+	$(MAKE) --no-print-directory phy-model || status=1; \
+	$(MAKE) --no-print-directory phy-fer-model || status=1; \
+	TEST_TIMEOUT=3600 $(MAKE) --no-print-directory test T="$(filter phy_%,$(LONG_TESTS))" || status=1; \
+	$(MAKE) --no-print-directory -k phy-join || status=1; \
+	exit $$status
+
+phy-join: $(PHY_JOINS)
+
+phy-join-acquisition:
+	$(PHY_JOIN) --name phy_rx_acquisition --parts $(PHY_PARTS_phy_rx_acquisition) --at-least in_time:bursts:0.95
+	$(PHY_JOIN) --name phy_rx_acquisition_25m --parts $(PHY_PARTS_phy_rx_acquisition_25m) --at-least in_time:bursts:0.95
+	$(PHY_JOIN) --name phy_rx_acquisition_hail --parts $(PHY_PARTS_phy_rx_acquisition_hail) --at-least in_time:bursts:0.95
+
+phy-join-survey:
+	$(PHY_JOIN) --name phy_rx_marker_survey --parts $(PHY_PARTS_phy_rx_marker_survey) --at-least found:markers:0.995 --at-most alarmed:survey_bursts:0.01
+	$(PHY_JOIN) --name phy_rx_marker_survey_25m --parts $(PHY_PARTS_phy_rx_marker_survey_25m) --at-least found:markers:0.995 --at-most alarmed:survey_bursts:0.01
+
+phy-join-noise:
+	$(PHY_JOIN) --name phy_rx_noise_lock --parts $(PHY_PARTS_phy_rx_noise_lock) --at-most locked:bursts:0.01
+	$(PHY_JOIN) --name phy_rx_noise_lock_25m --parts $(PHY_PARTS_phy_rx_noise_lock_25m) --at-most locked:bursts:0.01
+
+phy-join-loss:
+	$(PHY_JOIN) --name phy_rx_implementation_loss --parts $(PHY_PARTS_phy_rx_implementation_loss) --at-most errors:blocks:0.01
