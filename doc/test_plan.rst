@@ -170,9 +170,15 @@ that the requirements name are marked as such.
    * - Transmitter at every code rate, modulation and block size
      - ``tx_symbols``, ``tx_symbols_small``
      - ``tx_block_cover.rate``, ``tx_block_cover.size``, ``tx_air_cover.modulation``
-   * - Acquisition within 1,500 symbols in 95% of bursts at Es/N0 3 dB
-     - ``phy_rx_acquisition_short``, ``phy_rx_acquisition_25m_short``
-     - none, a measured target
+   * - Acquisition within 1,500 symbols in 95% of bursts at Es/N0 3 dB, the first lock at a sent marker with the sent header
+     - ``phy_rx_acquisition_short``, ``phy_rx_acquisition_25m_short``, ``phy_rx_acquisition_0``, ``phy_rx_acquisition_25m_0``, ``phy_rx_acquisition_hail_0`` and the other parts of ``make phy-long``
+     - ``tb_mg_rxchain.lock_at_sent_marker``
+   * - Markers found by a search that never stops in 99.5% of cases at Es/N0 3 dB, with a false find in at most 1% of lead-ins
+     - ``phy_rx_marker_survey_0``, ``phy_rx_marker_survey_25m_0`` and the other parts of ``make phy-long``
+     - ``tb_mg_rxchain.survey_marker_found``
+   * - A false marker lock on noise alone in at most 1% of lead-ins
+     - ``phy_rx_noise_lock_0``, ``phy_rx_noise_lock_25m_0`` and the other parts of ``make phy-long``
+     - ``tb_mg_rxchain.noise_handed_to_tracking``
    * - Configuration parity on live and shadow copies, with and without a pending write
      - ``top_large_parity``, ``top_small_parity``, ``top_large_parity_session``
      - ``periphery_parity_cover.kind``, ``periphery_parity_cover.kind_by_pending``

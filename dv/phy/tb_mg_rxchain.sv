@@ -859,6 +859,7 @@ module tb_mg_rxchain;
   int unsigned survey_false = 0;
   int unsigned survey_alarmed = 0;
   int unsigned survey_bursts = 0;
+  int unsigned noise_handoffs = 0;
   real survey_settle;
 
   function automatic void tally_survey(int unsigned burst, real last_symbol);
@@ -1051,6 +1052,7 @@ module tb_mg_rxchain;
           end
         end
         if (survey) tally_survey(b, lock_limit + real'(marker_end[1] - marker_end[0]));
+        if (noise_only && start_seen) noise_handoffs++;
         $display(
             "burst %0d: marker lock %s at %0.1f symbols, %0d headers, %0d of %0d blocks good, %0d bad, %0d flagged, %0d clocks, %0d s",
             b, lock_seen ? "yes" : "no", lock_symbols, headers, counted - errors, counted,
@@ -1067,8 +1069,9 @@ module tb_mg_rxchain;
       $display("FER %0.4f (%0d of %0d blocks lost, %0d bursts left out)", fer, total_errors,
                total_blocks, bursts_excluded);
       $display(
-          "marker lock in %0d of %0d bursts, %0d false, %0d at a sent marker within %0.0f symbols (%0.3f), mean %0.1f, worst %0.1f",
-          bursts_locked, bursts, false_locks, bursts_in_time, lock_limit, in_time,
+          "marker lock in %0d of %0d bursts, %0d false, %0d %swithin %0.0f symbols (%0.3f), mean %0.1f, worst %0.1f",
+          bursts_locked, bursts, false_locks, bursts_in_time,
+          check_position ? "at a sent marker " : "(position not checked) ", lock_limit, in_time,
           true_locks ? lock_sum / true_locks : 0.0, lock_worst);
       if (survey) begin
         $display("survey of %0d bursts: %0d of %0d markers found, %0d false finds in %0d bursts",
@@ -1094,6 +1097,13 @@ module tb_mg_rxchain;
           $fatal(1, "%0d hand-offs ended without lock, %0d needed, %0d outside the bound",
                  bound_exits, min_exits, bound_errors);
       end
+      // cover points, also for the runs outside the coverage run
+      $display("cover point tb_mg_rxchain.lock_at_sent_marker %0.1f",
+               check_position && bursts_in_time != 0 ? 100.0 : 0.0);
+      $display("cover point tb_mg_rxchain.survey_marker_found %0.1f",
+               survey_found != 0 ? 100.0 : 0.0);
+      $display("cover point tb_mg_rxchain.noise_handed_to_tracking %0.1f",
+               noise_handoffs != 0 ? 100.0 : 0.0);
       if (event_failures != 0) $fatal(1, "%0d event checks failed", event_failures);
       if (total_blocks == 0 && !$test$plusargs("channel")) $fatal(1, "no data block was counted");
       if (fer > fer_limit) $fatal(1, "FER %0.4f above the limit %0.4f", fer, fer_limit);
@@ -1103,5 +1113,13 @@ module tb_mg_rxchain;
       $finish;
     end
   end
+
+  // Cover points
+  lock_at_sent_marker :
+  cover property (@(posedge clk) check_position && bursts_in_time != 0);
+  survey_marker_found :
+  cover property (@(posedge clk) survey_found != 0);
+  noise_handed_to_tracking :
+  cover property (@(posedge clk) noise_only && noise_handoffs != 0);
 
 endmodule
