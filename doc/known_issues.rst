@@ -21,8 +21,10 @@ Failing tests
 Targets
 -------
 
-* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm, QPSK: met. The receive chain locks to the marker within 1,500 symbols in 195 of 200 bursts at 25 Msym/s (97.5%, ``make test T=phy_rx_acquisition_25m``) and in 200 of 200 at 1 Msym/s (``make test T=phy_rx_acquisition``), both part of ``make phy-long``. The harness counts a burst when the framer reaches marker lock, and it does not check that the lock is at the marker's true position.
-* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
+* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 199 of 200 at 1 Msym/s (``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on this branch's RTL. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The one miss at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
+* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (567 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 752 of 798 markers are found (94.2%, ``phy_rx_marker_survey_25m``), so ``make phy-long`` fails on that target. The misses fall early in the burst. Of the markers ending near symbols 655, 959, 1,263 and 1,567, the search finds 171, 189, 195 and 198 of 200, and 146 of 200 at symbol 351, before the counted window. The model finds 794 of 794 in the same window. The acquisition target is still met because a later marker is found. The cause is not known, and the RTL of the receive chain was not read for it. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
+* A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 1 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
+* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.56 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 400 us after reacquisition, 0.25 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 43 ps to spare in the large build and 81 ps in the small build (``doc/timing.rst``). The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are not register paths and do not count. In the small build they fill all four register rows, so the report lists no register path of the top there. The netlist slack with an ideal clock is -491 ps (large) and -226 ps (small) and has not been checked path by path. ``mg_cs``, ``mg_buf``, ``mg_ldd``, ``mg_arq`` and ``mg_mac`` have been placed and routed alone (large build). The full design has not been laid out, no equivalence check has been run, and a synthesized netlist has been simulated only for ``mg_arq`` and ``mg_mac`` alone.
@@ -38,10 +40,14 @@ Settings that differ from the specified defaults
 * The large-build two-modem tests program the default lead-in of 1,500 symbols, and a recovery time and turn timeout of 600 us instead of 50 ms and 100 ms, because the caller keeps silent for a recovery time before every hail and waits a turn timeout after each unheard hail. The large-build tests of ``make test`` pass with these settings (seed 1). In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,792 symbols into a burst, within the 1,824 symbols of the lead-in (three BPSK idle blocks), so one more missed marker would lose the block after the lead-in. The long forms of ``make e2e-long``, ``make reneg-long`` and ``make scenario`` were last run at a lead-in of 5,000 symbols, except where this list says otherwise.
 * The small-build two-modem tests program a recovery time of 1,000 us, a switch deadline of 3,000 us and a turn timeout of 1,500 us, and a session commits after about 4.2 M clocks (9 ms), because the caller reaches marker lock about 1,240 symbols into a 4 Msym/s burst and the bring-up takes several bursts.
 * The two-modem tests of ``make test`` hail at the session rate. Hailing at the default 1 Msym/s BPSK rate 1/2 with the default lead-in brings up a session, and traffic follows, in both builds (``make e2e-hail``, seed 1): after 14.0 M clocks in the large build and 14.9 M clocks (31.0 ms) in the small build.
-* The acquisition runs at 3 dB use ``detect_ratio`` 4,710 and ``settle_symbols`` 300, the settings for Es/N0 3 dB of the acquisition chapter, not the register defaults.
+* The acquisition and implementation-loss runs use ``detect_ratio`` 4,710 and ``settle_symbols`` 300, the settings for Es/N0 3 dB of the acquisition chapter, not the register defaults.
 
 Weaknesses of the checks
 ------------------------
+
+* At Es/N0 3 dB the framer read the idle block's header as another readable word in 4 of the 600 first locks of the acquisition runs (1 of 200 QPSK bursts at 1 Msym/s, 3 of 200 BPSK bursts), each time at the right marker. Those bursts count as missed. What the framer does with the misread block and whether it keeps the lock afterwards was not checked.
+* A marker event counts at a sent marker from 2.5 symbols before the model's delay of 12.5 symbols to 2.5 symbols plus 128 clocks after it. The 128 clocks allow for the pipeline, which the unit chapters give as 75 clocks without the equalizer. The first locks came 4.1 symbols late at 25 Msym/s (79 clocks) and within half a symbol at 1 Msym/s. A lock misplaced by less than the window is caught only by its header.
+* The survey of the receive chain restarts ``mg_dmp`` after every find, before the header. Unlike the model's survey, each find still pulses ``found_o``, which ends the FLL at 1 Msym/s, and the carrier loop is never loaded. Its per-marker figures therefore describe a receiver whose carrier loop stays held, and they are not compared with the model marker by marker.
 
 * The top-level tests run seed 1 only, so their margins against the channel draws are not known.
 * Half-duplex sessions pass at the top level in both builds (``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex`` of ``make e2e-long``, seed 1). In the large build the session stays committed with one commit on each side, also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.

@@ -86,10 +86,13 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
-| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.02 dB, RTL 3 of 2,000 blocks lost at 3.52 dB | `make phy-long` (`phy_rx_implementation_loss`) |
-| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,567 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
-| The same at 1 Msym/s | the same | 200 of 200, worst 1,259 symbols | `make phy-long` (`phy_rx_acquisition`) |
-| The same, floating-point model | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
+| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB, RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-long` (`phy_rx_implementation_loss`) |
+| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
+| The same at 1 Msym/s | the same | 199 of 200 (one header misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
+| The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
+| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
+| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 752 of 798 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
+| False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at 1 Msym/s, 1 of 200 at 25 Msym/s | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 400 us, 0.25 sender timeouts of 1,618 us (seed 1) | `make test T=top_large_recovery` |
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (161 and 151 resent), 24 and 17 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; 689 s for the six jobs | `make scenario` (in `.ci/run`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
@@ -103,9 +106,9 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
 
 The decoder cycle table for every rate and size class is in
-`doc/spec/ldd.rst`. The implementation-loss run lets each burst acquire at
-14 dB and steps the noise to the test level 1,500 symbols before the data,
-for the model and the RTL alike.
+`doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
+test level, for the model and the RTL alike, and the blocks of a burst that
+never locks count as lost. The receive-chain figures ran on this branch's RTL.
 
 ## Status
 
@@ -123,6 +126,7 @@ shortened (`top_*_e2e_max_frame`) and a double error in a held frame
 modulation within a committed session down the ladder and back up in both
 builds. The reference scenario runs in CI. The receive chain meets the
 acquisition and implementation-loss targets on the receive-chain testbench,
+but finds only 94.2% of markers at 25 Msym/s against 99.5%,
 and the full design meets the clock in synthesis (`doc/timing.rst`).
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
