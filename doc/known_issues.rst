@@ -73,6 +73,7 @@ Weaknesses of the checks
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and ``top_large_reneg_64`` reaches an 8 ms round trip by adding 4 ms of silence to both channels after the bring-up, which the receivers take as one dropout. It requires the full window of 64 frames at the first switch down only. At the second switch down A held 63, because B's last PLCW before its own switch freed a place that A had no time to fill, which the link chapter allows. It offers an EXP frame from A every 667 us, a third of what BPSK at R = 2 carries with a PLCW at every frame boundary, because a heavier EXP load holds SEQ frames back as the EXP priority allows. ``top_large_reneg_64`` passed on the design with the PLCW floor but at the lead-in of 5,000 symbols (``make test T=top_large_reneg_64``, seed 1, 77.6 M clocks). ``top_large_reneg_both`` and ``top_large_reneg_hold0`` passed before the floor, on the design that sends a frame block after every control block.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
+* ``make phy-long`` ran in 60 minutes with three simulator jobs (``make phy-long JOBS=3``) on a machine shared with other work, with a load average of 30 to 60: 8.5 minutes for ``make phy-model``, 18 for ``make phy-fer-model`` with three processes, and 34 for the 64 parts and the three 20-burst dropout tests, which all passed. It ended with a failure, the per-marker target at 25 Msym/s above. The parts took 4,557 s of simulation together and 160 s at most each, and the longest dropout test took 516 s. A run with eight jobs was not made, so the half hour or so that these times suggest for it is an estimate.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI, and ``.ci/run`` took 37 minutes against an aim of half an hour. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passes with seeds 1 and 2 (``make test T=top_large_errors``). In a run with seed 4 B's scrub read a buffer that had not been written since the test's mark 606 times in 137,000 clocks of an idle link, which was not explained.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
 * Two drawn mutants are waived in ``dv/mutants/waivers.tsv``: M25, a loop bound in the decoder's edge issue whose extra edge never reaches the table, and M22, the lock count written at a start of ``mg_trk``, which the held mode clears before it is read. Neither has an equivalence proof.

@@ -67,6 +67,7 @@ make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5, as six parallel jobs
 make reneg-long         # renegotiation down and up the ladder, both builds
+make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
 ```
 
 `.ci/run` installs the packages these need and runs `make lint test elab`,
