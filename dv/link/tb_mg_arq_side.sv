@@ -1166,16 +1166,17 @@ module tb_mg_arq_side #(
     endcase
   endfunction
 
-  // Pick a register, an entry that holds a frame where there is one, a bit
-  // of it and a copy. Returns whether the entry was in use.
+  // Pick a register (the one asked for, if any), an entry that holds a frame
+  // where there is one, a bit of it and a copy. Returns whether the entry was
+  // in use.
   function automatic bit pick_upset(output int unsigned target, output int unsigned copy,
-                                    output int unsigned bit_index);
+                                    output int unsigned bit_index, input int want);
     int unsigned entry_bits;
     int unsigned entries;
     int unsigned entry;
     int unsigned used;
     bit          in_use = 1'b0;
-    target = $urandom_range(VOTED_REGISTERS - 1);
+    target = want >= 0 ? int'(want) : $urandom_range(VOTED_REGISTERS - 1);
     copy   = $urandom_range(2);
     case (target)
       0: begin
@@ -1267,7 +1268,15 @@ module tb_mg_arq_side #(
     logic              mismatch;
     @(negedge clk_i);
     if (!rst_ni) return;
-    in_use = pick_upset(target, copy, bit_index);
+    in_use = pick_upset(target, copy, bit_index, -1);
+
+    // Wait a little for the register to hold work, because some hold it for
+    // a clock or two only
+    for (int waited = 0; waited < 64 && !in_use; waited++) begin
+      @(negedge clk_i);
+      if (!rst_ni) return;
+      in_use = pick_upset(target, copy, bit_index, int'(target));
+    end
     set_upset(target, copy, bit_index);
     upset_edges.push_back(cycle + 1);
     made++;
