@@ -112,6 +112,8 @@ module mg_acq
   logic signed [          16:0] smooth_next;
   logic signed [     NCO_W-1:0] pulled;
   logic signed [       NCO_W:0] tracked;
+  logic signed [       NCO_W:0] tracked_q;
+  logic                         track_apply_q;
   logic                         settled;
   logic                         handoff;
   logic        [    TIME_W-1:0] settle_next;
@@ -506,6 +508,8 @@ module mg_acq
       state_q        <= ACQ_SEARCH;
       start_q        <= 1'b0;
       freq_q         <= '0;
+      tracked_q      <= '0;
+      track_apply_q  <= 1'b0;
       entry_q        <= '0;
       good_q         <= '0;
       good_valid_q   <= 1'b0;
@@ -547,12 +551,18 @@ module mg_acq
         end else begin
           freq_q <= pulled;
         end
-      end else if (track_adjust) begin
+      end else if (track_apply_q) begin
         // Saturate where the two top bits of the sum differ
-        if (tracked[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
-        else if (tracked[NCO_W:NCO_W-1] == 2'b10) freq_q <= 32'sh8000_0000;
-        else freq_q <= NCO_W'(tracked);
+        if (tracked_q[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
+        else if (tracked_q[NCO_W:NCO_W-1] == 2'b10) freq_q <= 32'sh8000_0000;
+        else freq_q <= NCO_W'(tracked_q);
       end
+
+      // Apply a tracking adjustment a clock after its sum, because the sum and
+      // its saturation do not fit one clock. Tracking moves the frequency only
+      // once in several symbols, and a reload of the frequency cancels it.
+      tracked_q     <= tracked;
+      track_apply_q <= track_adjust && !reenter && !restart_carrier && !end_to_search;
 
       // Lead-in and hand-off timers, cleared with every change of state
       if (reenter || state_d != state_q) begin
