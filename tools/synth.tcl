@@ -83,9 +83,9 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc [dict get $options -sdc]
 
-# Synthesize
+# Synthesize, keeping the inner stages that guide the equivalence check
 puts "synth: $top: synthesizing"
-synthesize
+synthesize -stages $out/stages
 write_netlist -flat $out/$top.v
 write_register_record -flat $out/registers.tsv
 report_cell_usage -flat > $out/cells.txt

@@ -26,6 +26,18 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   WORK_HOME=$(abspath $(1)) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)) NUM_CORES=$(4) \
   OPENROAD_EXE=$(PNR_EXE) finish
 
+# Run a script of OpenROAD commands on a finished layout, with the router
+# standing in for OpenROAD. Arguments: work folder, top, netlist, script.
+pnr_script = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(1)) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)) \
+  OPENROAD_EXE=$(PNR_EXE) RUN_SCRIPT=$(abspath $(4)) run
+
+# Prove a routed netlist equal to the RTL of its top, guided by the stages of
+# its synthesis. Arguments: folder, top, netlist, stages, cell libraries,
+# macros, defines, sources, wall-clock budget in seconds.
+equiv_check = tools/equiv.sh $(1) -top $(2) -netlist $(3) -stages $(4) -libs "$(strip $(5))" \
+  -macros "$(strip $(6))" -defines "$(strip $(7))" -sources "$(strip $(8))" -wall $(9)
+
 # Line and branch coverage under Verilator: one test in its build or run
 # phase, a shipped build listed with no stimulus, and the report with the
 # annotated sources
