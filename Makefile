@@ -66,7 +66,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr coverage coverage-report
+.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr pnr-table coverage coverage-report
 
 all: lint test elab
 
@@ -209,44 +209,49 @@ synth:
 	done; \
 	[ $$failed -eq 0 ]
 
+# Defines of a build, and the sources of the top or of one unit alone
+build_defines = $(patsubst +define+%,%,$(filter +define+%,$(file <$(FLIST_$(1)))))
+top_sources = $(if $(filter $(TOP),$(2)),$(FLIST_$(1)),rtl/mg_pkg.sv rtl/common/common.f rtl/$(2:mg_%=%)/$(2:mg_%=%).f)
+
 synth-run-%: SYNTH_BUILD = $(basename $*)
 synth-run-%: SYNTH_TOP = $(patsubst .%,%,$(suffix $*))
 synth-run-%: SYNTH_DIR = $(BUILD)/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
 synth-run-%:
 	@echo "synth $(SYNTH_BUILD) $(SYNTH_TOP)"
 	@$(call synth_top,$(SYNTH_TOP),$(SYNTH_DIR),$(SDC),$(SLOW_LIBS),$(MACRO_LIBS),$(DONT_USE),\
-	  $(patsubst +define+%,%,$(filter +define+%,$(file <$(FLIST_$(SYNTH_BUILD))))),\
-	  $(if $(filter $(TOP),$(SYNTH_TOP)),$(FLIST_$(SYNTH_BUILD)),\
-	    rtl/mg_pkg.sv rtl/common/common.f rtl/$(SYNTH_TOP:mg_%=%)/$(SYNTH_TOP:mg_%=%).f),\
+	  $(call build_defines,$(SYNTH_BUILD)),$(call top_sources,$(SYNTH_BUILD),$(SYNTH_TOP)),\
 	  $(SYNTH_THREADS)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
 
 # Lay out the units of one build, outside CI, each synthesized alone and laid
-# out from one configuration: make pnr PNR_TOPS=mg_cs. A unit passes when its
-# routing has no DRC violation and setup and hold are met at both corners.
+# out from one configuration: make pnr PNR_TOPS=mg_cs, PNR_BUILD=small for the
+# small build. A unit passes when every net is routed with no DRC violation,
+# setup and hold are met at both corners, and its routed netlist is proved
+# equal to its RTL. syn/pnr_result.py reads the reports and fails on a missing
+# one, and make pnr-table prints the table of every unit laid out.
 PNR_BUILD ?= large
 PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
+EQUIV_WALL ?= 3600
 
 pnr:
 	@$(MAKE) --no-print-directory -k $(PNR_TOPS:%=pnr-run-%)
 
+pnr-table:
+	@python3 syn/pnr_result.py table $(BUILD)/pnr
+
 pnr-run-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$*
-pnr-run-%: PNR_RESULTS = $(PNR_DIR)/logs/asap7/$*/base
+pnr-run-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$*
+pnr-run-%: PNR_ROUTED = $(PNR_DIR)/results/asap7/$*/base/6_final.v
 pnr-run-%:
 	@$(MAKE) --no-print-directory synth-run-$(PNR_BUILD).$*
 	@echo "pnr $(PNR_BUILD) $*"
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	@$(call pnr_flow,$(PNR_DIR),$*,$(BUILD)/synth/$(PNR_BUILD)/$*/$*.v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
+	@$(call pnr_flow,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/flow.log"; exit 1; }
-	@python3 -c 'import json, sys; \
-	  route = json.load(open(sys.argv[1])); final = json.load(open(sys.argv[2])); \
-	  print(route["detailedroute__route__drc_errors"], final["finish__timing__setup__ws"], \
-	        final["finish__timing__hold__ws"], final["finish__design__instance__count__stdcell"])' \
-	  $(PNR_RESULTS)/5_2_route.json $(PNR_RESULTS)/6_report.json > $(PNR_DIR)/result.txt \
-	  || { echo "FAIL pnr $(PNR_BUILD) $*: the flow's reports lack a result"; exit 1; }
-	@read -r drc setup hold cells < $(PNR_DIR)/result.txt; \
-	echo "pnr $(PNR_BUILD) $*: $$cells cells, setup slack $$setup ps, hold slack $$hold ps, $$drc DRC violations"; \
-	awk -v drc=$$drc -v setup=$$setup -v hold=$$hold 'BEGIN { exit !(drc == 0 && setup >= 0 && hold >= 0) }' \
-	  || { echo "FAIL pnr $(PNR_BUILD) $*"; exit 1; }
+	@$(call pnr_script,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,syn/signoff.tcl) > $(PNR_DIR)/signoff.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/signoff.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/signoff.log"; exit 1; }
+	@$(call equiv_check,$(PNR_DIR)/equiv,$*,$(PNR_ROUTED),$(PNR_SYNTH)/stages,$(SLOW_LIBS),$(MACROS),\
+	  $(call build_defines,$(PNR_BUILD)),$(call top_sources,$(PNR_BUILD),$*),$(EQUIV_WALL)) || true
+	@python3 syn/pnr_result.py row $(PNR_DIR) $* || { echo "FAIL pnr $(PNR_BUILD) $*"; exit 1; }
 
 # Model-check the protocols, outside CI
 model:
