@@ -66,7 +66,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr pnr-table coverage coverage-report
+.PHONY: all lint test elab model formal mutants format clean tmr-check synth-unit synth pnr pnr-table timing-endpoints coverage coverage-report
 
 all: lint test elab
 
@@ -240,18 +240,45 @@ pnr-table:
 
 pnr-run-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$*
 pnr-run-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$*
-pnr-run-%: PNR_ROUTED = $(PNR_DIR)/results/asap7/$*/base/6_final.v
 pnr-run-%:
 	@$(MAKE) --no-print-directory synth-run-$(PNR_BUILD).$*
 	@echo "pnr $(PNR_BUILD) $*"
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	@$(call pnr_flow,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/flow.log"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check-$*
+
+# Check a finished layout again, for example with another EQUIV_WALL. The
+# netlist that synthesis last wrote must be the one that was laid out.
+pnr-check-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$*
+pnr-check-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$*
+pnr-check-%: PNR_ROUTED = $(PNR_DIR)/results/asap7/$*/base/6_final.v
+pnr-check-%:
+	@cmp -s $(PNR_SYNTH)/$*.v $(PNR_DIR)/results/asap7/$*/base/1_2_yosys.v \
+	  || { echo "FAIL pnr $(PNR_BUILD) $*: the layout is not of the last synthesized netlist"; exit 1; }
 	@$(call pnr_script,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,syn/signoff.tcl) > $(PNR_DIR)/signoff.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/signoff.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/signoff.log"; exit 1; }
 	@$(call equiv_check,$(PNR_DIR)/equiv,$*,$(PNR_ROUTED),$(PNR_SYNTH)/stages,$(SLOW_LIBS),$(MACROS),\
 	  $(call build_defines,$(PNR_BUILD)),$(call top_sources,$(PNR_BUILD),$*),$(EQUIV_WALL)) || true
 	@python3 syn/pnr_result.py row $(PNR_DIR) $* || { echo "FAIL pnr $(PNR_BUILD) $*"; exit 1; }
+
+# Time the ten worst endpoints of each top's netlist (make synth, ideal
+# clock) in the routed layout of their unit (make pnr) at the slow corner.
+# It fails when an endpoint's unit has no passing layout, an endpoint is not
+# found in it, or its routed slack is negative.
+timing-endpoints:
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  units=$$(python3 syn/endpoints.py split $(BUILD) $$build) || { failed=1; continue; }; \
+	  for unit in $$units; do \
+	    PNR_ENDPOINTS_FILE=$(abspath $(BUILD))/pnr/$$build/$$unit/endpoints.in \
+	    $(call pnr_script,$(BUILD)/pnr/$$build/$$unit,$$unit,$(BUILD)/synth/$$build/$$unit/$$unit.v,syn/endpoints.tcl) \
+	      > $(BUILD)/pnr/$$build/$$unit/endpoints.log 2>&1 || echo "endpoints: $$unit of the $$build build failed to run"; \
+	  done; \
+	  echo "timing-endpoints $$build, setup slack in ps:"; \
+	  python3 syn/endpoints.py table $(BUILD) $$build || failed=1; \
+	done; \
+	[ $$failed -eq 0 ]
 
 # Model-check the protocols, outside CI
 model:
