@@ -7,7 +7,16 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-COLUMNS = ("cells", "WC setup", "WC hold", "BC setup", "BC hold", "unrouted", "DRC", "equivalence")
+COLUMNS = {
+    "cells": "Cells",
+    "WC setup": "Setup WC",
+    "WC hold": "Hold WC",
+    "BC setup": "Setup BC",
+    "BC hold": "Hold BC",
+    "unrouted": "Unrouted nets",
+    "DRC": "DRC violations",
+    "equivalence": "Equivalence",
+}
 
 
 class Missing(Exception):
@@ -68,6 +77,8 @@ def unit_row(folder, top):
         "DRC": drc,
         "equivalence": "proved" if equivalence[0] == "pass" else f"not proved (exit {equivalence[1]})",
     }
+    if equivalence[0] == "pass":
+        row["equivalence"] += f" in {int(equivalence[1]):,} s"
     failures = [name for name in ("WC setup", "WC hold", "BC setup", "BC hold") if row[name] < 0]
     if unrouted:
         failures.append("unrouted nets")
@@ -108,16 +119,16 @@ def print_table(root):
     rows = sorted(root.glob("*/*/row.json"))
     print(".. list-table::\n   :header-rows: 1\n")
     print("   * - Build\n     - Unit")
-    for column in COLUMNS:
-        print(f"     - {column}")
+    for title in COLUMNS.values():
+        print(f"     - {title}")
     for path in rows:
         row = json.loads(path.read_text())
         print(f"   * - {path.parent.parent.name}\n     - ``{path.parent.name}``")
         for column in COLUMNS:
             value = row[column]
             if isinstance(value, float):
-                value = f"{value:.0f} ps"
-            elif isinstance(value, int) and column == "cells":
+                value = f"{value:,.0f} ps"
+            elif column == "cells":
                 value = f"{value:,}"
             print(f"     - {value}")
 
