@@ -264,7 +264,7 @@ pnr-check-%:
 
 # Time the ten worst endpoints of each top's netlist (make synth, ideal
 # clock) in the routed layout of their unit (make pnr) at the slow corner.
-# It fails when an endpoint's unit has no passing layout, an endpoint is not
+# It fails when an endpoint's unit has no finished layout, an endpoint is not
 # found in it, or its routed slack is negative.
 timing-endpoints:
 	@failed=0; \

@@ -32,8 +32,8 @@ def split(build_dir, build):
         units.setdefault(endpoint[4], []).append(endpoint[5])
     for unit, names in units.items():
         folder = Path(build_dir, "pnr", build, unit)
-        if not (folder / "row.json").is_file():
-            raise SystemExit(f"endpoints: {unit} of the {build} build has no passing layout, run make pnr")
+        if not (folder / "reports" / "asap7" / unit / "base" / "signoff.txt").is_file():
+            raise SystemExit(f"endpoints: {unit} of the {build} build has no finished layout, run make pnr")
         (folder / "endpoints.in").write_text("\n".join(dict.fromkeys(names)) + "\n")
     print(" ".join(units))
 
