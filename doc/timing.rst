@@ -16,12 +16,9 @@ and the cut of the reset port remains the only timing exception.
 Results
 -------
 
-The figures below are from ``make synth`` on the full design with the
-renegotiation (``mg_mac`` split into ``mg_mac``, ``mg_mac_turn``,
-``mg_mac_rate`` and ``mg_mac_ladder``), the shared lag correlator, the
-cycle-slip count of ``mg_dmp``, the frame block after every control block and
-the configuration apply between frames in place, and with the two fixes at the
-end of the table of fixes below.
+The figures below are from ``make synth`` on the RTL of commit ``0c5a609``,
+which adds the carried hand-off wait of ``mg_acq`` and the PLCW timer floor of
+``mg_mac`` to the RTL of the previous run.
 
 .. list-table::
    :header-rows: 1
@@ -33,201 +30,210 @@ end of the table of fixes below.
      - Registers
      - Macros
    * - large
-     - 43 ps
-     - -491 ps
-     - 740,469
-     - 161,757
+     - -9 ps
+     - -434 ps
+     - 741,602
+     - 161,827
      - 45
    * - small
-     - 81 ps
-     - -226 ps
-     - 656,339
-     - 147,516
+     - 65 ps
+     - -190 ps
+     - 654,307
+     - 147,588
      - 10
+
+The large build misses the clock by 9 ps by the layout estimate. The latest
+path runs from ``u_acq.step_size_q[0]`` to ``u_acq.next_magnitude_q[31]``
+(FLOW-046), in the search step of ``mg_acq``. The previous run gave 43 ps with its latest path from ``mg_trk`` into
+``mg_dmp``. ``mg_acq`` alone (``make synth-unit U=acq``) gives 12 ps by the
+estimate, with its latest path from ``trk_freq_adj_i`` into ``freq_q``. The
+miss has not been fixed, because ``mg_acq`` is being changed elsewhere in
+this round (``doc/known_issues.rst``). In the small build the latest path of
+the whole design runs from ``u_ldd.u_front.s5_desc_q[11]`` to
+``u_ldd.u_front.pass_mag_o[70]``.
 
 Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The latest path moves
 between units by up to about 100 ps when the RTL changes elsewhere, so read the
-estimate of every run and not only the named path. The first run on these RTL
-changes, before the two fixes, gave 28 ps in the large build and missed by
-2 ps in the small build, in the NCO phase of ``mg_dfe``. With that path fixed,
-the next run gave 14 ps in the small build and missed by 30 ps in the large
-build, from the rounding of the angle in the lag correlator of ``mg_trk`` into
-the refine multipliers. Neither unit had changed.
-
-``make synth-unit`` on the two units that had not been synthesized since
-their changes gave the figures below (large build, layout estimate). Neither
-unit contains the RTL changed by the two fixes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Estimate slack
-     - Netlist slack
-     - Cells
-     - Latest path
-   * - ``mg_cs`` (``U=cs``)
-     - 79 ps
-     - 46 ps
-     - 11,102
-     - ``u_tx.pf_head_q[0]`` to ``u_tx.u_crc.state_q[23]``
-   * - ``mg_host`` (``U=host``)
-     - 17 ps
-     - 29 ps
-     - 46,752
-     - ``u_track.u_wb.g_flops.rd_ptr_q`` to ``u_track.sum_low_q[27]``
+estimate of every run and not only the named path.
 
 Worst paths
 -----------
 
-The tables below come from the run that the results above give. Each one lists
-the ten latest paths of the top by the layout estimate as ``report.txt`` gives
-them (four between registers, four to outputs and two from inputs). The cell
-count leaves out the register or macro that launches a path. In the large
-build the first row is also the latest path of the whole design. In the small
-build the latest path of the whole design (81 ps) runs from
-``u_dmp.u_carrier.u_lag.u_angle.y_q[10][31]`` to ``y_q[11][31]`` of the same
-angle unit, and it is not among the rows, because the four rows between
-registers are all wires between voted register copies (see below).
-``report.txt`` also lists the ten worst endpoints of the netlist with an ideal
-clock, which are negative where a wide net still waits for its buffers.
+``report.txt`` lists the ten latest paths of the top by the layout estimate
+(four between registers, four to outputs and two from inputs). In both builds
+the four rows between registers are border rows between voted copies (see
+below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
+19 and 20 ps in the large build, and bits 44, 45, 46 and 51 of
+``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
+The output rows start at 426 ps (large) and 405 ps (small), and the input
+rows at 1,195 ps.
+
+Worst netlist endpoints
+-----------------------
+
+``report.txt`` also lists the ten worst endpoints of each netlist with an
+ideal clock and unbuffered nets. Those in a unit with a finished layout were
+timed again in the routed layout at the slow corner with
+``syn/endpoints.tcl``, as ``make timing-endpoints`` runs it. The target itself
+fails on this run, because ``mg_ldd`` has no finished layout in either build. The unit
+was synthesized alone for its layout, so the gates of the routed path differ
+from those of the top netlist, and only the registers match.
 
 .. list-table:: Large build
    :header-rows: 1
 
-   * - Slack (ps)
-     - Cells
-     - Start
+   * - Netlist slack
      - End
-   * - 43
-     - 41
-     - ``u_trk.u_refine.modulation_q[0]$_DFF_PN0_/QN``
-     - ``u_dmp.load_span_q[31]$_DFFE_PP_/D``
-   * - 47
-     - 37
-     - ``u_dmp.u_carrier.u_lag.u_angle.y_q[6][31]$_DFFE_PN0P_/QN``
-     - ``u_dmp.u_carrier.u_lag.u_angle.y_q[7][31]$_DFFE_PN0P_/D``
-   * - 49
-     - 36
-     - ``u_trk.u_carrier.extra_q$_DFFE_PN0P_/QN``
-     - ``u_trk.u_carrier.phase_q[30]$_DFFE_PN0P_/D``
-   * - 53
-     - 40
-     - ``u_trk.u_refine.modulation_q[0]$_DFF_PN0_/QN``
-     - ``u_dmp.load_span_q[30]$_DFFE_PP_/D``
-   * - 452
-     - 4
-     - ``u_acq.mant_q[15]$_DFF_PN0_/QN``
-     - ``m_axi_rready_o``
-   * - 620
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_wready_o``
-   * - 621
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_arready_o``
-   * - 621
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_awready_o``
-   * - 1179
-     - 3
-     - ``adc_valid_i``
-     - ``u_dfe.in_q[9]$_DFFE_PN0P_/D``
-   * - 1179
-     - 3
-     - ``adc_valid_i``
-     - ``u_dfe.in_q[6]$_DFFE_PN0P_/D``
+     - Routed slack
+     - Unit layout
+   * - -434 ps
+     - ``u_ldd.u_ctrl.credit_q[5]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -393 ps
+     - ``u_ldd.u_ctrl.credit_q[6]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -310 ps
+     - ``u_ldd.u_ctrl.credit_q[4]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -281 ps
+     - ``u_ldd.u_back.rd_ptr_q[2]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -217 ps
+     - ``u_ldd.u_back.rd_ptr_q[4]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -206 ps
+     - ``u_ldd.u_back.rd_ptr_q[1]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -203 ps
+     - ``u_ldd.u_ctrl.credit_q[3]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -169 ps
+     - ``u_ldd.u_back.wb_left_q[1]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -169 ps
+     - ``u_ldd.u_back.wb_left_q[2]``
+     - not timed
+     - ``mg_ldd``, large build
+   * - -169 ps
+     - ``u_ldd.u_back.wb_left_q[3]``
+     - not timed
+     - ``mg_ldd``, large build
+
+All ten paths start at ``u_ldd.u_ctrl.done_iter_q[0]`` and pass one net with a
+fan-out of 27, driven by an ``AND3x1`` cell with 124 fF of load. That cell
+takes 828 ps and the inverter after it 520 ps, because the net has no buffer
+yet (1,745 ps of slew), and the path without those two cells arrives at
+1,148 ps. This is a net that layout buffers, not deep logic.
+The large-build ``mg_ldd`` was not laid out again in this round, because its
+RTL has not changed since its layout (``make pnr PNR_TOPS=mg_ldd``, setup
+329 ps at the slow corner over every path of the unit) but for a comment and
+package types that it does not use, so the routed slack of these endpoints
+was not read. That layout shows no path of the unit with negative slack.
 
 .. list-table:: Small build
    :header-rows: 1
 
-   * - Slack (ps)
-     - Cells
-     - Start
+   * - Netlist slack
      - End
-   * - 16
-     - 1
-     - ``u_arq.u_rx.u_release.g_copy[1].u_copy/value_o[44]``
-     - ``u_arq.u_rx.u_release.g_copy[0].u_copy/peer_a_i[44]``
-   * - 16
-     - 1
-     - ``u_arq.u_rx.u_release.g_copy[1].u_copy/value_o[45]``
-     - ``u_arq.u_rx.u_release.g_copy[0].u_copy/peer_a_i[45]``
-   * - 16
-     - 1
-     - ``u_arq.u_rx.u_release.g_copy[1].u_copy/value_o[46]``
-     - ``u_arq.u_rx.u_release.g_copy[0].u_copy/peer_a_i[46]``
-   * - 16
-     - 1
-     - ``u_arq.u_rx.u_release.g_copy[1].u_copy/value_o[51]``
-     - ``u_arq.u_rx.u_release.g_copy[0].u_copy/peer_a_i[51]``
-   * - 514
-     - 2
-     - ``u_acq.mant_q[15]$_DFF_PN0_/QN``
-     - ``m_axi_rready_o``
-   * - 515
-     - 2
-     - ``u_acq.mant_q[15]$_DFF_PN0_/QN``
-     - ``m_axi_bready_o``
-   * - 639
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_wready_o``
-   * - 686
-     - 2
-     - ``u_rst_sync.sync_q[1]$_DFF_PN0_/QN``
-     - ``s_axil_awready_o``
-   * - 1198
-     - 3
-     - ``adc_valid_i``
-     - ``u_dfe.in_q[10]$_DFFE_PN0P_/D``
-   * - 1198
-     - 3
-     - ``adc_valid_i``
-     - ``u_dfe.in_q[8]$_DFFE_PN0P_/D``
+     - Routed slack
+     - Unit layout
+   * - -190 ps
+     - ``u_dfe.u_halfband.g_rail[1].g_slot[0].u_mult.high_q[23]``
+     - 358 ps
+     - ``mg_dfe``, small build
+   * - -185 ps
+     - ``u_ldd.u_front.pass_mag_o[70]``
+     - not timed
+     - ``mg_ldd``, small build
+   * - -179 ps
+     - ``u_tx.u_upconv.u_mul_gain.high_q[21]``
+     - 308 ps
+     - ``mg_tx``, small build
+   * - -172 ps
+     - ``u_trk.u_refine.u_lag.u_angle.y_q[7][31]``
+     - 268 ps
+     - ``mg_trk``, small build
+   * - -169 ps
+     - ``u_ldd.u_front.pass_mag_o[66]``
+     - not timed
+     - ``mg_ldd``, small build
+   * - -169 ps
+     - ``u_ldd.u_front.pass_mag_o[69]``
+     - not timed
+     - ``mg_ldd``, small build
+   * - -169 ps
+     - ``u_ldd.u_front.pass_mag_o[68]``
+     - not timed
+     - ``mg_ldd``, small build
+   * - -169 ps
+     - ``u_ldd.u_front.pass_mag_o[67]``
+     - not timed
+     - ``mg_ldd``, small build
+   * - -167 ps
+     - ``u_trk.u_engine.u_mul_a.ir_hi_q[25]``
+     - 264 ps
+     - ``mg_trk``, small build
+   * - -162 ps
+     - ``u_tx.u_upconv.u_mul_gain.high_q[20]``
+     - 340 ps
+     - ``mg_tx``, small build
+
+The endpoints in ``mg_dfe``, ``mg_tx`` and ``mg_trk`` meet the clock with
+264 ps or more once routed, so layout buffering clears them. Their netlist
+paths drive nets with fan-outs of 12 to 38 that have no buffers yet. The five
+endpoints in ``mg_ldd`` (``pass_mag_o`` of the front end) are deep logic: 39
+cells from ``u_ldd.u_front.s5_desc_q[10]`` arrive at 2,238 ps, of which the
+cells that drive the unbuffered nets (fan-outs of 14 to 276) take about
+510 ps. The layout
+estimate of the small top puts the latest of them at 65 ps, the latest path
+of the whole design. They were not timed in a layout, because the small-build
+``mg_ldd`` did not route without violations (``doc/known_issues.rst``), and
+the path was not pipelined in this round.
 
 Paths between voted copies
 --------------------------
 
 Each copy of a voted register (``mg_tmr_copy``) is kept as a module of its
 own, so that the three copies survive synthesis, and synthesis times it apart
-from the top against border times that it guesses. The top then still lists
-the wire from ``value_o`` of one copy to ``peer_a_i`` of the next, marked
-``(border)`` in ``report.txt``. Its slack runs from the guessed output time to
-the guessed input time and shows only how the period was shared between the
-two modules. The single cell is the fan-out buffer that the estimate adds.
+from the top against border times that it guesses. The top lists the wire
+from ``value_o`` of one copy to ``peer_a_i`` or ``peer_b_i`` of another,
+marked ``(border)`` in ``report.txt``. In silicon this is a register-to-register
+path: the flip-flop of one copy, the wire, the voter and the enable
+multiplexer of the next copy, and that copy's flip-flop. ``en_i`` is tied
+high in every ``mg_tmr_reg``, but the multiplexer stays in the kept module,
+so the path is built and must meet the clock like any other. Its slack in
+``report.txt`` runs between two guessed border times, so the figure of the
+row does not give the slack of the whole path.
 
-These rows are not register paths. Every ``mg_tmr_reg`` of the design has
-``en_i`` tied high, so each copy loads ``d_i`` every clock and its vote of the
-two peers is never selected. An upset copy is outvoted at ``q_o`` and
-reloaded from ``d_i`` at the next clock. The worst slack of the run is taken
-from a timing of the whole design across the module borders, in which the
-peer inputs lie on no path, so the border rows do not count in it. The RTL of
-the earlier large-build run, which listed rows of ``u_arq.u_xfer.u_request``
-at -42 ps and -38 ps beside a worst slack of 99 ps, had ``en_i`` tied high in
-the same way. In the first run on the current RTL the large build listed one
-such row at 5 ps while the worst slack was 28 ps, and in the next run rows at
--25 ps while the worst slack (-30 ps) came from another path.
-
-On the netlists of the run above, timing from the flip-flop of one copy to the
-same bit of the next found no path in either build (bit 97 of
+The layouts of ``mg_arq`` and ``mg_mac`` time the flat netlist with no
+borders, and they met setup with 561 ps and 534 ps to spare (table below).
+Those runs were not checked for these paths one by one. The next layouts of
+``mg_arq`` and ``mg_mac`` must list the latest path from the flip-flop of
+each copy through the voter of the next copy, for every voted register, and
+the border rows must be read as paths that count until then. On the netlists
+of the run before this one, timing from the flip-flop of one copy to the same
+bit of the next copy found no path in either build (bit 97 of
 ``u_arq.u_xfer.u_request``, copy 1 to copy 0, in the large build, and bit 44
-of ``u_arq.u_rx.u_release`` in the small build). The latest path from that
-large-build flip-flop ends in ``u_arq.u_xfer.u_lengths`` after 732 ps with an
-ideal clock. ``tools/README.rst`` gives the command. A border row can still
-crowd real register paths out of the four that ``report.txt`` lists, as in the
-small build above.
+of ``u_arq.u_rx.u_release`` in the small build), and ``tools/README.rst``
+gives the command. That check looked at one bit in each build, so it does not
+show that the other copies lack such a path.
 
 Layout of the voted units
 -------------------------
 
 ``mg_arq`` and ``mg_mac`` hold every voted register of the design. Each was
 synthesized alone and placed and routed at both corners with ``make pnr``
-(large build), on the current RTL. Both meet setup and hold with no DRC
-violation. The layout times the flat netlist, with no guessed borders between
+(large build), on the RTL before the PLCW timer floor of ``mg_mac``. Both met
+setup and hold with no DRC violation. The layout times the flat netlist, with no guessed borders between
 the copies.
 
 .. list-table::
@@ -258,17 +264,13 @@ Before layout, the same runs gave 215 ps (``mg_arq``, 88,017 cells) and
 What has not been run
 ---------------------
 
-The full design has not been placed and routed, and neither have ``mg_dfe``,
-``mg_acq``, ``mg_trk``, ``mg_dmp``, ``mg_tx`` and ``mg_host`` alone. No
-equivalence check of a synthesized or routed netlist against the RTL has been
-run. The netlist slack of both builds stays negative (see Results) and has not
-been checked path by path. After the two fixes, the unit tests of the changed
-modules were run (``dfe_unit_large``, ``dfe_unit_small``, ``acq_unit_large``,
-``acq_unit_small``, ``acq_pull_small``, ``common_angle``, ``trk_refine_qpsk``,
-``trk_refine_bpsk``, ``trk_refine_noisy``, ``trk_small_refine``,
-``trk_qpsk_track``, ``dmp_load_qpsk_0.02_60_3``, ``dmp_load_hailing``,
-``dmp_slip``, ``phy_rx_qpsk_25m`` and ``phy_rx_qpsk_4m_small``) and passed. The
-two-modem tests were not run again.
+The full design has not been placed and routed as one block. Of the units,
+``mg_acq`` and ``mg_host`` have not been laid out in either build, and
+``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build and on earlier
+RTL (``syn/README.rst`` gives the units that were). The paths
+between voted copies have not been listed one by one in any layout. The
+estimate miss of the large build in ``mg_acq`` has not been fixed. No RTL was
+changed for this chapter, so no unit test was run again.
 
 Keeping paths short
 -------------------
