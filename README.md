@@ -97,10 +97,14 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.5% of lines, 95.8% of branches, 50 test-plan cover points hit, none missed, 17 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +43 ps, small +81 ps | `make synth` |
-| `mg_cs` and `mg_buf` placed and routed, large build | no negative slack, no DRC violation | setup +241 and +192 ps, hold +20 and +30 ps, no violation | `make pnr PNR_TOPS=mg_cs`, `PNR_TOPS=mg_buf` |
-| `mg_arq` and `mg_mac` placed and routed, large build | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
-| `mg_ldd` placed and routed, large build | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation | `make pnr PNR_TOPS=mg_ldd` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large -9 ps (missed, in `mg_acq`), small +65 ps | `make synth` |
+| `mg_cs`, `mg_dfe`, `mg_trk`, `mg_dmp` and `mg_tx` placed and routed, large build | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all five pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +18 ps (fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_cs mg_dfe mg_trk mg_dmp mg_tx"` |
+| `mg_dfe`, `mg_trk` and `mg_tx` placed and routed, small build | the same | all three pass, worst setup +8 ps (`mg_dfe`), worst hold +12 ps (`mg_tx`) | `make pnr PNR_BUILD=small PNR_TOPS="mg_dfe mg_trk mg_tx"` |
+| `mg_ldd` placed and routed, small build | the same | fails: 416 router violations around the Q FIFO register files, extraction stopped on 6 nets (see `doc/known_issues.rst`) | `make pnr PNR_BUILD=small PNR_TOPS=mg_ldd` |
+| `mg_ldd` placed and routed, large build (RTL unchanged since) | no negative slack, no DRC violation | 357,620 cells with 24 macros, setup +329 ps (slow corner), hold +17 ps (fast corner), no violation; no equivalence check | `make pnr PNR_TOPS=mg_ldd` |
+| `mg_buf` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +192 ps, hold +30 ps, no violation | `make pnr PNR_TOPS=mg_buf` |
+| `mg_arq` and `mg_mac` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
+| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation; a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. The implementation-loss run lets each burst acquire at
@@ -122,8 +126,9 @@ shortened (`top_*_e2e_max_frame`) and a double error in a held frame
 (`top_large_double_error`). The caller renegotiates symbol rate and
 modulation within a committed session down the ladder and back up in both
 builds. The reference scenario runs in CI. The receive chain meets the
-acquisition and implementation-loss targets on the receive-chain testbench,
-and the full design meets the clock in synthesis (`doc/timing.rst`).
+acquisition and implementation-loss targets on the receive-chain testbench.
+In synthesis the small build meets the clock and the large build misses it by
+9 ps in `mg_acq` (`doc/timing.rst`).
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
