@@ -25,8 +25,8 @@ Targets
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. The model's FER 1e-2 point is Es/N0 3.02 dB, and the receive chain loses 3 of 2,000 blocks (FER 1.5e-3) at 3.52 dB (``make test T=phy_rx_implementation_loss``, part of ``make phy-long``). The run still lets each burst acquire at 14 dB before the noise steps to the test level, although bursts now acquire at 3 dB.
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in the large build: the first SEQ delivery comes 400 us after reacquisition, 0.25 sender timeouts of 1,618 us (``make test T=top_large_recovery``, seed 1, Es/N0 12 dB). Not measured in the small build.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in the large build. ``make synth`` on commit ``0c5a609`` misses the 2,083 ps clock by 9 ps by the layout estimate in the large build, from ``u_acq.step_size_q[0]`` to ``u_acq.next_magnitude_q[31]``, and meets it with 65 ps to spare in the small build (``doc/timing.rst``). ``mg_acq`` was being changed elsewhere in this round, so the path was not fixed, and ``mg_acq`` has not been laid out. The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are register-to-register paths through the voter of the next copy, and ``report.txt`` gives only the share of the period between the guessed borders, not their slack. In both builds they fill all four register rows, so the report lists no other register path of the top. The layouts of ``mg_arq`` and ``mg_mac`` (previous RTL) met setup as a whole, but these paths were not listed one by one, and the next layouts of those units must do so. The netlist slack with an ideal clock is -434 ps (large) and -190 ps (small). Of its ten worst endpoints per build, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. The ten of the large build (all in ``u_ldd.u_ctrl``) and five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and the small-build five are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
-* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_trk``, ``mg_dmp`` and ``mg_tx`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. The large-build ``mg_ldd`` was not laid out again (its RTL is unchanged) and its routed netlist has no equivalence proof. ``mg_acq`` and ``mg_host`` have not been laid out, ``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build on earlier RTL, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Timing: not met in the large build. ``make synth`` on commit ``0c5a609`` misses the 2,083 ps clock by 9 ps by the layout estimate in the large build, from ``u_acq.step_size_q[0]`` to ``u_acq.next_magnitude_q[31]``, and meets it with 65 ps to spare in the small build (``doc/timing.rst``). ``mg_acq`` was being changed elsewhere in this round, so the path was not fixed, and ``mg_acq`` has not been laid out. The latest path moves between units by about 100 ps when the RTL changes elsewhere, so a later change can miss again without touching the named path. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are register-to-register paths through the voter of the next copy, and ``report.txt`` gives only the share of the period between the guessed borders, not their slack. In both builds they fill all four register rows, so the report lists no other register path of the top. The layouts of ``mg_arq`` and ``mg_mac`` (previous RTL) met setup as a whole, but these paths were not listed one by one, and the next layouts of those units must do so. The netlist slack with an ideal clock is -434 ps (large) and -190 ps (small). Of its ten worst endpoints per build, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
+* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_trk``, ``mg_dmp``, ``mg_tx`` and ``mg_ldd`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. ``mg_acq`` and ``mg_host`` have not been laid out, ``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build on earlier RTL, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter. No register was written, no frame was sent, and the small-build netlist was not run. A two-modem test with a netlist as one modem has not been built. The simulation took 189 s and the synthesis before it 15 minutes on the shared machine.
 
 Features not yet built

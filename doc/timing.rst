@@ -74,9 +74,11 @@ Worst netlist endpoints
 
 ``report.txt`` also lists the ten worst endpoints of each netlist with an
 ideal clock and unbuffered nets. Those in a unit with a finished layout were
-timed again in the routed layout at the slow corner with
-``syn/endpoints.tcl``, as ``make timing-endpoints`` runs it. The target itself
-fails on this run, because ``mg_ldd`` has no finished layout in either build. The unit
+timed again in the routed layout at the slow corner. ``make timing-endpoints``
+gave the large-build figures, and it fails on the small build because the
+small-build ``mg_ldd`` has no finished layout, so the other small-build
+figures come from ``syn/endpoints.tcl`` run on each unit as the target runs
+it. The unit
 was synthesized alone for its layout, so the gates of the routed path differ
 from those of the top netlist, and only the registers match.
 
@@ -89,55 +91,52 @@ from those of the top netlist, and only the registers match.
      - Unit layout
    * - -434 ps
      - ``u_ldd.u_ctrl.credit_q[5]``
-     - not timed
+     - 680 ps
      - ``mg_ldd``, large build
    * - -393 ps
      - ``u_ldd.u_ctrl.credit_q[6]``
-     - not timed
+     - 617 ps
      - ``mg_ldd``, large build
    * - -310 ps
      - ``u_ldd.u_ctrl.credit_q[4]``
-     - not timed
+     - 682 ps
      - ``mg_ldd``, large build
    * - -281 ps
      - ``u_ldd.u_back.rd_ptr_q[2]``
-     - not timed
+     - 1,092 ps
      - ``mg_ldd``, large build
    * - -217 ps
      - ``u_ldd.u_back.rd_ptr_q[4]``
-     - not timed
+     - 1,092 ps
      - ``mg_ldd``, large build
    * - -206 ps
      - ``u_ldd.u_back.rd_ptr_q[1]``
-     - not timed
+     - 1,102 ps
      - ``mg_ldd``, large build
    * - -203 ps
      - ``u_ldd.u_ctrl.credit_q[3]``
-     - not timed
+     - 682 ps
      - ``mg_ldd``, large build
    * - -169 ps
      - ``u_ldd.u_back.wb_left_q[1]``
-     - not timed
+     - 1,243 ps
      - ``mg_ldd``, large build
    * - -169 ps
      - ``u_ldd.u_back.wb_left_q[2]``
-     - not timed
+     - 1,318 ps
      - ``mg_ldd``, large build
    * - -169 ps
      - ``u_ldd.u_back.wb_left_q[3]``
-     - not timed
+     - 1,240 ps
      - ``mg_ldd``, large build
 
 All ten paths start at ``u_ldd.u_ctrl.done_iter_q[0]`` and pass one net with a
 fan-out of 27, driven by an ``AND3x1`` cell with 124 fF of load. That cell
 takes 828 ps and the inverter after it 520 ps, because the net has no buffer
 yet (1,745 ps of slew), and the path without those two cells arrives at
-1,148 ps. This is a net that layout buffers, not deep logic.
-The large-build ``mg_ldd`` was not laid out again in this round, because its
-RTL has not changed since its layout (``make pnr PNR_TOPS=mg_ldd``, setup
-329 ps at the slow corner over every path of the unit) but for a comment and
-package types that it does not use, so the routed slack of these endpoints
-was not read. That layout shows no path of the unit with negative slack.
+1,148 ps. This is a net that layout buffers, not deep logic, and the routed
+large-build ``mg_ldd`` (``make pnr PNR_TOPS=mg_ldd``) meets each endpoint
+with 617 ps or more.
 
 .. list-table:: Small build
    :header-rows: 1
