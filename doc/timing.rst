@@ -196,7 +196,7 @@ cells that drive the unbuffered nets (fan-outs of 14 to 276) take about
 estimate of the small top puts the latest of them at 65 ps, the latest path
 of the whole design. They were not timed in a layout, because the small-build
 ``mg_ldd`` did not route without violations (``doc/known_issues.rst``), and
-the path was not pipelined in this round.
+the path has not been pipelined.
 
 Paths between voted copies
 --------------------------

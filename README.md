@@ -164,7 +164,11 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
-never locks count as lost. The receive-chain figures ran on this branch's RTL.
+never locks count as lost. The figures of `make phy-long` ran on the RTL of
+commit `0c5a609`, before the hand-off rule and the restructured control of
+`mg_acq`. On that later RTL the two QPSK acquisition runs, under the earlier
+check of marker lock alone, gave the same counts as before it (195 of 200 and
+200 of 200).
 
 ## Status
 
