@@ -115,7 +115,8 @@ for every operation except ``BUF_OP_ALLOC``.
        ends (the next transfer out of ``OWN_REFETCH``)
    * - ``BUF_OP_SEND_BEGIN``
      - the owner is a SEQ queue, EXP queue or held owner, the sending flag is
-       clear and no release is pending
+       clear, no release is pending and no double error has been reported
+       under the present owner
      - the sending flag is set
    * - ``BUF_OP_SEND_END``
      - the sending flag is set
@@ -123,6 +124,15 @@ for every operation except ``BUF_OP_ALLOC``.
 
 Every other request is refused with ``ok`` low and changes nothing. A freed
 buffer joins the tail of the free list and leaves its class count.
+
+A buffer that has reported a double error is not sent again until it gets a
+new owner. A SEQ frame read with a double error therefore stays off the air
+until ``mg_host`` has moved it to ``OWN_REFETCH`` and back, and that transfer
+finds the sending flag clear. Without this rule ``mg_arq`` requests the
+aborted frame again at once, each new send sets the sending flag within a few
+clocks of the last one's end, and the transfer to ``OWN_REFETCH`` is refused
+for as long as the sends go on. ``make test T=link_buf`` checks the rule for a
+queued and a held buffer.
 
 A release and the ``BUF_OP_SEND_END`` of the same buffer can be offered in
 one clock on different ports. The arbiter takes them one after the other. If

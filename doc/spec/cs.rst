@@ -82,8 +82,8 @@ soon as one is taken and checks that a frame block follows every control
 block inside a frame and that every frame and PLCW arrives in order.
 
 A new frame starts with a ``BUF_OP_SEND_BEGIN`` request for its buffer. If
-the frame store refuses it (the buffer is being fetched again or has a
-release pending), the frame request is taken and answered at once with
+the frame store refuses it (the buffer is being fetched again, has reported a
+double error and waits to be fetched again, or has a release pending), the frame request is taken and answered at once with
 ``frame_done_o.aborted`` set, and nothing goes on air. Otherwise the half
 reads the payload words 1 to ceil(len/8) from the frame store, up to four
 reads ahead, builds the header word from the request and the peer address,

@@ -167,7 +167,8 @@ already offered, or chosen in between, still goes. An aborted SEQ frame is
 requested again at once, because the frame never left complete. This is not a
 go-back. N(S) is set back to the aborted frame if it lies beyond it,
 ``go_back`` does not pulse, and the request pulses ``seq_retx`` like any
-resend. A go-back that is pending then ends at the request for the aborted
+resend. A frame aborted by a double error is refused by the frame store, and
+so aborted again at once, until ``mg_host`` has fetched it again. A go-back that is pending then ends at the request for the aborted
 frame.
 
 Acknowledgments and go-back

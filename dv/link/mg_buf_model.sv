@@ -150,7 +150,7 @@ package mg_buf_model_pkg;
     endfunction
 
     function void set_owner(int unsigned buf_id, mg_owner_e owner);
-      if (owner != bufs[buf_id].owner) bufs[buf_id].ded_reported = 1'b0;
+      bufs[buf_id].ded_reported = 1'b0;
       bufs[buf_id].owner = owner;
     endfunction
 
@@ -217,7 +217,7 @@ package mg_buf_model_pkg;
         BUF_OP_SEND_BEGIN: begin
           buf_state_t state = bufs[buf_id];
           if (!(state.owner inside {OWN_SEQ_QUEUE, OWN_EXP_QUEUE, OWN_HELD}) || state.sending
-              || state.release_pending) begin
+              || state.release_pending || state.ded_reported) begin
             transfers_refused++;
             return response;
           end

@@ -214,6 +214,7 @@ module tb_mg_buf;
     // Match double-error broadcasts
     if (ded_valid) begin
       broadcasts++;
+      if (model.bufs[ded.buf_id].owner == ded.owner) model.bufs[ded.buf_id].ded_reported = 1'b1;
       if (ded_expected.size() > 0 && ded_expected[0].cycle == cycle) begin
         ded_event_t want = ded_expected.pop_front();
         if (ded != want.report) begin
@@ -1046,6 +1047,52 @@ module tb_mg_buf;
              buf_id);
   endtask
 
+  // A frame read with a double error is not sent again before it is fetched again
+  task automatic refetch_send_case(input mg_owner_e owner);
+    int unsigned      buf_id;
+    int unsigned      word;
+    mg_buf_xfer_rsp_t answer;
+    mg_buf_mem_rsp_t  response;
+    logic [63:0]      original;
+    macro_handle      macro;
+
+    make_owned(owner, buf_id);
+    word = 1 + $urandom_range(last_word(ERROR_LEN) - 1);
+    macro = half_of(buf_id, 1'b1);
+    original = macro.peek(macro_addr(buf_id, word));
+
+    // Send the frame and hit the double error on the way
+    accepted(XFER_CS, send_req(BUF_OP_SEND_BEGIN, buf_id), answer);
+    @(negedge clk);
+    macro.flip(macro_addr(buf_id, word), 4);
+    macro.flip(macro_addr(buf_id, word), 21);
+    model.corrupt[buf_id][word] = 1'b1;
+    read_word(MEM_CS_TX, buf_id, word, response);
+    if (!response.ded) fail($sformatf("buf %0d word %0d read without ded", buf_id, word));
+    clocks(2);
+    accepted(XFER_CS, send_req(BUF_OP_SEND_END, buf_id), answer);
+
+    // Refuse the next send until the frame is fetched again
+    refused(XFER_CS, send_req(BUF_OP_SEND_BEGIN, buf_id));
+    accepted(XFER_HOST, transfer_req(buf_id, owner, OWN_REFETCH), answer);
+    write_word(MEM_HOST, buf_id, word, original);
+    model.corrupt[buf_id][word] = 1'b0;
+    clocks(4);
+    accepted(XFER_HOST, transfer_req(buf_id, OWN_REFETCH, owner), answer);
+
+    // Send the fetched frame in full
+    accepted(XFER_CS, send_req(BUF_OP_SEND_BEGIN, buf_id), answer);
+    read_word(MEM_CS_TX, buf_id, word, response);
+    if (response.ded || response.rdata != original) begin
+      fail($sformatf("buf %0d word %0d read %016h ded %0b after the fetch, expected %016h", buf_id,
+                     word, response.rdata, response.ded, original));
+    end
+    accepted(XFER_CS, send_req(BUF_OP_SEND_END, buf_id), answer);
+    release_owned(buf_id);
+    $display("tb_mg_buf: double error in %s buf %0d word %0d: send refused until fetched again",
+             owner_name(owner), buf_id, word);
+  endtask
+
   // Fill lengths given and left out, on each side that allocates
   task automatic length_case();
     mg_buf_xfer_rsp_t answer;
@@ -1195,6 +1242,8 @@ module tb_mg_buf;
     error_case(OWN_HELD, 1'b1, 1'b1);
     error_case(OWN_RX_DELIVERY, 1'b1, 1'b1);
     pending_release_case();
+    refetch_send_case(OWN_SEQ_QUEUE);
+    refetch_send_case(OWN_HELD);
     length_case();
     check_no_leak();
     check_counts("error cases");

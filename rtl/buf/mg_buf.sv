@@ -237,7 +237,8 @@ module mg_buf
         end
         BUF_OP_SEND_BEGIN: begin
           op_ok = op_owner inside {OWN_SEQ_QUEUE, OWN_EXP_QUEUE, OWN_HELD}
-              && !sending_q[slot(op.buf_id)] && !release_q[slot(op.buf_id)];
+              && !sending_q[slot(op.buf_id)] && !release_q[slot(op.buf_id)]
+              && !bad_q[slot(op.buf_id)];
           op_send_begin = op_ok;
         end
         BUF_OP_SEND_END: begin
