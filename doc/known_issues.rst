@@ -15,8 +15,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_large_errors``
-     - Stalls with seed 1 (``make test T=top_large_errors``, the test's own seed, part of ``make periphery``) in its held-frame phase. A double flip was made at clock 3,992,000 in word 150 of buffer 32 of A, which held a SEQ frame of 2,040 bytes while B's acknowledgments were cut for 120,000 clocks. The link and host chapters expect the frame to be fetched again from host memory and delivered once. No frame was completed or delivered for 4,000,000 clocks after the cut ended, the frame was not delivered, and the session stayed up. Over the whole run A counted 4 double errors, 3 aborted transmissions, 5 sender timeouts and 6 go-backs, and B counted 6 CRC errors. A trace of A's frame store requests for buffer 32, taken in a copy of the testbench with a bound monitor, shows two problems outside the frame store, which answered every request as its chapter specifies. First, after the double error was reported at clock 3,994,439 (owner ``OWN_SEQ_QUEUE``), each aborted send ended and the next began 5 clocks later, while the host's transfer to ``OWN_REFETCH`` was refused (the sending flag was set) and tried again about every 20 clocks, so 13,258 refused tries and three aborted sends passed before a try fell between two sends at clock 4,246,427, 252,000 clocks later. Second, the fetch was complete 329 clocks later and no double error was read afterwards, but the frame was then sent five times, one sender timeout apart, without being delivered. B's CRC errors suggest that the frame fetched again did not go on air intact, but they were not taken per send. The cause in ``mg_host`` or ``mg_cs`` was not traced further. Seed 1 was reported passing before each receive attempt waited for its frames. That change moved the timing of the later phases, and seed 1 has not been run on the current design without it. Seeds 2 and 4 pass (``make test T=top_large_errors top_large_errors_SEEDS="2 4"``).
+   * - ``link_buf_long``
+     - Seeds 11 and 14 fail (``make test T=link_buf_long``), and seeds 12 and 13 pass. In each failing seed one read was answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). Seed 11 fails in the same way on the frame store before its send rule for double errors was added, with the testbench of that time. The cause was not traced, so whether the frame store or the testbench's record of flipped words is at fault is not known.
 
 ``top_small_e2e_rates`` had stalled in its uncoded phase on the test's stall limit of 15 M clocks, which was shorter than a stall that the link chapter allows with the peer present. Its limit is now that bound, nine sender timeouts of 10,856 us with eight resends of a full window of maximum frames between them (216.9 M clocks), and it passes (``make test T=top_small_e2e_rates``, seed 1, 62.1 M clocks in 2,998 s). Its uncoded phase took 14.9 M clocks, and by the progress lines, printed every 1 M clocks, the longest time in which no delivery moved was 5 M to 7 M clocks, at the end of that phase with one SEQ frame from B outstanding. The uncoded frame losses do not come from the small build's receive chain, which loses uncoded blocks at 12 dB no more often than the large build's (see Targets).
 
@@ -74,7 +74,7 @@ Weaknesses of the checks
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passed with seeds 1 and 2 (``make test T=top_large_errors``) before the changes below.
 
-  An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 fails in the later held-frame phase (see Failing tests).
+  An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 stalled in the later held-frame phase, for two reasons. The frame that met the double error was requested again at once after each abort, and its new send set the sending flag a few clocks after the last one ended, so the transfer of the buffer to ``OWN_REFETCH`` was refused 13,258 times over 252,000 clocks. The frame store now refuses ``BUF_OP_SEND_BEGIN`` for a buffer that has reported a double error under its present owner (see the frame store chapter). Then the fetched frame went out five times in 4 M clocks without being delivered, and the stall limit of 4 M clocks ended the test. That trace did not take B's CRCs per send. A trace of the design with the new rule (a monitor bound to ``mg_cs_tx`` and ``mg_cs_rx`` in a copy of the testbench, not kept) shows such losses to be bit errors of the uncoded channel at Es/N0 12 dB, and not a corrupted frame. The held frame of 2,032 bytes aborted at its double error, 75 sends were refused in the 377 clocks of the fetch, and four whole sends followed, one sender timeout apart, each with the same payload. B received the right CRC field in all four, computed a different CRC in each of the first three, and accepted the fourth. In that trace, frames of 500 to 1,000 bytes were lost at B in 6 of 14 receptions. With the new rule seed 1 passes (``make test T=top_large_errors``, 16.6 M clocks in 1,119 s). The run and the trace took the same course. The double flip was made at clock 11,364,442 in word 177 of buffer 35, the next whole send began 381 clocks after the abort, and the held-frame phase ended with the frame delivered once 2.6 M clocks after the flip. Channel losses leave this test with little margin. With seed 1 the receive phase needed four of its five attempts before three frames arrived without loss.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
 * No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.
 * ``.ci/run`` runs ``make ci``, one pool of jobs ordered longest first. Its run time has not been measured on 8 or on 2 cores, because the machine was shared at a load average of 20 to 66 during the work. By the processor times in the README, measured under that load, ``make ci`` needs 32 to 39 minutes on 8 cores against the aim of 30, and 128 to 156 minutes on 2 cores, beyond the two hours at which CI stops a run, so neither aim is shown to be met. The processor time of the coverage step and of five of the six scenario jobs was not measured. Of the lint, test and elab steps only lint and elab were run restricted to 2 cores (129 s), because the tests alone need about 45 minutes there.

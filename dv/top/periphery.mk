@@ -61,9 +61,6 @@ $(eval $(call periphery_test,large,teardown_refetch,teardown,+turn_10us=100 $(TO
 $(eval $(call periphery_test,small,teardown_watchdog,teardown,+rehail_limit=8000000 +watchdog_us=13000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=3 +window=8 +max_len=200))
 $(eval $(call periphery_test,small,teardown_host,teardown,+rehail_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +cause=1 +hold_clocks=100000 +window=8 +max_len=200))
 
-# Stalls with seed 1 after a double error in a held frame (doc/known_issues.rst)
-KNOWN_FAILING += top_large_errors
-
 # A few in CI, the rest by name or with make periphery
 TESTS += top_large_scrub top_large_parity top_large_fetch_error top_small_irq top_small_reset_ports
 
