@@ -143,6 +143,9 @@ that the requirements name are marked as such.
    * - The frame store corrects a single error and reports a double error
      - ``link_buf``, ``link_buf_small``
      - ``tb_mg_buf.single_error_corrected``, ``tb_mg_buf.double_error_reported``
+   * - The frame store refuses to send a buffer that reported a double error until it is fetched again
+     - ``link_buf``, ``link_buf_small``, ``top_large_errors``
+     - ``tb_mg_buf.send_held_for_fetch``, ``periphery_memory_cover.held_double``
    * - The frame store refuses an allocation beyond the quota of its class
      - ``link_buf``, ``link_buf_small``
      - ``tb_mg_buf.allocation_refused``

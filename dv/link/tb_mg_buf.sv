@@ -1048,6 +1048,8 @@ module tb_mg_buf;
   endtask
 
   // A frame read with a double error is not sent again before it is fetched again
+  int unsigned cover_send_held;
+
   task automatic refetch_send_case(input mg_owner_e owner);
     int unsigned      buf_id;
     int unsigned      word;
@@ -1074,6 +1076,7 @@ module tb_mg_buf;
 
     // Refuse the next send until the frame is fetched again
     refused(XFER_CS, send_req(BUF_OP_SEND_BEGIN, buf_id));
+    cover_send_held++;
     accepted(XFER_HOST, transfer_req(buf_id, owner, OWN_REFETCH), answer);
     write_word(MEM_HOST, buf_id, word, original);
     model.corrupt[buf_id][word] = 1'b0;
@@ -1303,6 +1306,7 @@ module tb_mg_buf;
     $display("cover point tb_mg_buf.single_error_corrected %0.1f", cover_corrected != 0 ? 100.0 : 0.0);
     $display("cover point tb_mg_buf.double_error_reported %0.1f", cover_double != 0 ? 100.0 : 0.0);
     $display("cover point tb_mg_buf.allocation_refused %0.1f", cover_refused != 0 ? 100.0 : 0.0);
+    $display("cover point tb_mg_buf.send_held_for_fetch %0.1f", cover_send_held != 0 ? 100.0 : 0.0);
   end
 
 endmodule
