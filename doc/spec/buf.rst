@@ -131,8 +131,11 @@ until ``mg_host`` has moved it to ``OWN_REFETCH`` and back, and that transfer
 finds the sending flag clear. Without this rule ``mg_arq`` requests the
 aborted frame again at once, each new send sets the sending flag within a few
 clocks of the last one's end, and the transfer to ``OWN_REFETCH`` is refused
-for as long as the sends go on. ``make test T=link_buf`` checks the rule for a
-queued and a held buffer.
+for as long as the sends go on. While the frame waits, each request for it
+is refused and answered as aborted, about one every five clocks, and each
+refusal counts once in ``xfer_refused``, ``tx_frame_abort`` and
+``seq_retx``. ``make test T=link_buf`` checks the rule for a queued and a held
+buffer.
 
 A release and the ``BUF_OP_SEND_END`` of the same buffer can be offered in
 one clock on different ports. The arbiter takes them one after the other. If
