@@ -15,8 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``link_arq_upset``
-     - Fails with its seed 3 (``make test T=link_arq_upset``) at cycle 2,477,095 with "no upset reached the release registers while it was in use", so the test could not show that an upset of those registers is voted out. It fails in the same way on the design before the frame store's send rule for double errors was added, which ``mg_arq`` and its testbench do not use. The cause was not traced.
    * - ``link_buf_long``
      - Seeds 11 and 14 fail (``make test T=link_buf_long``), and seeds 12 and 13 pass. In each failing seed one read was answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). Seed 11 fails in the same way on the frame store before its send rule for double errors was added, with the testbench of that time. The cause was not traced, so whether the frame store or the testbench's record of flipped words is at fault is not known.
 

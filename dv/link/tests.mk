@@ -74,8 +74,6 @@ link_arq_upset_FILES := $(link_arq_FILES)
 link_arq_upset_ARGS := +upsets=300
 link_arq_upset_SEEDS := 3
 link_arq_upset_RANDOM_INIT := mg_arq
-# Seed 3 finds no upset of the release registers in use (doc/known_issues.rst)
-KNOWN_FAILING += link_arq_upset
 
 # The same upsets in the synthesized netlist of the unit (large build) with
 # the ASAP7 cell models, started from X, by name outside CI. The first step
