@@ -21,8 +21,12 @@ module mg_angle #(
   // and wraps, so a half turn either way is the same code. The vector grows
   // by 1.65 over the iterations, hence two bits above the input, and two
   // guard bits below keep the truncation of the late iterations small.
+  // Iterate on the top CORE_W bits of the normalized vector only. Bits below
+  // them move the angle by far less than an output step, and the shorter
+  // adders keep each iteration within one clock.
+  localparam int unsigned CORE_W = (IN_W > ANGLE_W + 6) ? ANGLE_W + 6 : IN_W;
   localparam int unsigned GUARD_W = 2;
-  localparam int unsigned XY_W = IN_W + 2 + GUARD_W;
+  localparam int unsigned XY_W = CORE_W + 2 + GUARD_W;
   localparam int unsigned FRAC_W = 4;
   localparam int unsigned Z_W = ANGLE_W + FRAC_W;
   localparam int unsigned SHIFT_W = $clog2(IN_W);
@@ -66,6 +70,8 @@ module mg_angle #(
   logic        [SHIFT_W-1:0] norm_shift_q;
   logic signed [   IN_W-1:0] scaled_re;
   logic signed [   IN_W-1:0] scaled_im;
+  logic signed [ CORE_W-1:0] core_re;
+  logic signed [ CORE_W-1:0] core_im;
   logic                      valid_q      [STAGES+1];
   logic signed [   XY_W-1:0] x_q          [STAGES+1];
   logic signed [   XY_W-1:0] y_q          [STAGES+1];
@@ -102,6 +108,8 @@ module mg_angle #(
   // Scale to full range, then turn the left half plane by a half turn
   assign scaled_re = norm_re_q <<< norm_shift_q;
   assign scaled_im = norm_im_q <<< norm_shift_q;
+  assign core_re = scaled_re[IN_W-1-:CORE_W];
+  assign core_im = scaled_im[IN_W-1-:CORE_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,13 +120,13 @@ module mg_angle #(
     end else begin
       valid_q[0] <= norm_valid_q;
       if (norm_valid_q) begin
-        if (scaled_re < 0) begin
-          x_q[0] <= -(XY_W'(scaled_re) <<< GUARD_W);
-          y_q[0] <= -(XY_W'(scaled_im) <<< GUARD_W);
+        if (core_re < 0) begin
+          x_q[0] <= -(XY_W'(core_re) <<< GUARD_W);
+          y_q[0] <= -(XY_W'(core_im) <<< GUARD_W);
           z_q[0] <= {1'b1, {(Z_W - 1) {1'b0}}};
         end else begin
-          x_q[0] <= XY_W'(scaled_re) <<< GUARD_W;
-          y_q[0] <= XY_W'(scaled_im) <<< GUARD_W;
+          x_q[0] <= XY_W'(core_re) <<< GUARD_W;
+          y_q[0] <= XY_W'(core_im) <<< GUARD_W;
           z_q[0] <= '0;
         end
       end
