@@ -16,9 +16,10 @@ and the cut of the reset port remains the only timing exception.
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL of commit ``0c5a609``,
-which adds the carried hand-off wait of ``mg_acq`` and the PLCW timer floor of
-``mg_mac`` to the RTL of the previous run.
+The figures below are from ``make synth`` on the RTL with the upset
+reporting of ``mg_arq`` and ``mg_mac``, the voted session controls, the
+restructured ``mg_acq``, the held EXP completion, the frame store's send rule
+for a buffer with a double error, and the three timing fixes below.
 
 .. list-table::
    :header-rows: 1
@@ -30,27 +31,37 @@ which adds the carried hand-off wait of ``mg_acq`` and the PLCW timer floor of
      - Registers
      - Macros
    * - large
-     - -9 ps
-     - -434 ps
-     - 741,602
-     - 161,827
+     - 18 ps
+     - -452 ps
+     - 769,082
+     - 161,558
      - 45
    * - small
-     - 65 ps
-     - -190 ps
-     - 654,307
-     - 147,588
+     - -125 ps
+     - -266 ps
+     - 662,197
+     - 147,311
      - 10
 
-The large build misses the clock by 9 ps by the layout estimate. The latest
-path runs from ``u_acq.step_size_q[0]`` to ``u_acq.next_magnitude_q[31]``
-(FLOW-046), in the search step of ``mg_acq``. The previous run gave 43 ps with its latest path from ``mg_trk`` into
-``mg_dmp``. ``mg_acq`` alone (``make synth-unit U=acq``) gives 12 ps by the
-estimate, with its latest path from ``trk_freq_adj_i`` into ``freq_q``. The
-miss has not been fixed, because ``mg_acq`` is being changed elsewhere in
-this round (``doc/known_issues.rst``). In the small build the latest path of
-the whole design runs from ``u_ldd.u_front.s5_desc_q[11]`` to
-``u_ldd.u_front.pass_mag_o[70]``.
+The large build meets the clock by the layout estimate, with its latest path
+from a read port of a decoder register file into ``u_ldd.u_back.iter_ok_q``.
+The small build misses it by 125 ps, from ``u_dmp.u_search.u_bound.low_q[4]``
+to ``u_dmp.u_search.u_bound.p_o[45]``, a multiplier of the marker search that
+no change of this RTL touched. The small build's estimate moved between
++127 ps and -162 ps over five runs on RTL that differed elsewhere, and its
+latest path moved between the lag correlator's angle, ``mg_acq``'s frequency
+register and this multiplier. The three fixes were:
+
+* The carrier phase of ``mg_trk`` adds both refine estimates before choosing
+  between them, so the late flag no longer leads the carry chain (it had
+  missed by 38 ps).
+* ``mg_acq`` applies a tracking adjustment of the NCO frequency one clock
+  after its sum, so the sum and its saturation no longer share a clock (it
+  had missed by 41 ps in the small build).
+* The angle unit iterates on the top 22 bits of the normalized vector only,
+  which shortens each iteration's adders from 32 to 26 bits (a stage had
+  missed by 162 ps in the small build, and ``mg_trk`` alone went from -4 ps
+  to 0 ps by ``make synth-unit U=trk``).
 
 Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The latest path moves
@@ -61,18 +72,20 @@ Worst paths
 -----------
 
 ``report.txt`` lists the ten latest paths of the top by the layout estimate
-(four between registers, four to outputs and two from inputs). In both builds
-the four rows between registers are border rows between voted copies (see
+(four between registers, four to outputs and two from inputs). In the run of
+the RTL of commit ``0c5a609``, before the changes above, the four rows
+between registers were border rows between voted copies (see
 below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
 19 and 20 ps in the large build, and bits 44, 45, 46 and 51 of
 ``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
-The output rows start at 426 ps (large) and 405 ps (small), and the input
-rows at 1,195 ps.
+The output rows started at 426 ps (large) and 405 ps (small), and the input
+rows at 1,195 ps. In the run of the results above the register rows are
+paths inside the units, with the latest ones named there.
 
 Worst netlist endpoints
 -----------------------
 
-``report.txt`` also lists the ten worst endpoints of each netlist with an
+On the RTL of commit ``0c5a609``, ``report.txt`` also listed the ten worst endpoints of each netlist with an
 ideal clock and unbuffered nets. Those in a unit with a finished layout were
 timed again in the routed layout at the slow corner. ``make timing-endpoints``
 gave the large-build figures, and it fails on the small build because the

@@ -147,12 +147,12 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (161 and 151 resent), 24 and 17 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; 689 s for the six jobs | `make scenario` (in `.ci/run`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
-| Long forms of the two-modem tests, both builds | pass | every form passes (seed 1); `top_small_e2e_rates` ran alone, after its stall limit was set to the link chapter's bound for a stall with the peer present | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=top_small_e2e_rates` |
+| Long forms of the two-modem tests, both builds | pass | every form passed (seed 1) on earlier RTL, and they have not all been run on the current RTL; `top_small_e2e_rates` ran alone, after its stall limit was set to the link chapter's bound for a stall with the peer present | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=top_small_e2e_rates` |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.5% of lines, 95.8% of branches, 50 test-plan cover points hit, none missed, 17 not run (see `doc/known_issues.rst`) | `make coverage` |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large -9 ps (missed, in `mg_acq`), small +65 ps | `make synth` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +18 ps, small -125 ps (missed, in `mg_dmp`, see `doc/timing.rst`) | `make synth` |
 | `mg_cs`, `mg_dfe`, `mg_trk`, `mg_dmp` and `mg_tx` placed and routed, large build | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all five pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +18 ps (fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_cs mg_dfe mg_trk mg_dmp mg_tx"` |
 | `mg_dfe`, `mg_trk` and `mg_tx` placed and routed, small build | the same | all three pass, worst setup +8 ps (`mg_dfe`), worst hold +12 ps (`mg_tx`) | `make pnr PNR_BUILD=small PNR_TOPS="mg_dfe mg_trk mg_tx"` |
 | `mg_ldd` placed and routed, small build | the same | fails: 416 router violations around the Q FIFO register files, extraction stopped on 6 nets (see `doc/known_issues.rst`) | `make pnr PNR_BUILD=small PNR_TOPS=mg_ldd` |
@@ -182,14 +182,21 @@ runs with two modems: control words lost until the window fills
 (`top_large_cycle_slip`), renegotiation to a lower rate with 64 frames
 outstanding (`top_large_reneg_64`), a maximum-length frame whose last block is
 shortened (`top_*_e2e_max_frame`) and a double error in a held frame
-(`top_large_double_error`). The caller renegotiates symbol rate and
-modulation within a committed session down the ladder and back up in both
-builds, and a switch that fails because one direction is silent reverts
-both sides to the committed parameters (`top_large_reneg_revert`). The reference scenario runs in CI. The receive chain meets the
-acquisition and implementation-loss targets on the receive-chain testbench,
-but finds only 94.2% of markers at 25 Msym/s against the 99.5% of the
-acquisition chapter. The small build meets the clock in synthesis, and the large build misses it
-by 38 ps by the layout estimate (see `doc/known_issues.rst`).
+(`top_large_double_error`, `top_large_errors`). The caller renegotiates
+symbol rate and modulation within a committed session down the ladder and
+back up in both builds, and a switch that fails because one direction is
+silent reverts both sides to the committed parameters
+(`top_large_reneg_revert`). The reference scenario runs in CI.
+
+The receive chain meets the acquisition and implementation-loss targets on
+the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
+against the 99.5% of the acquisition chapter. The large build meets the clock
+in synthesis, and the small build misses it by 125 ps by the layout estimate.
+Six units of the large build and three of the small build are laid out, each
+with its routed netlist proved equal to its RTL (`syn/README.rst`). `mg_acq`
+and `mg_host` have not been laid out, `mg_arq`, `mg_mac` and `mg_buf` only on
+earlier RTL, and the small-build `mg_ldd` does not route without violations.
+
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
 findings of the design reviews and the tests that cover them.
