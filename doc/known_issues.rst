@@ -23,7 +23,7 @@ Failing tests
 Targets
 -------
 
-* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 199 of 200 at 1 Msym/s (``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the RTL of commit ``0c5a609``. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The one miss at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
+* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 199 of 200 at 1 Msym/s (``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long``. They ran on the RTL of commit ``0c5a609`` and again on the current RTL, with the same counts. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The one miss at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
 * Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (567 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 752 of 798 markers are found (94.2%, ``phy_rx_marker_survey_25m``), so ``make phy-long`` fails on that target. The misses fall early in the burst. Of the markers ending near symbols 655, 959, 1,263 and 1,567, the search finds 171, 189, 195 and 198 of 200, and 146 of 200 at symbol 351, before the counted window. The model finds 794 of 794 in the same window. The acquisition target is still met because a later marker is found. The cause is not known, and the RTL of the receive chain was not read for it. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
 * A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 1 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.56 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).

@@ -164,11 +164,12 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
-never locks count as lost. The figures of `make phy-long` ran on the RTL of
-commit `0c5a609`, before the hand-off rule and the restructured control of
-`mg_acq`. On that later RTL the two QPSK acquisition runs, under the earlier
-check of marker lock alone, gave the same counts as before it (195 of 200 and
-200 of 200).
+never locks count as lost. The figures of `make phy-long` were first taken on
+the RTL of commit `0c5a609`. On the current RTL its parts for acquisition,
+the marker survey, noise alone and implementation loss were run again by name
+(`make test T="phy_rx_acquisition_0 ..."` and the joins of `make phy-join`),
+with the model's FER point of the first run, and gave the same figures. The
+model steps and the three dropout long forms were not run again.
 
 ## Status
 
