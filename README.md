@@ -74,6 +74,8 @@ make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5, as six parallel jobs
 make reneg-long         # renegotiation down and up the ladder, both builds
 make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
+make pnr PNR_TOPS=mg_tx # layout, sign-off and equivalence of units (PNR_BUILD=small for the small build)
+make netlist-xstart     # the synthesized large-build netlist leaving reset from X
 ```
 
 `.ci/run` installs the packages these need and runs `make ci`, which runs the
