@@ -91,37 +91,24 @@ the pool, `make ci` reports each step as its own target does and fails if
 any of them fails. `make job-seconds` updates `.ci/job_seconds.txt` from the
 last run.
 
-The table gives the processor time of each step, measured on 8 cores shared
-with other work at a load average of 20 to 66. Such a load stretches wall
-time far more than processor time, so the time of `make ci` itself was not
-measured. The last two columns are estimates from the processor times, on
-the assumption that the pool keeps every core busy. On 8 cores the pool
-needs at least the processor time over 8 and at least its longest job, a
-scenario slice. On 2 cores it needs the processor time over 2.
+One `.ci/run` from a clean clone with an empty HOME passed on 8 cores in
+2,886 s (48 minutes) of `make ci`, while up to four other simulations and a
+synthesis ran on the machine (load average 10 to 16). Its jobs took the
+processor times below, as `tools/run_test.sh` and the coverage and proof
+targets record them.
 
 | Step | Processor time | Measured by |
 |---|---|---|
-| Lint, both builds | 45 s (measured) | `make lint` |
-| Lint and elab on 2 cores | 75 s, in 129 s of wall time on 2 cores shared with other work (measured) | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
-| Tests, 188 | 5,448 s (measured), of which 4,298 s in the 31 two-modem tests, the longest `top_small_e2e_duplex` at 515 s | `make test JOBS=4` |
-| Reference scenario, 6 jobs | 838 s for `top_large_scenario_uncoded_0` (measured, 15.1 M clocks), 4,500 to 6,000 s for the six (estimated from the slices' 15 to 21 M clocks uncoded and about half that at rate 4/5) | `make test T=top_large_scenario_uncoded_0` |
-| Elab and TMR check | 22 s (measured) | `make elab` |
-| Formal, 11 proofs | 448 s (measured) | `make formal JOBS=4` |
-| Mutants, 30 | 277 s (measured), 25 killed, 3 proved equivalent, 2 waived | `make mutants JOBS=2` |
-| Coverage, 148 unit tests | 4,600 to 6,500 s (estimated from 77 min for 106 tests in an earlier run) | `make coverage BUILD=build/cov` |
-| All of `make ci` | 255 to 315 min (estimated) | |
+| Tests and the reference scenario, 196 jobs | 12,671 s, of which the six scenario slices 5,544 s and the longest job 1,192 s | `make ci` |
+| Coverage, 149 unit tests on 43 models | 3,457 s to build the models, 2,866 s of wall time for the step | `make ci` |
+| Formal, 10 proofs, and the 4 deliberate faults | 351 s of wall time for the proofs | `make ci` |
+| Mutants, 30 | 99 s of wall time | `make ci` |
+| Lint and elab on 2 cores | 75 s, in 129 s of wall time (earlier RTL) | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
 
-| Cores | `make ci`, estimated | Aim |
-|---|---|---|
-| 8 | 32 to 39 min | 30 min |
-| 2 | 128 to 156 min | well under 120 min |
-
-By these figures neither aim is shown to be met. The processor times were
-inflated by the shared load by a factor that was not measured. The former
-`.ci/run`, which ran the same steps one after another, took 37 minutes on
-8 cores, with cores idle in the serial lint and elab steps and at the end
-of every step, so its processor time on a quiet machine was well below
-8 × 37 minutes.
+These add up to about 320 processor minutes, so on 2 cores `make ci` would
+need about 160 minutes, beyond the two hours at which CI stops a run. This is
+an estimate, and `make ci` has not been run on 2 cores
+(`doc/known_issues.rst`).
 
 `doc/test_plan.rst` lists the features and corner cases with their tests and
 cover points. `tools/README.rst` names the tools behind each step and their
@@ -147,10 +134,10 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at 1 Msym/s, 1 of 200 at 25 Msym/s | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
-| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (161 and 151 resent), 24 and 17 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; 689 s for the six jobs | `make scenario` (in `.ci/run`) |
+| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 1,700 s of wall time on a loaded machine | `make scenario` (in `make ci`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
 | Long forms of the two-modem tests, both builds | pass | every form passed (seed 1) on earlier RTL, and they have not all been run on the current RTL; `top_small_e2e_rates` ran alone, after its stall limit was set to the link chapter's bound for a stall with the peer present | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=top_small_e2e_rates` |
-| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.5% of lines, 95.8% of branches, 50 test-plan cover points hit, none missed, 17 not run (see `doc/known_issues.rst`) | `make coverage` |
+| Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.3% of lines, 95.7% of branches, 55 test-plan cover points hit, none missed, 21 not run (see `doc/known_issues.rst`) | `make coverage` (in `make ci`) |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
