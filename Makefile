@@ -75,7 +75,7 @@ MODELS := $(wildcard model/*.m)
 
 .PHONY: all lint test test-summary elab model formal formal-summary mutants format clean tmr-check synth-unit synth pnr \
         coverage coverage-top coverage-report ci ci-coverage ci-mutants ci-formal-faults job-seconds formal-faults \
-        pnr-table timing-endpoints
+        pnr-table timing-endpoints timing-voted
 
 all: lint test elab
 
@@ -331,6 +331,22 @@ timing-endpoints:
 	  done; \
 	  echo "timing-endpoints $$build, setup slack in ps:"; \
 	  python3 syn/endpoints.py table $(BUILD) $$build || failed=1; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# Time the paths between the copies of each voted register in the routed
+# layouts of the voted units at the slow corner (make pnr first). It fails
+# when a copy has no timed path from its peers or one misses the clock.
+timing-voted:
+	@failed=0; \
+	for unit in $(TMR_UNITS:%=mg_%); do \
+	  folder=$(BUILD)/pnr/$(PNR_BUILD)/$$unit; \
+	  [ -f $$folder/reports/asap7/$$unit/base/signoff.txt ] \
+	    || { echo "voted paths: $$unit of the $(PNR_BUILD) build has no finished layout, run make pnr"; failed=1; continue; }; \
+	  echo "voted paths: timing $$unit"; \
+	  $(call pnr_script,$$folder,$$unit,$(BUILD)/synth/$(PNR_BUILD)/$$unit/$$unit.v,syn/voted_paths.tcl) \
+	    > $$folder/voted_paths.log 2>&1 || { echo "voted paths: $$unit failed to run, see $$folder/voted_paths.log"; failed=1; continue; }; \
+	  python3 syn/voted_paths.py $$folder $$unit || failed=1; \
 	done; \
 	[ $$failed -eq 0 ]
 

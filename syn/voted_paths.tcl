@@ -1,0 +1,185 @@
+# Paths between copies of voted registers in a routed unit
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# Group the flip-flops of each voted register by copy and bit
+set copy_pattern {^(.*)\.g_copy\[([0-2])\]\.u_copy[./]value_q\[([0-9]+)\]}
+array set flops {}
+set registers {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {![regexp $copy_pattern $name -> register copy bit]} {
+    continue
+  }
+  if {![info exists flops($register,0)]} {
+    lappend registers $register
+    foreach k {0 1 2} {
+      set flops($register,$k) {}
+    }
+  }
+  lappend flops($register,$copy) $cell
+}
+set registers [lsort $registers]
+puts "voted paths: [llength $registers] voted registers"
+
+set report [open $::env(REPORTS_DIR)/voted_paths.txt w]
+set full $::env(REPORTS_DIR)/voted_paths_full.txt
+file delete $full
+puts $report "registers [llength $registers]"
+
+# Time every path from the two other copies into each copy at the slow corner.
+# The voter paths of a bit are among them, so the worst slack of the set
+# bounds theirs from below.
+foreach register $registers {
+  foreach copy {0 1 2} {
+    set targets $flops($register,$copy)
+    set sources [concat $flops($register,[expr {($copy + 1) % 3}]) $flops($register,[expr {($copy + 2) % 3}])]
+    set bits [llength $targets]
+    if {$bits == 0 || [llength $sources] != 2 * $bits} {
+      puts $report "register $register copy $copy incomplete, $bits bits and [llength $sources] peer flip-flops"
+      continue
+    }
+    set paths [find_timing_paths -from $sources -to $targets -corner WC -path_delay max \
+                 -group_path_count [expr {4 * $bits}] -endpoint_path_count 4 -unique_paths_to_endpoint]
+    if {[llength $paths] == 0} {
+      puts $report "register $register copy $copy bits $bits untimed"
+      continue
+    }
+
+    # Count the bits reached, and find the latest path and the latest one
+    # that stays in one bit
+    array unset reached
+    set worst ""
+    set same ""
+    foreach path $paths {
+      set end [get_full_name [get_property $path endpoint]]
+      set start [get_full_name [get_property $path startpoint]]
+      regexp $copy_pattern $end -> _ _ end_bit
+      regexp $copy_pattern $start -> _ _ start_bit
+      set reached($end_bit) 1
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < [lindex $worst 0]} {
+        set worst [list $slack $start $end]
+      }
+      if {$start_bit == $end_bit && ($same eq "" || $slack < [lindex $same 0])} {
+        set same [list $slack $start $end]
+      }
+    }
+    set line "register $register copy $copy bits $bits reached [array size reached]"
+    append line " slack [format %.1f [lindex $worst 0]] from [lindex $worst 1] to [lindex $worst 2]"
+    if {$same ne ""} {
+      append line " same_bit [format %.1f [lindex $same 0]] from [lindex $same 1] to [lindex $same 2]"
+    } else {
+      append line " same_bit none"
+    }
+    puts $report $line
+    puts "voted paths: $register copy $copy, [array size reached] of $bits bits reached, worst [format %.1f [lindex $worst 0]] ps"
+    report_checks -from $sources -to $targets -corner WC -path_delay max -fields {fanout cap slew} -digits 1 >> $full
+  }
+}
+
+# Find the tie cells that hold each copy's write enable. They sit on the cell
+# that drives the flip-flop or one level before it.
+proc driver_of {net} {
+  if {$net eq "NULL"} {
+    return ""
+  }
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal]} {
+      return [$iterm getInst]
+    }
+  }
+  return ""
+}
+
+set block [ord::get_db_block]
+array set tie_loads {}
+foreach register $registers {
+  foreach copy {0 1 2} {
+    foreach cell $flops($register,$copy) {
+      set flop [$block findInst [get_full_name $cell]]
+      set first [driver_of [[$flop findITerm D] getNet]]
+      if {$first eq ""} {
+        continue
+      }
+      set level [list $first]
+      foreach iterm [$first getITerms] {
+        if {[$iterm isInputSignal]} {
+          set before [driver_of [$iterm getNet]]
+          if {$before ne "" && ![[$before getMaster] isSequential]} {
+            lappend level $before
+          }
+        }
+      }
+      foreach inst $level {
+        foreach iterm [$inst getITerms] {
+          if {![$iterm isInputSignal]} {
+            continue
+          }
+          set source [driver_of [$iterm getNet]]
+          if {$source ne "" && [regexp {^TIE(HI|LO)} [[$source getMaster] getName] -> kind]} {
+            set tie_loads([$inst getName]/[[$iterm getMTerm] getName]) [expr {$kind eq "HI" ? 0 : 1}]
+          }
+        }
+      }
+    }
+  }
+}
+
+# Time the voter paths with each enable taken low. The units tie every
+# enable high, so the tie cells block the voters and the latest paths above
+# run through the vote of the whole register and the next-state logic
+# instead. Inverting every tie found opens the voters and closes that route.
+set cases 0
+foreach name [array names tie_loads] {
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] != 1} {
+    puts $report "tie load $name missing"
+    continue
+  }
+  set_case_analysis $tie_loads($name) $pin
+  incr cases
+}
+puts $report "voter ties $cases"
+puts "voted paths: [array size tie_loads] enable pins taken to the other value"
+
+foreach register $registers {
+  foreach copy {0 1 2} {
+    set targets $flops($register,$copy)
+    set sources [concat $flops($register,[expr {($copy + 1) % 3}]) $flops($register,[expr {($copy + 2) % 3}])]
+    set bits [llength $targets]
+    if {$bits == 0 || [llength $sources] != 2 * $bits} {
+      continue
+    }
+    set paths [find_timing_paths -from $sources -to $targets -corner WC -path_delay max \
+                 -group_path_count [expr {4 * $bits}] -endpoint_path_count 1]
+    array unset reached
+    set worst ""
+    set other 0
+    foreach path $paths {
+      set end [get_full_name [get_property $path endpoint]]
+      set start [get_full_name [get_property $path startpoint]]
+      regexp $copy_pattern $end -> _ _ end_bit
+      regexp $copy_pattern $start -> _ _ start_bit
+      if {$start_bit != $end_bit} {
+        incr other
+      }
+      set reached($end_bit) 1
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < [lindex $worst 0]} {
+        set worst [list $slack $start $end]
+      }
+    }
+    if {$worst eq ""} {
+      puts $report "voter $register copy $copy bits $bits untimed"
+      continue
+    }
+    puts $report "voter $register copy $copy bits $bits reached [array size reached] other_bit $other\
+      slack [format %.1f [lindex $worst 0]] from [lindex $worst 1] to [lindex $worst 2]"
+    puts "voted paths: voters of $register copy $copy, [array size reached] of $bits bits reached,\
+      worst [format %.1f [lindex $worst 0]] ps"
+  }
+}
+close $report
