@@ -6,8 +6,8 @@ import sys
 from pathlib import Path
 
 PEERS = re.compile(
-    r"^register (\S+) copy ([0-2]) bits (\d+) reached (\d+) slack (-?[0-9.]+) from (\S+) to (\S+)"
-    r" same_bit (?:none|(-?[0-9.]+) from \S+ to \S+)$"
+    r"^register (\S+) copy ([0-2]) bits (\d+) reached (\d+)(?: slack (-?[0-9.]+) from (\S+) to (\S+)"
+    r" same_bit (?:none|(-?[0-9.]+) from \S+ to \S+))?$"
 )
 VOTER = re.compile(
     r"^voter (\S+) copy ([0-2]) bits (\d+) reached (\d+) other_bit (\d+) slack (-?[0-9.]+) from (\S+) to (\S+)$"
@@ -21,14 +21,17 @@ def read_report(path):
     if not lines or not re.match(r"^registers \d+$", lines[0]):
         raise SystemExit(f"voted paths: {path} has no register count")
     registers = int(lines[0].split()[1])
-    peers, voters, faults = [], [], []
+    peers, voters, faults, unreached = [], [], [], []
     ties = None
     for line in lines[1:]:
         if match := PEERS.match(line):
             register, copy, bits, reached, slack, start, end, same = match.groups()
+            if slack is None and reached != "0":
+                faults.append(line)
+                continue
             peers.append({"register": register, "copy": int(copy), "bits": int(bits),
-                          "reached": int(reached), "slack": float(slack), "start": start, "end": end,
-                          "same": None if same is None else float(same)})
+                          "reached": int(reached), "slack": None if slack is None else float(slack),
+                          "start": start, "end": end, "same": None if same is None else float(same)})
         elif match := VOTER.match(line):
             register, copy, bits, reached, other, slack, start, end = match.groups()
             voters.append({"register": register, "copy": int(copy), "bits": int(bits),
@@ -36,6 +39,8 @@ def read_report(path):
                            "start": start, "end": end})
         elif match := re.match(r"^voter ties (\d+)$", line):
             ties = int(match.group(1))
+        elif match := re.match(r"^unreached (\S+) copy ([0-2]) bit (\d+) (\S+)$", line):
+            unreached.append(match.group(4))
         else:
             faults.append(line)
     if registers == 0:
@@ -45,15 +50,19 @@ def read_report(path):
     for name, rows in (("peer", peers), ("voter", voters)):
         if len(rows) != 3 * registers:
             faults.append(f"{len(rows)} copies have a {name} path of {3 * registers}")
-    return peers, voters, ties, faults
+    return peers, voters, ties, unreached, faults
 
 
 def print_rows(title, rows, same_column):
-    rows.sort(key=lambda row: row["slack"])
+    rows.sort(key=lambda row: float("inf") if row["slack"] is None else row["slack"])
     print(title)
     heading = f"  {'slack':>7} {'same bit' if same_column else 'other':>8} {'bits':>5} {'reached':>7}  register, copy"
     print(heading)
     for row in rows:
+        if row["slack"] is None:
+            print(f"  {'none':>7} {'-':>8} {row['bits']:5} {row['reached']:7}  "
+                  f"{row['register']}, copy {row['copy']}")
+            continue
         if same_column:
             extra = "-" if row["same"] is None else f"{row['same']:.0f}"
         else:
@@ -72,12 +81,13 @@ def main():
         print("usage: voted_paths.py PNR_FOLDER TOP")
         return 2
     folder, top = Path(sys.argv[1]), sys.argv[2]
-    peers, voters, ties, faults = read_report(folder / "reports" / "asap7" / top / "base" / "voted_paths.txt")
+    peers, voters, ties, unreached, faults = read_report(folder / "reports" / "asap7" / top / "base" / "voted_paths.txt")
     print_rows(f"voted paths of {top}, setup slack at WC in ps, from the peer copies as laid out:", peers, True)
     print_rows(f"voted paths of {top}, through the voters with {ties} enable pins inverted:", voters, False)
+    faults += [f"no voter path reaches {name}" for name in unreached]
     for fault in faults:
         print(f"voted paths: {top}: {fault}")
-    late = [row for row in peers + voters if row["slack"] < 0]
+    late = [row for row in peers + voters if row["slack"] is not None and row["slack"] < 0]
     if late:
         print(f"voted paths: {top}: {len(late)} rows miss the clock")
     return 1 if faults or late else 0

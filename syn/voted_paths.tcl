@@ -44,7 +44,7 @@ foreach register $registers {
     set paths [find_timing_paths -from $sources -to $targets -corner WC -path_delay max \
                  -group_path_count [expr {4 * $bits}] -endpoint_path_count 4 -unique_paths_to_endpoint]
     if {[llength $paths] == 0} {
-      puts $report "register $register copy $copy bits $bits untimed"
+      puts $report "register $register copy $copy bits $bits reached 0"
       continue
     }
 
@@ -80,8 +80,8 @@ foreach register $registers {
   }
 }
 
-# Find the tie cells that hold each copy's write enable. They sit on the cell
-# that drives the flip-flop or one level before it.
+# Find the tie cells that hold each copy's write enable. Synthesis merges
+# the enable into the voter, so look up to four cells before the flip-flop.
 proc driver_of {net} {
   if {$net eq "NULL"} {
     return ""
@@ -96,33 +96,37 @@ proc driver_of {net} {
 
 set block [ord::get_db_block]
 array set tie_loads {}
+array set depth_seen {}
 foreach register $registers {
   foreach copy {0 1 2} {
     foreach cell $flops($register,$copy) {
       set flop [$block findInst [get_full_name $cell]]
       set first [driver_of [[$flop findITerm D] getNet]]
-      if {$first eq ""} {
-        continue
-      }
-      set level [list $first]
-      foreach iterm [$first getITerms] {
-        if {[$iterm isInputSignal]} {
-          set before [driver_of [$iterm getNet]]
-          if {$before ne "" && ![[$before getMaster] isSequential]} {
-            lappend level $before
-          }
-        }
-      }
-      foreach inst $level {
-        foreach iterm [$inst getITerms] {
-          if {![$iterm isInputSignal]} {
+      set level [expr {$first eq "" ? {} : [list $first]}]
+      for {set depth 1} {$depth <= 4 && [llength $level] > 0} {incr depth} {
+        set next {}
+        foreach inst $level {
+          set key [$inst getName]
+          if {[info exists depth_seen($key)] && $depth_seen($key) <= $depth} {
             continue
           }
-          set source [driver_of [$iterm getNet]]
-          if {$source ne "" && [regexp {^TIE(HI|LO)} [[$source getMaster] getName] -> kind]} {
-            set tie_loads([$inst getName]/[[$iterm getMTerm] getName]) [expr {$kind eq "HI" ? 0 : 1}]
+          set depth_seen($key) $depth
+          foreach iterm [$inst getITerms] {
+            if {![$iterm isInputSignal]} {
+              continue
+            }
+            set source [driver_of [$iterm getNet]]
+            if {$source eq "" || [[$source getMaster] isSequential]} {
+              continue
+            }
+            if {[regexp {^TIE(HI|LO)} [[$source getMaster] getName] -> kind]} {
+              set tie_loads($key/[[$iterm getMTerm] getName]) [expr {$kind eq "HI" ? 0 : 1}]
+            } else {
+              lappend next $source
+            }
           }
         }
+        set level $next
       }
     }
   }
@@ -178,6 +182,14 @@ foreach register $registers {
     }
     puts $report "voter $register copy $copy bits $bits reached [array size reached] other_bit $other\
       slack [format %.1f [lindex $worst 0]] from [lindex $worst 1] to [lindex $worst 2]"
+
+    # Name the bits that no peer reaches
+    foreach cell $targets {
+      regexp $copy_pattern [get_full_name $cell] -> _ _ bit
+      if {![info exists reached($bit)]} {
+        puts $report "unreached $register copy $copy bit $bit [get_full_name $cell]"
+      }
+    }
     puts "voted paths: voters of $register copy $copy, [array size reached] of $bits bits reached,\
       worst [format %.1f [lindex $worst 0]] ps"
   }
