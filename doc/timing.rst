@@ -218,34 +218,56 @@ Each copy of a voted register (``mg_tmr_copy``) is kept as a module of its
 own, so that the three copies survive synthesis, and synthesis times it apart
 from the top against border times that it guesses. The top lists the wire
 from ``value_o`` of one copy to ``peer_a_i`` or ``peer_b_i`` of another,
-marked ``(border)`` in ``report.txt``. In silicon this is a register-to-register
-path: the flip-flop of one copy, the wire, the voter and the enable
-multiplexer of the next copy, and that copy's flip-flop. ``en_i`` is tied
-high in every ``mg_tmr_reg``, but the multiplexer stays in the kept module,
-so the path is built and must meet the clock like any other. Its slack in
-``report.txt`` runs between two guessed border times, so the figure of the
-row does not give the slack of the whole path.
+marked ``(border)`` in ``report.txt``, and the figure of such a row runs
+between two guessed border times. In silicon the wire is part of a
+register-to-register path: the flip-flop of one copy, the wire, the voter and
+the enable multiplexer of the next copy, and that copy's flip-flop. In the
+synthesis run of the layouts below, the four register rows of ``mg_arq`` were
+such rows, from copy 2 to copy 1 of ``u_edge``, at -10 ps to 3 ps.
 
-The layouts of ``mg_arq`` and ``mg_mac`` time the flat netlist with no
-borders, and they met setup with 561 ps and 534 ps to spare (table below).
-Those runs were not checked for these paths one by one. The next layouts of
-``mg_arq`` and ``mg_mac`` must list the latest path from the flip-flop of
-each copy through the voter of the next copy, for every voted register, and
-the border rows must be read as paths that count until then. On the netlists
-of the run before this one, timing from the flip-flop of one copy to the same
-bit of the next copy found no path in either build (bit 97 of
-``u_arq.u_xfer.u_request``, copy 1 to copy 0, in the large build, and bit 44
-of ``u_arq.u_rx.u_release`` in the small build), and ``tools/README.rst``
-gives the command. That check looked at one bit in each build, so it does not
-show that the other copies lack such a path.
+``make timing-voted`` times these paths in the routed layouts of ``mg_arq``
+and ``mg_mac`` at the slow corner (see ``syn/README.rst``). Every voted
+register has its enable tied high, and each copy keeps the tie cell, so the
+voter's output never reaches the flip-flop and the timer drops the path. As
+laid out, the latest paths from the two other copies into a copy run through
+the vote of the whole register and the next-state logic. With every tie cell
+of the enables inverted by case analysis, the voter paths are timed instead,
+and each starts at the same bit of a peer copy. Both sets meet the clock.
+
+.. list-table:: Setup slack at ``WC``, ``make timing-voted``
+   :header-rows: 1
+
+   * - Unit
+     - Copy bits
+     - Latest peer path as laid out
+     - Latest voter path
+     - Enable pins inverted
+   * - ``mg_arq``
+     - 14,343
+     - 587 ps, ``u_tx.u_state`` copy 2 bit 127 to copy 0 bit 59
+     - 1,726 ps, ``u_tx.u_state`` copy 2 bit 28 to copy 1 bit 28
+     - 28,703
+   * - ``mg_mac``
+     - 4,692
+     - 502 ps, ``u_state`` copy 0 bit 28 to copy 1 bit 321
+     - 1,606 ps, ``u_ladder.u_state`` copy 1 bit 73 to copy 0 bit 73
+     - 9,436
+
+The voter paths reach every copy bit of both units from its peers. As laid
+out, 13,071 of the 14,343 copy bits of ``mg_arq`` and 4,473 of the 4,692 of
+``mg_mac`` have a path from a peer copy. ``u_rx.u_release`` and
+``u_xfer.u_request`` of ``mg_arq`` have none, because their next state does
+not depend on their own value. The voter paths of ``u_edge`` in ``mg_arq``,
+which held the border rows above, have 1,753 ps or more.
 
 Layout of the voted units
 -------------------------
 
 ``mg_arq`` and ``mg_mac`` hold every voted register of the design. Each was
 synthesized alone and placed and routed at both corners with ``make pnr``
-(large build), on the RTL before the PLCW timer floor of ``mg_mac``. Both met
-setup and hold with no DRC violation. The layout times the flat netlist, with no guessed borders between
+(large build) on the RTL of commit ``2ca20c1``. Both meet setup and hold at
+both corners with no DRC violation, and each routed netlist was proved equal
+to its RTL. The layout times the flat netlist, with no guessed borders between
 the copies.
 
 .. list-table::
@@ -253,38 +275,37 @@ the copies.
 
    * - Unit
      - Cells after layout
-     - Setup slack
-     - Hold slack
-     - DRC violations
+     - Setup slack WC
+     - Hold slack WC
+     - Setup slack BC
+     - Hold slack BC
      - Make target
    * - ``mg_arq``
-     - 117,224
-     - 561 ps
-     - 61 ps
-     - 0
+     - 135,710
+     - 533 ps
+     - 143 ps
+     - 957 ps
+     - 65 ps
      - ``make pnr PNR_TOPS=mg_arq``
    * - ``mg_mac``
-     - 44,662
-     - 534 ps
-     - 22 ps
-     - 0
+     - 50,058
+     - 478 ps
+     - 90 ps
+     - 1,120 ps
+     - 34 ps
      - ``make pnr PNR_TOPS=mg_mac``
 
-Before layout, the same runs gave 215 ps (``mg_arq``, 88,017 cells) and
-245 ps (``mg_mac``, 32,465 cells) by the layout estimate. These layouts
-predate the upset reporting of the link chapter, which brought the units to
-105,762 and 37,570 cells before layout, and have not been run again.
+Before layout, the same runs gave 198 ps (``mg_arq``, 105,669 cells) and
+136 ps (``mg_mac``, 37,489 cells) by the layout estimate.
 
 What has not been run
 ---------------------
 
 The full design has not been placed and routed as one block. Of the units,
-``mg_acq`` and ``mg_host`` have not been laid out in either build, and
-``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build and on earlier
-RTL (``syn/README.rst`` gives the units that were). The paths
-between voted copies have not been listed one by one in any layout. The
-estimate miss of the large build in ``mg_acq`` has not been fixed. No RTL was
-changed for this chapter, so no unit test was run again.
+the small-build ``mg_acq``, ``mg_arq``, ``mg_mac``, ``mg_buf`` and
+``mg_host`` are laid out apart from this chapter (``syn/README.rst`` gives the
+units that were). The voter paths were timed in the large build only. No RTL
+was changed for this chapter, so no unit test was run again.
 
 Keeping paths short
 -------------------
