@@ -53,6 +53,15 @@ if ! gatesyn ref "${arguments[@]}" > "$out/ref.log" 2>&1; then
   exit 1
 fi
 
+# The synthesis stages instantiate the memory macros without defining them,
+# and the checker leaves out stages that it cannot read, so give each copy
+# the macro boxes of the reference
+if [ -s "$out/in/ref.v.boxes" ]; then
+  for stage in "$out"/in/stages/*.v; do
+    cat "$out/in/ref.v.boxes" >> "$stage"
+  done
+fi
+
 # An x that the RTL leaves open (a read past the end of an array, an
 # undriven bit) may take any value in the netlist. Allow that only where the
 # reference names one, and say so.
