@@ -30,8 +30,8 @@ Targets
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 18 ps to spare in the large build and misses it by 125 ps in the small build, on a multiplier of the marker search of ``mg_dmp`` that no change touched (``doc/timing.rst``). Three paths that had missed were fixed in the RTL (the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations), and each run moved the latest path to another unit: over five runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default; a higher effort or more tries, and pipelining the multiplier, were not tried. ``mg_acq`` and ``mg_host`` have not been laid out. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are register-to-register paths through the voter of the next copy, and ``report.txt`` gives only the share of the period between the guessed borders, not their slack. In both builds they fill all four register rows, so the report lists no other register path of the top. The layouts of ``mg_arq`` and ``mg_mac`` (previous RTL) met setup as a whole, but these paths were not listed one by one, and the next layouts of those units must do so. On the RTL of commit ``0c5a609`` the netlist slack with an ideal clock was -434 ps (large) and -190 ps (small), and it is now -452 ps and -266 ps. Of the ten worst endpoints per build of that earlier run, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
-* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_trk``, ``mg_dmp``, ``mg_tx`` and ``mg_ldd`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. ``mg_acq`` and ``mg_host`` have not been laid out, ``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build on earlier RTL, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 18 ps to spare in the large build and misses it by 125 ps in the small build, on a multiplier of the marker search of ``mg_dmp`` that no change touched (``doc/timing.rst``). Three paths that had missed were fixed in the RTL (the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations), and each run moved the latest path to another unit: over five runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default; a higher effort or more tries, and pipelining the multiplier, were not tried. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed large-build ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock with 1,606 ps or more once the tied enables are inverted, and every path from a peer copy as laid out with 502 ps or more (``make timing-voted``, ``doc/timing.rst``). The small build's voted units were not timed so. On the RTL of commit ``0c5a609`` the netlist slack with an ideal clock was -434 ps (large) and -190 ps (small), and it is now -452 ps and -266 ps. Of the ten worst endpoints per build of that earlier run, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
+* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_dmp``, ``mg_tx``, ``mg_ldd``, ``mg_arq``, ``mg_mac``, ``mg_acq``, ``mg_trk`` and ``mg_buf`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the large-build ``mg_host`` (``make pnr PNR_TOPS=mg_host``) on 9 router violations on M4 at three pins of its ``fakeregfile_128x64`` macro, which the router reports as hemmed in by the supply stripes of the macro abstract. Its timing at both corners, its routing and its proof pass. It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. The small-build ``mg_acq``, ``mg_arq``, ``mg_mac``, ``mg_buf`` and ``mg_host`` have not been laid out, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter. No register was written, no frame was sent, and the small-build netlist was not run. A two-modem test with a netlist as one modem has not been built. The simulation took 189 s and the synthesis before it 15 minutes on the shared machine.
 
 
@@ -57,7 +57,7 @@ Weaknesses of the checks
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * Marker lock holds the hand-off bound of ``mg_acq`` off for four lock windows at most. Tracking that has not locked within 4,096 symbols starts again from the last good frequency, or without one ends as at the bound of 2,048 symbols. This was first seen in ``top_large_e2e_max_frame``, before a carried hand-off at R = 1 waited for the gain to settle, when the tracking unit was loaded far off the carrier and failed four lock windows while the framer held marker lock. ``phy_rx_carrier_bound`` reaches the rule only without a last good frequency, at 25 Msym/s in the large build, where a hand-off 2.2 MHz off the carrier ended after 4,100 symbols and the FLL then pulled the carrier in (``make test T=phy_rx_carrier_bound``). The start again from the last good frequency is reached only in the unit testbench (``make test T=acq_pull_large``, both paths at R = 1 in the large build), and neither path has been run in the small build or below the hailing rate.
-* ``make synth-unit U=acq`` meets the clock by 2 ps by the layout estimate, against 12 ps before the hand-off paths became states. The latest path, from ``trk_freq_adj_i`` through the 33-bit sum and its saturation to the frequency register, is the same in both.
+* ``mg_acq`` synthesized alone on the RTL of commit ``2ca20c1`` (the synthesis step of ``make pnr PNR_TOPS=mg_acq``) misses the clock by 21 ps by the layout estimate, on the path from ``trk_freq_adj_i`` to ``tracked_q``. It had met it by 2 ps on earlier RTL. Its routed layout meets setup at ``WC`` with 28 ps.
 * The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved too. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions (``make test T="formal_arq_progress formal_arq_props"``). They passed before the sender held a second EXP frame back while the first one's completion waits, so their traffic never met the case that ``lost_exp`` found.
 * The frame store's ownership proofs run in the small build only. In the large build the induction of ``core_large`` ended undecided after 221 s at depth 2 and after 176 s at depth 3, and with range checks on the free-list entries added it had no answer within 600 s at depth 2. ``ownership_large`` had no answer within 600 s (``formal/mg_buf.sby``, outside ``make formal``).
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.

@@ -284,7 +284,7 @@ the copies.
      - 135,710
      - 533 ps
      - 143 ps
-     - 957 ps
+     - 956 ps
      - 65 ps
      - ``make pnr PNR_TOPS=mg_arq``
    * - ``mg_mac``
