@@ -75,6 +75,7 @@ make scenario           # the reference scenario, uncoded and at rate 4/5, as si
 make reneg-long         # renegotiation down and up the ladder, both builds
 make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
 make pnr PNR_TOPS=mg_tx # layout, sign-off and equivalence of units (PNR_BUILD=small for the small build)
+make timing-voted       # routed paths between the copies of the voted registers
 make netlist-xstart     # the synthesized large-build netlist leaving reset from X
 ```
 
@@ -142,12 +143,13 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +18 ps, small -125 ps (missed, in `mg_dmp`, see `doc/timing.rst`) | `make synth` |
-| `mg_cs`, `mg_dfe`, `mg_trk`, `mg_dmp` and `mg_tx` placed and routed, large build | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all five pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +18 ps (fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_cs mg_dfe mg_trk mg_dmp mg_tx"` |
+| `mg_cs`, `mg_dfe`, `mg_dmp` and `mg_tx` placed and routed, large build | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all four pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +18 ps (fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_cs mg_dfe mg_dmp mg_tx"` |
+| `mg_arq`, `mg_mac`, `mg_acq`, `mg_trk` and `mg_buf` placed and routed, large build | the same | all five pass, worst setup +28 ps (`mg_acq`, slow corner), worst hold +16 ps (`mg_trk`, fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_arq mg_mac mg_acq mg_trk mg_buf"` |
+| `mg_host` placed and routed, large build | the same | fails: 9 router violations at three pins of its `fakeregfile_128x64` macro; setup +431 ps, hold +16 ps, every net routed and the routed netlist proved equal to the RTL (see `doc/known_issues.rst`) | `make pnr PNR_TOPS=mg_host` |
+| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac`, large build | no negative setup slack | through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more (see `doc/timing.rst`) | `make timing-voted` |
 | `mg_dfe`, `mg_trk` and `mg_tx` placed and routed, small build | the same | all three pass, worst setup +8 ps (`mg_dfe`), worst hold +12 ps (`mg_tx`) | `make pnr PNR_BUILD=small PNR_TOPS="mg_dfe mg_trk mg_tx"` |
 | `mg_ldd` placed and routed, small build | the same | fails: 416 router violations around the Q FIFO register files, extraction stopped on 6 nets (see `doc/known_issues.rst`) | `make pnr PNR_BUILD=small PNR_TOPS=mg_ldd` |
 | `mg_ldd` placed and routed, large build | as for the other units | 357,620 cells with 24 macros, every net routed, no DRC violation, setup +329 ps (slow corner), hold +17 ps (fast corner); routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
-| `mg_buf` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +192 ps, hold +30 ps, no violation | `make pnr PNR_TOPS=mg_buf` |
-| `mg_arq` and `mg_mac` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation; a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 
 The decoder cycle table for every rate and size class is in
