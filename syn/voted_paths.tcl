@@ -29,9 +29,8 @@ set full $::env(REPORTS_DIR)/voted_paths_full.txt
 file delete $full
 puts $report "registers [llength $registers]"
 
-# Time every path from the two other copies into each copy at the slow corner.
-# The voter paths of a bit are among them, so the worst slack of the set
-# bounds theirs from below.
+# Time the paths from the two other copies into each copy at the slow corner,
+# as laid out
 foreach register $registers {
   foreach copy {0 1 2} {
     set targets $flops($register,$copy)
