@@ -146,6 +146,8 @@ foreach name [array names tie_loads] {
   incr cases
 }
 puts $report "voter ties $cases"
+set voter_full $::env(REPORTS_DIR)/voted_paths_voter.txt
+file delete $voter_full
 puts "voted paths: [array size tie_loads] enable pins taken to the other value"
 
 foreach register $registers {
@@ -191,6 +193,7 @@ foreach register $registers {
     }
     puts "voted paths: voters of $register copy $copy, [array size reached] of $bits bits reached,\
       worst [format %.1f [lindex $worst 0]] ps"
+    report_checks -from $sources -to $targets -corner WC -path_delay max -fields {fanout cap slew} -digits 1 >> $voter_full
   }
 }
 close $report
