@@ -253,12 +253,65 @@ and each starts at the same bit of a peer copy. Both sets meet the clock.
      - 1,606 ps, ``u_ladder.u_state`` copy 1 bit 73 to copy 0 bit 73
      - 9,436
 
+The five registers of each unit with the latest voter paths are listed
+below, each with its latest copy.
+
+.. list-table:: Latest voter paths at ``WC``, ``make timing-voted``
+   :header-rows: 1
+
+   * - Unit
+     - Register
+     - Copy
+     - Setup slack
+   * - ``mg_arq``
+     - ``u_tx.u_state``
+     - 1
+     - 1,726 ps
+   * - ``mg_arq``
+     - ``u_rx.u_state``
+     - 0
+     - 1,740 ps
+   * - ``mg_arq``
+     - ``u_tx.u_seq_table``
+     - 1
+     - 1,753 ps
+   * - ``mg_arq``
+     - ``u_edge``
+     - 1
+     - 1,753 ps
+   * - ``mg_arq``
+     - ``u_rx.u_exp_table``
+     - 1
+     - 1,763 ps
+   * - ``mg_mac``
+     - ``u_ladder.u_state``
+     - 0
+     - 1,606 ps
+   * - ``mg_mac``
+     - ``u_state``
+     - 0
+     - 1,748 ps
+   * - ``mg_mac``
+     - ``u_turn.u_state``
+     - 2
+     - 1,757 ps
+   * - ``mg_mac``
+     - ``u_words.u_airtime``
+     - 1
+     - 1,760 ps
+   * - ``mg_mac``
+     - ``u_cfg``
+     - 1
+     - 1,765 ps
+
 The voter paths reach every copy bit of both units from its peers. As laid
 out, 13,071 of the 14,343 copy bits of ``mg_arq`` and 4,473 of the 4,692 of
 ``mg_mac`` have a path from a peer copy. ``u_rx.u_release`` and
 ``u_xfer.u_request`` of ``mg_arq`` have none, because their next state does
 not depend on their own value. The voter paths of ``u_edge`` in ``mg_arq``,
-which held the border rows above, have 1,753 ps or more.
+which held the border rows above, have 1,753 ps or more. The latest voter
+path, bit 73 of ``u_ladder.u_state`` from copy 1 to copy 0 in ``mg_mac``,
+arrives at 596 ps and passes four buffers that layout added for hold.
 
 Layout of the voted units
 -------------------------
