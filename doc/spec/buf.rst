@@ -156,6 +156,11 @@ exactly four clocks after the clock in which the request was taken, in
 request order, with the corrected data, a single-error flag (``sec``) and a
 double-error flag (``ded``). A write gets no response.
 
+A read reaches the macros at the end of the clock after the one in which it
+was taken. An upset that strikes the word before that edge, even after the
+request was taken, is corrected and flagged in the response. An upset that
+strikes later is seen only by later reads.
+
 A write is carried out only by the side that owns the buffer: the host port
 writes buffers owned by ``OWN_HOST_FILL`` or ``OWN_REFETCH``, the receive
 port writes buffers owned by ``OWN_RX_ASSEMBLY``, and the transmit port never

@@ -117,6 +117,7 @@ module tb_mg_buf;
   int unsigned     hit_send_refused;
   int unsigned     hit_quota[3];
   int unsigned     hit_same_clock;
+  int unsigned     hit_flip_in_read;
 
   localparam int unsigned PRINTED_ERRORS = 40;
 
@@ -797,6 +798,18 @@ module tb_mg_buf;
         @(negedge clk);
         half_of(buf_id, $urandom_range(1)).flip(macro_addr(buf_id, word), $urandom_range(HALF_W - 1));
         flipped[buf_id][word] = 1'b1;
+
+        // Let a read taken in the clock just ended see the flip, because it
+        // reaches the macros only at the next edge
+        for (int port = 0; port < MEM_CLIENTS; port++) begin
+          foreach (mem_wait[port][index]) begin
+            mem_op op = mem_wait[port][index];
+            if (op.request.buf_id == buf_id && op.request.addr == word && op.taken_cycle + 1 == cycle) begin
+              op.may_sec = 1'b1;
+              hit_flip_in_read++;
+            end
+          end
+        end
       end
     end
   endtask
@@ -1263,9 +1276,9 @@ module tb_mg_buf;
     check_counts("scrub collisions");
 
     // The random traffic must have reached each special case
-    $display("tb_mg_buf: releases pending on send %0d, on fetch %0d; fetch refused %0d, send refused %0d; quota %0d/%0d/%0d; ports together %0d",
+    $display("tb_mg_buf: releases pending on send %0d, on fetch %0d; fetch refused %0d, send refused %0d; quota %0d/%0d/%0d; ports together %0d; flips under a read %0d",
              hit_pending_send, hit_pending_fetch, hit_fetch_refused, hit_send_refused,
-             hit_quota[0], hit_quota[1], hit_quota[2], hit_same_clock);
+             hit_quota[0], hit_quota[1], hit_quota[2], hit_same_clock, hit_flip_in_read);
     if (hit_pending_send == 0 || hit_pending_fetch == 0 || hit_fetch_refused == 0
         || hit_quota[CLASS_SEQ] == 0 || hit_quota[CLASS_EXP] == 0 || hit_quota[CLASS_RX] == 0
         || hit_same_clock == 0) begin
