@@ -10,13 +10,9 @@ reports it without failing.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
+No test is listed in ``KNOWN_FAILING`` now.
 
-   * - Test
-     - Reason
-   * - ``link_buf_long``
-     - Seeds 11 and 14 fail (``make test T=link_buf_long``), and seeds 12 and 13 pass. In each failing seed one read was answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). Seed 11 fails in the same way on the frame store before its send rule for double errors was added, with the testbench of that time. The cause was not traced, so whether the frame store or the testbench's record of flipped words is at fault is not known.
+``link_buf_long`` had failed on seeds 11 and 14, each with one read answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). The frame store was right. The testbench injects its random upsets at the falling edge, and in each failing seed one struck the word in the clock after a read of it was taken, before that read reached the macros at the next rising edge. The testbench had fixed the read's expectation when the read was taken. It now lets such a read report the single error, and the Memory access section of the frame store chapter states when a read samples the word. Seeds 11 to 14 pass (``make test T=link_buf_long``), and such an upset struck once in each of seeds 11 and 14 and never in seeds 12 and 13.
 
 ``top_small_e2e_rates`` had stalled in its uncoded phase on the test's stall limit of 15 M clocks, which was shorter than a stall that the link chapter allows with the peer present. Its limit is now that bound, nine sender timeouts of 10,856 us with eight resends of a full window of maximum frames between them (216.9 M clocks), and it passes (``make test T=top_small_e2e_rates``, seed 1, 62.1 M clocks in 2,998 s). Its uncoded phase took 14.9 M clocks, and by the progress lines, printed every 1 M clocks, the longest time in which no delivery moved was 5 M to 7 M clocks, at the end of that phase with one SEQ frame from B outstanding. The uncoded frame losses do not come from the small build's receive chain, which loses uncoded blocks at 12 dB no more often than the large build's (see Targets).
 

@@ -39,8 +39,6 @@ link_buf_long_FILES := $(link_buf_FILES)
 link_buf_long_ARGS := +scale=10
 link_buf_long_SEEDS := 11 12 13 14
 link_buf_long_RANDOM_INIT := mg_buf
-# Seeds 11 and 14 read a word with an unexpected single error (doc/known_issues.rst)
-KNOWN_FAILING += link_buf_long
 
 LONG_TESTS += link_cs_long
 link_cs_long_TOP := tb_mg_cs
