@@ -3,6 +3,10 @@
 # Simulator run of one test, every seed
 SIM_TEST := tools/run_test.sh
 
+# Simulator options of a netlist run. The cell models' timing is left out,
+# because the netlists run with an ideal clock and no delays.
+NETLIST_SIM_ARGS := -nospecify
+
 # Read the design as synthesis does. It fails on a latch, a combinational
 # loop, or an undriven or multiply driven net, with the macros as black boxes.
 ELAB_FLAGS := --rules chip --no-latches $(addprefix --blackbox ,$(MACROS))
