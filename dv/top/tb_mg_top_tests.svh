@@ -103,9 +103,12 @@ endtask
 `include "tb_mg_top_modem.svh"
 `include "tb_mg_top_e2e.svh"
 `ifndef MG_TOP_E2E_MODEL
+// These groups read signals inside modem A, which a netlist does not have
+`ifndef MG_TOP_NETLIST_A
 `include "tb_mg_top_session.svh"
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"
+`endif
 `endif
 `endif
 
@@ -131,9 +134,11 @@ task automatic run_test(string name);
 `ifndef MG_TOP_SELFTEST
       e2e_group(name, found);
 `ifndef MG_TOP_E2E_MODEL
+`ifndef MG_TOP_NETLIST_A
       if (!found) session_group(name, found);
       if (!found) periphery_group(name, found);
       if (!found) reneg_group(name, found);
+`endif
 `endif
 `endif
       if (!found) $fatal(1, "no test %s", name);
