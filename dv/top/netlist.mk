@@ -50,18 +50,18 @@ netlist-xstart:
 # make netlist-top. The test is the short form of the duplex end-to-end test,
 # uncoded only, with three SEQ frames and one EXP frame each way under the
 # scoreboard and the link check. Modem A's netlist is a copy whose top is
-# renamed, and the configuration in tb_mg_top_netlist.sv places it. The test
+# renamed, and a generate branch in tb_mg_top_netlist.sv places it. The test
 # groups that read signals inside modem A are left out of this build.
 NETLIST_TOP := top_$(NETLIST_BUILD)_netlist_e2e
 NETLIST_TOP_COPY = $(BUILD)/$(NETLIST_TOP)/mg_modem_gate.v
 NETLIST_TOP_ARGS_large := +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +window=64 +max_len=300
 NETLIST_TOP_ARGS_small := +stall_limit=6000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +window=8 +max_len=120
 LONG_TESTS += $(NETLIST_TOP)
-$(NETLIST_TOP)_TOP := tb_mg_top_netlist
+$(NETLIST_TOP)_TOP := tb_mg_top
 $(NETLIST_TOP)_PRE = $(netlist_synth) \
   && python3 dv/top/rename_netlist.py $(NETLIST) $(NETLIST_TOP_COPY) --top mg_modem --name mg_modem_gate
-$(NETLIST_TOP)_FILES = +define+MG_TOP_NETLIST_A $(NETLIST_TOP_COPY) $(ASAP7_CELL_MODELS) \
-  $(FLIST_$(NETLIST_BUILD)) $(TOP_TB) dv/top/tb_mg_top_netlist.sv
+$(NETLIST_TOP)_FILES = $(NETLIST_TOP_COPY) $(ASAP7_CELL_MODELS) \
+  $(FLIST_$(NETLIST_BUILD)) dv/top/tb_mg_top_netlist.sv $(TOP_TB)
 $(NETLIST_TOP)_ARGS := $(NETLIST_SIM_ARGS) +test=e2e_duplex $(NETLIST_TOP_ARGS_$(NETLIST_BUILD)) \
   +progress=100000 +div=1 +rates=1 +frames=3 +exp_frames=1 +drops=0 +fill=0
 $(NETLIST_TOP)_TIMEOUT := 36000
