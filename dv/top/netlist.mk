@@ -19,7 +19,9 @@ LONG_TESTS += $(NETLIST_XSTART)
 $(NETLIST_XSTART)_TOP := tb_mg_modem_xstart
 $(NETLIST_XSTART)_PRE = $(netlist_synth)
 $(NETLIST_XSTART)_FILES = $(NETLIST) $(NETLIST_MODELS) dv/top/tb_mg_modem_xstart.sv
-$(NETLIST_XSTART)_ARGS := $(NETLIST_SIM_ARGS) +clocks=10000
+NETLIST_SAMPLE_CLOCKS_large := 4
+NETLIST_SAMPLE_CLOCKS_small := 15
+$(NETLIST_XSTART)_ARGS := $(NETLIST_SIM_ARGS) +clocks=10000 +sample_clocks=$(NETLIST_SAMPLE_CLOCKS_$(NETLIST_BUILD))
 
 # The same check on a copy of that netlist whose DMA read flip-flops have no
 # reset. It must fail and name the read handshake outputs, or the check is
@@ -30,7 +32,7 @@ $(NETLIST_XSTART)_planted_PRE = python3 dv/top/unreset_netlist.py \
   $(NETLIST) $(BUILD)/$(NETLIST_XSTART)_planted/mg_modem.v --prefix u_host.u_dma_rd.
 $(NETLIST_XSTART)_planted_FILES = $(BUILD)/$(NETLIST_XSTART)_planted/mg_modem.v \
   $(NETLIST_MODELS) dv/top/tb_mg_modem_xstart.sv
-$(NETLIST_XSTART)_planted_ARGS := $(NETLIST_SIM_ARGS) +clocks=2000
+$(NETLIST_XSTART)_planted_ARGS := $(NETLIST_SIM_ARGS) +clocks=2000 +sample_clocks=$(NETLIST_SAMPLE_CLOCKS_$(NETLIST_BUILD))
 
 .PHONY: netlist-xstart
 netlist-xstart:
@@ -65,6 +67,16 @@ $(NETLIST_TOP)_FILES = $(NETLIST_TOP_COPY) $(ASAP7_CELL_MODELS) \
 $(NETLIST_TOP)_ARGS := $(NETLIST_SIM_ARGS) +test=e2e_duplex $(NETLIST_TOP_ARGS_$(NETLIST_BUILD)) \
   +progress=100000 +div=1 +rates=1 +frames=3 +exp_frames=1 +drops=0 +fill=0
 $(NETLIST_TOP)_TIMEOUT := 36000
+
+# The same test with the RTL, renamed, in place of the netlist. It checks the
+# testbench's netlist path in minutes and with the memory of an RTL run.
+LONG_TESTS += $(NETLIST_TOP)_rtl
+$(NETLIST_TOP)_rtl_TOP := tb_mg_top
+$(NETLIST_TOP)_rtl_PRE = python3 dv/top/rename_netlist.py rtl/mg_modem.sv \
+  $(BUILD)/$(NETLIST_TOP)_rtl/mg_modem_gate.sv --top mg_modem --name mg_modem_gate
+$(NETLIST_TOP)_rtl_FILES = $(BUILD)/$(NETLIST_TOP)_rtl/mg_modem_gate.sv $(FLIST_$(NETLIST_BUILD)) \
+  dv/top/tb_mg_top_netlist.sv $(TOP_TB)
+$(NETLIST_TOP)_rtl_ARGS := $(filter-out $(NETLIST_SIM_ARGS),$($(NETLIST_TOP)_ARGS))
 
 .PHONY: netlist-top
 netlist-top:

@@ -7,6 +7,7 @@ module tb_mg_modem_xstart;
   localparam realtime HALF_PERIOD = 1.0415ns;
   localparam int unsigned RESET_CLOCKS = 16;
   localparam int unsigned DEFAULT_CLOCKS = 10_000;
+  localparam int unsigned DEFAULT_SAMPLE_CLOCKS = 4;
   localparam int unsigned REPORT_EVERY = 1_000;
   localparam int unsigned CONV_W = 24;
   localparam int unsigned CONTROLS = 14;
@@ -56,6 +57,7 @@ module tb_mg_modem_xstart;
   int unsigned unknown_count[CONTROLS];
   int unsigned first_unknown[CONTROLS];
   int unsigned clocks;
+  int unsigned sample_clocks;
   int unsigned errors;
 
   // Name each control output by its bit in the vector below, from bit 0
@@ -156,6 +158,9 @@ module tb_mg_modem_xstart;
     if (!$value$plusargs("clocks=%d", clocks)) begin
       clocks = DEFAULT_CLOCKS;
     end
+    if (!$value$plusargs("sample_clocks=%d", sample_clocks)) begin
+      sample_clocks = DEFAULT_SAMPLE_CLOCKS;
+    end
     errors = 0;
     foreach (unknown_count[index]) begin
       unknown_count[index] = 0;
@@ -174,7 +179,7 @@ module tb_mg_modem_xstart;
     $display("xstart: reset released at %0t, checking %0d clocks", $realtime, clocks);
 
     // Check every control output in each clock, and feed noise samples at
-    // the large build's converter rate of one sample in four clocks
+    // the build's converter rate (one sample in four clocks in the large build)
     for (int unsigned clock = 0; clock < clocks; clock++) begin
       @(posedge clk);
       #(HALF_PERIOD / 2);
@@ -186,7 +191,7 @@ module tb_mg_modem_xstart;
           unknown_count[index]++;
         end
       end
-      adc_valid = (clock % 4 == 0);
+      adc_valid = (clock % sample_clocks == 0);
       adc = adc_valid ? CONV_W'($urandom) : adc;
       if ((clock + 1) % REPORT_EVERY == 0) begin
         $display("xstart: %0d clocks checked, outputs now %b", clock + 1, controls);

@@ -2,13 +2,9 @@
 
 // Compile this file ahead of tb_mg_top.sv. Modem A is the synthesized netlist,
 // whose top is renamed mg_modem_gate in its copy so that it can sit beside
-// the RTL of modem B. With MG_TOP_NETLIST_B modem B is a netlist too.
+// the RTL of modem B.
 `define MG_TOP_NETLIST_A
-`ifdef MG_TOP_NETLIST_B
-`define MG_TOP_DUT mg_top_netlist_dut #(.GATE(1'b1))
-`else
 `define MG_TOP_DUT mg_top_netlist_dut #(.GATE(m == 0))
-`endif
 
 // A configuration that binds one instance to the netlist made the simulator
 // elaborate every cell on its own and run out of memory, so the choice is
