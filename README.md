@@ -75,7 +75,8 @@ make scenario           # the reference scenario, uncoded and at rate 4/5, as si
 make reneg-long         # renegotiation down and up the ladder, both builds
 make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
 make pnr PNR_TOPS=mg_tx # layout, sign-off and equivalence of units (PNR_BUILD=small for the small build)
-make netlist-xstart     # the synthesized large-build netlist leaving reset from X
+make netlist-xstart     # the synthesized large-build netlist leaving reset from X (NETLIST_BUILD=small for the small build)
+make netlist-top        # the short duplex end-to-end test with that netlist as modem A and the RTL as modem B
 ```
 
 `.ci/run` installs the packages these need and runs `make ci`, which runs the
@@ -148,7 +149,8 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | `mg_ldd` placed and routed, large build | as for the other units | 357,620 cells with 24 macros, every net routed, no DRC violation, setup +329 ps (slow corner), hold +17 ps (fast corner); routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
 | `mg_buf` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +192 ps, hold +30 ps, no violation | `make pnr PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
-| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation; a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
+| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
+| Synthesized large-build netlist in one top-level test | passes | not run to the end: stopped after 100,000 of about 886,000 clocks, 161 clocks a second on the shared machine, 4.7 GB (see `doc/known_issues.rst`); the same test with the renamed RTL in its place passes, 3 SEQ and 1 EXP frames delivered each way | `make netlist-top`, `make test T=top_large_netlist_e2e_rtl` |
 
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
