@@ -6,9 +6,8 @@
 `define MG_TOP_NETLIST_A
 `define MG_TOP_DUT mg_top_netlist_dut #(.GATE(m == 0))
 
-// A configuration that binds one instance to the netlist made the simulator
-// elaborate every cell on its own and run out of memory, so the choice is
-// made by a generate branch instead.
+// Choose the modem by a generate branch. A configuration that bound the one
+// instance to the netlist made the simulator grow past 16 GB.
 module mg_top_netlist_dut
   import mg_pkg::*;
 #(
