@@ -150,6 +150,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | `mg_buf` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +192 ps, hold +30 ps, no violation | `make pnr PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
+| The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
 | Synthesized large-build netlist in one top-level test | passes | not run to the end: stopped after 100,000 of about 886,000 clocks, 161 clocks a second on the shared machine, 4.7 GB (see `doc/known_issues.rst`); the same test with the renamed RTL in its place passes, 3 SEQ and 1 EXP frames delivered each way | `make netlist-top`, `make test T=top_large_netlist_e2e_rtl` |
 
 The decoder cycle table for every rate and size class is in
