@@ -76,7 +76,8 @@ make reneg-long         # renegotiation down and up the ladder, both builds
 make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
 make pnr PNR_TOPS=mg_tx # layout, sign-off and equivalence of units (PNR_BUILD=small for the small build)
 make timing-voted       # routed paths between the copies of the voted registers
-make netlist-xstart     # the synthesized large-build netlist leaving reset from X
+make netlist-xstart     # the synthesized large-build netlist leaving reset from X (NETLIST_BUILD=small for the small build)
+make netlist-top        # the short duplex end-to-end test with that netlist as modem A and the RTL as modem B
 ```
 
 `.ci/run` installs the packages these need and runs `make ci`, which runs the
@@ -150,7 +151,9 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | `mg_dfe`, `mg_trk` and `mg_tx` placed and routed, small build | the same | all three pass, worst setup +8 ps (`mg_dfe`), worst hold +12 ps (`mg_tx`) | `make pnr PNR_BUILD=small PNR_TOPS="mg_dfe mg_trk mg_tx"` |
 | `mg_ldd` placed and routed, small build | the same | fails: 416 router violations around the Q FIFO register files, extraction stopped on 6 nets (see `doc/known_issues.rst`) | `make pnr PNR_BUILD=small PNR_TOPS=mg_ldd` |
 | `mg_ldd` placed and routed, large build | as for the other units | 357,620 cells with 24 macros, every net routed, no DRC violation, setup +329 ps (slow corner), hold +17 ps (fast corner); routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
-| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation; a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
+| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
+| The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
+| Synthesized large-build netlist in one top-level test | passes | not run to the end: stopped after 100,000 of about 886,000 clocks, 161 clocks a second on the shared machine, 4.7 GB (see `doc/known_issues.rst`); the same test with the renamed RTL in its place passes, 3 SEQ and 1 EXP frames delivered each way | `make netlist-top`, `make test T=top_large_netlist_e2e_rtl` |
 
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
