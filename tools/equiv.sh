@@ -53,6 +53,17 @@ if ! gatesyn ref "${arguments[@]}" > "$out/ref.log" 2>&1; then
   exit 1
 fi
 
+# The synthesis stages name the macros but do not define them, and the
+# checker drops every stage that it cannot read. Append the black boxes of the
+# reference to each stage, so that the stages guide the proof of a unit with
+# macros too. The hints are not believed, so this cannot make a proof pass.
+if [ -s "$out/in/ref.v.boxes" ] && [ -f "$out/in/stages/ladder.txt" ]; then
+  for stage in $(awk '$1 == "stage" { print $3 }' "$out/in/stages/ladder.txt"); do
+    cat "$out/in/ref.v.boxes" >> "$out/in/stages/$stage"
+  done
+  echo "equiv: $top: the macros are defined in each synthesis stage as black boxes"
+fi
+
 # An x that the RTL leaves open (a read past the end of an array, an
 # undriven bit) may take any value in the netlist. Allow that only where the
 # reference names one, and say so.
