@@ -1,10 +1,13 @@
 # Register file placement
 
-# The register files have all their pins on one side edge. Left to the macro
-# placer, two or more of them are set side by side with the pins of one facing
-# the back of the next across a channel of about 2.6 um, where the router
-# cannot fan out 210 pins. They are stacked in one column instead, with every
-# pin edge facing open rows, and the other macros are placed around them.
+# The register files have all their pins on one side edge. With a 2 um halo
+# the macro placer set those of the small-build decoder side by side, two of
+# them with their pins facing the back of the next across a channel of
+# 2.6 um, where the router could not fan out their 210 pins. They are stacked
+# in one column instead, with every pin edge facing the rows, and the other
+# macros are placed around them.
+
+# Column position, as shares of the core, and spacing in um
 set column_share_x 0.3
 set column_share_y 0.4
 set column_gap 2.7
