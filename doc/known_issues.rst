@@ -31,7 +31,7 @@ Targets
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 18 ps to spare in the large build and misses it by 125 ps in the small build, on a multiplier of the marker search of ``mg_dmp`` that no change touched (``doc/timing.rst``). Three paths that had missed were fixed in the RTL (the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations), and each run moved the latest path to another unit: over five runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default; a higher effort or more tries, and pipelining the multiplier, were not tried. In the large build ``mg_acq`` and ``mg_host`` have not been laid out. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are register-to-register paths through the voter of the next copy, and ``report.txt`` gives only the share of the period between the guessed borders, not their slack. In both builds they fill all four register rows, so the report lists no other register path of the top. The layouts of ``mg_arq`` and ``mg_mac`` (previous RTL) met setup as a whole, but these paths were not listed one by one, and the next layouts of those units must do so. The small-build layouts of both on the current RTL meet setup at ``WC`` with 595 ps and 531 ps to spare over every path, those through a voter included, but these paths were not listed one by one either. On the RTL of commit ``0c5a609`` the netlist slack with an ideal clock was -434 ps (large) and -190 ps (small), and it is now -452 ps and -266 ps. Of the ten worst endpoints per build of that earlier run, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
-* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_trk``, ``mg_dmp``, ``mg_tx`` and ``mg_ldd`` of the large build and every unit of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The small-build ``mg_ldd`` routes cleanly only since the register files are stacked in one column and every macro keeps 10 um on its pin side, and of the large-build units with macros only ``mg_buf`` was laid out again with that configuration. The rows of the large-build ``mg_ldd`` and of ``mg_tx`` in both builds come from the earlier 2 um halo. In the large build ``mg_acq`` and ``mg_host`` have not been laid out, ``mg_arq`` and ``mg_mac`` only on earlier RTL, and ``mg_buf`` has no row in the table. The full design has not been laid out as one block. Every proof but those of the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_trk``, ``mg_dmp``, ``mg_tx`` and ``mg_ldd`` of the large build and every unit of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The small-build ``mg_ldd`` routes cleanly only since the register files are stacked in one column and every macro keeps 10 um on its pin side, and of the large-build units with macros only ``mg_buf`` was laid out again with that configuration. The rows of the large-build ``mg_ldd`` and of ``mg_tx`` in both builds come from the earlier 2 um halo. In the large build ``mg_acq`` and ``mg_host`` have not been laid out, ``mg_arq`` and ``mg_mac`` only on earlier RTL, and ``mg_buf`` passes on the current RTL, but its figures are in the text of ``syn/README.rst``, not in the table. The full design has not been laid out as one block. Every proof but those of the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter. No register was written, no frame was sent, and the small-build netlist was not run. A two-modem test with a netlist as one modem has not been built. The simulation took 189 s and the synthesis before it 15 minutes on the shared machine.
 
 
