@@ -853,7 +853,9 @@ task automatic reneg_revert_test();
   reneg_watching = 1'b0;
   repeat (2 * arg("watch_period", 1000) + 200) @(posedge clk);
   if (host[0].session_ends + host[1].session_ends != ends_at_commit) fail("the session ended in the revert");
+`ifndef VERILATOR
   progress($sformatf("cover: session revert %0.0f%%", mac_cover.revert.get_inst_coverage()));
+`endif
   e2e_finish(1'b0);
 endtask
 

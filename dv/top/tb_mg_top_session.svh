@@ -593,9 +593,11 @@ endgroup
 
 controls_cover session_controls_cover = new();
 
+`ifndef VERILATOR
 final begin
   $display("cover point controls_cover.taken %0.1f", session_controls_cover.taken.get_inst_coverage());
 end
+`endif
 
 function automatic void controls_hit(int unsigned point);
   controls_point = point;
@@ -712,7 +714,7 @@ task automatic session_controls_test();
     controls_hit(CONTROLS_OFF);
   end
   if (count_between(burst_on[0], rehail, cycle) == 0) fail("A sent no hail burst");
-  progress($sformatf("cover: session controls %0.0f%%", session_controls_cover.taken.get_inst_coverage()));
+  progress($sformatf("cover: session controls %0.0f%%", session_controls_cover.get_inst_coverage()));
   modem_finish(1'b0);
 endtask
 
