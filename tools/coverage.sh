@@ -21,6 +21,32 @@ source_arguments() {
   done
 }
 
+# Settings that make coverage-top gives its models: control files read ahead
+# of the sources, and make variables for the C++ compile
+control_files=(${COVERAGE_CONTROL:-})
+compile_settings=${COVERAGE_COMPILE:-}
+
+# Verilate, then compile the C++ in a make of its own. That make takes its
+# jobs from the calling make's pool, so a large model spreads over the slots
+# that no other job holds. The time of each step is kept beside the model.
+build_in_steps() {
+  local options=() step=$SECONDS verilated
+  for option in "${verilator_options[@]}"; do
+    if [ "$option" = --binary ]; then
+      options+=(--main --exe)
+    else
+      options+=("$option")
+    fi
+  done
+  verilator "${options[@]}" "${control_files[@]}" --top-module "$TEST_TOP" --Mdir "$model/obj" \
+    "${sources[@]}" > "$model/build.log" 2>&1 || return 1
+  verilated=$SECONDS
+  echo "coverage: $TEST_TOP for $TEST_NAME verilated in $((verilated - step)) s, $(ls "$model"/obj/*.cpp | wc -l) C++ files"
+  # shellcheck disable=SC2086
+  make -C "$model/obj" -f "V$TEST_TOP.mk" $compile_settings >> "$model/build.log" 2>&1 || return 1
+  echo "verilate $((verilated - step)) s, compile and link $((SECONDS - verilated)) s" > "$model/steps"
+}
+
 # Build the model of a testbench once for every test that shares it. The lock
 # is taken without waiting in the build phase, so the other tests of the same
 # testbench leave the job slots free.
@@ -37,8 +63,13 @@ build_model() {
     echo "coverage: building $TEST_TOP for $TEST_NAME"
     local started=$SECONDS
     source_arguments "$TEST_FILES"
-    if verilator "${verilator_options[@]}" --top-module "$TEST_TOP" --Mdir "$model/obj" \
-      "${sources[@]}" > "$model/build.log" 2>&1; then
+    if [ -n "$compile_settings" ]; then
+      build_in_steps
+    else
+      verilator "${verilator_options[@]}" --top-module "$TEST_TOP" --Mdir "$model/obj" \
+        "${sources[@]}" > "$model/build.log" 2>&1
+    fi
+    if [ $? -eq 0 ]; then
       echo built > "$model/status"
     else
       echo failed > "$model/status"
