@@ -184,11 +184,18 @@ coverage:
 	exit $$status
 
 # The same with the two-modem tests of make test, and any long forms named
-# in COVERAGE_LONG, outside CI because it is slow
+# in COVERAGE_LONG, outside CI because it is slow. T narrows it to the tests
+# named. The two-modem model is about 70 MB of C++, and the testbench's
+# initial block is one function of 14 MB, so the testbenches are not
+# instrumented and the C++ is compiled at -O1, with the code that runs only
+# at start-up at -O0. Each model's compile takes free slots of the pool.
 COVERAGE_LONG ?=
+COVERAGE_TOP_CONTROL := dv/coverage/testbench.vlt
+COVERAGE_TOP_COMPILE := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 coverage-top:
 	@$(MAKE) --no-print-directory coverage \
-	  COVERAGE_TESTS='$(filter-out $(COVERAGE_SKIPPED),$(TESTS)) $(COVERAGE_LONG)'
+	  COVERAGE_TESTS='$(or $(T),$(filter-out $(COVERAGE_SKIPPED),$(TESTS)) $(COVERAGE_LONG))' \
+	  COVERAGE_CONTROL='$(COVERAGE_TOP_CONTROL)' COVERAGE_COMPILE='$(COVERAGE_TOP_COMPILE)'
 
 # Report again from the last run, after a change of the exclusions
 coverage-report:
@@ -199,7 +206,7 @@ coverage-design-%:
 
 coverage-model-%: export TEST_DIR = $(BUILD)/$*
 coverage-model-%:
-	@$(call coverage_test,build,$(COVERAGE_DIR))
+	+@$(call coverage_test,build,$(COVERAGE_DIR))
 
 # A test runs once the model of its testbench is built
 coverage-run-%: export TEST_DIR = $(BUILD)/$*
