@@ -186,9 +186,10 @@ coverage:
 # The same with the two-modem tests of make test, and any long forms named
 # in COVERAGE_LONG, outside CI because it is slow. T narrows it to the tests
 # named. The two-modem model is about 70 MB of C++, and the testbench's
-# initial block is one function of 14 MB, so the testbenches are not
-# instrumented and the C++ is compiled at -O1, with the code that runs only
-# at start-up at -O0. Each model's compile takes free slots of the pool.
+# initial block becomes one function of 14 MB, which gcc did not finish in
+# six minutes at -O1. The testbenches are therefore not instrumented, the
+# C++ is compiled without optimization, and each model's compile takes the
+# free slots of the pool.
 COVERAGE_LONG ?=
 COVERAGE_TOP_CONTROL := dv/coverage/testbench.vlt
 COVERAGE_TOP_COMPILE := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
