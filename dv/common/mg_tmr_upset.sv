@@ -1,5 +1,14 @@
 // Upset injection into one copy of a voted register
 
+// Injectors by instance path, for callers inside classes
+package mg_tmr_upset_pkg;
+  virtual class injector;
+    pure virtual function void arm_bit(int unsigned bit_index);
+  endclass
+
+  injector injectors[string];
+endpackage
+
 module mg_tmr_upset #(
     parameter int unsigned WIDTH = 1
 ) (
@@ -18,6 +27,20 @@ module mg_tmr_upset #(
   function automatic void arm_bit(int unsigned bit_index);
     pending[bit_index] = 1'b1;
   endfunction
+
+  // Register this injector by its path. The top-level probe reaches it here,
+  // because Verilator finds no bound instance from a method of a class in
+  // some parameter sets of mg_tmr_reg.
+  class path_injector extends mg_tmr_upset_pkg::injector;
+    function void arm_bit(int unsigned bit_index);
+      pending[bit_index] = 1'b1;
+    endfunction
+  endclass
+
+  initial begin
+    static path_injector handle = new();
+    mg_tmr_upset_pkg::injectors[$sformatf("%m")] = handle;
+  end
 
   // Deposit the inverted value 1 ps after the edge, once the copy's own write
   // has settled. The force is released at once, so the copy holds the wrong

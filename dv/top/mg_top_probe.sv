@@ -196,15 +196,27 @@ module mg_top_tmr_probe #(
     endfunction
 
     task upset(int unsigned index, int unsigned bit_index);
+      string copy_path = $sformatf("%s.g_copy[%0d].u_copy.u_upset", register_path, index);
+      if (!mg_tmr_upset_pkg::injectors.exists(copy_path)) $fatal(1, "no upset injector at %s", copy_path);
       @(negedge clk_i);
-      case (index)
-        0: g_copy[0].u_copy.u_upset.arm_bit(bit_index);
-        1: g_copy[1].u_copy.u_upset.arm_bit(bit_index);
-        default: g_copy[2].u_copy.u_upset.arm_bit(bit_index);
-      endcase
+      mg_tmr_upset_pkg::injectors[copy_path].arm_bit(bit_index);
       @(negedge clk_i);
     endtask
   endclass
+
+  // Path of the voted register that holds this probe
+  string register_path;
+
+  initial begin
+    string probe_path = $sformatf("%m");
+    register_path = probe_path;
+    for (int i = probe_path.len() - 1; i >= 0; i--) begin
+      if (probe_path[i] == ".") begin
+        register_path = probe_path.substr(0, i - 1);
+        break;
+      end
+    end
+  end
 
   initial begin
     static access handle = new();
