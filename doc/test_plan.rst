@@ -255,7 +255,10 @@ a coverpoint of its own.
 
 ``make coverage-top`` runs the two-modem tests under the coverage simulator
 as well, so their cover points come from their coverage files there, and the
-bins of several tests are merged.
+bins of several tests are merged. Its two-modem session tests do not yet
+finish within their time limits there (``doc/known_issues.rst``), so
+``make coverage-top`` reports their cover points as not run, and only
+``make coverage`` reads them, from the logs of ``make test``.
 
 The acquisition row names ``tb_mg_rxchain.marker_lock_within_limit``, a
 cover point that the receive-chain testbench is to declare at the first

@@ -138,6 +138,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
 | Long forms of the two-modem tests, both builds | pass | every form passed (seed 1) on earlier RTL, and they have not all been run on the current RTL; `top_small_e2e_rates` ran alone, after its stall limit was set to the link chapter's bound for a stall with the peer present | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=top_small_e2e_rates` |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.3% of lines, 95.7% of branches, 55 test-plan cover points hit, none missed, 21 not run (see `doc/known_issues.rst`) | `make coverage` (in `make ci`) |
+| Line and branch coverage of the RTL by the two-modem tests of `make test` | 90% of lines and of branches (with the unit tests) | 52.0% of lines (3,860 of 7,427) and 48.7% of branches (1,309 of 2,690) from the 16 tests that passed, of which `top_large_registers`, `top_small_registers` and `top_large_fetch_error` run the RTL; `mg_modem` 10 of 10 lines and 4 of 4 branches; of the test plan's 76 cover points 2 hit, none missed, 74 not run. Of the 21 tests that did not pass, 3 failed (two on the time limit) and 18 were not run (see `doc/known_issues.rst`) | `make coverage-top BUILD=build/cov JOBS=2` with `T` set to the two-modem tests of `make test` (commit 14bbaea), then the small build's model and two tests again by their `coverage-run-NAME` targets and `make coverage-report` (commit 4c67fd6) |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
