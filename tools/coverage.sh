@@ -10,6 +10,14 @@ verilator_options=(--binary --timing --assert --coverage-line --coverage-user
                    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
                    --timescale 1ns/1ps -o sim -j 2)
 
+# Compile the runtime library of the models once and share it
+if command -v ccache > /dev/null; then
+  mkdir -p "$coverage_dir/ccache"
+  CCACHE_DIR=$(cd "$coverage_dir/ccache" && pwd)
+  export CCACHE_DIR
+  verilator_options+=(-MAKEFLAGS OBJCACHE=ccache)
+fi
+
 # Turn a list of .f files, sources and defines into arguments
 source_arguments() {
   sources=()
