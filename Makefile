@@ -437,8 +437,10 @@ ci-coverage:
 
 # The deliberate faults of the proofs run one at a time in one job of the pool
 ci-formal-faults:
-	@python3 formal/run_faults.py --build $(BUILD) --jobs 1 > $(BUILD)/formal-faults.log 2>&1 \
-	  || { cat $(BUILD)/formal-faults.log; echo "FAIL formal-faults"; exit 1; }
+	@started=$$SECONDS; \
+	python3 formal/run_faults.py --build $(BUILD) --jobs 1 > $(BUILD)/formal-faults.log 2>&1 \
+	  || { cat $(BUILD)/formal-faults.log; echo "FAIL formal-faults"; exit 1; }; \
+	echo $$((SECONDS - started)) > $(BUILD)/formal-faults.seconds
 	@cat $(BUILD)/formal-faults.log
 
 ci-mutants: $(MUTANT_TESTS:%=test-run-%)
@@ -450,10 +452,15 @@ ci-mutants: $(MUTANT_TESTS:%=test-run-%)
 	exit $$status
 
 # Write the expected seconds of the jobs of the last run to JOB_SECONDS,
-# keeping the entries of jobs that did not run or did not pass
+# keeping the entries of jobs that did not run or did not pass, and dropping
+# those of jobs that no longer exist
+JOB_TESTS = $(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS))
+JOB_NAMES = $(JOB_TESTS:%=test-run-%) $(JOB_TESTS:%=coverage-run-%) $(JOB_TESTS:%=coverage-model-%) \
+  $(FORMAL_PROOFS:%=formal-run-%) ci-mutants ci-coverage ci-formal-faults
 job-seconds:
-	@{ grep -v '^#' $(JOB_SECONDS) 2>/dev/null; \
-	  for name in $(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)); do \
+	@{ grep -v '^#' $(JOB_SECONDS) 2>/dev/null | awk -v names='$(JOB_NAMES)' \
+	    'BEGIN { split(names, list, " "); for (i in list) known[list[i]] = 1 } $$1 in known'; \
+	  for name in $(JOB_TESTS); do \
 	    [ "$$(cat $(BUILD)/$$name/status 2>/dev/null)" != PASS ] \
 	      || echo "test-run-$$name $$(cut -d' ' -f2 $(BUILD)/$$name/seconds)"; \
 	    [ ! -f $(CI_COVERAGE_BUILD)/$$name/coverage_seconds ] \
@@ -462,10 +469,11 @@ job-seconds:
 	      || echo "coverage-model-$$name $$(cut -d' ' -f2 $(CI_COVERAGE_BUILD)/coverage/models/$$name.seconds)"; \
 	  done; \
 	  for proof in $(FORMAL_PROOFS); do \
-	    seconds=$$(cat $(BUILD)/formal/$$proof.seconds 2>/dev/null); \
+	    seconds=$$(cat $(BUILD)/formal/$$proof.seconds 2>/dev/null || true); \
 	    [[ ! "$$seconds" =~ ^[0-9]+$$ ]] || echo "formal-run-$$proof $$seconds"; \
 	  done; \
 	  [ ! -f $(BUILD)/mutants.seconds ] || echo "ci-mutants $$(cat $(BUILD)/mutants.seconds)"; \
+	  [ ! -f $(BUILD)/formal-faults.seconds ] || echo "ci-formal-faults $$(cat $(BUILD)/formal-faults.seconds)"; \
 	  [ ! -f $(CI_COVERAGE_BUILD)/coverage.seconds ] || echo "ci-coverage $$(cat $(CI_COVERAGE_BUILD)/coverage.seconds)"; \
 	} | awk '{ seconds[$$1] = $$2 } END { for (name in seconds) print name, seconds[name] }' | sort \
 	  | { echo "# Expected seconds of each job of make ci, written by make job-seconds"; cat; } > $(JOB_SECONDS).new
