@@ -91,24 +91,35 @@ the pool, `make ci` reports each step as its own target does and fails if
 any of them fails. `make job-seconds` updates `.ci/job_seconds.txt` from the
 last run.
 
-One `.ci/run` from a clean clone with an empty HOME passed on 8 cores in
-2,886 s (48 minutes) of `make ci`, while up to four other simulations and a
-synthesis ran on the machine (load average 10 to 16). Its jobs took the
-processor times below, as `tools/run_test.sh` and the coverage and proof
-targets record them.
+`make ci` needs more processor time than the CI aims allow, and the two-modem
+tests and the reference scenario take most of it. The table gives the
+processor time of its jobs as `tools/run_test.sh`, the coverage script and the
+proof and mutant targets record them, from two runs of `make ci`. The 2-core
+run is `taskset -c 6,7 make ci JOBS=2` in a fresh clone of commit 779d9b4,
+while other work kept the machine's six other cores busy. Its figures were
+taken 70 minutes into the run, before it ended. The 8-core run is one
+`.ci/run` from a clean clone of an earlier commit, which passed in 2,886 s
+(48 minutes) while up to four other simulations and a synthesis ran on the
+machine (load average 10 to 16).
 
-| Step | Processor time | Measured by |
-|---|---|---|
-| Tests and the reference scenario, 196 jobs | 12,671 s, of which the six scenario slices 5,544 s and the longest job 1,192 s | `make ci` |
-| Coverage, 149 unit tests on 43 models | 3,457 s to build the models, 2,866 s of wall time for the step | `make ci` |
-| Formal, 10 proofs, and the 4 deliberate faults | 351 s of wall time for the proofs | `make ci` |
-| Mutants, 30 | 99 s of wall time | `make ci` |
-| Lint and elab on 2 cores | 75 s, in 129 s of wall time (earlier RTL) | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
+| Step | Jobs | Processor time | Longest job | Measured by |
+|---|---|---|---|---|
+| Tests and the reference scenario | 196 | 12,671 s, of which the six scenario slices 5,544 s | 1,192 s | `make ci`, 8 cores |
+| Reference scenario, first three uncoded slices | 3 | 3,409 s | 1,421 s (`top_large_scenario_uncoded_30`) | `make ci JOBS=2` |
+| Coverage models | 43 | 1,888 s | 224 s (`phy_rx_qpsk_4m_small`) | `make ci JOBS=2` |
+| Coverage runs, the first 109 of 149 | 109 | 1,600 s | 309 s (`phy_rx_slip_rate12`) | `make ci JOBS=2` |
+| Formal, 10 proofs | 10 | 351 s of wall time | | `make ci`, 8 cores |
+| Formal faults | 4 | 48 s of wall time | | `make ci JOBS=2` |
+| Mutants | 30 | 99 s of wall time | | `make ci`, 8 cores |
+| Lint and elab | 5 | 75 s, in 129 s of wall time (earlier RTL) | | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
 
-These add up to about 320 processor minutes, so on 2 cores `make ci` would
-need about 160 minutes, beyond the two hours at which CI stops a run. This is
-an estimate, and `make ci` has not been run on 2 cores
-(`doc/known_issues.rst`).
+Together the jobs need about 320 processor minutes, so `make ci` needs about
+160 minutes on 2 cores, past the two hours at which CI stops a run, and at
+least 40 minutes on 8 cores, against aims of 80 and 30 minutes
+(`doc/known_issues.rst`). A two-modem test takes as much processor time on a
+free core as on the loaded machine, or more (the uncoded scenario slices took
+765 to 1,421 s on 2 cores), so these figures do not shrink on a quiet CI
+machine.
 
 `doc/test_plan.rst` lists the features and corner cases with their tests and
 cover points. `tools/README.rst` names the tools behind each step and their
