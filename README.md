@@ -97,7 +97,7 @@ processor time of its jobs as `tools/run_test.sh`, the coverage script and the
 proof and mutant targets record them, from two runs of `make ci`. The 2-core
 run is `taskset -c 6,7 make ci JOBS=2` in a fresh clone of commit 779d9b4,
 while other work kept the machine's six other cores busy. Its figures were
-taken 70 minutes into the run, before it ended. The 8-core run is one
+taken 80 minutes into the run, before it ended. The 8-core run is one
 `.ci/run` from a clean clone of an earlier commit, which passed in 2,886 s
 (48 minutes) while up to four other simulations and a synthesis ran on the
 machine (load average 10 to 16).
@@ -105,9 +105,9 @@ machine (load average 10 to 16).
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
 | Tests and the reference scenario | 196 | 12,671 s, of which the six scenario slices 5,544 s | 1,192 s | `make ci`, 8 cores |
-| Reference scenario, first three uncoded slices | 3 | 3,409 s | 1,421 s (`top_large_scenario_uncoded_30`) | `make ci JOBS=2` |
+| Reference scenario, four of the six slices | 4 | 4,338 s | 1,421 s (`top_large_scenario_uncoded_30`) | `make ci JOBS=2` |
 | Coverage models | 43 | 1,888 s | 224 s (`phy_rx_qpsk_4m_small`) | `make ci JOBS=2` |
-| Coverage runs, the first 109 of 149 | 109 | 1,600 s | 309 s (`phy_rx_slip_rate12`) | `make ci JOBS=2` |
+| Coverage runs, the first 110 of 149 | 110 | 1,783 s | 309 s (`phy_rx_slip_rate12`) | `make ci JOBS=2` |
 | Formal, 10 proofs | 10 | 351 s of wall time | | `make ci`, 8 cores |
 | Formal faults | 4 | 48 s of wall time | | `make ci JOBS=2` |
 | Mutants | 30 | 99 s of wall time | | `make ci`, 8 cores |
@@ -117,8 +117,8 @@ Together the jobs need about 320 processor minutes, so `make ci` needs about
 160 minutes on 2 cores, past the two hours at which CI stops a run, and at
 least 40 minutes on 8 cores, against aims of 80 and 30 minutes
 (`doc/known_issues.rst`). A two-modem test takes as much processor time on a
-free core as on the loaded machine, or more (the uncoded scenario slices took
-765 to 1,421 s on 2 cores), so these figures do not shrink on a quiet CI
+free core as on the loaded machine, or more (four scenario slices took
+765 to 1,421 s each on 2 cores), so these figures do not shrink on a quiet CI
 machine.
 
 `doc/test_plan.rst` lists the features and corner cases with their tests and
