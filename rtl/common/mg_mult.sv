@@ -16,7 +16,7 @@ module mg_mult #(
 );
 
   `MG_ASSERT_INIT(widths_legal, A_W >= 2 && B_W >= 4)
-  `MG_ASSERT_INIT(stages_legal, STAGES == 2 || STAGES == 3)
+  `MG_ASSERT_INIT(stages_legal, STAGES >= 2 && STAGES <= 4)
 
   logic        [    LO_W-1:0] b_low;
   logic signed [B_W-LO_W-1:0] b_high;
@@ -65,8 +65,36 @@ module mg_mult #(
   end
 
   // Add the partial products
-  always_ff @(posedge clk_i) begin
-    p_o <= (P_W'(high_q) <<< LO_W) + P_W'(low_q);
+  if (STAGES == 4) begin : g_split_sum
+    // Add the low halves first and the high halves with their carry a clock
+    // later, for products whose full carry chain does not fit in one clock.
+    localparam int unsigned SUM_LO_W = P_W / 2;
+    localparam int unsigned SUM_HI_W = P_W - SUM_LO_W;
+
+    logic        [     P_W-1:0] high_term;
+    logic        [     P_W-1:0] low_term;
+    logic        [  SUM_LO_W:0] sum_low_q;
+    logic        [SUM_HI_W-1:0] upper_high_q;
+    logic        [SUM_HI_W-1:0] upper_low_q;
+
+    assign high_term = P_W'(high_q) <<< LO_W;
+    assign low_term  = P_W'(low_q);
+
+    always_ff @(posedge clk_i) begin
+      sum_low_q <= (SUM_LO_W + 1)'(high_term[SUM_LO_W-1:0])
+          + (SUM_LO_W + 1)'(low_term[SUM_LO_W-1:0]);
+      upper_high_q <= high_term[P_W-1:SUM_LO_W];
+      upper_low_q <= low_term[P_W-1:SUM_LO_W];
+    end
+
+    always_ff @(posedge clk_i) begin
+      p_o <= {upper_high_q + upper_low_q + SUM_HI_W'(sum_low_q[SUM_LO_W]),
+              sum_low_q[SUM_LO_W-1:0]};
+    end
+  end else begin : g_one_sum
+    always_ff @(posedge clk_i) begin
+      p_o <= (P_W'(high_q) <<< LO_W) + P_W'(low_q);
+    end
   end
 
 endmodule
