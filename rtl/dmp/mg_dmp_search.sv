@@ -438,12 +438,16 @@ module mg_dmp_search
   assign power = {power_hi, power_lo};
 
   // Threshold times power, ready long before the metric
+  //
+  // The product takes four clocks because its 48-bit sum missed the clock in
+  // one. The power is complete at step 5 and the bound at step 9, still
+  // before the compare at step 12, so no other operand is delayed.
   logic signed [POWER_W+8:0] bound;
 
   mg_mult #(
       .A_W   (POWER_W + 1),
       .B_W   (8),
-      .STAGES(3)
+      .STAGES(4)
   ) u_bound (
       .clk_i(clk_i),
       .a_i  ((POWER_W + 1)'(power)),
