@@ -30,7 +30,7 @@ Targets
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 18 ps to spare in the large build and misses it by 125 ps in the small build, on a multiplier of the marker search of ``mg_dmp`` that no change touched (``doc/timing.rst``). Three paths that had missed were fixed in the RTL (the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations), and each run moved the latest path to another unit: over five runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default; a higher effort or more tries, and pipelining the multiplier, were not tried. ``mg_acq`` and ``mg_host`` have not been laid out. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are register-to-register paths through the voter of the next copy, and ``report.txt`` gives only the share of the period between the guessed borders, not their slack. In both builds they fill all four register rows, so the report lists no other register path of the top. The layouts of ``mg_arq`` and ``mg_mac`` (previous RTL) met setup as a whole, but these paths were not listed one by one, and the next layouts of those units must do so. On the RTL of commit ``0c5a609`` the netlist slack with an ideal clock was -434 ps (large) and -190 ps (small), and it is now -452 ps and -266 ps. Of the ten worst endpoints per build of that earlier run, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
+* Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 35 ps to spare in the large build and misses it by 73 ps in the small build, on the carrier frequency register of ``mg_trk`` (``u_trk.u_engine.stage_q[18]`` to ``u_trk.u_carrier.freq_q[31]``), which has not been changed (``doc/timing.rst``). The routed small-build ``mg_trk`` meets that register with 236 ps, but the full design has not been laid out, and the path has had no second attempt in the RTL. The bound multiplier of the marker search, the small build's latest path at -125 ps before, now takes four clocks with its final sum split in halves, and its new stages meet the clock with 576 ps or more in the routed ``mg_dmp``. Each of the four paths fixed so far (the bound multiplier, the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations) moved the latest path to another unit, and over the earlier runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default. ``mg_acq`` and ``mg_host`` have not been laid out. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, are register-to-register paths through the voter of the next copy, and ``report.txt`` gives only the share of the period between the guessed borders, not their slack. The layouts of ``mg_arq`` and ``mg_mac`` (previous RTL) met setup as a whole, but these paths were not listed one by one, and the next layouts of those units must do so. The netlist slack with an ideal clock is -358 ps (large) and -356 ps (small), against -452 ps and -266 ps before the change. The ten worst endpoints of each build, before and after the change, sit behind nets that have no buffer yet, and all of them meet the clock in the routed layouts of ``mg_dfe``, ``mg_dmp``, ``mg_cs`` (large build) and ``mg_trk`` (small build), the closest with 36 ps. ``u_ldd.u_front.pass_mag_o`` is among none of them now, but it stays deep logic (39 cells) that has not been pipelined and has no routed figure, because the small-build ``mg_ldd`` does not route.
 * Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_trk``, ``mg_dmp``, ``mg_tx`` and ``mg_ldd`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. ``mg_acq`` and ``mg_host`` have not been laid out, ``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build on earlier RTL, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter. No register was written, no frame was sent, and the small-build netlist was not run. A two-modem test with a netlist as one modem has not been built. The simulation took 189 s and the synthesis before it 15 minutes on the shared machine.
 

@@ -16,42 +16,83 @@ and the cut of the reset port remains the only timing exception.
 Results
 -------
 
-The figures below are from ``make synth`` on the RTL with the upset
-reporting of ``mg_arq`` and ``mg_mac``, the voted session controls, the
-restructured ``mg_acq``, the held EXP completion, the frame store's send rule
-for a buffer with a double error, and the three timing fixes below.
+The figures below are from ``make synth`` on the current RTL, in which the
+bound multiplier of the marker search takes four clocks, and on the RTL of
+commit ``2ca20c1`` just before that change. The run of ``2ca20c1`` gave the
+same figures as the run before it on the same RTL, so synthesis repeats
+itself on unchanged sources.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - RTL
      - Estimate slack
      - Netlist slack
      - Cells
      - Registers
      - Macros
    * - large
+     - ``2ca20c1``
      - 18 ps
      - -452 ps
      - 769,082
      - 161,558
      - 45
+   * - large
+     - current
+     - 35 ps
+     - -358 ps
+     - 768,546
+     - 161,562
+     - 45
    * - small
+     - ``2ca20c1``
      - -125 ps
      - -266 ps
      - 662,197
      - 147,311
      - 10
+   * - small
+     - current
+     - -73 ps
+     - -356 ps
+     - 663,239
+     - 147,376
+     - 10
 
-The large build meets the clock by the layout estimate, with its latest path
-from a read port of a decoder register file into ``u_ldd.u_back.iter_ok_q``.
-The small build misses it by 125 ps, from ``u_dmp.u_search.u_bound.low_q[4]``
-to ``u_dmp.u_search.u_bound.p_o[45]``, a multiplier of the marker search that
-no change of this RTL touched. The small build's estimate moved between
-+127 ps and -162 ps over five runs on RTL that differed elsewhere, and its
-latest path moved between the lag correlator's angle, ``mg_acq``'s frequency
-register and this multiplier. The three fixes were:
+The large build meets the clock by the layout estimate with 35 ps to spare,
+its latest path running from ``u_trk.u_refine.modulation_q[0]`` into
+``u_dmp.load_span_q[31]``. The small build still misses it, by 73 ps against
+125 ps before. Its latest path is no longer the bound multiplier but the
+carrier frequency register of ``mg_trk``, from ``u_trk.u_engine.stage_q[18]``
+to ``u_trk.u_carrier.freq_q[31]``, which has not been changed. The same path
+had 32 ps to spare in the large build of the run of ``2ca20c1``. In the
+routed small-build ``mg_trk`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_trk``)
+the latest path to ``u_trk.u_carrier.freq_q[31]`` starts at
+``u_carrier.ready_q`` and meets the clock with 236 ps, timed with
+``syn/endpoints.tcl``. The unit layout thus does not show the miss, but the
+full design, in which the path starts in the engine, has not been laid out. Over five
+earlier runs on RTL that differed elsewhere the small build's estimate moved
+between +127 ps and -162 ps, and its latest path between the lag correlator's
+angle, ``mg_acq``'s frequency register and the bound multiplier.
 
+Note that the list of latest paths in ``report.txt`` does not agree with the
+row ``worst slack, estimate``. In the current small build it gives the
+``mg_trk`` path above at 40 ps, and in the run of ``2ca20c1`` it did not list
+the bound multiplier at all. Read the row and the path that it names.
+
+The fixes that brought the design to these figures were:
+
+* The bound of the marker search (threshold times window power,
+  ``u_dmp.u_search.u_bound``) is formed in four clocks. With ``STAGES`` set to
+  4, ``mg_mult`` adds the low halves of its two partial products first and the
+  high halves with the registered carry a clock later, so no carry chain is
+  longer than 24 bits (it had been 44 bits, and missed by 125 ps in the small
+  build). The power is complete at step 5 of a search and the bound now at
+  step 9, still ahead of the compare at step 12, so no other operand was
+  delayed and the search finds the same markers at the same symbols. In the
+  routed ``mg_dmp`` the two new stages meet the clock with 576 ps or more.
 * The carrier phase of ``mg_trk`` adds both refine estimates before choosing
   between them, so the late flag no longer leads the carry chain (it had
   missed by 38 ps).
@@ -62,6 +103,9 @@ register and this multiplier. The three fixes were:
   which shortens each iteration's adders from 32 to 26 bits (a stage had
   missed by 162 ps in the small build, and ``mg_trk`` alone went from -4 ps
   to 0 ps by ``make synth-unit U=trk``).
+
+The demapper unit tests, the tracking unit test and the receive-chain tests
+pass on the current RTL (``make test``).
 
 Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The latest path moves
@@ -85,131 +129,368 @@ paths inside the units, with the latest ones named there.
 Worst netlist endpoints
 -----------------------
 
-On the RTL of commit ``0c5a609``, ``report.txt`` also listed the ten worst endpoints of each netlist with an
-ideal clock and unbuffered nets. Those in a unit with a finished layout were
-timed again in the routed layout at the slow corner. ``make timing-endpoints``
-gave the large-build figures, and it fails on the small build because the
-small-build ``mg_ldd`` has no finished layout, so the other small-build
-figures come from ``syn/endpoints.tcl`` run on each unit as the target runs
-it. The unit
-was synthesized alone for its layout, so the gates of the routed path differ
-from those of the top netlist, and only the registers match.
+``report.txt`` also lists the ten worst endpoints of each netlist with an
+ideal clock and unbuffered nets. Each was timed again in the routed layout of
+its unit at the slow corner with ``syn/endpoints.tcl``, run on the unit as
+``make timing-endpoints`` runs it, because the target stops when any unit of
+the list has no finished layout. The unit was synthesized alone for its
+layout, so the gates of the routed path differ from those of the top netlist
+and only the registers match. The estimate gives its slack for the latest
+path of the design only, so the column gives the bound that this puts on
+every other path. The layouts were made by ``make pnr PNR_TOPS=mg_x`` (``PNR_BUILD=small``
+for ``mg_trk``) on the current RTL. ``mg_dmp`` synthesizes to the same
+netlist in both builds, so its large-build layout stands for the small build,
+and the search multipliers of the endpoints of the run of ``2ca20c1`` are
+unchanged in it. In a unit layout the latest path to an endpoint often starts
+at an input of the unit, which has the unit budget of 417 ps, so the routed
+figure is at most the slack of the register path of the top netlist.
 
-.. list-table:: Large build
+.. list-table:: Large build, RTL of commit ``2ca20c1``
    :header-rows: 1
 
-   * - Netlist slack
-     - End
+   * - Endpoint
+     - Netlist slack
+     - Estimate
      - Routed slack
      - Unit layout
-   * - -434 ps
-     - ``u_ldd.u_ctrl.credit_q[5]``
-     - 680 ps
-     - ``mg_ldd``, large build
-   * - -393 ps
-     - ``u_ldd.u_ctrl.credit_q[6]``
-     - 617 ps
-     - ``mg_ldd``, large build
-   * - -310 ps
-     - ``u_ldd.u_ctrl.credit_q[4]``
-     - 682 ps
-     - ``mg_ldd``, large build
-   * - -281 ps
-     - ``u_ldd.u_back.rd_ptr_q[2]``
-     - 1,092 ps
-     - ``mg_ldd``, large build
-   * - -217 ps
-     - ``u_ldd.u_back.rd_ptr_q[4]``
-     - 1,092 ps
-     - ``mg_ldd``, large build
-   * - -206 ps
-     - ``u_ldd.u_back.rd_ptr_q[1]``
-     - 1,102 ps
-     - ``mg_ldd``, large build
-   * - -203 ps
-     - ``u_ldd.u_ctrl.credit_q[3]``
-     - 682 ps
-     - ``mg_ldd``, large build
-   * - -169 ps
-     - ``u_ldd.u_back.wb_left_q[1]``
-     - 1,243 ps
-     - ``mg_ldd``, large build
-   * - -169 ps
-     - ``u_ldd.u_back.wb_left_q[2]``
-     - 1,318 ps
-     - ``mg_ldd``, large build
-   * - -169 ps
-     - ``u_ldd.u_back.wb_left_q[3]``
-     - 1,240 ps
-     - ``mg_ldd``, large build
+     - Verdict
+     - Fix
+   * - ``u_dfe.u_agc.u_power_mult.high_q[22]``
+     - -452 ps
+     - 18 ps or more
+     - 36 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[23]``
+     - -397 ps
+     - 18 ps or more
+     - 76 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[21]``
+     - -385 ps
+     - 18 ps or more
+     - 132 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.low_q[22]``
+     - -358 ps
+     - 18 ps or more
+     - 224 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[20]``
+     - -307 ps
+     - 18 ps or more
+     - 178 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[19]``
+     - -283 ps
+     - 18 ps or more
+     - 230 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_matched.g_rail[1].g_slot[0].u_mult.high_q[22]``
+     - -279 ps
+     - 18 ps or more
+     - 402 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.low_q[23]``
+     - -274 ps
+     - 18 ps or more
+     - 260 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_matched.g_rail[0].g_slot[0].u_mult.high_q[22]``
+     - -269 ps
+     - 18 ps or more
+     - 402 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.low_q[21]``
+     - -264 ps
+     - 18 ps or more
+     - 297 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
 
-All ten paths start at ``u_ldd.u_ctrl.done_iter_q[0]`` and pass one net with a
-fan-out of 27, driven by an ``AND3x1`` cell with 124 fF of load. That cell
-takes 828 ps and the inverter after it 520 ps, because the net has no buffer
-yet (1,745 ps of slew), and the path without those two cells arrives at
-1,148 ps. This is a net that layout buffers, not deep logic, and the routed
-large-build ``mg_ldd`` (``make pnr PNR_TOPS=mg_ldd``) meets each endpoint
-with 617 ps or more.
-
-.. list-table:: Small build
+.. list-table:: Small build, RTL of commit ``2ca20c1``
    :header-rows: 1
 
-   * - Netlist slack
-     - End
+   * - Endpoint
+     - Netlist slack
+     - Estimate
      - Routed slack
      - Unit layout
-   * - -190 ps
-     - ``u_dfe.u_halfband.g_rail[1].g_slot[0].u_mult.high_q[23]``
-     - 358 ps
-     - ``mg_dfe``, small build
-   * - -185 ps
-     - ``u_ldd.u_front.pass_mag_o[70]``
-     - not timed
-     - ``mg_ldd``, small build
-   * - -179 ps
-     - ``u_tx.u_upconv.u_mul_gain.high_q[21]``
-     - 308 ps
-     - ``mg_tx``, small build
-   * - -172 ps
-     - ``u_trk.u_refine.u_lag.u_angle.y_q[7][31]``
-     - 268 ps
+     - Verdict
+     - Fix
+   * - ``u_trk.u_engine.u_mul_a.ii_hi_q[25]``
+     - -266 ps
+     - -125 ps or more
+     - 274 ps
      - ``mg_trk``, small build
-   * - -169 ps
-     - ``u_ldd.u_front.pass_mag_o[66]``
-     - not timed
-     - ``mg_ldd``, small build
-   * - -169 ps
-     - ``u_ldd.u_front.pass_mag_o[69]``
-     - not timed
-     - ``mg_ldd``, small build
-   * - -169 ps
-     - ``u_ldd.u_front.pass_mag_o[68]``
-     - not timed
-     - ``mg_ldd``, small build
-   * - -169 ps
-     - ``u_ldd.u_front.pass_mag_o[67]``
-     - not timed
-     - ``mg_ldd``, small build
-   * - -167 ps
-     - ``u_trk.u_engine.u_mul_a.ir_hi_q[25]``
-     - 264 ps
+     - net that layout buffers
+     - none needed
+   * - ``u_trk.u_engine.u_mul_a.ri_hi_q[25]``
+     - -250 ps
+     - -125 ps or more
+     - 248 ps
      - ``mg_trk``, small build
-   * - -162 ps
-     - ``u_tx.u_upconv.u_mul_gain.high_q[20]``
+     - net that layout buffers
+     - none needed
+   * - ``u_trk.u_engine.u_mul_a.ri_hi_q[26]``
+     - -226 ps
+     - -125 ps or more
+     - 313 ps
+     - ``mg_trk``, small build
+     - net that layout buffers
+     - none needed
+   * - ``u_trk.u_engine.u_mul_a.rr_hi_q[25]``
+     - -195 ps
+     - -125 ps or more
+     - 291 ps
+     - ``mg_trk``, small build
+     - net that layout buffers
+     - none needed
+   * - ``u_trk.u_engine.u_mul_a.ii_hi_q[26]``
+     - -184 ps
+     - -125 ps or more
      - 340 ps
-     - ``mg_tx``, small build
+     - ``mg_trk``, small build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.u_im_sin.low_q[22]``
+     - -183 ps
+     - -125 ps or more
+     - 82 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.u_re_sin.low_q[22]``
+     - -180 ps
+     - -125 ps or more
+     - 77 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_trk.u_engine.u_mul_a.ri_hi_q[24]``
+     - -177 ps
+     - -125 ps or more
+     - 321 ps
+     - ``mg_trk``, small build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.u_im_cos.low_q[22]``
+     - -175 ps
+     - -125 ps or more
+     - 85 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.u_im_sin.low_q[23]``
+     - -173 ps
+     - -125 ps or more
+     - 87 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
 
-The endpoints in ``mg_dfe``, ``mg_tx`` and ``mg_trk`` meet the clock with
-264 ps or more once routed, so layout buffering clears them. Their netlist
-paths drive nets with fan-outs of 12 to 38 that have no buffers yet. The five
-endpoints in ``mg_ldd`` (``pass_mag_o`` of the front end) are deep logic: 39
-cells from ``u_ldd.u_front.s5_desc_q[10]`` arrive at 2,238 ps, of which the
-cells that drive the unbuffered nets (fan-outs of 14 to 276) take about
-510 ps. The layout
-estimate of the small top puts the latest of them at 65 ps, the latest path
-of the whole design. They were not timed in a layout, because the small-build
-``mg_ldd`` did not route without violations (``doc/known_issues.rst``), and
-the path has not been pipelined.
+.. list-table:: Large build, current RTL
+   :header-rows: 1
+
+   * - Endpoint
+     - Netlist slack
+     - Estimate
+     - Routed slack
+     - Unit layout
+     - Verdict
+     - Fix
+   * - ``u_dfe.u_agc.u_power_mult.high_q[22]``
+     - -358 ps
+     - 35 ps or more
+     - 36 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[23]``
+     - -343 ps
+     - 35 ps or more
+     - 76 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[21]``
+     - -334 ps
+     - 35 ps or more
+     - 132 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.low_q[22]``
+     - -304 ps
+     - 35 ps or more
+     - 224 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.high_q[20]``
+     - -251 ps
+     - 35 ps or more
+     - 178 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.low_q[23]``
+     - -219 ps
+     - 35 ps or more
+     - 260 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dfe.u_agc.u_power_mult.low_q[21]``
+     - -209 ps
+     - 35 ps or more
+     - 297 ps
+     - ``mg_dfe``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_cs.u_rx.u_crc.state_q[17]``
+     - -208 ps
+     - 35 ps or more
+     - 304 ps
+     - ``mg_cs``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_cs.u_rx.u_crc.state_q[6]``
+     - -200 ps
+     - 35 ps or more
+     - 297 ps
+     - ``mg_cs``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_cs.u_rx.u_crc.state_q[23]``
+     - -184 ps
+     - 35 ps or more
+     - 311 ps
+     - ``mg_cs``, large build
+     - net that layout buffers
+     - none needed
+
+.. list-table:: Small build, current RTL
+   :header-rows: 1
+
+   * - Endpoint
+     - Netlist slack
+     - Estimate
+     - Routed slack
+     - Unit layout
+     - Verdict
+     - Fix
+   * - ``u_dmp.u_search.prod_re_q[2][5][16]``
+     - -356 ps
+     - -73 ps or more
+     - 346 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_re_q[2][5][15]``
+     - -331 ps
+     - -73 ps or more
+     - 385 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_im_q[0][5][16]``
+     - -329 ps
+     - -73 ps or more
+     - 365 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_re_q[2][5][17]``
+     - -327 ps
+     - -73 ps or more
+     - 360 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_re_q[0][5][16]``
+     - -304 ps
+     - -73 ps or more
+     - 360 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_re_q[0][5][17]``
+     - -303 ps
+     - -73 ps or more
+     - 386 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_im_q[0][5][17]``
+     - -278 ps
+     - -73 ps or more
+     - 376 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_im_q[2][5][16]``
+     - -276 ps
+     - -73 ps or more
+     - 395 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_im_q[2][5][17]``
+     - -257 ps
+     - -73 ps or more
+     - 409 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+   * - ``u_dmp.u_search.prod_im_q[0][5][15]``
+     - -251 ps
+     - -73 ps or more
+     - 399 ps
+     - ``mg_dmp``, large build
+     - net that layout buffers
+     - none needed
+
+Every endpoint of the four tables meets the clock once routed, the closest
+with 36 ps (``u_dfe.u_agc.u_power_mult.high_q[22]``). The latest path to each
+of them in the netlist drives a net with a fan-out of 31 to 142 that has no
+buffer yet, and the cells that drive such nets take 430 to 820 ps of the
+path. None of them is deep logic, so none was changed. In the ``mg_dfe``
+paths the step register of the AGC (``u_dfe.u_agc.step_q``) drives 33 loads
+and the inverter after it 28, and these two cells alone take 567 ps. In the
+current small build the step register of the marker search
+(``u_dmp.u_search.step_q[0]``) drives 142 loads. The paths into
+``u_cs.u_rx.u_crc`` start in ``mg_ldd`` at ``u_ldd.u_output.beat_q[1]`` and
+cross into ``mg_cs``, so a unit layout times them from its input port with
+the unit budget of 417 ps, not as one path.
+
+The front end of the decoder (``u_ldd.u_front.pass_mag_o``), which filled
+five of the ten small-build rows in the run of commit ``0c5a609``, is in
+neither list, and it has not been pipelined. It remains deep logic of 39
+cells that the estimate put at 65 ps in that run, and it still has no routed
+figure, because the small-build ``mg_ldd`` does not route without violations
+(``doc/known_issues.rst``). In that run the ten large-build endpoints were
+``u_ldd.u_ctrl.credit_q``, ``rd_ptr_q`` and ``wb_left_q`` of ``mg_ldd``,
+behind one unbuffered net with a fan-out of 27, and they met the clock with
+617 ps or more in the routed large-build ``mg_ldd``.
 
 Paths between voted copies
 --------------------------
@@ -283,8 +564,8 @@ The full design has not been placed and routed as one block. Of the units,
 ``mg_arq``, ``mg_mac`` and ``mg_buf`` only in the large build and on earlier
 RTL (``syn/README.rst`` gives the units that were). The paths
 between voted copies have not been listed one by one in any layout. The
-estimate miss of the large build in ``mg_acq`` has not been fixed. No RTL was
-changed for this chapter, so no unit test was run again.
+small build's miss in the carrier frequency register of ``mg_trk`` has not
+been fixed, and the front end of the decoder has not been pipelined.
 
 Keeping paths short
 -------------------
@@ -375,3 +656,8 @@ Paths fixed in the RTL
        build)
      - half an output step added in the last CORDIC stage, so the angle
        leaves from a register with unchanged latency and value
+   * - ``mg_dmp``
+     - window power times threshold, the 48-bit sum of the bound multiplier
+       of the marker search (small build)
+     - final sum split in halves over two clocks (``mg_mult`` with
+       ``STAGES`` 4), the bound ready at step 9 for the compare at step 12
