@@ -66,8 +66,9 @@ its latest path running from ``u_trk.u_refine.modulation_q[0]`` into
 ``u_dmp.load_span_q[31]``. The small build still misses it, by 73 ps against
 125 ps before. Its latest path is no longer the bound multiplier but the
 carrier frequency register of ``mg_trk``, from ``u_trk.u_engine.stage_q[18]``
-to ``u_trk.u_carrier.freq_q[31]``, which has not been changed. The same path
-had 32 ps to spare in the large build of the run of ``2ca20c1``. In the
+to ``u_trk.u_carrier.freq_q[31]``, which has not been changed. In the estimate it
+passes a net with a fan-out of 33 and an operand multiplexer, then a 32-bit
+ripple adder. The same path had 32 ps to spare in the large build of the run of ``2ca20c1``. In the
 routed small-build ``mg_trk`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_trk``)
 the latest path to ``u_trk.u_carrier.freq_q[31]`` starts at
 ``u_carrier.ready_q`` and meets the clock with 236 ps, timed with
@@ -104,8 +105,8 @@ The fixes that brought the design to these figures were:
   missed by 162 ps in the small build, and ``mg_trk`` alone went from -4 ps
   to 0 ps by ``make synth-unit U=trk``).
 
-The demapper unit tests, the tracking unit test and the receive-chain tests
-pass on the current RTL (``make test``).
+The unit tests of the demapper, the tracking loops, the decoder and the LDPC
+code, and the receive-chain tests, pass on the current RTL (``make test``).
 
 Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The latest path moves
