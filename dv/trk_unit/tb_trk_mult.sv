@@ -2,7 +2,7 @@
 
 module tb_trk_mult;
 
-  localparam int unsigned LANES = 8;
+  localparam int unsigned LANES = 10;
   localparam int unsigned CLOCKS = 100000;
   localparam int unsigned MAX_CYCLES = CLOCKS + 1000;
 
@@ -101,6 +101,28 @@ module tb_trk_mult;
       .run_i(run),
       .checks_o(checks[7]),
       .errors_o(errors[7])
+  );
+
+  // Widths of the marker-search bound, and an odd product, with the sum split
+  tb_trk_mult_lane #(
+      .A_W(40),
+      .B_W(8),
+      .STAGES(4)
+  ) u_split (
+      .clk_i(clk),
+      .run_i(run),
+      .checks_o(checks[8]),
+      .errors_o(errors[8])
+  );
+  tb_trk_mult_lane #(
+      .A_W(23),
+      .B_W(8),
+      .STAGES(4)
+  ) u_split_odd (
+      .clk_i(clk),
+      .run_i(run),
+      .checks_o(checks[9]),
+      .errors_o(errors[9])
   );
 
   initial begin
