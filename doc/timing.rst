@@ -94,6 +94,8 @@ The fixes that brought the design to these figures were:
   step 9, still ahead of the compare at step 12, so no other operand was
   delayed and the search finds the same markers at the same symbols. In the
   routed ``mg_dmp`` the two new stages meet the clock with 576 ps or more.
+  The test ``trk_mult`` checks the four-clock multiplier against the exact
+  product at the widths of the bound and at an odd width.
 * The carrier phase of ``mg_trk`` adds both refine estimates before choosing
   between them, so the late flag no longer leads the carry chain (it had
   missed by 38 ps).
