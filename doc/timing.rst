@@ -108,7 +108,10 @@ The fixes that brought the design to these figures were:
   to 0 ps by ``make synth-unit U=trk``).
 
 The unit tests of the demapper, the tracking loops, the decoder and the LDPC
-code, and the receive-chain tests, pass on the current RTL (``make test``).
+code, the receive-chain tests, ``top_large_session`` and ``top_small_session``
+pass on the current RTL (``make test``). On the shared machine the two-modem
+tests needed more than the default limit of 1,800 s of wall time
+(``TEST_TIMEOUT=2700``), with 439 s and 706 s of processor time.
 
 Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The latest path moves
