@@ -26,7 +26,7 @@ Targets
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 18 ps to spare in the large build and misses it by 125 ps in the small build, on a multiplier of the marker search of ``mg_dmp`` that no change touched (``doc/timing.rst``). Three paths that had missed were fixed in the RTL (the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations), and each run moved the latest path to another unit: over five runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default; a higher effort or more tries, and pipelining the multiplier, were not tried. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed large-build ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock with 1,606 ps or more once the tied enables are inverted, and every path from a peer copy as laid out with 502 ps or more (``make timing-voted``, ``doc/timing.rst``). The small-build layouts of both meet setup at ``WC`` with 595 ps and 531 ps to spare over every path, those through a voter included, but ``make timing-voted`` was not run on them. On the RTL of commit ``0c5a609`` the netlist slack with an ideal clock was -434 ps (large) and -190 ps (small), and it is now -452 ps and -266 ps. Of the ten worst endpoints per build of that earlier run, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
+* Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 35 ps to spare in the large build and misses it by 73 ps in the small build, on the carrier frequency register of ``mg_trk`` (``u_trk.u_engine.stage_q[18]`` to ``u_trk.u_carrier.freq_q[31]``), which has not been changed (``doc/timing.rst``). The routed small-build ``mg_trk`` meets that register with 236 ps, but the full design has not been laid out, and the path has had no second attempt in the RTL. The bound multiplier of the marker search, the small build's latest path at -125 ps before, now takes four clocks with its final sum split in halves, and its new stages meet the clock with 576 ps or more in the routed ``mg_dmp``. Each of the four paths fixed so far (the bound multiplier, the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations) moved the latest path to another unit, and over the earlier runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,606 ps or more in the large build and 1,593 ps or more in the small build, and every path from a peer copy as laid out with 502 ps and 531 ps or more (``make timing-voted``, ``doc/timing.rst``). In the small-build ``mg_arq`` five copy bits of ``u_edge`` are reached by no voter path, so ``make timing-voted PNR_BUILD=small`` fails on them. Why synthesis left them without one was not traced. The netlist slack with an ideal clock is -358 ps (large) and -356 ps (small), against -452 ps and -266 ps before the change. The ten worst endpoints of each build, before and after the change, sit behind nets that have no buffer yet, and all of them meet the clock in the routed layouts of ``mg_dfe``, ``mg_dmp``, ``mg_cs`` (large build) and ``mg_trk`` (small build), the closest with 36 ps. ``u_ldd.u_front.pass_mag_o`` is among none of them now. It stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 265 ps.
 * Layout: ``make pnr`` passes for every unit of both builds but the large-build ``mg_host``, each with its routed netlist proved equal to the RTL (``syn/README.rst``). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The large-build ``mg_host`` (``make pnr PNR_TOPS=mg_host``, with the earlier 2 um halo) fails on 9 router violations on M4 at three pins of its ``fakeregfile_128x64`` macro, which the router reports as hemmed in by the supply stripes of the macro abstract. Its timing at both corners, its routing and its proof pass. Trial runs with a core utilization of 40% and with a macro halo of 4 um left 230 and 6 violations at the same macro edge. The small-build ``mg_ldd`` routes cleanly only since the register files are stacked in one column and every macro keeps 10 um on its pin side (``syn/macro_place.tcl``), after 416 violations with the 2 um halo. Of the large-build units with macros only ``mg_buf`` was laid out again with that configuration, and the rows of the large-build ``mg_ldd`` and ``mg_host`` and of ``mg_tx`` in both builds come from the earlier 2 um halo. The full design has not been laid out as one block. Every proof but those of the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist (769,082 cells, from the RTL of commit ``2ca20c1``) leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter, and a copy with unreset DMA read flip-flops fails the check as it must. On commit ``7fe3200`` the simulation took 189 s of wall time (70 s of processor time) and the synthesis before it about 25 minutes on the shared machine. The small-build netlist (662,197 cells) passes the same check with noise at its own converter rate (``make netlist-xstart NETLIST_BUILD=small``, 70 s), and its planted copy fails as it must.
 * The synthesized netlist has not yet passed a top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist as modem A and the RTL as modem B, both started from X. On commit ``3e65365`` it compiled in about 100 s, held 4.7 GB and simulated 100,000 clocks in 620 s of wall time (161 clocks a second, 528 s of processor time with the compilation) at a load average of about 30 on 8 cores, still in the bring-up. It was then stopped, because the machine was short of memory. The test takes about 886,000 clocks, and the session commits after about 662,000, so a full run needs about 90 minutes at that rate and should be started when the machine is quiet. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s with all 3 SEQ and 1 EXP frames delivered each way. That checks the testbench's netlist path, not the netlist. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it.
