@@ -29,9 +29,18 @@ interface mg_top_axil_if (
     else if (since_reset < 3) since_reset <= since_reset + 1;
   end
 
+  // Skip the first clock edge after a random start. An internal reset that
+  // starts asserted has no falling edge, so the registers behind it take
+  // reset only at that clock edge, where hardware would have taken it at once.
+  bit random_start;
+  bit first_edge = 1'b1;
+  initial random_start = $test$plusargs("random_start");
+  always @(posedge clk) first_edge <= 1'b0;
+
   // Subordinate outputs in reset and two clocks after
   axil_quiet_in_reset : assert property (@(posedge clk)
-    !rst_n || since_reset < 2 |-> !awready && !wready && !bvalid && !arready && !rvalid)
+    !(random_start && first_edge) && (!rst_n || since_reset < 2)
+    |-> !awready && !wready && !bvalid && !arready && !rvalid)
   else $error("AXI4-Lite output active in reset");
 
   axil_b_stable : assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,9 +93,18 @@ interface mg_top_axi_if (
     else if (since_reset < 3) since_reset <= since_reset + 1;
   end
 
+  // Skip the first clock edge after a random start. An internal reset that
+  // starts asserted has no falling edge, so the registers behind it take
+  // reset only at that clock edge, where hardware would have taken it at once.
+  bit random_start;
+  bit first_edge = 1'b1;
+  initial random_start = $test$plusargs("random_start");
+  always @(posedge clk) first_edge <= 1'b0;
+
   // Manager outputs in reset and two clocks after
   axi_quiet_in_reset : assert property (@(posedge clk)
-    !rst_n || since_reset < 2 |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
+    !(random_start && first_edge) && (!rst_n || since_reset < 2)
+    |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
   else $error("AXI4 manager output active in reset");
 
   // Manager holds a request until it is taken
@@ -128,12 +146,21 @@ interface mg_top_port_if (
     else if (since_reset < 3) since_reset <= since_reset + 1;
   end
 
+  // Skip the first clock edge after a random start. An internal reset that
+  // starts asserted has no falling edge, so the registers behind it take
+  // reset only at that clock edge, where hardware would have taken it at once.
+  bit random_start;
+  bit first_edge = 1'b1;
+  initial random_start = $test$plusargs("random_start");
+  always @(posedge clk) first_edge <= 1'b0;
+
   // Converter outputs while off, in reset and two clocks after
   dac_zero_when_off : assert property (@(posedge clk) !tx_on |-> dac == '0)
   else $error("DAC sample not zero while tx_on is low");
 
   dac_quiet_in_reset : assert property (@(posedge clk)
-    !rst_n || since_reset < 2 |-> !dac_valid && !tx_on)
+    !(random_start && first_edge) && (!rst_n || since_reset < 2)
+    |-> !dac_valid && !tx_on)
   else $error("converter output active in reset");
 
   port_known : assert property (@(posedge clk) disable iff (!rst_n)

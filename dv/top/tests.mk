@@ -112,7 +112,7 @@ top_large_dma_error_ARGS := +test=dma_error $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +fr
 TESTS += top_large_random_init
 top_large_random_init_TOP := tb_mg_top
 top_large_random_init_FILES := rtl/mg_large.f $(TOP_TB)
-top_large_random_init_ARGS := +test=session +rates=1 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 \
+top_large_random_init_ARGS := +test=session +random_start +rates=1 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 \
                               +exp_frames=1 +max_len=300 +drops=0
 top_large_random_init_RANDOM_INIT := mg_modem
 
