@@ -49,7 +49,8 @@ Weaknesses of the checks
 * At Es/N0 3 dB the framer read the idle block's header as another readable word in 4 of the 600 first locks of the acquisition runs (1 of 200 QPSK bursts at 1 Msym/s, 3 of 200 BPSK bursts), each time at the right marker. Those bursts count as missed. What the framer does with the misread block and whether it keeps the lock afterwards was not checked.
 * A marker event counts at a sent marker from 2.5 symbols before the model's delay of 12.5 symbols to 2.5 symbols plus 128 clocks after it. The 128 clocks allow for the pipeline, which the unit chapters give as 75 clocks without the equalizer. The first locks came 4.1 symbols late at 25 Msym/s (79 clocks) and within half a symbol at 1 Msym/s. A lock misplaced by less than the window is caught only by its header.
 * The survey of the receive chain restarts ``mg_dmp`` after every find, before the header. Unlike the model's survey, each find still pulses ``found_o``, which ends the FLL at 1 Msym/s, and the carrier loop is never loaded. Its per-marker figures therefore describe a receiver whose carrier loop stays held, and they are not compared with the model marker by marker.
-* The two-modem tests of ``make test`` run seed 1 only, except ``top_large_reset`` (seeds 1 and 2), so their margins against the channel draws are not known. ``top_large_recovery`` has also been run with seeds 2 and 3, and ``top_large_errors`` with seed 4, by setting the test's ``_SEEDS`` on the make command line.
+* ``make test`` runs its two-modem tests on seed 1 only, except ``top_large_reset`` (seeds 1 and 2). The tests below were also run with seeds 2 and 3 by setting each test's ``_SEEDS`` on the command line, such as ``make test T=top_large_session top_large_session_SEEDS="2 3" JOBS=2``. The seven tests listed ahead of ``top_large_random_init``, and ``top_large_hail_reply``, ran on commit ``2ca20c1``, and the others on ``174752c``, whose testbench differs only in the random-start exemption of the next entry. Each passed with both seeds: ``top_large_registers``, ``top_small_registers``, ``top_large_parity``, ``top_small_irq``, ``top_small_reset_ports``, ``top_large_fetch_error``, ``top_large_scrub``, ``top_large_random_init`` (seeds 1 to 3 after the change below), ``top_large_accept_heard``, ``top_large_hail_reply``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_commit_resume``, ``top_large_dma_error``, ``top_large_reneg_pinned``, ``top_large_session`` and ``top_large_e2e_plcw_loss``. In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,793 symbols (seed 2) and 1,792 symbols (seed 3) into a burst, within the 1,824 symbols of the lead-in, as with seed 1. ``top_small_session``, ``top_large_cycle_slip``, ``top_large_e2e_duplex`` and ``top_small_e2e_duplex`` were not run with seeds 2 and 3, nor ``top_large_reset`` with seed 3, in the time available, so their margins against the channel draws are not known. ``top_large_recovery`` was run with seeds 2 and 3 before (see Targets), and ``top_large_errors`` with seed 4.
+* ``top_large_random_init`` failed with seed 3 on commit ``2ca20c1``. Modem B had its transmitter on and outputs of both AXI ports active at the first clock edge, although ``rst_ni`` had been low since a quarter period before it, and every output was quiet from the second edge on. From a random start an internal reset that begins asserted has no falling edge, so the registers behind it take reset at the first clock edge and not at once, as they would in hardware. A reset that falls between two clock edges in mid-traffic is checked at the next edge by ``top_small_reset_ports``. The interface checks of quiet outputs in reset therefore skip the first clock edge of a run started with ``+random_start``, which only this test sets, and it passes with seeds 1 to 3. The first clock edge after a random start is not checked.
 * Half-duplex sessions pass at the top level in both builds (``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex`` of ``make e2e-long``, seed 1). In the large build the session stays committed with one commit on each side, also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.
 * A window of exact zeros, which the testbench's cut of a channel delivers, finds no marker and reads no header (``make test T="dmp_zeros_qpsk dmp_zeros_dbpsk"``). The teardown tests check from ``PHY_IN_USE`` that a side that hears nothing for its recovery time moves to the hailing parameters within its session, and that a side whose session ends sooner keeps its parameters. With both directions cut, A and B moved 581 us and 602 us after the cut (``make test T=top_large_teardown_watchdog``, recovery time 600 us) and 873 us and 1,011 us (``make test T=top_small_teardown_watchdog``, 1,000 us). In the other teardown tests the session ends inside the recovery time, so no session has been ended by the host or by a read error after the move.
 * In one run of ``top_large_teardown_retx`` with a recovery time of 600 us (seed 1, before the test's recovery time took effect), the responder also reached its retransmission limit in the session after the first teardown, a third session formed, and the scoreboard reported three SEQ frames from the responder acknowledged but never delivered. The likely cause is the scoreboard fault that also failed ``top_large_reset_each``. A SEQ frame completed as unconfirmed, or lost in a reset, is queued again as a copy with the same payload, and the scoreboard matched the delivery of the copy to the undelivered first frame, which left the copy acknowledged but never delivered. The scoreboard now closes those frames when the receiver's next session comes up, and a later delivery of the payload is matched to the copy. The same test with ``+recovery_us=6000`` taken out of its arguments, so that the shared 600 us applies, passes after the change (seed 1), but no third session formed in that run, so the reported case was not reproduced.
