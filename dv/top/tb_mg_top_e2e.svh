@@ -916,6 +916,8 @@ function automatic byte unsigned image_byte(int unsigned source, int unsigned in
   return x[7:0];
 endfunction
 
+localparam int unsigned SCENARIO_SEQ_AHEAD = 1;
+
 // Reference scenario: an image sent once by EXP and once by SEQ from each
 // modem, with the counter rows printed at the end. A job may send a
 // contiguous slice of the image's frames (+first_frame, +slice_frames) in a
@@ -983,6 +985,33 @@ task automatic e2e_scenario_test();
                image_frames, arrived, once);
     end
   end
+
+  // Check that the EXP frames went ahead of the SEQ frames queued with them.
+  // mg_arq requests a SEQ frame only while no EXP frame is queued, and the
+  // AXI model fetches a frame in about 1 us while each takes at least 300 us
+  // on air. Only the SEQ frame requested before the first EXP frame was
+  // queued may therefore arrive ahead of the last EXP frame.
+  for (int m = 0; m < 2; m++) begin
+    longint unsigned last_exp = 0;
+    int unsigned exp_arrived = 0;
+    int unsigned earlier = 0;
+    foreach (sent[m][1][i]) begin
+      if (sent[m][1][i].delivered == 0) continue;
+      exp_arrived++;
+      if (sent[m][1][i].deliver_cycle > last_exp) last_exp = sent[m][1][i].deliver_cycle;
+    end
+    foreach (sent[m][0][k]) begin
+      if (sent[m][0][k].delivered > 0 && sent[m][0][k].deliver_cycle < last_exp) earlier++;
+    end
+    $display("Scenario EXP %s to %s: %0d SEQ frames arrived ahead of the last of %0d EXP frames, at most %0d allowed",
+             modem_name[m], modem_name[1-m], earlier, exp_arrived, SCENARIO_SEQ_AHEAD);
+    if (exp_arrived == 0) fail($sformatf("no EXP frame from %s arrived, so its priority went unchecked", modem_name[m]));
+    if (earlier > SCENARIO_SEQ_AHEAD) begin
+      fail($sformatf("%0d SEQ frames from %s arrived ahead of its last EXP frame, at most %0d expected", earlier,
+                     modem_name[m], SCENARIO_SEQ_AHEAD));
+    end
+  end
+
   $display("Reference scenario counters, modulation %0d, code rate %0d, window %0d", arg("mod", MOD_QPSK),
            rate, setup[0].window);
   print_counters(host[0], host[1], NUM_SCENARIO_ROWS);
