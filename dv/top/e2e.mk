@@ -313,7 +313,34 @@ SCENARIO_GROUPS := $(foreach rate,$(SCENARIO_RATES),\
   $(rate)=$(subst $(SCENARIO_SPACE),$(SCENARIO_COMMA),$(strip $(SCENARIO_TESTS_$(rate)))))
 LONG_TESTS += $(SCENARIO_TESTS)
 
-.PHONY: e2e-long e2e-hail scenario scenario-summary
+# The whole image in one session per code rate, as the documents run it:
+# make scenario-image, outside CI. Each job takes the slices' settings with
+# no slice, so it sends all 39 frames. A stall with the peer present ends at
+# the retransmission limit L: L + 1 sender timeouts T, each started when the
+# frame on air (at most C, a maximum-length frame at rate 1/2) has ended,
+# then the session ends and completes its frames. At DQPSK and R = 1 with the
+# testbench's allowance of 200 us, T = 200 + 709 + 709 us and C = 709 us, so
+# the stall limit is (L + 2) (T + C) clocks, one T + C more than the bound to
+# cover the completions after the end. The wall-clock limit lets that stall
+# limit act after the longest transfer the slices predict (21 M clocks per
+# ten uncoded frames, 82 M for the image) at the slowest speed seen for a
+# scenario job (20.9 M clocks in 3,431 s, about 6,100 clocks/s).
+SCENARIO_IMAGE_RETX := $(patsubst +retx_limit=%,%,$(filter +retx_limit=%,$(SCENARIO_ARGS)))
+SCENARIO_IMAGE_STALL := $(shell echo $$((($(SCENARIO_IMAGE_RETX) + 2) * (200 + 709 + 709 + 709) * 480)))
+SCENARIO_IMAGE_WALL := $(shell echo $$(((82000000 + $(SCENARIO_IMAGE_STALL)) / 6100)))
+
+define scenario_image
+SCENARIO_IMAGE_TESTS += top_large_scenario_image_$(1)
+top_large_scenario_image_$(1)_TOP := tb_mg_top
+top_large_scenario_image_$(1)_FILES := $(E2E_LARGE)
+top_large_scenario_image_$(1)_ARGS := +stall_limit=$(SCENARIO_IMAGE_STALL) $(SCENARIO_ARGS) +rate=$(SCENARIO_RATE_$(1))
+top_large_scenario_image_$(1)_TIMEOUT := $(SCENARIO_IMAGE_WALL)
+endef
+$(foreach rate,$(SCENARIO_RATES),$(eval $(call scenario_image,$(rate))))
+SCENARIO_IMAGE_GROUPS := $(foreach rate,$(SCENARIO_RATES),$(rate)=top_large_scenario_image_$(rate))
+LONG_TESTS += $(SCENARIO_IMAGE_TESTS)
+
+.PHONY: e2e-long e2e-hail scenario scenario-summary scenario-image
 e2e-long:
 	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_LONG)"
 
@@ -334,3 +361,16 @@ scenario-summary:
 	  $(SCENARIO_GROUPS) \
 	  | tee -a $(BUILD)/scenario.log; \
 	[ $${PIPESTATUS[0]} -eq 0 ]
+
+# Both sessions as two jobs, then the rows of each, which fail unless both
+# jobs passed and printed every row
+scenario-image:
+	@mkdir -p $(BUILD)
+	@started=$$SECONDS; status=0; \
+	$(MAKE) --no-print-directory test JOBS=$(words $(SCENARIO_IMAGE_TESTS)) T="$(SCENARIO_IMAGE_TESTS)" \
+	  | tee $(BUILD)/scenario_image.log || status=1; \
+	echo "scenario-image: $(words $(SCENARIO_IMAGE_TESTS)) jobs in $$((SECONDS - started)) s" \
+	  | tee -a $(BUILD)/scenario_image.log; \
+	python3 dv/top/scenario_sum.py --build $(BUILD) --run-log $(BUILD)/scenario_image.log \
+	  $(SCENARIO_IMAGE_GROUPS) | tee -a $(BUILD)/scenario_image.log || status=1; \
+	exit $$status
