@@ -6,9 +6,13 @@ import pathlib
 import re
 import sys
 
-ROWS = 11
+ROW_NAMES = ["EXP Tx", "SEQ Tx", "SEQ Re-Tx", "Total Tx", "EXP Rx-ok", "SEQ Rx-ok", "SEQ Rx-Gap", "SEQ Rx-Rep",
+             "Total Rx", "PLCW Tx", "PLCW Rx"]
+ROWS = len(ROW_NAMES)
 SLICE = re.compile(r"^Scenario (SEQ|EXP) ([AB]) to ([AB]): frames (\d+) to (\d+) of (\d+), "
                    r"(\d+) arrived, (\d+) delivered once$")
+AHEAD = re.compile(r"^Scenario EXP ([AB]) to ([AB]): (\d+) SEQ frames arrived ahead of the last of (\d+) EXP frames, "
+                   r"at most (\d+) allowed$")
 TABLE = re.compile(r"^Reference scenario counters, modulation (\d+), code rate (\d+), window (\d+)$")
 ROW = re.compile(r"^(\S.*?)\s+(\d+)\s+(\d+)$")
 PROGRESS = re.compile(r"^\[(\d+)\] .*\(([\d.]+) us simulated, (\d+) s wall\)$")
@@ -22,6 +26,7 @@ class Job:
         self.name = name
         self.status = "missing"
         self.slices = []
+        self.ahead = {}
         self.rate = None
         self.counters = []
         self.clocks = None
@@ -51,6 +56,11 @@ def read_job(build, name, run_times):
             job.slices.append((service, source, sink, int(first), int(last), int(total), int(arrived),
                                int(once)))
             continue
+        match = AHEAD.match(line)
+        if match:
+            source, sink, earlier, exp_arrived, allowed = match.groups()
+            job.ahead[(source, sink)] = (int(earlier), int(exp_arrived), int(allowed))
+            continue
         match = PROGRESS.match(line)
         if match:
             job.clocks = int(match.group(1))
@@ -69,8 +79,16 @@ def read_job(build, name, run_times):
                     job.problems.append(f"unreadable counter row '{row}' in {log}")
                     break
                 job.counters.append((cells.group(1), int(cells.group(2)), int(cells.group(3))))
-    if len(job.counters) != ROWS:
-        job.problems.append(f"{len(job.counters)} counter rows of {ROWS} in {log}")
+    names = [row[0] for row in job.counters]
+    if names != ROW_NAMES:
+        missing = [name for name in ROW_NAMES if name not in names]
+        job.problems.append(f"counter rows {names} in {log}, missing {missing}")
+    for source, sink in (("A", "B"), ("B", "A")):
+        if (source, sink) not in job.ahead:
+            job.problems.append(f"no EXP priority line from {source} to {sink} in {log}")
+        elif job.ahead[(source, sink)][0] > job.ahead[(source, sink)][2]:
+            job.problems.append(f"EXP {source} to {sink}: {job.ahead[(source, sink)][0]} SEQ frames ahead of "
+                                f"the last EXP frame, at most {job.ahead[(source, sink)][2]} allowed")
     if not job.slices:
         job.problems.append(f"no frame slices in {log}")
     if job.transfer is None:
@@ -133,14 +151,17 @@ def check_group(label, jobs):
                 if once != total:
                     problems.append(f"SEQ {source} to {sink}: {once} of {total} frames delivered exactly once")
             else:
-                print(f"  EXP {source} to {sink}: {arrived} of {total} frames arrived")
+                ahead = [job.ahead[(source, sink)] for job in jobs if (source, sink) in job.ahead]
+                print(f"  EXP {source} to {sink}: {arrived} of {total} frames arrived, "
+                      f"{sum(entry[0] for entry in ahead)} SEQ frames ahead of the last in its job")
 
     # Sum the counter rows over the jobs
-    names = [row[0] for row in jobs[0].counters] if jobs and jobs[0].counters else []
-    if not names or any([row[0] for row in job.counters] != names for job in jobs):
+    if any([row[0] for row in job.counters] != ROW_NAMES for job in jobs):
         problems.append("counter rows missing or named differently")
         return problems
-    print(f"\n  {'Counter':22} {'A':>10} {'B':>10}   summed over {len(jobs)} jobs")
+    names = ROW_NAMES
+    heading = "one session" if len(jobs) == 1 else f"summed over {len(jobs)} jobs"
+    print(f"\n  {'Counter':22} {'A':>10} {'B':>10}   {heading}")
     for k, name in enumerate(names):
         a = sum(job.counters[k][1] for job in jobs)
         b = sum(job.counters[k][2] for job in jobs)
