@@ -80,17 +80,34 @@ Uncoded needs more slices because about two frames in three are lost at
 position, so every slice sends its own part of the same image.
 
 Each job checks that each SEQ frame of its slice was delivered exactly once
-and in order, and prints its counter rows (the first eleven counters of
-``doc/interface.rst``). ``dv/top/scenario_sum.py`` then checks that the
-slices of each code rate cover every frame of the image exactly once in each
+and in order, and that EXP frames went ahead of SEQ frames. Because
+``mg_arq`` requests a SEQ frame only while no EXP frame is queued, at most
+one SEQ frame from each modem (the one requested before its first EXP frame
+was queued) may arrive ahead of that modem's last EXP frame. Each job then
+prints its counter rows (the first eleven counters of
+``doc/interface.rst``). ``dv/top/scenario_sum.py`` checks that the slices of
+each code rate cover every frame of the image exactly once in each
 direction, and prints the jobs and the rows summed per code rate. The target
-fails when a job fails or a log lacks a line the summary needs. The counts
-themselves are not compared. You find the whole output in
-``build/scenario.log`` and each job's log in ``build/<test>/seed_1.log``.
+fails when a job fails, or a log lacks a line the summary needs, one of the
+eleven rows among them. The counts themselves are not compared. You find the
+whole output in ``build/scenario.log`` and each job's log in
+``build/<test>/seed_1.log``.
 
 Note that the slices change what is counted. Every job brings up a session,
 so the summed rows include six bring-ups. SEQ order is checked within a
 slice, and EXP frames overtake SEQ frames only within a slice.
+
+``make scenario-image`` runs the scenario as the requirements state it,
+outside CI: the whole image in one session per code rate
+(``top_large_scenario_image_uncoded`` and
+``top_large_scenario_image_rate45``), as two parallel jobs with the slices'
+settings, checked in the same way. Its output goes to
+``build/scenario_image.log``. The stall limit is the link chapter's bound
+for a stall with the peer present plus one step. With a retransmission limit
+L of 64, a sender timeout T of 1,618 us and a frame on air C of at most
+709 us, it is (L + 2) (T + C), 153.6 ms or 73.7 M clocks. The wall-clock
+limit of each job lets that stall limit act after the longest transfer that
+the slices predict.
 
 Features and corner cases
 -------------------------

@@ -72,6 +72,7 @@ make job-seconds        # the job times of the last run, for the longest-first o
 make e2e-long           # end-to-end traffic tests outside CI, both builds
 make e2e-hail           # the same after hailing at the default 1 Msym/s
 make scenario           # the reference scenario, uncoded and at rate 4/5, as six parallel jobs
+make scenario-image     # the same with the whole image in one session per code rate, two jobs, outside CI
 make reneg-long         # renegotiation down and up the ladder, both builds
 make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
 make pnr PNR_TOPS=mg_tx # layout, sign-off and equivalence of units (PNR_BUILD=small for the small build)
