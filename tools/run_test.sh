@@ -44,6 +44,7 @@ done
 for seed in ${TEST_SEEDS:-1}; do
   log=$dir/seed_$seed.log
   options=(--top "$TEST_TOP" --seed "$seed" --timescale 1ns/1ps --cache "$dir/cache")
+  [ -z "${SIM_THREADS:-}" ] || options+=(--threads "$SIM_THREADS")
   if [ -n "$TEST_RANDOM_INIT" ]; then
     options+=("--two-state=random:$seed")
     for module in $TEST_RANDOM_INIT; do
