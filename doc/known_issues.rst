@@ -84,6 +84,8 @@ Weaknesses of the checks
 
   An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 stalled in the later held-frame phase, for two reasons. The frame that met the double error was requested again at once after each abort, and its new send set the sending flag a few clocks after the last one ended, so the transfer of the buffer to ``OWN_REFETCH`` was refused 13,258 times over 252,000 clocks. The frame store now refuses ``BUF_OP_SEND_BEGIN`` for a buffer that has reported a double error under its present owner (see the frame store chapter). Then the fetched frame went out five times in 4 M clocks without being delivered, and the stall limit of 4 M clocks ended the test. That trace did not take B's CRCs per send. A trace of the design with the new rule (a monitor bound to ``mg_cs_tx`` and ``mg_cs_rx`` in a copy of the testbench, not kept) shows such losses to be bit errors of the uncoded channel at Es/N0 12 dB, and not a corrupted frame. The held frame of 2,032 bytes aborted at its double error, 75 sends were refused in the 377 clocks of the fetch, and four whole sends followed, one sender timeout apart, each with the same payload. B received the right CRC field in all four, computed a different CRC in each of the first three, and accepted the fourth. In that trace, frames of 500 to 1,000 bytes were lost at B in 6 of 14 receptions. With the new rule seed 1 passes (``make test T=top_large_errors``, 16.6 M clocks in 1,119 s). The run and the trace took the same course. The double flip was made at clock 11,364,442 in word 177 of buffer 35, the next whole send began 381 clocks after the abort, and the held-frame phase ended with the frame delivered once 2.6 M clocks after the flip. Channel losses leave this test with little margin. With seed 1 the receive phase needed four of its five attempts before three frames arrived without loss.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
+* ``make scenario-image`` sends the whole image in one session per code rate, as two jobs outside CI. It ran once, at commit ``e31332b`` with ``SIM_THREADS=1``, on a machine shared with other simulations (load average 25 to 75). While both jobs ran, the simulator fell back to slower modes (``tools/README.rst``) and reached 1,000 to 6,000 clocks per second. The rate 4/5 job passed in 3,789 s of wall time (1,805 s of processor time, 19.1 M clocks), and the uncoded job passed in 6,528 s (4,155 s of processor time, 56.6 M clocks), at up to 17,000 clocks per second once it ran alone. The wall-clock limit of each job (25,527 s) assumes 6,100 clocks per second, the slowest speed seen for a passing slice, so the uncoded job can fail on time on a machine as busy as this one.
+* Each scenario job allows one SEQ frame from a modem to arrive ahead of that modem's last EXP frame (test plan). In ``make scenario-image`` the rate 4/5 job met this bound exactly in both directions, with one SEQ frame each way delivered within the first 1.1 M clocks of the transfer, and the uncoded job met it exactly from B to A. A second SEQ frame sent before the EXP frames, for example behind a first EXP fetch slower than a whole frame on air, would fail it. The six slices of ``make scenario`` carry the same check but have not been run with it.
 * No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.
 * ``.ci/run`` runs ``make ci``, one pool of jobs ordered longest first. On 8 cores it passed in 2,886 s (48 minutes) from a clean clone, while other simulations and a synthesis shared the machine, against the aim of 30 minutes. Its jobs took about 320 processor minutes (README), so on 2 cores it would need about 160 minutes, beyond the two hours at which CI stops a run. It has not been run on 2 cores. The largest shares are the two-modem tests and the six reference-scenario slices (12,671 processor seconds together) and the coverage models and runs. No test was shortened, and nothing was moved out of CI.
 * ``make job-seconds`` records the processor seconds of each test, not its wall time, and the wall-clock seconds of each proof. ``top_large_e2e_duplex``, ``top_small_e2e_duplex`` and ``top_large_cycle_slip`` carry processor times read from the process table of a run whose result line was lost. Five of the scenario jobs and the coverage jobs have no entry yet, so they start first.

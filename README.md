@@ -136,6 +136,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 1,700 s of wall time on a loaded machine | `make scenario` (in `make ci`) |
+| Reference scenario as above, the whole image in one session per code rate, two parallel jobs | SEQ delivers every frame exactly once and in order, EXP frames go ahead of SEQ frames | rate 4/5: passed, 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent, one SEQ frame ahead of the last EXP frame each way, transfer 18.2 M clocks (37.8 ms); uncoded: passed, 39 of 39 SEQ frames each way (167 and 136 resent), 18 and 16 of 39 EXP frames, at most one SEQ frame ahead of the last EXP frame, transfer 55.7 M clocks (116.1 ms); 6,530 s of wall time on a loaded machine | `make scenario-image` (commit `e31332b`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
 | Long forms of the two-modem tests, both builds | pass | every form passed (seed 1) on earlier RTL, and they have not all been run on the current RTL; `top_small_e2e_rates` ran alone, after its stall limit was set to the link chapter's bound for a stall with the peer present | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=top_small_e2e_rates` |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.3% of lines, 95.7% of branches, 55 test-plan cover points hit, none missed, 21 not run (see `doc/known_issues.rst`) | `make coverage` (in `make ci`) |
@@ -150,6 +151,23 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | `mg_buf` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +192 ps, hold +30 ps, no violation | `make pnr PNR_TOPS=mg_buf` |
 | `mg_arq` and `mg_mac` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation; a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
+
+The counter rows of `make scenario-image` (commit `e31332b`) are those of
+one session per code rate, from reset, so they include the bring-up.
+
+| Counter | rate 4/5, A | rate 4/5, B | uncoded, A | uncoded, B |
+|---|---|---|---|---|
+| EXP Tx | 39 | 39 | 39 | 39 |
+| SEQ Tx | 39 | 39 | 39 | 39 |
+| SEQ Re-Tx | 0 | 0 | 167 | 136 |
+| Total Tx | 78 | 78 | 245 | 214 |
+| EXP Rx-ok | 39 | 39 | 16 | 18 |
+| SEQ Rx-ok | 39 | 39 | 39 | 39 |
+| SEQ Rx-Gap | 0 | 0 | 38 | 49 |
+| SEQ Rx-Rep | 0 | 0 | 3 | 5 |
+| Total Rx | 78 | 78 | 96 | 111 |
+| PLCW Tx | 252 | 253 | 643 | 643 |
+| PLCW Rx | 252 | 252 | 624 | 629 |
 
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
