@@ -152,7 +152,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | `mg_arq` and `mg_mac` placed and routed, large build (earlier RTL) | no negative slack, no DRC violation | setup +561 and +534 ps, hold +61 and +22 ps, no violation | `make pnr PNR_TOPS=mg_arq`, `PNR_TOPS=mg_mac` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation; a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 
-The counter rows of `make scenario-image` (commit `e31332b`) are those of
+The counter rows of `make scenario-image SIM_THREADS=1` (commit `e31332b`) are those of
 one session per code rate, from reset, so they include the bring-up.
 
 | Counter | rate 4/5, A | rate 4/5, B | uncoded, A | uncoded, B |
