@@ -4,13 +4,16 @@
 # the macro placer set those of the small-build decoder side by side, two of
 # them with their pins facing the back of the next across a channel of
 # 2.6 um, where the router could not fan out their 210 pins. They are stacked
-# in one column instead, with every pin edge facing the rows, and the other
-# macros are placed around them.
+# in columns instead, with every pin edge facing the rows, and the other
+# macros are placed around them. A unit whose register files do not fit in
+# one column of the core gets as many columns as it needs, each with a channel
+# of standard cells on its pin side.
 
 # Column position, as shares of the core, and spacing in um
 set column_share_x 0.3
 set column_share_y 0.4
 set column_gap 2.7
+set column_channel 30.0
 set pin_side_keepout 5.0
 
 set block [ord::get_db_block]
@@ -25,29 +28,55 @@ foreach inst [$block getInsts] {
 set regfiles [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $regfiles]
 
 if {[llength $regfiles] >= 2} {
-  # Size the column
+  # Measure the core and the stack
   set core [$block getCoreArea]
   set core_lx [ord::dbu_to_microns [$core xMin]]
   set core_ly [ord::dbu_to_microns [$core yMin]]
   set core_w [expr {[ord::dbu_to_microns [$core xMax]] - $core_lx}]
   set core_h [expr {[ord::dbu_to_microns [$core yMax]] - $core_ly}]
-  set height 0.0
+  set pitch_y 0.0
+  set width 0.0
   foreach inst $regfiles {
-    set height [expr {$height + [ord::dbu_to_microns [[$inst getMaster] getHeight]] + $column_gap}]
+    set master [$inst getMaster]
+    set pitch_y [expr {max($pitch_y, [ord::dbu_to_microns [$master getHeight]] + $column_gap)}]
+    set width [expr {max($width, [ord::dbu_to_microns [$master getWidth]])}]
   }
-  set height [expr {$height - $column_gap}]
 
-  # Place the column, pins to the right
-  set x [expr {$core_lx + $column_share_x * $core_w}]
-  set y [expr {$core_ly + $column_share_y * $core_h - $height / 2.0}]
-  if {$y < $core_ly + $column_gap} {
-    set y [expr {$core_ly + $column_gap}]
+  # Split the stack into columns that fit the core height
+  set per_column [expr {int(floor(($core_h - $column_gap) / $pitch_y))}]
+  if {$per_column < 1} {
+    error "macro_place: a register file is taller than the core"
   }
+  set columns [expr {int(ceil(double([llength $regfiles]) / $per_column))}]
+  set per_column [expr {int(ceil(double([llength $regfiles]) / $columns))}]
+  set pitch_x [expr {$width + $pin_side_keepout + $column_channel}]
+  set height [expr {$per_column * $pitch_y - $column_gap}]
+
+  # Start the columns left of the share point where they would pass the core
+  set x0 [expr {$core_lx + $column_share_x * $core_w}]
+  set right [expr {$x0 + ($columns - 1) * $pitch_x + $width + $pin_side_keepout}]
+  if {$right > $core_lx + $core_w - $column_gap} {
+    set x0 [expr {$x0 - ($right - ($core_lx + $core_w - $column_gap))}]
+  }
+  if {$x0 < $core_lx + $column_gap} {
+    error "macro_place: $columns columns of register files do not fit the core width"
+  }
+  set y0 [expr {$core_ly + $column_share_y * $core_h - $height / 2.0}]
+  set y0 [expr {max($y0, $core_ly + $column_gap)}]
+  set y0 [expr {min($y0, $core_ly + $core_h - $column_gap - $height)}]
+  puts "macro_place: [llength $regfiles] register files in $columns columns of up to $per_column"
+
+  # Place each column, pins to the right
+  set index 0
   foreach inst $regfiles {
+    set column [expr {$index / $per_column}]
+    set row [expr {$index % $per_column}]
+    set x [expr {$x0 + $column * $pitch_x}]
+    set y [expr {$y0 + $row * $pitch_y}]
     puts "macro_place: [$inst getName] at [format {%.3f %.3f} $x $y] MY"
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation MY
     $inst setPlacementStatus FIRM
-    set y [expr {$y + [ord::dbu_to_microns [[$inst getMaster] getHeight]] + $column_gap}]
+    incr index
   }
 
   # Keep cells off the pin edges
