@@ -28,4 +28,7 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 2
+
+# Stack the register files so that no pin edge faces another macro
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
