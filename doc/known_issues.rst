@@ -27,7 +27,7 @@ Targets
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: not met in the small build. ``make synth`` on the current RTL meets the 2,083 ps clock by the layout estimate with 18 ps to spare in the large build and misses it by 125 ps in the small build, on a multiplier of the marker search of ``mg_dmp`` that no change touched (``doc/timing.rst``). Three paths that had missed were fixed in the RTL (the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations), and each run moved the latest path to another unit: over five runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default; a higher effort or more tries, and pipelining the multiplier, were not tried. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed large-build ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock with 1,606 ps or more once the tied enables are inverted, and every path from a peer copy as laid out with 502 ps or more (``make timing-voted``, ``doc/timing.rst``). The small build's voted units were not timed so. On the RTL of commit ``0c5a609`` the netlist slack with an ideal clock was -434 ps (large) and -190 ps (small), and it is now -452 ps and -266 ps. Of the ten worst endpoints per build of that earlier run, those in ``mg_dfe``, ``mg_trk`` and ``mg_tx`` (small build) meet the clock once routed. So do the ten of the large build, all in ``mg_ldd`` (617 ps or more). Five of the small build (``u_ldd.u_front.pass_mag_o``) were not timed in a layout, and they are deep logic (39 cells) that the estimate puts at 65 ps and that has not been pipelined.
-* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_dmp``, ``mg_tx``, ``mg_arq``, ``mg_mac``, ``mg_acq``, ``mg_trk``, ``mg_buf`` and ``mg_host`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the large-build ``mg_ldd`` (``make pnr PNR_TOPS=mg_ldd``) at macro placement, because the column into which ``macro_place.tcl`` stacks its 21 register files is 406.8 um high and its core only 341 um. The unit passed with the former configuration, but with the current one it has no sign-off figures and no proof. It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. The small-build ``mg_acq``, ``mg_arq``, ``mg_mac``, ``mg_buf`` and ``mg_host`` have not been laid out, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Layout: ``make pnr`` passes for ``mg_cs``, ``mg_dfe``, ``mg_dmp``, ``mg_tx``, ``mg_arq``, ``mg_mac``, ``mg_acq``, ``mg_trk``, ``mg_buf`` and ``mg_host`` of the large build and ``mg_dfe``, ``mg_trk`` and ``mg_tx`` of the small build, each with its routed netlist proved equal to the RTL (``syn/README.rst``). It fails for the large-build ``mg_ldd`` (``make pnr PNR_TOPS=mg_ldd``) at macro placement, because the column into which ``macro_place.tcl`` stacks its 21 register files is 406.8 um high and its core only 341 um. The unit passed with the former configuration, but with the current one it has no sign-off figures and no proof. A trial run with a core utilization of 30% gave a core high enough for the column, and that layout passed every check. It fails for the small-build ``mg_ldd`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_ldd``): the router ends with 416 violations, almost all around the three ``fakeregfile_128x64`` macros of the Q FIFO, and extraction stops on 6 nets that touch another net. A halo of 5 um around each macro did not help (759 violations, 17 nets touching another net). The unit has therefore no sign-off figures and no equivalence proof. The small-build ``mg_acq``, ``mg_arq``, ``mg_mac``, ``mg_buf`` and ``mg_host`` have not been laid out, and the full design has not been laid out as one block. Every proof ran with ``golden_x: dont_care``, because each unit reads arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist (769,082 cells, from the RTL of commit ``2ca20c1``) leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter, and a copy with unreset DMA read flip-flops fails the check as it must. On commit ``7fe3200`` the simulation took 189 s of wall time (70 s of processor time) and the synthesis before it about 25 minutes on the shared machine. The small-build netlist (662,197 cells) passes the same check with noise at its own converter rate (``make netlist-xstart NETLIST_BUILD=small``, 70 s), and its planted copy fails as it must.
 * The synthesized netlist has not yet passed a top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist as modem A and the RTL as modem B, both started from X. On commit ``3e65365`` it compiled in about 100 s, held 4.7 GB and simulated 100,000 clocks in 620 s of wall time (161 clocks a second, 528 s of processor time with the compilation) at a load average of about 30 on 8 cores, still in the bring-up. It was then stopped, because the machine was short of memory. The test takes about 886,000 clocks, and the session commits after about 662,000, so a full run needs about 90 minutes at that rate and should be started when the machine is quiet. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s with all 3 SEQ and 1 EXP frames delivered each way. That checks the testbench's netlist path, not the netlist. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it.
 * With a netlist as modem A, the testbench leaves out the session, periphery and renegotiation test groups (define ``MG_TOP_NETLIST_A``), because they read signals inside each modem (MAC state, restarts, marker lock, PLCWs, the counter port and the scrub reads). The probes bound into ``mg_host``, ``mg_tmr_reg`` and ``mg_tmr_copy`` find no such module in modem A, so the configuration parity and voted-register upset tests cannot run on it. The macro backdoor still binds to the macro models of the netlist. The end-to-end test uses none of these, and its scoreboard and link checks run in full on both modems. The netlist is placed by a generate branch in a wrapper (``dv/top/tb_mg_top_netlist.sv``), because a SystemVerilog configuration that bound the one instance to it made the simulator grow past 16 GB while elaborating.
