@@ -157,14 +157,11 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +18 ps, small -125 ps (missed, in `mg_dmp`, see `doc/timing.rst`) | `make synth` |
-| `mg_cs`, `mg_dfe`, `mg_dmp` and `mg_tx` placed and routed, large build | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all four pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +18 ps (fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_cs mg_dfe mg_dmp mg_tx"` |
-| `mg_arq`, `mg_mac`, `mg_acq`, `mg_trk` and `mg_buf` placed and routed, large build | the same | all five pass, worst setup +28 ps (`mg_acq`, slow corner), worst hold +16 ps (`mg_trk`, fast corner), see `syn/README.rst` | `make pnr PNR_TOPS="mg_arq mg_mac mg_acq mg_trk mg_buf"` |
-| `mg_host` placed and routed, large build | the same | fails: 9 router violations at three pins of its `fakeregfile_128x64` macro; setup +431 ps, hold +16 ps, every net routed and the routed netlist proved equal to the RTL (see `doc/known_issues.rst`) | `make pnr PNR_TOPS=mg_host` |
-| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac`, large build | no negative setup slack | through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more (see `doc/timing.rst`) | `make timing-voted` |
-| `mg_dfe`, `mg_trk` and `mg_tx` placed and routed, small build | the same | all three pass, worst setup +8 ps (`mg_dfe`), worst hold +12 ps (`mg_tx`) | `make pnr PNR_BUILD=small PNR_TOPS="mg_dfe mg_trk mg_tx"` |
-| `mg_ldd` placed and routed, small build | the same | fails: 416 router violations around the Q FIFO register files, extraction stopped on 6 nets (see `doc/known_issues.rst`) | `make pnr PNR_BUILD=small PNR_TOPS=mg_ldd` |
-| `mg_ldd` placed and routed, large build | as for the other units | 357,620 cells with 24 macros, every net routed, no DRC violation, setup +329 ps (slow corner), hold +17 ps (fast corner); routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +35 ps, small -73 ps (missed, in the carrier frequency register of `mg_trk`, see `doc/timing.rst`) | `make synth` |
+| Every unit but `mg_ldd` placed and routed, large build (`mg_cs`, `mg_dfe`, `mg_acq`, `mg_trk`, `mg_dmp`, `mg_tx`, `mg_arq`, `mg_mac`, `mg_buf`, `mg_host`) | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all ten pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), see `syn/README.rst` for the commit of each | `make pnr PNR_TOPS=...` |
+| `mg_ldd` placed and routed, large build | the same | passed with the earlier configuration (357,620 cells, setup +329 ps at the slow corner, hold +17 ps at the fast corner, proved equal to the RTL); with the current one it has not yet been laid out as configured (a trial at a core utilization of 30% passed, see `doc/known_issues.rst`) | `make pnr PNR_TOPS=mg_ldd` |
+| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass, worst setup +8 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner) | `make pnr PNR_BUILD=small PNR_TOPS=...` |
+| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more; small: +1,593 ps and +531 ps or more, but 5 copy bits of `u_edge` in `mg_arq` are reached by no voter path (see `doc/known_issues.rst`) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
 | Synthesized large-build netlist in one top-level test | passes | not run to the end: stopped after 100,000 of about 886,000 clocks, 161 clocks a second on the shared machine, 4.7 GB (see `doc/known_issues.rst`); the same test with the renamed RTL in its place passes, 3 SEQ and 1 EXP frames delivered each way | `make netlist-top`, `make test T=top_large_netlist_e2e_rtl` |
@@ -217,11 +214,11 @@ silent reverts both sides to the committed parameters
 The receive chain meets the acquisition and implementation-loss targets on
 the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
 against the 99.5% of the acquisition chapter. The large build meets the clock
-in synthesis, and the small build misses it by 125 ps by the layout estimate.
-Six units of the large build and three of the small build are laid out, each
-with its routed netlist proved equal to its RTL (`syn/README.rst`). `mg_acq`
-and `mg_host` have not been laid out, `mg_arq`, `mg_mac` and `mg_buf` only on
-earlier RTL, and the small-build `mg_ldd` does not route without violations.
+in synthesis, and the small build misses it by 73 ps by the layout estimate.
+Every unit of both builds is laid out alone, each with its routed netlist
+proved equal to its RTL (`syn/README.rst`), but the large-build `mg_ldd` only with the earlier layout configuration. The synthesized
+large-build netlist leaves reset from X with every control output known, and
+its run as modem A of a two-modem test has not ended (`make netlist-top`).
 
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
