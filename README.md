@@ -99,8 +99,9 @@ tests and the reference scenario take most of it. The table gives the
 processor time of its jobs as `tools/run_test.sh`, the coverage script and the
 proof and mutant targets record them, from two runs of `make ci`. The 2-core
 run is `taskset -c 6,7 make ci JOBS=2` in a fresh clone of commit 779d9b4,
-while other work kept the machine's six other cores busy. Its figures were
-taken 80 minutes into the run, before it ended. The 8-core run is one
+while other work kept the machine's six other cores busy. It was stopped
+after 98 minutes with every coverage job ended but only 29 of the 196 test and
+scenario jobs (6 of the 43 two-modem and scenario jobs), and no failure. The 8-core run is one
 `.ci/run` from a clean clone of an earlier commit, which passed in 2,886 s
 (48 minutes) while up to four other simulations and a synthesis ran on the
 machine (load average 10 to 16).
