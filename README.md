@@ -109,7 +109,7 @@ machine (load average 10 to 16).
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
 | Tests and the reference scenario | 196 | 12,671 s, of which the six scenario slices 5,544 s | 1,192 s | `make ci`, 8 cores |
-| Reference scenario, four of the six slices | 4 | 4,338 s | 1,421 s (`top_large_scenario_uncoded_30`) | `make ci JOBS=2` |
+| Reference scenario, five of the six slices | 5 | 5,323 s | 1,421 s (`top_large_scenario_uncoded_30`) | `make ci JOBS=2` |
 | Coverage models | 43 | 1,888 s | 224 s (`phy_rx_qpsk_4m_small`) | `make ci JOBS=2` |
 | Coverage runs, the first 110 of 149 | 110 | 1,783 s | 309 s (`phy_rx_slip_rate12`) | `make ci JOBS=2` |
 | Formal, 10 proofs | 10 | 351 s of wall time | | `make ci`, 8 cores |
@@ -121,7 +121,7 @@ Together the jobs need about 320 processor minutes, so `make ci` needs about
 160 minutes on 2 cores, past the two hours at which CI stops a run, and at
 least 40 minutes on 8 cores, against aims of 80 and 30 minutes
 (`doc/known_issues.rst`). A two-modem test takes as much processor time on a
-free core as on the loaded machine, or more (four scenario slices took
+free core as on the loaded machine, or more (five scenario slices took
 765 to 1,421 s each on 2 cores), so these figures do not shrink on a quiet CI
 machine.
 
