@@ -160,12 +160,12 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +35 ps, small -73 ps (missed, in the carrier frequency register of `mg_trk`, see `doc/timing.rst`) | `make synth` |
 | Every unit but `mg_ldd` placed and routed, large build (`mg_cs`, `mg_dfe`, `mg_acq`, `mg_trk`, `mg_dmp`, `mg_tx`, `mg_arq`, `mg_mac`, `mg_buf`, `mg_host`) | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all ten pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), see `syn/README.rst` for the commit of each | `make pnr PNR_TOPS=...` |
-| `mg_ldd` placed and routed, large build | the same | passed with the earlier configuration (357,620 cells, setup +329 ps at the slow corner, hold +17 ps at the fast corner, proved equal to the RTL); with the current one it has not yet been laid out as configured (a trial at a core utilization of 30% passed, see `doc/known_issues.rst`) | `make pnr PNR_TOPS=mg_ldd` |
+| `mg_ldd` placed and routed, large build | the same | passes with its register files in two columns: 355,017 cells with 24 macros, every net routed, no DRC violation, setup +258 ps (slow corner), hold +19 ps (fast corner), routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
 | Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass, worst setup +8 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner) | `make pnr PNR_BUILD=small PNR_TOPS=...` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more; small: +1,593 ps and +531 ps or more, but 5 copy bits of `u_edge` in `mg_arq` are reached by no voter path (see `doc/known_issues.rst`) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
-| Synthesized large-build netlist in one top-level test | passes | not run to the end: stopped after 100,000 of about 886,000 clocks, 161 clocks a second on the shared machine, 4.7 GB (see `doc/known_issues.rst`); the same test with the renamed RTL in its place passes, 3 SEQ and 1 EXP frames delivered each way | `make netlist-top`, `make test T=top_large_netlist_e2e_rtl` |
+| Synthesized large-build netlist in one top-level test | passes | passed: 3 SEQ and 1 EXP frames delivered each way under the scoreboard and the link check, netlist as modem A and RTL as modem B, 885,638 clocks in 4,758 s (3,672 s of processor time, netlist of the RTL of commit `2ca20c1`) | `make netlist-top` (commit `0618623`) |
 
 The counter rows of `make scenario-image SIM_THREADS=1` (commit `e31332b`) are those of
 one session per code rate, from reset, so they include the bring-up.
@@ -217,9 +217,10 @@ the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
 against the 99.5% of the acquisition chapter. The large build meets the clock
 in synthesis, and the small build misses it by 73 ps by the layout estimate.
 Every unit of both builds is laid out alone, each with its routed netlist
-proved equal to its RTL (`syn/README.rst`), but the large-build `mg_ldd` only with the earlier layout configuration. The synthesized
+proved equal to its RTL (`syn/README.rst`). The synthesized
 large-build netlist leaves reset from X with every control output known, and
-its run as modem A of a two-modem test has not ended (`make netlist-top`).
+as modem A of a two-modem test it carries SEQ and EXP frames both ways with
+the RTL as modem B (`make netlist-top`).
 
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
