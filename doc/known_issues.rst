@@ -86,7 +86,7 @@ Weaknesses of the checks
 * ``make scenario-image`` sends the whole image in one session per code rate, as two jobs outside CI. It ran once, at commit ``e31332b`` with ``SIM_THREADS=1``, on a machine shared with other simulations (load average 25 to 75). While both jobs ran, the simulator fell back to slower modes (``tools/README.rst``) and reached 1,000 to 6,000 clocks per second. The rate 4/5 job passed in 3,789 s of wall time (1,805 s of processor time, 19.1 M clocks), and the uncoded job passed in 6,528 s (4,155 s of processor time, 56.6 M clocks), at up to 17,000 clocks per second once it ran alone. The wall-clock limit of each job (25,527 s) assumes 6,100 clocks per second, the slowest speed seen for a passing slice, so the uncoded job can fail on time on a machine as busy as this one.
 * Each scenario job allows one SEQ frame from a modem to arrive ahead of that modem's last EXP frame (test plan). In ``make scenario-image`` the rate 4/5 job met this bound exactly in both directions, with one SEQ frame each way delivered within the first 1.1 M clocks of the transfer, and the uncoded job met it exactly from B to A. A second SEQ frame sent before the EXP frames, for example behind a first EXP fetch slower than a whole frame on air, would fail it. The six slices of ``make scenario`` carry the same check but have not been run with it.
 * No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.
-* ``make ci`` misses its time aims of 30 minutes on 8 cores and 80 minutes on 2 cores, and on a 2-core CI machine it would pass the two hours at which CI stops a run. Its jobs need about 320 processor minutes (README), so 2 cores need about 160 minutes and 8 cores at least 40. The two-modem tests and the six reference-scenario slices take about two thirds of it, and their processor time does not fall on a free core (the uncoded slices took 765 to 1,421 s each on 2 otherwise free cores). A 2-core run of commit 779d9b4 (``taskset -c 6,7 make ci JOBS=2``, from 12:03 on a machine whose other six cores were busy) was stopped after 98 minutes, so that the final ``.ci/run`` could have the machine. By then every coverage model and run had ended, but only 29 of the 196 test and scenario jobs, among them 6 of the 43 two-modem and scenario jobs, and no job had failed. The 37 two-modem and scenario jobs left need more than 8,000 s of processor time by the 8-core figures, so the run would have taken well over two hours. No test was shortened and nothing was moved out of CI. The savings made are in the coverage step: the models share one compiled runtime library through ``ccache`` (about 20 s of processor time a model), and the model code is compiled at ``-O1`` (40% less time for the decoder models, which run no slower). The second is not in the 2-core run.
+* ``make ci`` misses its time aims of 30 minutes on 8 cores and 80 minutes on 2 cores, and on a 2-core CI machine it would pass the two hours at which CI stops a run. Its jobs need about 320 processor minutes (README), so 2 cores need about 160 minutes and 8 cores at least 40. The last ``.ci/run`` (commit ``fc690cf``) passed in 3,572 s on 8 cores that it shared with a layout and a netlist simulation for its first 40 minutes. The two-modem tests and the six reference-scenario slices take about two thirds of it, and their processor time does not fall on a free core (the uncoded slices took 765 to 1,421 s each on 2 otherwise free cores). A 2-core run of commit 779d9b4 (``taskset -c 6,7 make ci JOBS=2``, from 12:03 on a machine whose other six cores were busy) was stopped after 98 minutes, so that the final ``.ci/run`` could have the machine. By then every coverage model and run had ended, but only 29 of the 196 test and scenario jobs, among them 6 of the 43 two-modem and scenario jobs, and no job had failed. The 37 two-modem and scenario jobs left need more than 8,000 s of processor time by the 8-core figures, so the run would have taken well over two hours. No test was shortened and nothing was moved out of CI. The savings made are in the coverage step: the models share one compiled runtime library through ``ccache`` (about 20 s of processor time a model), and the model code is compiled at ``-O1`` (40% less time for the decoder models, which run no slower). The second is not in the 2-core run.
 * A two-modem bring-up takes about 0.9 M clocks in the large build, of which the caller's silent recovery time before its first hail is 0.29 M, and 94 to 158 s on a free core, and every two-modem test and scenario slice has its own. In the three uncoded scenario slices that ended, the transfer itself took 9.5 to 19.8 M clocks, because about two frames in three are lost at 12 dB and go-back-n resends them. The coverage run of ``formal_arq_props`` takes 218 s of processor time under the coverage simulator against 9 s under the simulator of ``make test``.
 * ``make job-seconds`` records the processor seconds of each test and coverage model and run, the wall-clock seconds of each proof, of the deliberate faults and of the mutants, and drops the entries of jobs that no longer exist. ``.ci/job_seconds.txt`` was written from the 2-core run where its jobs had ended, and keeps the older entries of the rest.
 * The simulator's threads burn no processor time on busy cores (``tools/README.rst``), so they were left at their default. A compile cache shared between tests would save a few processor minutes at most, so each test keeps its own. The yices engine of ``mg_arq.lead_rx_wrap`` was run beside bitwuzla and boolector on the shared machine. It passed in 502 s of wall time (179 s of processor time), close to the limit below, while the other two were behind it after five minutes and were stopped, so it stays.

@@ -101,10 +101,16 @@ proof and mutant targets record them, from two runs of `make ci`. The 2-core
 run is `taskset -c 6,7 make ci JOBS=2` in a fresh clone of commit 779d9b4,
 while other work kept the machine's six other cores busy. It was stopped
 after 98 minutes with every coverage job ended but only 29 of the 196 test and
-scenario jobs (6 of the 43 two-modem and scenario jobs), and no failure. The 8-core run is one
-`.ci/run` from a clean clone of an earlier commit, which passed in 2,886 s
-(48 minutes) while up to four other simulations and a synthesis ran on the
-machine (load average 10 to 16).
+scenario jobs (6 of the 43 two-modem and scenario jobs), and no failure. The 8-core figures are
+from one `.ci/run` from a clean clone of an earlier commit, which passed in
+2,886 s (48 minutes) while up to four other simulations and a synthesis ran
+on the machine (load average 10 to 16). The last `.ci/run`, from a clean
+clone of commit `fc690cf` with an empty HOME, passed in 3,572 s (60 minutes)
+on 8 cores, while a layout on two cores and a netlist simulation shared the
+machine for its first 40 minutes: 196 tests passed, 10 proofs, 4 of 4
+deliberate faults caught, 25 mutants killed and 5 equivalent, coverage as in
+the results below, and the six scenario slices took 8,630 s of processor
+time, the longest 2,569 s of wall time.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
@@ -149,7 +155,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at 1 Msym/s, 1 of 200 at 25 Msym/s | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
-| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 1,700 s of wall time on a loaded machine | `make scenario` (in `make ci`) |
+| Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 2,569 s of wall time on a loaded machine (commit `fc690cf`) | `make scenario` (in `make ci`) |
 | Reference scenario as above, the whole image in one session per code rate, two parallel jobs | SEQ delivers every frame exactly once and in order, EXP frames go ahead of SEQ frames | rate 4/5: passed, 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent, one SEQ frame ahead of the last EXP frame each way, transfer 18.2 M clocks (37.8 ms); uncoded: passed, 39 of 39 SEQ frames each way (167 and 136 resent), 18 and 16 of 39 EXP frames, at most one SEQ frame ahead of the last EXP frame, transfer 55.7 M clocks (116.1 ms); 6,530 s of wall time on a loaded machine | `make scenario-image` (commit `e31332b`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 4 commits, 587 and 648 SEQ frames delivered, longest SEQ gap 19.4 ms against 57.6 ms (seed 1) | `make test T=top_large_reneg_64` |
 | Long forms of the two-modem tests, both builds | pass | every form passed (seed 1) on earlier RTL, and they have not all been run on the current RTL; `top_small_e2e_rates` ran alone, after its stall limit was set to the link chapter's bound for a stall with the peer present | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=top_small_e2e_rates` |
