@@ -1,12 +1,16 @@
 # Voted register survival check
 
-lassign $argv out_dir top expected_bits libs sources owners complete excused
+lassign $argv out_dir top expected_bits libs sources owners complete excused defines
 file mkdir $out_dir
 
-# Synthesize at the slow corner
-puts "tmr check: synthesizing $top"
+# Synthesize at the slow corner, with the defines of the build
+puts "tmr check: synthesizing $top, defines: [expr {$defines eq "" ? "none" : $defines}]"
 read_liberty {*}$libs
-read_rtl -top $top -include rtl/common {*}$sources
+set rtl_options [list -top $top -include rtl/common]
+foreach define $defines {
+  lappend rtl_options -define $define
+}
+read_rtl {*}$rtl_options {*}$sources
 link_design $top
 synthesize
 write_netlist -flat $out_dir/netlist.v

@@ -12,10 +12,10 @@ NETLIST_SIM_ARGS := -nospecify
 ELAB_FLAGS := --rules chip --no-latches $(addprefix --blackbox ,$(MACROS))
 elab_design = gatesyn lint --top $(2) $(ELAB_FLAGS) -f $(1)
 
-# Synthesize a design and check that each voted bit keeps three flip-flops,
-# that each named register is voted and, where asked, that no flip-flop is
-# left outside the voted copies
-tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) $(3) "$(strip $(4))" "$(strip $(5))" "$(strip $(6))" $(if $(7),1,0) "$(strip $(8))"
+# Synthesize a design with the defines of its build and check that each voted
+# bit keeps three flip-flops, that each named register is voted and, where
+# asked, that no flip-flop is left outside the voted copies
+tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) $(3) "$(strip $(4))" "$(strip $(5))" "$(strip $(6))" $(if $(7),1,0) "$(strip $(8))" "$(strip $(9))"
 
 # Synthesize a top at the slow corner with the memory macros, and report its
 # timing and area
