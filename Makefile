@@ -222,15 +222,22 @@ elab-%:
 	@echo "elab $*"
 	$(call elab_design,$(FLIST_$*),$(TOP))
 
-tmr-check: tmr-check-survival $(TMR_UNITS:%=tmr-check-%)
+TMR_CHECKS := tmr-check-survival $(foreach build,$(BUILDS),$(TMR_UNITS:%=tmr-check-$(build)-%))
+tmr-check: $(TMR_CHECKS)
 
 tmr-check-survival:
 	$(call tmr_check,$(BUILD)/tmr_check/survival,mg_tmr_survival,$(TMR_WIDTH),$(SLOW_LIBS),$(TMR_SOURCES))
 
-# Each unit alone, large build; a unit without its file list fails
+# Each unit alone in each build, such as tmr-check-small-arq, with the
+# defines of that build. A unit without its file list fails.
+tmr-check-%: TMR_BUILD = $(firstword $(subst -, ,$*))
+tmr-check-%: TMR_UNIT = $(patsubst $(TMR_BUILD)-%,%,$*)
 tmr-check-%:
-	@[ -f rtl/$*/$*.f ] || { echo "tmr check: rtl/$*/$*.f is missing, so mg_$* is not checked"; exit 1; }
-	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*),$(TMR_REGISTERS_$*),$(filter $*,$(TMR_COMPLETE)),$(TMR_EXCUSED))
+	@[ -n "$(filter $(TMR_BUILD),$(BUILDS))" ] || { echo "tmr check: $* names no build, use tmr-check-<build>-<unit>"; exit 1; }
+	@[ -f rtl/$(TMR_UNIT)/$(TMR_UNIT).f ] || { echo "tmr check: rtl/$(TMR_UNIT)/$(TMR_UNIT).f is missing, so mg_$(TMR_UNIT) is not checked"; exit 1; }
+	$(call tmr_check,$(BUILD)/tmr_check/$(TMR_BUILD)/$(TMR_UNIT),mg_$(TMR_UNIT),0,$(SLOW_LIBS) $(MACRO_LIBS),\
+	  $(call unit_sources,$(TMR_UNIT)),$(TMR_REGISTERS_$(TMR_UNIT)),$(filter $(TMR_UNIT),$(TMR_COMPLETE)),$(TMR_EXCUSED),\
+	  $(if $(FLIST_$(TMR_BUILD)),$(call build_defines,$(TMR_BUILD))))
 
 # Synthesize one unit of the large build alone: make synth-unit U=dmp
 synth-unit:
@@ -435,7 +442,7 @@ MUTANT_TESTS = $(sort $(shell awk -F'\t' -v only=',$(MUTANT_ONLY),' \
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ONLY ?=
 CI_POOL = $(call longest_first,ci-mutants ci-coverage ci-formal-faults $(CI_TESTS:%=test-run-%) $(FORMAL_PROOFS:%=formal-run-%) \
-  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) tmr-check-survival $(TMR_UNITS:%=tmr-check-%))
+  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) $(TMR_CHECKS))
 
 ci:
 	@rm -rf $(CI_COVERAGE_BUILD)/coverage && mkdir -p $(CI_COVERAGE_BUILD)/coverage

@@ -511,10 +511,12 @@ large build, and meets the 2,083 ps clock alone at the slow corner, with
 (``make synth-unit U=arq``). The mismatch logic of the upset reporting
 accounts for most of the growth from about 88,000 cells.
 
-``make elab`` synthesizes the unit alone and checks that each of the 4,781
-voted bits is held by three flip-flops of its own (14,343 in all), that each
-register above is present, and that no other flip-flop is left but the 12 of
-the upset reporting. The test
+``make elab`` synthesizes the unit alone in each build and checks that each
+voted bit is held by three flip-flops of its own, that each register above is
+present, and that no other flip-flop is left but the 12 of the upset
+reporting. The large build has 4,781 voted bits (14,343 flip-flops) and the
+small build, with its smaller window and buffer counts, 1,265 (3,795
+flip-flops). The test
 ``link_arq_upset`` runs the traffic of ``link_arq`` while it flips one bit of
 one copy of a random register about every 300 clocks, choosing entries that
 hold frames where there are any. It checks that the vote hides every upset,
@@ -1077,8 +1079,9 @@ the enable in a session of two modems under traffic, and checks the rate in
 the clock after the first report that takes it, the session kept through
 the traffic, the caller hailing after the teardown and the responder off.
 
-``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
-that each of the 1,565 voted bits is held by three flip-flops of its own
+``make elab`` (``make tmr-check-large-mac`` and ``make tmr-check-small-mac``)
+synthesizes the unit alone in each build and checks that each of the 1,565
+voted bits, the same in both builds, is held by three flip-flops of its own
 (4,695 in all), that each register above is present, and that no other
 flip-flop is left but the 11 of the upset reporting. Alone at the slow
 corner the unit meets the 2,083 ps clock by the layout estimate with 188 ps
