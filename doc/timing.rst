@@ -600,6 +600,45 @@ which held the border rows above, have 1,753 ps or more. The latest voter
 path, bit 73 of ``u_ladder.u_state`` from copy 1 to copy 0 in ``mg_mac``,
 arrives at 596 ps and passes four buffers that layout added for hold.
 
+These figures are of the large build. The small-build ``mg_arq`` and
+``mg_mac`` were laid out by ``make pnr PNR_BUILD=small PNR_TOPS=mg_arq`` and
+``PNR_TOPS=mg_mac`` on the RTL of commit ``e0b9cfc`` and timed with
+``make timing-voted PNR_BUILD=small``, which passes.
+
+.. list-table:: Setup slack at ``WC``, small build, ``make timing-voted PNR_BUILD=small``
+   :header-rows: 1
+
+   * - Unit
+     - Copy bits
+     - Latest peer path as laid out
+     - Latest voter path
+     - Enable pins inverted
+   * - ``mg_arq``
+     - 3,795
+     - 595 ps, ``u_edge`` copy 1 bit 127 to copy 2 bit 98
+     - 1,615 ps, ``u_edge`` copy 0 bit 110 to copy 1 bit 110
+     - 7,605
+   * - ``mg_mac``
+     - 4,692
+     - 531 ps, ``u_state`` copy 0 bit 30 to copy 2 bit 320
+     - 1,662 ps, ``u_cfg`` copy 0 bit 249 to copy 1 bit 249
+     - 9,426
+
+The voter paths reach all 3,795 copy bits of the small ``mg_arq`` and all
+4,692 of ``mg_mac``. In an earlier run five copy bits of ``u_edge`` in
+``mg_arq`` were reached by none: bits 110 and 111 of copy 1 and bits 114, 134
+and 144 of copy 2, which hold the airtime (bits 103 to 126) and the
+programmed allowance (bits 127 to 150) of the sender timeout. Their voters
+were in the netlist and in the layout. Each of these bits takes its next
+value straight from an input port of the unit, so the router put six hold
+buffers between the voter and the flip-flop, and the search for the tied
+enable, which then counted buffers among its four cells, stopped before
+the tie cell. The enable stayed high in the timing and blocked the voter.
+The search now passes over buffers, which inverts ten more enable pins, and
+the latest voter path of the unit is now one of these bits, at 1,615 ps. The
+large-build layouts were timed with the earlier search, in which every copy
+bit was reached, and have not been timed again.
+
 Layout of the voted units
 -------------------------
 

@@ -81,14 +81,21 @@ foreach register $registers {
 
 # Find the tie cells that hold each copy's write enable. Synthesis merges
 # the enable into the voter, so look up to four cells before the flip-flop.
+# Buffers do not count, because layout puts up to six hold buffers in front
+# of a flip-flop whose next value comes straight from an input.
 proc driver_of {net} {
-  if {$net eq "NULL"} {
-    return ""
-  }
-  foreach iterm [$net getITerms] {
-    if {[$iterm isOutputSignal]} {
-      return [$iterm getInst]
+  while {$net ne "NULL"} {
+    set driver ""
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        set driver [$iterm getInst]
+        break
+      }
     }
+    if {$driver eq "" || ![string match BUF* [[$driver getMaster] getName]]} {
+      return $driver
+    }
+    set net [[$driver findITerm A] getNet]
   }
   return ""
 }

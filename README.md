@@ -168,7 +168,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Every unit but `mg_ldd` placed and routed, large build (`mg_cs`, `mg_dfe`, `mg_acq`, `mg_trk`, `mg_dmp`, `mg_tx`, `mg_arq`, `mg_mac`, `mg_buf`, `mg_host`) | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all ten pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), see `syn/README.rst` for the commit of each | `make pnr PNR_TOPS=...` |
 | `mg_ldd` placed and routed, large build | the same | passes with its register files in two columns: 355,017 cells with 24 macros, every net routed, no DRC violation, setup +258 ps (slow corner), hold +19 ps (fast corner), routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
 | Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass, worst setup +8 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner) | `make pnr PNR_BUILD=small PNR_TOPS=...` |
-| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more; small: +1,593 ps and +531 ps or more, but 5 copy bits of `u_edge` in `mg_arq` are reached by no voter path (see `doc/known_issues.rst`) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
+| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more; small: +1,615 ps and +531 ps or more, every copy bit reached by a voter path (layouts of commit `e0b9cfc`; the large build was timed before the search for the tied enables passed over buffers, see `doc/timing.rst`) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
 | Synthesized large-build netlist in one top-level test | passes | passed: 3 SEQ and 1 EXP frames delivered each way under the scoreboard and the link check, netlist as modem A and RTL as modem B, 885,638 clocks in 4,758 s (3,672 s of processor time, netlist of the RTL of commit `2ca20c1`) | `make netlist-top` (commit `0618623`) |
