@@ -35,8 +35,7 @@ set output_min      -10.0
 set axi_ports       {s_axil_* m_axi_* irq_o}
 set converter_ports {adc_* dac_* tx_on_o}
 
-# Bound every port by the unit budget first. rst_ni gets a delay too, so that
-# no input is left without one, but its paths are cut below.
+# Bound every port by the unit budget first, rst_ni included
 set inputs [all_inputs -no_clocks]
 set_input_delay  -clock clk -max [expr {$unit_share * $clock_period}] $inputs
 set_input_delay  -clock clk -min $input_min $inputs
@@ -61,9 +60,15 @@ foreach {patterns share} [list $axi_ports $axi_share $converter_ports $converter
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4.0 [all_outputs]
 
-# rst_ni is asserted asynchronously and released through the reset
-# synchronizer, so the path from the port has no relation to clk_i and is cut.
-# In the full design the synchronizer output is timed as an ordinary recovery
-# path. In a unit run the port stands for that output, which is closed at the
-# top, where the reset net is buffered.
-set_false_path -from [get_ports $reset_port]
+# Reset release
+#
+# In a unit run rst_ni stands for the output of the reset synchronizer, a
+# register of the top, so it keeps the unit budget above and every
+# asynchronous clear of the unit is checked for recovery and removal against
+# it. At the top the port reaches only the synchronizer's own flip-flops,
+# which take the reset asynchronously and release it two clocks later, so
+# those paths alone are cut. Every clear behind the synchronizer is timed.
+set reset_synchronizer [get_cells -quiet {u_rst_sync.* u_rst_sync/*}]
+if {[llength $reset_synchronizer] > 0} {
+  set_false_path -from [get_ports $reset_port] -to $reset_synchronizer
+}
