@@ -17,7 +17,7 @@ export ADDITIONAL_LIBS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 # The macros have no layout of their own, only their abstracts
 export GDS_ALLOW_EMPTY = fake.*
 
-# Time setup and hold at both corners, the slow one first
+# Time setup, hold, recovery and removal at both corners, the slow one first
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -32,3 +32,9 @@ export MACRO_PLACE_HALO = 10 2
 
 # Stack the register files so that no pin edge faces another macro
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+
+# Time data pins only in the floorplan repair and the global placement,
+# because the reset net is buffered after them
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/untime_clears.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/time_clears.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/untime_clears.tcl
