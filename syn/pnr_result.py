@@ -13,10 +13,16 @@ COLUMNS = {
     "WC hold": "Hold WC",
     "BC setup": "Setup BC",
     "BC hold": "Hold BC",
+    "WC recovery": "Recovery WC",
+    "WC removal": "Removal WC",
+    "BC recovery": "Recovery BC",
+    "BC removal": "Removal BC",
     "unrouted": "Unrouted nets",
     "DRC": "DRC violations",
     "equivalence": "Equivalence",
 }
+SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold",
+          "WC recovery", "WC removal", "BC recovery", "BC removal")
 
 
 class Missing(Exception):
@@ -43,6 +49,11 @@ def read_signoff(path):
             if not match:
                 raise Missing(f"{path} has no {delay} slack at {corner}")
             slacks[corner, delay] = float(match.group(1))
+        for check in ("recovery", "removal"):
+            match = re.search(rf"^{check} {corner} (-?[0-9.]+)$", text, re.M)
+            if not match:
+                raise Missing(f"{path} has no {check} slack at {corner}")
+            slacks[corner, check] = float(match.group(1))
     match = re.search(r"^nets (\d+) unrouted (\d+)$", text, re.M)
     if not match:
         raise Missing(f"{path} has no net count")
@@ -72,6 +83,10 @@ def unit_row(folder, top):
         "WC hold": slacks["WC", "min"],
         "BC setup": slacks["BC", "max"],
         "BC hold": slacks["BC", "min"],
+        "WC recovery": slacks["WC", "recovery"],
+        "WC removal": slacks["WC", "removal"],
+        "BC recovery": slacks["BC", "recovery"],
+        "BC removal": slacks["BC", "removal"],
         "nets": nets,
         "unrouted": unrouted,
         "DRC": drc,
@@ -79,7 +94,7 @@ def unit_row(folder, top):
     }
     if equivalence[0] == "pass":
         row["equivalence"] += f" in {int(equivalence[1]):,} s"
-    failures = [name for name in ("WC setup", "WC hold", "BC setup", "BC hold") if row[name] < 0]
+    failures = [name for name in SLACKS if row[name] < 0]
     if unrouted:
         failures.append("unrouted nets")
     if drc:
@@ -101,7 +116,9 @@ def main():
         Path(folder, "row.json").write_text(json.dumps(row) + "\n")
         print(f"pnr: {top}: {row['cells']} cells, slack in ps: "
               f"WC setup {row['WC setup']:.1f}, WC hold {row['WC hold']:.1f}, "
-              f"BC setup {row['BC setup']:.1f}, BC hold {row['BC hold']:.1f}; "
+              f"BC setup {row['BC setup']:.1f}, BC hold {row['BC hold']:.1f}, "
+              f"WC recovery {row['WC recovery']:.1f}, WC removal {row['WC removal']:.1f}, "
+              f"BC recovery {row['BC recovery']:.1f}, BC removal {row['BC removal']:.1f}; "
               f"{row['unrouted']} of {row['nets']} nets unrouted, {row['DRC']} DRC violations, "
               f"equivalence {row['equivalence']}")
         if failures:

@@ -13,6 +13,29 @@ foreach corner {WC BC} {
   }
 }
 
+# Report recovery and removal of the asynchronous clears at each corner. The
+# floorplan leaves these checks on in the constraints it writes, and where
+# they are off no figure is written, so the unit fails.
+if {$::sta_recovery_removal_checks_enabled} {
+  foreach corner {WC BC} {
+    foreach {check delay} {recovery max removal min} {
+      set ends [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $corner \
+        -group_path_count 1]
+      if {[llength $ends] > 0} {
+        puts $report "$check $corner [format %.1f [get_property [lindex $ends 0] slack]]"
+      }
+    }
+  }
+
+  # Keep the worst paths of both checks at each corner
+  set paths $::env(REPORTS_DIR)/reset_release.txt
+  file delete $paths
+  foreach corner {WC BC} {
+    report_checks -path_group asynchronous -path_delay min_max -scenes $corner -format full_clock \
+      -fields {fanout slew cap} >> $paths
+  }
+}
+
 # Count signal nets with two pins or more that have no wire
 set nets 0
 set unrouted 0
