@@ -287,9 +287,10 @@ synth-run-%:
 # Lay out the units of one build, outside CI, each synthesized alone and laid
 # out from one configuration: make pnr PNR_TOPS=mg_cs, PNR_BUILD=small for the
 # small build. A unit passes when every net is routed with no DRC violation,
-# setup and hold are met at both corners, and its routed netlist is proved
-# equal to its RTL. syn/pnr_result.py reads the reports and fails on a missing
-# one, and make pnr-table prints the table of every unit laid out.
+# setup, hold, recovery and removal are met at both corners, and its routed
+# netlist is proved equal to its RTL. syn/pnr_result.py reads the reports and
+# fails on a missing one, and make pnr-table prints the table of every unit
+# laid out.
 PNR_BUILD ?= large
 PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
 EQUIV_WALL ?= 3600
