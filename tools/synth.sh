@@ -49,8 +49,41 @@ done
 # Name the latest path of the whole design, from the note FLOW-046
 latest=$(grep -o 'FLOW-046\] the latest path runs from [^ ]* to [^ ,;]*' "$log" | sed 's/.* runs from //')
 
-# Put both beside the netlist slack, and write the row of the summary
+# Put both beside the netlist slack
 sed -i "s|^worst slack, netlist|worst slack, estimate    $slack ps\nlatest path, estimate    ${latest:-none}\n&|" "$report"
-printf '%-10s %9s %9s %8s %9s %6s\n' "$top" "$slack" "$netlist" "$cells" "$registers" "$macros" \
-  > "$out/row.txt"
 echo "synth: $top: worst slack $slack ps by the layout estimate"
+
+# Time the release of the reset behind the synchronizer in the router's
+# timer, recovery at the slow corner and removal at the fast one
+options="-out {$out}"
+for word in "$@"; do
+  options+=" {$word}"
+done
+if ! SYNTH_OPTIONS=$options laypnr -exit -no_init -no_splash tools/reset_release.tcl \
+    > "$out/reset_release.log" 2>&1; then
+  tail -n 5 "$out/reset_release.log"
+  echo "synth: $top: the reset release was not timed, see $out/reset_release.log"
+  exit 1
+fi
+grep '^reset release: ' "$out/reset_release.log"
+recovery=-
+removal=-
+if grep -q '^synchronizer [1-9]' "$out/reset_release.txt"; then
+  recovery=$(awk '$1 == "recovery" && $2 == "WC" { print $3 }' "$out/reset_release.txt")
+  removal=$(awk '$1 == "removal" && $2 == "BC" { print $3 }' "$out/reset_release.txt")
+  recovery_end=$(awk '$1 == "recovery" { print $5 }' "$out/reset_release.txt")
+  removal_end=$(awk '$1 == "removal" { print $5 }' "$out/reset_release.txt")
+  for field in "$recovery" "$removal"; do
+    [[ $field =~ ^-?[0-9.]+$ ]] || { echo "synth: $top: no recovery or removal slack in $out/reset_release.txt"; exit 1; }
+  done
+  recovery=$(printf '%.0f' "$recovery")
+  removal=$(printf '%.0f' "$removal")
+  sed -i "s|^cells  |recovery slack, WC       $recovery ps, to $recovery_end\nremoval slack, BC        $removal ps, to $removal_end\n&|" "$report"
+elif ! grep -q '^synchronizer none$' "$out/reset_release.txt"; then
+  echo "synth: $top: unreadable $out/reset_release.txt"
+  exit 1
+fi
+
+# Write the row of the summary, with - where the top has no synchronizer
+printf '%-10s %9s %9s %9s %9s %8s %9s %6s\n' "$top" "$slack" "$netlist" "$recovery" "$removal" \
+  "$cells" "$registers" "$macros" > "$out/row.txt"

@@ -18,10 +18,12 @@ elab_design = gatesyn lint --top $(2) $(ELAB_FLAGS) -f $(1)
 tmr_check = gatesyn tools/tmr_check.tcl $(1) $(2) $(3) "$(strip $(4))" "$(strip $(5))" "$(strip $(6))" $(if $(7),1,0) "$(strip $(8))" "$(strip $(9))"
 
 # Synthesize a top at the slow corner with the memory macros, and report its
-# timing and area
+# timing and area, then the release of its reset at both corners in the
+# router's timer. Arguments 10 to 12 are the fast-corner cells, the LEF views
+# and the wire values of the platform.
 synth_top = tools/synth.sh $(2) -top $(1) -sdc $(3) -libs "$(strip $(4))" \
   -macros "$(strip $(5))" -dont_use "$(strip $(6))" -defines "$(strip $(7))" \
-  -sources "$(strip $(8))" -threads $(9)
+  -sources "$(strip $(8))" -threads $(9) -fast_libs "$(strip $(10))" -lefs "$(strip $(11))" -rc $(12)
 
 # Place and route one synthesized top under the stock flow, with the router
 # standing in for OpenROAD. Arguments: work folder, top, netlist, cores.
