@@ -26,6 +26,19 @@ SLOW_LIBS := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
+# Fast-corner standard cells, for the removal check of the reset release
+FAST_LIBS := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+             $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz
+
+# Layout views and wire values of the platform
+LEF_DIR := $(PLATFORM_DIR)/lef
+LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+        $(MACROS:%=$(LEF_DIR)/%.lef)
+WIRE_RC := $(PLATFORM_DIR)/setRC.tcl
+
 # Memory macro timing views, and the cells the platform bars
 MACRO_LIBS := $(MACROS:%=$(LIB_DIR)/%.lib)
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -248,7 +261,9 @@ synth-unit:
 # Synthesize each build at the slow corner with the memory macros, into
 # build/synth/<build>/<top>/. Until every unit has its file list, each unit
 # that has one is synthesized alone in place of the top. A top whose layout
-# estimate misses the clock fails the target.
+# estimate misses the clock fails the target, and so does the full design
+# when the recovery (slow corner) or removal (fast corner) slack of its reset
+# synchronizer is negative or missing.
 SYNTH_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 SYNTH_TOPS := $(if $(filter-out $(SYNTH_UNITS),$(UNITS)),$(SYNTH_UNITS:%=mg_%),$(TOP))
 SYNTH_JOBS ?= 4
@@ -260,10 +275,10 @@ synth:
 	@failed=0; \
 	for build in $(BUILDS); do \
 	  summary=$(BUILD)/synth/$$build/summary.txt; \
-	  printf '%-10s %9s %9s %8s %9s %6s\n' top estimate netlist cells registers macros > $$summary; \
+	  printf '%-10s %9s %9s %9s %9s %8s %9s %6s\n' top estimate netlist recovery removal cells registers macros > $$summary; \
 	  for top in $(SYNTH_TOPS); do \
-	    row=$(BUILD)/synth/$$build/$$top/row.txt; slack=; \
-	    [ -f $$row ] && read -r name slack rest < $$row; \
+	    row=$(BUILD)/synth/$$build/$$top/row.txt; slack=; recovery=; removal=; \
+	    [ -f $$row ] && read -r name slack netlist recovery removal rest < $$row; \
 	    if ! [[ "$$slack" =~ ^-?[0-9]+$$ ]]; then \
 	      echo "FAIL synth $$build $$top: no report"; failed=$$((failed + 1)); continue; \
 	    fi; \
@@ -272,6 +287,15 @@ synth:
 	      echo "FAIL synth $$build $$top: the estimate misses the clock by $$((-slack)) ps"; \
 	      failed=$$((failed + 1)); \
 	    fi; \
+	    [ $$top = $(TOP) ] || continue; \
+	    for check in "recovery $$recovery" "removal $$removal"; do \
+	      set -- $$check; \
+	      if ! [[ "$$2" =~ ^-?[0-9]+$$ ]]; then \
+	        echo "FAIL synth $$build $$top: no $$1 slack of the reset synchronizer"; failed=$$((failed + 1)); \
+	      elif [ $$2 -lt 0 ]; then \
+	        echo "FAIL synth $$build $$top: the reset release misses $$1 by $$((-$$2)) ps"; failed=$$((failed + 1)); \
+	      fi; \
+	    done; \
 	  done; \
 	  echo "synth $$build, slack in ps ($$summary):"; \
 	  cat $$summary; \
@@ -289,7 +313,7 @@ synth-run-%:
 	@echo "synth $(SYNTH_BUILD) $(SYNTH_TOP)"
 	@$(call synth_top,$(SYNTH_TOP),$(SYNTH_DIR),$(SDC),$(SLOW_LIBS),$(MACRO_LIBS),$(DONT_USE),\
 	  $(call build_defines,$(SYNTH_BUILD)),$(call top_sources,$(SYNTH_BUILD),$(SYNTH_TOP)),\
-	  $(SYNTH_THREADS)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
+	  $(SYNTH_THREADS),$(FAST_LIBS),$(LEFS),$(WIRE_RC)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
 
 # Lay out the units of one build, outside CI, each synthesized alone and laid
 # out from one configuration: make pnr PNR_TOPS=mg_cs, PNR_BUILD=small for the
