@@ -94,7 +94,7 @@ ignored with an ``OKAY`` response. The port handles one write and one read at
 a time. A write is carried out in the clock after both its address and its
 data have been taken, and its response follows in the next clock. A read
 samples the registers in the clock after its address is taken, and its data
-follows three clocks after the address. A write and a read in the same clock
+follows four clocks after the address. A write and a read in the same clock
 are both served, and the read returns the value before the write.
 
 Configuration registers (``CFG_*``) have two copies. A write goes to the

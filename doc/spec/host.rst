@@ -64,7 +64,7 @@ out in the clock after both have been taken, and ``bvalid`` rises in the
 clock after that. The port takes the next address and data while the
 response waits, and carries the next write out once the response has been
 taken. A read samples every register in the clock after its address was
-taken, and ``rvalid`` rises two clocks later. The next read address is taken
+taken, and ``rvalid`` rises three clocks later. The next read address is taken
 once the data has been taken. All responses are ``OKAY``.
 
 The ready outputs are low in reset and rise in the first clock after it,
