@@ -151,7 +151,7 @@ points.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0x0010_0000
      - [0] session active, [1] committed, [2] hailing, [3] caller, [7:4] session number, [11:8] session state, [14:12] acquisition state, [15] timing and carrier lock, [16] marker lock, [17] buf_ready, [18] full duplex, [19] transmit turn, [21:20] transmit code rate, [22] burst detected, [23] transmit lead-in, [31:24] Es/N0 code
    * - 0x010
      - ``IRQ_STATUS``
@@ -162,7 +162,7 @@ points.
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0] one enable bit per status bit
+     - [10:0] one enable bit per status bit
    * - 0x018
      - ``END_CAUSE``
      - RO
