@@ -429,8 +429,10 @@ writes bytes 8 to 11 back with the owner bit clear and then advances
 holds at most size - 1 descriptors handed over.
 
 * A SEQ transmit descriptor completes when its frame is acknowledged
-  (status 0) or when the session ends (status 2, unconfirmed). Completions
-  come in ring order.
+  (status 0) or when the session ends while the link layer holds its frame
+  (status 2, unconfirmed). A descriptor whose frame the link layer has not
+  yet taken stays pending for the next session. Completions come in ring
+  order.
 * An EXP transmit descriptor completes once the frame has been read from
   host memory and sent (status 1), or dropped after a double error (status 3).
   EXP completions can come out of ring order, and ``TAIL`` passes a
