@@ -689,8 +689,8 @@ Proposals within a session carry no mark. A responder that does not hold the
 session named in a proposal rejects it with cause 1, and the caller then ends
 its session with cause 5. A responder that cannot use the proposed
 parameters rejects them with cause 2, and the caller proposes the next step. A responder ignores a teardown for a session it
-does not hold. A caller ignores an accept or confirm whose tag is not that of
-its outstanding proposal, and a confirm outside a switch.
+does not hold. A caller ignores an accept, reject or confirm whose tag is not
+that of its outstanding proposal, and a confirm outside a switch.
 
 A responder that receives a proposal while it is switching accepts it and
 starts a new switch. Its revert target stays the parameters it last
