@@ -333,7 +333,8 @@ One clock after the boundary, ``tx_phy_i`` and ``cfg_i.ramp_symbols`` are
 sampled, the differential encoder is reset, the ramp increment is computed
 again and a lead-in begins. The new modulation applies from the first symbol
 after the boundary. The new symbol rate, roll-off and frequency apply from the
-next sample, with the NCO phase continuous. A restart while the transmitter is off, ramping down or stopping
+next sample, with the NCO phase continuous. The gain G of the new modulation
+applies one sample earlier. A restart while the transmitter is off, ramping down or stopping
 is ignored. A restart during the start sequence starts it again.
 
 Start and stop
