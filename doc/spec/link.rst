@@ -728,7 +728,14 @@ that block.
 
 Every burst and every switch starts with a lead-in (``CFG_TX0`` [15:0]),
 which must last at least the receiver's acquisition time, or the block after
-it is lost. After a switch the caller hears nothing until the responder has
+it is lost. At 1 MHz and 200 ppm and Es/N0 3 dB, with the acquisition
+settings for 3 dB, the large build locked at most 1,260 symbols into a burst
+with QPSK at 1 Msym/s, 1,292 symbols with BPSK at the hailing parameters and
+1,568 symbols with QPSK at 25 Msym/s, where 2 of 200 bursts never locked
+(``make phy-long``). No such figure has been measured for the small build,
+nor the silence that must precede a burst in either build, and a lead-in or
+silence that is too short may lose the first blocks of a burst. After a
+switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
 hold two acquisition times at the session parameters. The two-modem tests
 program the default lead-in of 1,500 symbols, which the transmitter sends as
