@@ -1527,6 +1527,9 @@ module tb_mg_host;
     vif.tx_frame_active = 1;
     vif.session_start = 0;
     vif.session = '0;
+
+    // Publish rate 1/2 out of reset, as the link layer does until a commit
+    vif.session.tx_code_rate = RATE_1_2;
     vif.session_end = 0;
     vif.end_cause = END_NONE;
     vif.mac_state = 0;
