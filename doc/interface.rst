@@ -94,7 +94,7 @@ ignored with an ``OKAY`` response. The port handles one write and one read at
 a time. A write is carried out in the clock after both its address and its
 data have been taken, and its response follows in the next clock. A read
 samples the registers in the clock after its address is taken, and its data
-follows three clocks after the address. A write and a read in the same clock
+follows four clocks after the address. A write and a read in the same clock
 are both served, and the read returns the value before the write.
 
 Configuration registers (``CFG_*``) have two copies. A write goes to the
@@ -151,7 +151,7 @@ points.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0x0010_0000
      - [0] session active, [1] committed, [2] hailing, [3] caller, [7:4] session number, [11:8] session state, [14:12] acquisition state, [15] timing and carrier lock, [16] marker lock, [17] buf_ready, [18] full duplex, [19] transmit turn, [21:20] transmit code rate, [22] burst detected, [23] transmit lead-in, [31:24] Es/N0 code
    * - 0x010
      - ``IRQ_STATUS``
@@ -162,7 +162,7 @@ points.
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0] one enable bit per status bit
+     - [10:0] one enable bit per status bit
    * - 0x018
      - ``END_CAUSE``
      - RO
@@ -429,8 +429,10 @@ writes bytes 8 to 11 back with the owner bit clear and then advances
 holds at most size - 1 descriptors handed over.
 
 * A SEQ transmit descriptor completes when its frame is acknowledged
-  (status 0) or when the session ends (status 2, unconfirmed). Completions
-  come in ring order.
+  (status 0) or when the session ends while the link layer holds its frame
+  (status 2, unconfirmed). A descriptor whose frame the link layer has not
+  yet taken stays pending for the next session. Completions come in ring
+  order.
 * An EXP transmit descriptor completes once the frame has been read from
   host memory and sent (status 1), or dropped after a double error (status 3).
   EXP completions can come out of ring order, and ``TAIL`` passes a

@@ -691,8 +691,8 @@ Proposals within a session carry no mark. A responder that does not hold the
 session named in a proposal rejects it with cause 1, and the caller then ends
 its session with cause 5. A responder that cannot use the proposed
 parameters rejects them with cause 2, and the caller proposes the next step. A responder ignores a teardown for a session it
-does not hold. A caller ignores an accept or confirm whose tag is not that of
-its outstanding proposal, and a confirm outside a switch.
+does not hold. A caller ignores an accept, reject or confirm whose tag is not
+that of its outstanding proposal, and a confirm outside a switch.
 
 A responder that receives a proposal while it is switching accepts it and
 starts a new switch. Its revert target stays the parameters it last
@@ -730,7 +730,14 @@ that block.
 
 Every burst and every switch starts with a lead-in (``CFG_TX0`` [15:0]),
 which must last at least the receiver's acquisition time, or the block after
-it is lost. After a switch the caller hears nothing until the responder has
+it is lost. At 1 MHz and 200 ppm and Es/N0 3 dB, with the acquisition
+settings for 3 dB, the large build locked at most 1,260 symbols into a burst
+with QPSK at 1 Msym/s, 1,292 symbols with BPSK at the hailing parameters and
+1,568 symbols with QPSK at 25 Msym/s, where 2 of 200 bursts never locked
+(``make phy-long``). No such figure has been measured for the small build,
+nor the silence that must precede a burst in either build, and a lead-in or
+silence that is too short may lose the first blocks of a burst. After a
+switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
 hold two acquisition times at the session parameters. The two-modem tests
 program the default lead-in of 1,500 symbols, which the transmitter sends as
