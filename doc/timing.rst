@@ -11,7 +11,10 @@ it takes an ideal clock and unbuffered nets, so it is negative wherever a wide
 net still waits for its buffers.
 
 The constraints are those of ``syn/mg_modem.sdc``. The clock is not relaxed,
-and the cut of the reset port remains the only timing exception.
+and the only timing exception is the cut from the reset port to the two
+flip-flops of the reset synchronizer. Every asynchronous clear behind the
+synchronizer is timed for recovery and removal, and ``make synth`` reports
+both (see Reset release below).
 
 Results
 -------
@@ -20,7 +23,9 @@ The figures below are from ``make synth`` on the current RTL, in which the
 bound multiplier of the marker search takes four clocks, and on the RTL of
 commit ``2ca20c1`` just before that change. The run of ``2ca20c1`` gave the
 same figures as the run before it on the same RTL, so synthesis repeats
-itself on unchanged sources.
+itself on unchanged sources. The current RTL was synthesized again on commit
+``caf8dbd``, with the constraints that time the reset release, and gave the
+same setup slacks, cells and registers in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +122,59 @@ Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The latest path moves
 between units by up to about 100 ps when the RTL changes elsewhere, so read the
 estimate of every run and not only the named path.
+
+Reset release
+-------------
+
+``mg_rst_sync`` in ``mg_modem`` asserts the reset at once and releases it two
+clock edges after ``rst_ni`` rises. In the synthesized netlist its second
+flip-flop drives, through one inverter, the asynchronous clears of 41,672
+flip-flops and the presets of 645 in the large build (28,954 and 641 in the
+small build), and the three ready outputs of the register port. The release
+must reach each clear after the removal time that follows one clock edge and
+before the recovery time that precedes the next.
+
+``make synth`` times this net after synthesis. The netlist leaves it
+unbuffered, so the router's repair first gives every net buffers for load and
+slew, with no cell placed and wires from the wire load model. The worst
+recovery path is then timed with the slow-corner cells (``WC``) and the worst
+removal path with the fast-corner cells (``BC``), both with an ideal clock.
+The figures below are from ``make synth`` on commit ``caf8dbd``.
+
+.. list-table:: Reset release, ``make synth`` on commit ``caf8dbd``
+   :header-rows: 1
+
+   * - Build
+     - Recovery slack, ``WC``
+     - Latest clear
+     - Removal slack, ``BC``
+     - Earliest clear
+     - Cells added by the repair
+   * - large
+     - 1,765 ps
+     - ``u_host.u_cfg.g_reg[18].shadow_q[18]`` (preset)
+     - 92 ps
+     - ``tick_count_q[1]``
+     - 4,414
+   * - small
+     - 1,774 ps
+     - ``u_arq.u_edge.g_copy[0].u_copy.value_q[112]`` (preset)
+     - 99 ps
+     - ``tick_count_q[0]``
+     - 3,596
+
+Both builds meet both checks. In the large build the latest release passes
+the inverter and four buffers and arrives 302 ps after the clock edge, so
+recovery has most of the period to spare. The earliest arrives 114 ps after
+the edge at the fast corner, through the inverter and three buffers, against
+a removal time of 22 ps. Removal is the closer check, and these figures leave
+out what decides it in silicon: the skew of the clock tree, of which 92 ps
+between the synchronizer and a clear that it reaches early would use up the
+large build's slack, and the wire of a reset tree that spans the die.
+They come from the netlist of the whole design, which has not been laid out
+as one block. In the layout of a unit the reset port stands for the
+synchronizer, and ``make pnr`` times recovery and removal there with the
+routed clock and reset trees (``syn/README.rst``).
 
 Worst paths
 -----------

@@ -164,7 +164,8 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +35 ps, small -73 ps (missed, in the carrier frequency register of `mg_trk`, see `doc/timing.rst`) | `make synth` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +35 ps, small -73 ps (missed, in the carrier frequency register of `mg_trk`, see `doc/timing.rst`) | `make synth` (commit `caf8dbd`) |
+| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,765 ps, small +1,774 ps; removal: large +92 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `caf8dbd`) |
 | Every unit but `mg_ldd` placed and routed, large build (`mg_cs`, `mg_dfe`, `mg_acq`, `mg_trk`, `mg_dmp`, `mg_tx`, `mg_arq`, `mg_mac`, `mg_buf`, `mg_host`) | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all ten pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), see `syn/README.rst` for the commit of each | `make pnr PNR_TOPS=...` |
 | `mg_ldd` placed and routed, large build | the same | passes with its register files in two columns: 355,017 cells with 24 macros, every net routed, no DRC violation, setup +258 ps (slow corner), hold +19 ps (fast corner), routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
 | Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass, worst setup +8 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner) | `make pnr PNR_BUILD=small PNR_TOPS=...` |
