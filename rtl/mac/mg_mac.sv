@@ -486,11 +486,11 @@ module mg_mac
       state_d.switch_after_send = 1'b0;
     end
 
-    // Responder: answer a proposal of the session
+    // Responder: answer a proposal of the session with its tag
     if (!caller && proposal_valid && in_session && proposal.session == state_q.session) begin
+      state_d.tag = proposal.tag;
       if (proposal.usable) begin
         answer = ANS_ACCEPT;
-        state_d.tag = proposal.tag;
         state_d.target = proposal.params;
         if (state_q.state != MAC_SWITCH) state_d.revert_run = state_q.state == MAC_RUN;
       end else begin
