@@ -281,13 +281,15 @@ module mg_mac_turn
       end
     end
 
-    // Pass the turn, and let it go two blocks after the turn word
+    // Pass the turn, and let it go while the second block after the turn
+    // word is on air. The transmitter samples its enable at the boundary that
+    // ends that block, so it then stops.
     if (pass_turn) begin
       state_d.turn   = TURN_PASSING;
       state_d.blocks = '0;
     end
     if (state_q.turn == TURN_PASSING && fifo_empty && !mac_cw_valid_o && word_sent
-        && blocks_after >= 2'd2) begin
+        && blocks_after >= 2'd1) begin
       state_d.turn = TURN_NONE;
       state_d.turn_wait = '0;
     end
