@@ -165,6 +165,9 @@ module mg_modem
   logic [CW_W-1:0]   rx_cw;
   logic              frame_boundary;
   logic              tx_frame_active;
+  logic              tx_frame_busy;
+  logic              tx_frames;
+  mg_session_info_t  link_session;
   mg_cs_evt_t        cs_evt;
   logic              txq_valid;
   logic              txq_ready;
@@ -366,7 +369,7 @@ module mg_modem
   mg_cs u_cs (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
-    .session_i          (session),
+    .session_i          (link_session),
     .local_addr_i       (mac_cfg.local_addr),
     .peer_addr_i        (mac_cfg.peer_addr),
     .frame_req_valid_i  (frame_req_valid),
@@ -408,6 +411,7 @@ module mg_modem
     .xfer_rsp_i         (xfer_rsp[XFER_CS]),
     .frame_boundary_o   (frame_boundary),
     .tx_frame_active_o  (tx_frame_active),
+    .tx_frame_busy_o    (tx_frame_busy),
     .evt_o              (cs_evt)
   );
 
@@ -419,7 +423,7 @@ module mg_modem
     .cfg_i                (arq_cfg),
     .sender_timeout_us_i  (sender_timeout_us),
     .plcw_floor_us_i      (plcw_floor_us),
-    .session_i            (session),
+    .session_i            (link_session),
     .session_reset_i      (session_reset),
     .session_end_i        (session_end),
     .esn0_i               (esn0),
@@ -464,6 +468,12 @@ module mg_modem
     .evt_o                (arq_evt)
   );
 
+  // Frames start only while the turn word is not yet due
+  always_comb begin
+    link_session = session;
+    link_session.tx_turn = tx_frames;
+  end
+
   // Blocks that the transmitter takes, for the session unit's word tracking
   assign tx_taken = txb_valid && txb_ready && txb.last;
   assign tx_taken_ctrl = tx_taken && txb.hdr.btype == BLK_CONTROL;
@@ -490,10 +500,12 @@ module mg_modem
     .tx_blk_done_i       (tx_evt.blk_done),
     .tx_taken_i          (tx_taken),
     .tx_taken_ctrl_i     (tx_taken_ctrl),
+    .tx_frame_busy_i     (tx_frame_busy),
     .tx_phy_o            (tx_phy),
     .rx_phy_o            (rx_phy),
     .tx_enable_o         (tx_enable),
     .tx_restart_o        (tx_restart),
+    .tx_frames_o         (tx_frames),
     .rx_restart_o        (rx_restart),
     .session_o           (session),
     .session_reset_o     (session_reset),

@@ -63,7 +63,11 @@ At every block boundary the transmit half picks, in this order:
    and ``mg_mac`` words follow until 15 words are taken or none is offered. A
    PLCW offered later waits for the next control block;
 #. the next block of the frame in progress;
-#. a new frame, if ``mg_arq`` requests one.
+#. a new frame, if ``mg_arq`` requests one. In a committed half-duplex
+   session a new frame starts only while ``session_i.tx_turn`` is high, that
+   is, while this side holds the turn and its turn word is not yet due (see
+   Bursts and turns in the link chapter). A request offered earlier waits
+   until it is high again.
 
 So control blocks can fall between any two blocks of a frame. The half sends
 no idle blocks, because ``mg_tx`` fills every gap itself.
@@ -110,6 +114,10 @@ aborted or refused. Every block carries the code rate
 ``tx_frame_active_o`` is high from the accepted ``BUF_OP_SEND_BEGIN`` of a
 frame to its ``frame_boundary_o``. ``mg_host`` applies configuration writes
 while it is low (see the interface document, configuration registers).
+``tx_frame_busy_o`` is high from the ``BUF_OP_SEND_BEGIN`` request to the
+same ``frame_boundary_o``, so it also covers a frame whose start is still
+being answered by the frame store. ``mg_mac`` holds the turn word back while
+it is high.
 
 Receive
 -------

@@ -153,8 +153,8 @@ picks:
 #. the SEQ frame V(S), if one is queued and the window allows it.
 
 SEQ frames are requested only while the session is committed and, in a
-half-duplex session, while this side holds the turn. EXP frames follow the
-same rule. The request carries the buffer, type, sequence number (zero for
+half-duplex session, while this side holds the turn and its turn word is not
+yet due (see Bursts and turns). EXP frames follow the same rule. The request carries the buffer, type, sequence number (zero for
 EXP), session number and length. The ``seq_tx`` or ``seq_retx`` event pulses
 when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
 
@@ -705,7 +705,8 @@ turn. The caller takes it when it starts to hail, after a switch, and when it
 proposes from the hailing parameters, but not while it keeps silent before
 hailing. A holder sends its lead-in, then the words of its burst, and after
 at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
-[31:16] blocks) a turn word, once the words before it have left. It stops
+[31:16] blocks) a turn word, once the words before it have left and the
+frame in progress has ended. No frame block follows the turn word. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
 turn, so it queues no word while it does not hold the turn. Words that fall
@@ -715,6 +716,16 @@ reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
+
+Once the turn word is due, that is, once the words of the burst are queued
+and the burst has lasted the blocks above, no new frame starts. ``mg_arq``
+offers no further frame, and a request it offered earlier waits in
+``mg_cs`` for the next turn. The turn word therefore waits for one frame at
+most, which can never be starved by the frames that follow it. A burst in a
+committed session lasts longer than ``CFG_TURN`` [31:16] blocks when a frame
+is in progress as the turn word falls due, so a frame of 2,048 bytes (17
+blocks) goes out whole within one burst even with the default burst of 16
+blocks.
 
 A word has left when the block that carries it has been sent to its last
 symbol. Lead-in blocks, and blocks that ``mg_tx`` already holds, go out

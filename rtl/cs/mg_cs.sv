@@ -7,7 +7,7 @@ module mg_cs
 (
   input  logic                   clk_i,
   input  logic                   rst_ni,
-  // only the code rate applies to framing
+  // the code rate and the turn apply to framing
   /* verilator lint_off UNUSEDSIGNAL */
   input  mg_session_info_t       session_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -55,6 +55,7 @@ module mg_cs
   input  mg_buf_xfer_rsp_t       xfer_rsp_i,
   output logic                   frame_boundary_o,
   output logic                   tx_frame_active_o,
+  output logic                   tx_frame_busy_o,
   output mg_cs_evt_t             evt_o
 );
 
@@ -65,12 +66,18 @@ module mg_cs
   logic             rx_xfer_ready;
   mg_buf_xfer_req_t rx_xfer_req;
   logic             rsp_to_rx_q;
+  logic             frame_start;
+
+  // In a committed half-duplex session a new frame starts only while this
+  // side may send frames in its turn
+  assign frame_start = !(session_i.committed && !session_i.full_duplex && !session_i.tx_turn);
 
   // Transmit side
   mg_cs_tx u_tx (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .code_rate_i        (session_i.tx_code_rate),
+    .frame_start_i      (frame_start),
     .peer_addr_i        (peer_addr_i),
     .frame_req_valid_i  (frame_req_valid_i),
     .frame_req_ready_o  (frame_req_ready_o),
@@ -98,6 +105,7 @@ module mg_cs
     .xfer_rsp_i         (xfer_rsp_i),
     .frame_boundary_o   (frame_boundary_o),
     .frame_active_o     (tx_frame_active_o),
+    .frame_busy_o       (tx_frame_busy_o),
     .evt_frame_done_o   (evt_o.tx_frame_done),
     .evt_frame_abort_o  (evt_o.tx_frame_abort),
     .evt_ctrl_blk_o     (evt_o.tx_ctrl_blk)

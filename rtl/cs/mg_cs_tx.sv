@@ -8,6 +8,7 @@ module mg_cs_tx
     input logic                       clk_i,
     input logic                       rst_ni,
     input mg_rate_e                   code_rate_i,
+    input logic                       frame_start_i,
     input logic     [LINK_ADDR_W-1:0] peer_addr_i,
 
     // requests
@@ -48,6 +49,7 @@ module mg_cs_tx
 
     output logic frame_boundary_o,
     output logic frame_active_o,
+    output logic frame_busy_o,
     output logic evt_frame_done_o,
     output logic evt_frame_abort_o,
     output logic evt_ctrl_blk_o
@@ -294,7 +296,8 @@ module mg_cs_tx
   // Let a waiting frame block follow every control block. A PLCW timer that
   // expires within one block on air would otherwise fill every block with
   // control words and hold frames back for good.
-  assign ctrl_first = ctrl_pending && !(ctrl_last_q && (active_q || frame_req_valid_i));
+  assign ctrl_first = ctrl_pending
+      && !(ctrl_last_q && (active_q || frame_req_valid_i && frame_start_i));
 
   // Words 2b and 2b + 1 form beat b, the CRC fills word 15
   logic [CW_W-1:0] ctrl_words[16];
@@ -489,7 +492,7 @@ module mg_cs_tx
             ctrl_count_q <= '0;
           end else if (active_q) begin
             state_q <= TX_DATA;
-          end else if (frame_req_valid_i) begin
+          end else if (frame_req_valid_i && frame_start_i) begin
             state_q <= TX_BEGIN;
           end
         end
@@ -614,6 +617,7 @@ module mg_cs_tx
   end
 
   assign frame_active_o = active_q;
+  assign frame_busy_o = active_q || state_q == TX_BEGIN || state_q == TX_BEGIN_WAIT;
 
   `MG_ASSERT(frame_after_control,
              state_q == TX_IDLE && ctrl_last_q && active_q |=> state_q == TX_DATA, clk_i, rst_ni)

@@ -27,10 +27,13 @@ module mg_mac
     input  logic                          tx_blk_done_i,
     input  logic                          tx_taken_i,
     input  logic                          tx_taken_ctrl_i,
+    // Tied low where no framing unit is attached
+    input  logic                          tx_frame_busy_i = 1'b0,
     output mg_phy_cfg_t                   tx_phy_o,
     output mg_phy_cfg_t                   rx_phy_o,
     output logic                          tx_enable_o,
     output logic                          tx_restart_o,
+    output logic                          tx_frames_o,
     output logic                          rx_restart_o,
     output mg_session_info_t              session_o,
     output logic                          session_reset_o,
@@ -116,6 +119,7 @@ module mg_mac
   logic                 repropose;
   logic                 word_sent;
   logic                 sending;
+  logic                 frames;
   logic                 confirm;
   logic                 confirm_sparse;
   answer_e              answer;
@@ -265,8 +269,10 @@ module mg_mac
       .blk_done_i          (tx_blk_done_i),
       .tx_taken_i          (tx_taken_i),
       .tx_taken_ctrl_i     (tx_taken_ctrl_i),
+      .frame_busy_i        (tx_frame_busy_i),
       .holding_o           (holding),
       .sending_o           (sending),
+      .frames_o            (frames),
       .tx_enable_o         (tx_enable_o),
       .accept_sent_o       (accept_sent),
       .renegotiation_sent_o(renegotiation_sent),
@@ -725,6 +731,7 @@ module mg_mac
   assign rx_phy_o = caller ? state_q.in_use.rev : state_q.in_use.fwd;
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
+  assign tx_frames_o = frames;
 
   always_comb begin
     session_o = '0;

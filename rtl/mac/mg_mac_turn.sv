@@ -47,9 +47,11 @@ module mg_mac_turn
     input  logic                     blk_done_i,
     input  logic                     tx_taken_i,
     input  logic                     tx_taken_ctrl_i,
+    input  logic                     frame_busy_i,
     // turn and words
     output logic                     holding_o,
     output logic                     sending_o,
+    output logic                     frames_o,
     output logic                     tx_enable_o,
     output logic                     accept_sent_o,
     output logic                     renegotiation_sent_o,
@@ -102,6 +104,7 @@ module mg_mac_turn
   logic        [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
   logic                                   fifo_empty;
   logic                                   send_burst;
+  logic                                   pass_due;
   logic                                   pass_turn;
   logic                                   word_sent;
   logic                                   word_on_air;
@@ -133,6 +136,13 @@ module mg_mac_turn
   function automatic logic [23:0] reply_body(logic mark);
     return {mark, IS_SMALL, 1'b1, 5'd0, local_addr_i};
   endfunction
+
+  // The turn word falls due once the words of the burst are queued and the
+  // burst has lasted long enough. From then on no new frame starts, so the
+  // frame in progress is the last one before the turn word.
+  assign pass_due = state_q.turn == TURN_SENDING && !full_duplex_i && !state_q.burst_words
+                    && state_q.prop_left == '0 && state_q.blocks >= 16'd2 && !switch_pending_i
+                    && (state_i != MAC_RUN || state_q.blocks >= burst_blocks_i);
 
   // Words in order of priority: proposal, reject, confirm, burst, turn
   always_comb begin
@@ -218,11 +228,9 @@ module mg_mac_turn
       end
     end
 
-    // Pass the turn once the burst has left and lasted long enough
-    if (state_q.turn == TURN_SENDING && !full_duplex_i && fifo_empty && !turn_push
-        && !state_q.burst_words && state_q.prop_left == '0 && state_q.blocks >= 16'd2
-        && word_sent && !switch_pending_i
-        && (state_i != MAC_RUN || state_q.blocks >= burst_blocks_i)) begin
+    // Pass the turn once the burst has left and lasted long enough, and the
+    // frame in progress has ended
+    if (pass_due && fifo_empty && !turn_push && word_sent && !frame_busy_i) begin
       turn_push  = 1'b1;
       turn_word  = word(CW_TURN, session_i, 24'h80_0000);
       turn_track = 1'b1;
@@ -394,6 +402,7 @@ module mg_mac_turn
 
   assign holding_o = holding;
   assign sending_o = state_q.turn == TURN_SENDING;
+  assign frames_o = full_duplex_i || state_q.turn == TURN_SENDING && !pass_due;
   assign queue_empty_o = fifo_empty;
   assign word_sent_o = word_sent;
 
