@@ -167,6 +167,8 @@ module mg_modem
   logic              tx_frame_active;
   logic              tx_frame_busy;
   logic              tx_frames;
+  logic              tx_drop;
+  logic              tx_flush;
   mg_session_info_t  link_session;
   mg_cs_evt_t        cs_evt;
   logic              txq_valid;
@@ -355,6 +357,7 @@ module mg_modem
     .cfg_i       (tx_cfg),
     .tx_enable_i (tx_enable),
     .restart_i   (tx_restart),
+    .drop_i      (tx_drop),
     .blk_valid_i (txb_valid),
     .blk_ready_o (txb_ready),
     .blk_i       (txb),
@@ -383,6 +386,7 @@ module mg_modem
     .mac_cw_valid_i     (mac_cw_valid),
     .mac_cw_ready_o     (mac_cw_ready),
     .mac_cw_i           (mac_cw),
+    .tx_flush_i         (tx_flush),
     .txb_valid_o        (txb_valid),
     .txb_ready_i        (txb_ready),
     .txb_o              (txb),
@@ -501,11 +505,14 @@ module mg_modem
     .tx_taken_i          (tx_taken),
     .tx_taken_ctrl_i     (tx_taken_ctrl),
     .tx_frame_busy_i     (tx_frame_busy),
+    .tx_on_i             (tx_on_o),
     .tx_phy_o            (tx_phy),
     .rx_phy_o            (rx_phy),
     .tx_enable_o         (tx_enable),
     .tx_restart_o        (tx_restart),
     .tx_frames_o         (tx_frames),
+    .tx_drop_o           (tx_drop),
+    .tx_flush_o          (tx_flush),
     .rx_restart_o        (rx_restart),
     .session_o           (session),
     .session_reset_o     (session_reset),

@@ -95,6 +95,25 @@ and appends the CRC. When the last block has been handed to ``mg_tx`` it sends
 ``BUF_OP_SEND_END`` and then pulses ``frame_done_valid_o`` with ``aborted``
 low.
 
+A pulse or level on ``tx_flush_i`` (``mg_mac`` raises it at the end of a
+session and while the transmitter drops what it holds) flushes the transmit
+half:
+
+* the words of a control block that it collects or checks, and has not yet
+  begun to hand over, are dropped, and while the input is high no word is
+  taken and an offered PLCW is taken and dropped;
+* the frame in progress ends at the next block boundary, with
+  ``BUF_OP_SEND_END`` and ``frame_done_valid_o`` with ``aborted`` high. A
+  frame whose ``BUF_OP_SEND_BEGIN`` is still being
+  answered ends in the same way as soon as it has started;
+* a frame request that waits at the flush is taken when the half is next
+  idle and answered at once with ``aborted`` high, without a request to the
+  frame store, and nothing of it goes on air.
+
+A control block or frame block whose first beat has been handed over is
+finished. ``mg_arq`` keeps its one-request-at-a-time handshake, because every
+request taken is answered by exactly one ``frame_done_valid_o``.
+
 A read that returns a double error aborts the frame. The rest of the block
 in progress is sent as zeros, no further block of the frame is sent,
 ``BUF_OP_SEND_END`` is sent and ``frame_done_valid_o`` pulses with

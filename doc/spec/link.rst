@@ -626,7 +626,10 @@ turn first, so the rule changes nothing there.
 
 After a reset, and after the end of a session, a caller waits one recovery
 time in silence, with its transmitter off, before it hails, so no word of the
-earlier exchange can still reach it. Hails repeat until a reply comes or the
+earlier exchange can still reach it. The silence is counted from the clock in
+which ``tx_on_o`` is low, and it starts again whenever the transmitter is on,
+so the ramp-down of the last burst and any block still on air do not count
+toward it. Hails repeat until a reply comes or the
 watchdog expires. Hailing that nobody answers therefore ends at the watchdog
 with cause 3, and a caller without ``CFG_MODE`` bit 2 then stays off.
 
@@ -959,6 +962,29 @@ responder listens again if its enable is still set. A
 responder that ends its session for a marked hail (cause 6) enters the new
 session at once.
 
+No other word or frame block of the session goes out after its end, apart
+from the blocks that the transmitter already holds at that moment, which go
+out ahead of the teardown word:
+
+* In the clock of the end ``mg_mac`` empties its word queue and queues the
+  teardown word alone. It passes no turn and queues no other word while it
+  ends the session.
+* In the clock of ``session_end_o`` ``mg_cs`` drops the words of a control
+  block it has not yet begun to hand over, and the PLCW that ``mg_arq``
+  offers. It ends the frame in progress at the next block boundary and
+  refuses the frame request that waits, as the framing chapter describes.
+  The teardown word is still in the word queue then, so it survives and goes
+  into the next control block.
+* Once the enable is low, the teardown word has left or the recovery time
+  has passed, and ``mg_tx`` drops every block it still holds while it is off.
+  ``mg_mac`` keeps ``mg_cs`` flushed and the word queue empty meanwhile, and
+  it leaves the ending state after the transmitter has been off for at least
+  one microsecond, which outlasts a block still being handed over and
+  encoded.
+
+A responder that ends its session for a marked hail drops what its
+transmitter holds the same way while it waits for the caller's turn word.
+
 .. list-table:: ``mg_mac`` states (``state_o``, ``STATUS`` [11:8])
    :header-rows: 1
 
@@ -1036,8 +1062,9 @@ the interface document), and the unit takes it from the live copy.
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
        parameters in use, committed and proposed, the silence, phase and
-       watchdog timers, and the renegotiation in progress
-     - 368
+       watchdog timers, the renegotiation in progress, and the drop of the
+       blocks held at the end of a session with its guard time
+     - 371
    * - ``u_cfg``
      - the configuration copy described above
      - 312
@@ -1089,8 +1116,8 @@ the clock after the first report that takes it, the session kept through
 the traffic, the caller hailing after the teardown and the responder off.
 
 ``make elab`` (``make tmr-check-mac``) synthesizes the unit alone and checks
-that each of the 1,565 voted bits is held by three flip-flops of its own
-(4,695 in all), that each register above is present, and that no other
+that each of the 1,568 voted bits is held by three flip-flops of its own
+(4,704 in all), that each register above is present, and that no other
 flip-flop is left but the 11 of the upset reporting. Alone at the slow
 corner the unit meets the 2,083 ps clock by the layout estimate with 188 ps
 of slack, and misses it by 70 ps in the netlist (ideal clock, wide nets
@@ -1321,7 +1348,8 @@ Decisions
   ``mg_mac`` follows its accept, turn and teardown words to the air.
 * The recovery time counts from the last readable header or receiver
   restart and adds up over the peer's turns. The turn timeout starts again
-  at each pass. The ending state lasts at most one recovery time.
+  at each pass. The teardown word is sent for at most one recovery time, and
+  the blocks a side still holds at the end of a session are dropped.
 * Proposals, accepts and confirms carry a 2-bit tag.
 * A reject with cause 2 of a proposal made from the hailing parameters moves
   the caller to the next step, which it proposes in its next burst. At step 2,

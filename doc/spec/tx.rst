@@ -41,6 +41,10 @@ Ports
      - in
      - 1
      - pulse: apply ``tx_phy_i`` after the current block, then send a lead-in
+   * - ``drop_i``
+     - in
+     - 1
+     - high while off: free the blocks held without sending them
    * - ``blk_valid_i``, ``blk_ready_o``, ``blk_i``
      - in, out, in
      - 1, 1, ``mg_tx_beat_t``
@@ -125,7 +129,8 @@ after reset, while both codeword buffers are cleared. The encoder takes a
 block even when both buffers are full and holds it until one is released, so
 up to three blocks can be inside ``mg_tx``. Blocks leave on air in the order
 they were taken. ``tx_enable_i`` has no effect on the input: a block taken
-while the transmitter is off goes out in the next burst.
+while the transmitter is off goes out in the next burst, unless ``drop_i``
+frees it first (see Start and stop).
 
 LDPC encoder
 ------------
@@ -354,6 +359,12 @@ pad symbol enters the shaper, so the last block's final symbol has passed
 through the whole filter span. When the ramp-down is over, ``tx_on_o`` falls
 and the output is zero. If ``tx_enable_i`` is high again by then, a new burst
 starts at once.
+
+While the transmitter is off and ``drop_i`` is high, the framer frees the
+oldest full codeword buffer every other clock without sending it, and a
+block that the encoder finishes meanwhile is freed the same way. ``mg_mac``
+raises ``drop_i`` after the end of a session, so that no block of that
+session opens the next burst.
 
 Bit stream and mapping
 ----------------------

@@ -24,6 +24,8 @@ module mg_cs
   input  logic                   mac_cw_valid_i,
   output logic                   mac_cw_ready_o,
   input  logic [CW_W-1:0]        mac_cw_i,
+  // Tied low where no session unit is attached
+  input  logic                   tx_flush_i = 1'b0,
   output logic                   txb_valid_o,
   input  logic                   txb_ready_i,
   output mg_tx_beat_t            txb_o,
@@ -78,6 +80,7 @@ module mg_cs
     .rst_ni             (rst_ni),
     .code_rate_i        (session_i.tx_code_rate),
     .frame_start_i      (frame_start),
+    .flush_i            (tx_flush_i),
     .peer_addr_i        (peer_addr_i),
     .frame_req_valid_i  (frame_req_valid_i),
     .frame_req_ready_o  (frame_req_ready_o),

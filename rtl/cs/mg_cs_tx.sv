@@ -9,6 +9,7 @@ module mg_cs_tx
     input logic                       rst_ni,
     input mg_rate_e                   code_rate_i,
     input logic                       frame_start_i,
+    input logic                       flush_i,
     input logic     [LINK_ADDR_W-1:0] peer_addr_i,
 
     // requests
@@ -81,6 +82,10 @@ module mg_cs_tx
   // ---------------------------------------------------------------------------
 
   mg_frame_req_t                   frame_q;
+  logic                            cut_q;
+  logic                            refuse_q;
+  logic                            cut;
+  logic                            refuse;
   logic                            frame_new_q;
   logic                            active_q;
   logic                            aborted_q;
@@ -291,7 +296,12 @@ module mg_cs_tx
   logic              ctrl_first;
   logic [WORD_W-1:0] ctrl_beat;
 
-  assign ctrl_pending = plcw_valid_i || mac_cw_valid_i;
+  assign ctrl_pending = plcw_valid_i && !flush_i || mac_cw_valid_i;
+
+  // A flush ends the frame in progress at the next block boundary and refuses
+  // the request that waits, because both belong to an ended session
+  assign cut = cut_q || flush_i;
+  assign refuse = (refuse_q || flush_i) && frame_req_valid_i;
 
   // Let a waiting frame block follow every control block. A PLCW timer that
   // expires within one block on air would otherwise fill every block with
@@ -378,9 +388,11 @@ module mg_cs_tx
   logic plcw_first;
 
   assign ctrl_take = state_q == TX_CTRL_TAKE && ctrl_count_q != CTRL_W'(CTRL_WORDS_PER_BLK)
-      && (plcw_first || mac_cw_valid_i);
+      && (plcw_first || mac_cw_valid_i) && !flush_i;
   assign plcw_first = plcw_valid_i && ctrl_count_q == '0;
-  assign plcw_ready_o = ctrl_take && plcw_first;
+
+  // A PLCW offered at a flush is taken and dropped
+  assign plcw_ready_o = ctrl_take && plcw_first || plcw_valid_i && flush_i;
   assign mac_cw_ready_o = ctrl_take && !plcw_first && mac_cw_valid_i;
 
   always_comb begin
@@ -443,12 +455,15 @@ module mg_cs_tx
     end
   end
 
-  assign frame_req_ready_o = state_q == TX_BEGIN_WAIT && xfer_rsp_valid_i;
+  assign frame_req_ready_o = state_q == TX_BEGIN_WAIT && xfer_rsp_valid_i
+      || state_q == TX_IDLE && refuse && !(active_q && cut);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q            <= TX_IDLE;
       frame_q            <= '0;
+      cut_q              <= 1'b0;
+      refuse_q           <= 1'b0;
       frame_new_q        <= 1'b0;
       active_q           <= 1'b0;
       aborted_q          <= 1'b0;
@@ -483,11 +498,31 @@ module mg_cs_tx
         pf_next_q <= pf_next_q + 1'b1;
       end
 
+      // Note a flush until the frame it ends and the request it refuses are done
+      if (flush_i && (active_q || state_q == TX_BEGIN || state_q == TX_BEGIN_WAIT)) begin
+        cut_q <= 1'b1;
+      end
+      if (flush_i && frame_req_valid_i && !frame_req_ready_o) begin
+        refuse_q <= 1'b1;
+      end
+      if (frame_req_ready_o) begin
+        refuse_q <= 1'b0;
+      end
+
       unique case (state_q)
-        // Pick control words first, then the frame in progress, then a new frame
+        // End a flushed frame, refuse a flushed request, then pick control
+        // words, the frame in progress and a new frame in that order
         TX_IDLE: begin
           beat_q <= '0;
-          if (ctrl_first) begin
+          if (active_q && cut) begin
+            state_q <= TX_END;
+          end else if (refuse) begin
+            frame_done_valid_o   <= 1'b1;
+            frame_done_o.buf_id  <= frame_req_i.buf_id;
+            frame_done_o.aborted <= 1'b1;
+            evt_frame_abort_o    <= 1'b1;
+            frame_boundary_o     <= 1'b1;
+          end else if (ctrl_first) begin
             state_q      <= TX_CTRL_TAKE;
             ctrl_count_q <= '0;
           end else if (active_q) begin
@@ -514,6 +549,7 @@ module mg_cs_tx
             aborted_q  <= 1'b0;
             if (xfer_rsp_i.ok) begin
               active_q <= 1'b1;
+              cut_q    <= cut || refuse_q;
               state_q  <= TX_IDLE;
             end else begin
               frame_done_valid_o   <= 1'b1;
@@ -521,14 +557,19 @@ module mg_cs_tx
               frame_done_o.aborted <= 1'b1;
               evt_frame_abort_o    <= 1'b1;
               frame_boundary_o     <= 1'b1;
+              cut_q                <= 1'b0;
               state_q              <= TX_IDLE;
             end
           end
         end
 
-        // Collect up to 15 words, the PLCW at most once
+        // Collect up to 15 words, the PLCW at most once. A flush drops the
+        // words collected, so none of an ended session goes out.
         TX_CTRL_TAKE: begin
-          if (ctrl_take) begin
+          if (flush_i) begin
+            ctrl_count_q <= '0;
+            state_q      <= TX_IDLE;
+          end else if (ctrl_take) begin
             ctrl_q[ctrl_count_q] <= plcw_first ? plcw_i : mac_cw_i;
             ctrl_count_q         <= ctrl_count_q + 1'b1;
           end else begin
@@ -543,11 +584,16 @@ module mg_cs_tx
         end
 
         TX_CTRL_CRC: begin
-          if (ctrl_crc_valid && ctrl_crc_ready) begin
-            ctrl_fed_q <= ctrl_fed_q + 1'b1;
-          end
-          if (ctrl_fed_q == 4'd8 && !ctrl_crc_busy) begin
-            state_q <= TX_CTRL_SEND;
+          if (flush_i) begin
+            ctrl_count_q <= '0;
+            state_q      <= TX_IDLE;
+          end else begin
+            if (ctrl_crc_valid && ctrl_crc_ready) begin
+              ctrl_fed_q <= ctrl_fed_q + 1'b1;
+            end
+            if (ctrl_fed_q == 4'd8 && !ctrl_crc_busy) begin
+              state_q <= TX_CTRL_SEND;
+            end
           end
         end
 
@@ -579,7 +625,7 @@ module mg_cs_tx
             if (txb_o.last) begin
               block_q     <= block_q + 1'b1;
               ctrl_last_q <= 1'b0;
-              state_q     <= (last_block || aborted_q) ? TX_END : TX_IDLE;
+              state_q     <= (last_block || aborted_q || cut) ? TX_END : TX_IDLE;
             end
           end
         end
@@ -595,11 +641,12 @@ module mg_cs_tx
           if (xfer_rsp_valid_i) begin
             frame_done_valid_o   <= 1'b1;
             frame_done_o.buf_id  <= frame_q.buf_id;
-            frame_done_o.aborted <= aborted_q;
-            evt_frame_done_o     <= !aborted_q;
-            evt_frame_abort_o    <= aborted_q;
+            frame_done_o.aborted <= aborted_q || cut_q;
+            evt_frame_done_o     <= !aborted_q && !cut_q;
+            evt_frame_abort_o    <= aborted_q || cut_q;
             frame_boundary_o     <= 1'b1;
             active_q             <= 1'b0;
+            cut_q                <= 1'b0;
             state_q              <= TX_FLUSH;
           end
         end
@@ -620,7 +667,8 @@ module mg_cs_tx
   assign frame_busy_o = active_q || state_q == TX_BEGIN || state_q == TX_BEGIN_WAIT;
 
   `MG_ASSERT(frame_after_control,
-             state_q == TX_IDLE && ctrl_last_q && active_q |=> state_q == TX_DATA, clk_i, rst_ni)
+             state_q == TX_IDLE && ctrl_last_q && active_q && !cut |=> state_q == TX_DATA, clk_i,
+             rst_ni)
   `MG_ASSERT(txb_stable, txb_valid_o && !txb_ready_i |=> txb_valid_o && $stable(txb_o), clk_i,
              rst_ni)
   `MG_ASSERT(hdr_beat_known, hdr_beat_q == (air_word_q == '0), clk_i, rst_ni)

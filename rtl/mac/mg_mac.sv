@@ -29,11 +29,14 @@ module mg_mac
     input  logic                          tx_taken_ctrl_i,
     // Tied low where no framing unit is attached
     input  logic                          tx_frame_busy_i = 1'b0,
+    input  logic                          tx_on_i = 1'b0,
     output mg_phy_cfg_t                   tx_phy_o,
     output mg_phy_cfg_t                   rx_phy_o,
     output logic                          tx_enable_o,
     output logic                          tx_restart_o,
     output logic                          tx_frames_o,
+    output logic                          tx_drop_o,
+    output logic                          tx_flush_o,
     output logic                          rx_restart_o,
     output mg_session_info_t              session_o,
     output logic                          session_reset_o,
@@ -69,6 +72,8 @@ module mg_mac
     logic [TIMER_W-1:0] phase;
     logic [TIMER_W-1:0] watchdog;
     logic               switch_after_send;
+    logic               dropping;
+    logic [1:0]         guard;
     mg_end_cause_e      cause;
   } state_t;
 
@@ -104,7 +109,6 @@ module mg_mac
   logic                 words_upset;
   logic                 turn_upset;
 
-  logic                 fifo_empty;
   logic                 proposal_valid;
   proposal_t            proposal;
   logic          [23:0] airtime;
@@ -120,6 +124,8 @@ module mg_mac
   logic                 word_sent;
   logic                 sending;
   logic                 frames;
+  logic                 tx_drop;
+  logic                 end_bound;
   logic                 confirm;
   logic                 confirm_sparse;
   answer_e              answer;
@@ -258,6 +264,8 @@ module mg_mac
       .propose_i           (propose),
       .end_i               (ending),
       .end_cause_i         (end_cause),
+      .end_bound_i         (end_bound),
+      .dropping_i          (state_q.dropping),
       .hold_i              (hold),
       .hdr_valid_i         (hdr_valid_i),
       .rx_cw_valid_i       (rx_cw_valid_i),
@@ -274,12 +282,15 @@ module mg_mac
       .sending_o           (sending),
       .frames_o            (frames),
       .tx_enable_o         (tx_enable_o),
+      .tx_drop_o           (tx_drop),
       .accept_sent_o       (accept_sent),
       .renegotiation_sent_o(renegotiation_sent),
-      .queue_empty_o       (fifo_empty),
       .word_sent_o         (word_sent),
       .upset_o             (turn_upset)
   );
+
+  // The ending state sends the teardown word for at most one recovery time
+  assign end_bound = state_q.state == MAC_ENDING && state_q.phase >= cfg_q.recovery_us;
 
   always_comb begin
     state_d = state_q;
@@ -314,6 +325,15 @@ module mg_mac
     // Host connect, remembered until the unit can act on it
     if (connect_i) state_d.want = 1'b1;
 
+    // Let the transmitter drop what it holds for a whole microsecond once it
+    // is off, which outlasts a block still being handed over and encoded
+    if (!tx_drop || tx_on_i) begin
+      state_d.guard = '0;
+    end else if (us_tick_i) begin
+      state_d.guard = state_q.guard + 1'b1;
+      if (state_q.guard == 2'd1) state_d.dropping = 1'b0;
+    end
+
     unique case (state_q.state)
       MAC_OFF: begin
         if (cfg_q.enable && state_q.want) begin
@@ -325,9 +345,11 @@ module mg_mac
         end
       end
 
-      // Keep silent for a recovery time before hailing
+      // Keep silent for a recovery time before hailing, counted from the
+      // transmitter being off
       MAC_QUIET: begin
-        if (state_q.phase >= cfg_q.recovery_us) begin
+        if (tx_on_i) state_d.phase = '0;
+        if (state_q.phase >= cfg_q.recovery_us && !tx_on_i && !state_q.dropping) begin
           state_d.state = MAC_HAIL;
           // next_session holds the number less one, so the first is 1
           state_d.session = state_q.next_session + 1'b1;
@@ -458,10 +480,10 @@ module mg_mac
       MAC_LISTEN, MAC_WAIT: begin
       end
 
-      // Leave once the teardown word is on air, or after a recovery time
+      // Leave once the teardown word has left, or a recovery time has passed,
+      // and the transmitter has dropped what it still held
       MAC_ENDING: begin
-        if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2
-            || state_q.phase >= cfg_q.recovery_us) begin
+        if (!state_q.dropping) begin
           state_d.state = MAC_OFF;
           state_d.want  = cfg_i.enable && (cfg_i.auto_rehail || !caller);
         end
@@ -591,6 +613,8 @@ module mg_mac
       state_d.state = MAC_ENDING;
       state_d.cause = end_cause;
       state_d.phase = '0;
+      state_d.dropping = 1'b1;
+      state_d.guard = '0;
       state_d.switch_after_send = 1'b0;
       state_d.confirming = 1'b0;
       // a new session follows at once on the responder
@@ -732,6 +756,8 @@ module mg_mac
   assign sender_timeout_us_o = airtime;
   assign state_o = state_q.state;
   assign tx_frames_o = frames;
+  assign tx_drop_o = tx_drop;
+  assign tx_flush_o = outputs_q.session_end || tx_drop;
 
   always_comb begin
     session_o = '0;

@@ -9,6 +9,7 @@ module mg_mac_queue #(
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  logic               clear_i,
     input  logic               push_valid_i,
     output logic               push_ready_o,
     input  logic [  WIDTH-1:0] push_data_i,
@@ -45,9 +46,9 @@ module mg_mac_queue #(
   assign pop_valid_o = state_q.count != '0;
   assign pop_data_o = state_q.words[state_q.head];
   assign count_o = state_q.count;
-  assign push = push_valid_i && push_ready_o;
+  assign push = push_valid_i && (push_ready_o || clear_i && state_q.active);
   assign pop = pop_valid_o && pop_ready_i;
-  assign tail = state_q.head + PTR_W'(state_q.count);
+  assign tail = clear_i ? state_q.head + PTR_W'(pop) : state_q.head + PTR_W'(state_q.count);
 
   always_comb begin
     state_d = state_q;
@@ -57,8 +58,10 @@ module mg_mac_queue #(
     if (push) state_d.words[tail] = push_data_i;
     if (pop) state_d.head = state_q.head + 1'b1;
 
-    // Count the entries
-    if (push && !pop) begin
+    // Count the entries, or drop them all but a word pushed in this clock
+    if (clear_i) begin
+      state_d.count = COUNT_W'(push);
+    end else if (push && !pop) begin
       state_d.count = state_q.count + 1'b1;
     end else if (pop && !push) begin
       state_d.count = state_q.count - 1'b1;
@@ -87,7 +90,6 @@ module mg_mac_queue #(
   );
 
   `MG_ASSERT(count_bound, state_q.count <= COUNT_W'(DEPTH), clk_i, rst_ni)
-  `MG_ASSERT_NEVER(push_full, push_valid_i && push_ready_o && state_q.count == COUNT_W'(DEPTH),
-                   clk_i, rst_ni)
+  `MG_ASSERT_NEVER(push_full, push && !clear_i && state_q.count == COUNT_W'(DEPTH), clk_i, rst_ni)
 
 endmodule

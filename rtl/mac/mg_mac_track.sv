@@ -9,6 +9,8 @@ module mg_mac_track #(
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               track_i,
+    input  logic               clear_i,
+    input  logic               drop_i,
     input  logic [COUNT_W-1:0] fifo_count_i,
     input  logic               pop_i,
     input  logic               tx_taken_i,
@@ -90,10 +92,17 @@ module mg_mac_track #(
       end
     endcase
 
+    // Forget a word that the word queue or the transmitter drops
+    if (clear_i) state_d.track = TRACK_NONE;
+    if (drop_i) begin
+      state_d.queued = '0;
+      if (state_q.track != TRACK_AIR) state_d.track = TRACK_NONE;
+    end
+
     // A newer word replaces the one followed, because words leave in order
     if (track_i) begin
       state_d.track = TRACK_FIFO;
-      state_d.count = fifo_count_i + 1'b1 - COUNT_W'(pop_i);
+      state_d.count = clear_i ? COUNT_W'(1) : fifo_count_i + 1'b1 - COUNT_W'(pop_i);
     end
   end
 
@@ -123,8 +132,8 @@ module mg_mac_track #(
   );
 
   `MG_ASSERT_NEVER(queue_overflow, state_q.queued > QUEUE_W'(QUEUE_MAX), clk_i, rst_ni)
-  `MG_ASSERT_NEVER(start_unqueued, blk_start_i && !tx_taken_i && state_q.queued == '0, clk_i,
-                   rst_ni)
+  `MG_ASSERT_NEVER(start_unqueued, blk_start_i && !tx_taken_i && state_q.queued == '0 && !drop_i,
+                   clk_i, rst_ni)
   `MG_ASSERT_NEVER(track_lost, state_q.track inside {TRACK_FIFO, TRACK_TX} && state_q.count == '0,
                    clk_i, rst_ni)
 

@@ -35,6 +35,8 @@ module mg_mac_turn
     input  logic                     propose_i,
     input  logic                     end_i,
     input  mg_end_cause_e            end_cause_i,
+    input  logic                     end_bound_i,
+    input  logic                     dropping_i,
     input  logic                     hold_i,
     // link
     input  logic                     hdr_valid_i,
@@ -53,9 +55,9 @@ module mg_mac_turn
     output logic                     sending_o,
     output logic                     frames_o,
     output logic                     tx_enable_o,
+    output logic                     tx_drop_o,
     output logic                     accept_sent_o,
     output logic                     renegotiation_sent_o,
-    output logic                     queue_empty_o,
     output logic                     word_sent_o,
     output logic                     upset_o
 );
@@ -111,6 +113,8 @@ module mg_mac_turn
   logic        [                     1:0] blocks_after;
   logic                                   responder_pause;
   logic                                   ending_send;
+  logic                                   clear;
+  logic                                   drop;
 
   assign caller = caller_i;
   assign holding = state_q.turn != TURN_NONE;
@@ -142,6 +146,7 @@ module mg_mac_turn
   // frame in progress is the last one before the turn word.
   assign pass_due = state_q.turn == TURN_SENDING && !full_duplex_i && !state_q.burst_words
                     && state_q.prop_left == '0 && state_q.blocks >= 16'd2 && !switch_pending_i
+                    && state_i != MAC_ENDING
                     && (state_i != MAC_RUN || state_q.blocks >= burst_blocks_i);
 
   // Words in order of priority: proposal, reject, confirm, burst, turn
@@ -189,7 +194,7 @@ module mg_mac_turn
     // passed wait for the next turn, because behind the turn word they would
     // reach the peer in its own turn.
     if (state_q.burst_words && state_q.turn == TURN_SENDING && state_q.prop_left == '0 && !turn_push
-        && push_ready) begin
+        && push_ready && state_i != MAC_ENDING) begin
       send_burst = 1'b1;
     end
 
@@ -238,18 +243,23 @@ module mg_mac_turn
     end
   end
 
-  // Queue a teardown word where the cause asks for one
+  // Drop the words of a session at its end, and queue only its teardown
+  // word where the cause asks for one
   always_comb begin
-    push = turn_push;
+    push = turn_push && !end_i;
     push_word = turn_word;
-    track = turn_track;
-    if (end_i && end_cause_i != END_PEER && end_cause_i != END_NEW_SESSION && push_ready
-        && !turn_push) begin
+    track = turn_track && !end_i;
+    if (end_i && end_cause_i != END_PEER && end_cause_i != END_NEW_SESSION) begin
       push = 1'b1;
       push_word = word(CW_TEARDOWN, session_i, {end_cause_i, 21'd0});
       track = 1'b1;
     end
   end
+
+  // After the end the transmitter drops the blocks it still holds while it
+  // is off, so that none of them opens the next burst
+  assign drop  = dropping_i && !tx_enable_o;
+  assign clear = end_i || drop;
 
   always_comb begin
     state_d = state_q;
@@ -264,6 +274,12 @@ module mg_mac_turn
     // Count the proposal words out, or start them again
     if (state_q.prop_left != '0 && push_ready) state_d.prop_left = state_q.prop_left - 1'b1;
     if (propose_i) state_d.prop_left = 3'(PARTS);
+
+    // Forget the words due in the burst of an ended session
+    if (end_i) begin
+      state_d.burst_words = 1'b0;
+      state_d.answer = ANS_NONE;
+    end
 
     // Note the answer or the renegotiation for the next burst
     if (answer_i != ANS_NONE) state_d.answer = answer_i;
@@ -359,6 +375,7 @@ module mg_mac_turn
   ) u_words_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clear_i     (clear),
       .push_valid_i(push),
       .push_ready_o(push_ready),
       .push_data_i (push_word),
@@ -375,6 +392,8 @@ module mg_mac_turn
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .track_i        (track),
+      .clear_i        (clear),
+      .drop_i         (drop),
       .fifo_count_i   (fifo_count),
       .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
       .tx_taken_i     (tx_taken_i),
@@ -395,7 +414,8 @@ module mg_mac_turn
   // that block is on air, because the transmitter samples it at boundaries.
   assign responder_pause = !caller && (switch_pending_i && word_on_air
                                        || state_i == MAC_SWITCH && !heard_i);
-  assign ending_send = state_i == MAC_ENDING && !(fifo_empty && (word_sent || word_on_air));
+  assign ending_send = state_i == MAC_ENDING && !end_bound_i
+                       && !(fifo_empty && (word_sent || word_on_air));
   assign tx_enable_o = !responder_pause
                        && (full_duplex_i ? in_session || ending_send
                            : holding && state_i != MAC_ENDING || ending_send);
@@ -403,8 +423,8 @@ module mg_mac_turn
   assign holding_o = holding;
   assign sending_o = state_q.turn == TURN_SENDING;
   assign frames_o = full_duplex_i || state_q.turn == TURN_SENDING && !pass_due;
-  assign queue_empty_o = fifo_empty;
   assign word_sent_o = word_sent;
+  assign tx_drop_o = drop;
 
   // Gather the upsets of the voted registers
   mg_tmr_gather #(
@@ -418,7 +438,7 @@ module mg_mac_turn
 
   assign upset_o = state_upset || words_upset || track_upset;
 
-  `MG_ASSERT_NEVER(push_full, push && !push_ready, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(push_full, push && !push_ready && !clear, clk_i, rst_ni)
   `MG_ASSERT(cw_stable, mac_cw_valid_o && !mac_cw_ready_i |=> mac_cw_valid_o && $stable(mac_cw_o),
              clk_i, rst_ni)
 

@@ -12,6 +12,8 @@ module mg_tx
     input  mg_tx_cfg_t  cfg_i,
     input  logic        tx_enable_i,
     input  logic        restart_i,
+    // Tied low where no session unit is attached
+    input  logic        drop_i = 1'b0,
     input  logic        blk_valid_i,
     output logic        blk_ready_o,
     input  mg_tx_beat_t blk_i,
@@ -224,6 +226,7 @@ module mg_tx
                                       (state_q == T_START || state_q == T_ARM))),
       .enable_i(tx_enable_i),
       .restart_i(restart_i && (state_q == T_RUN)),
+      .drop_i(drop_i && state_q == T_OFF),
       .modulation_i(modulation_q),
       .leadin_symbols_i(cfg_i.leadin_symbols),
       .take_i(take),

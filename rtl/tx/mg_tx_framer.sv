@@ -12,6 +12,7 @@ module mg_tx_framer
     input  logic                     halt_i,
     input  logic                     enable_i,
     input  logic                     restart_i,
+    input  logic                     drop_i,
     input  mg_mod_e                  modulation_i,
     input  logic        [      15:0] leadin_symbols_i,
     input  logic                     take_i,
@@ -366,7 +367,9 @@ module mg_tx_framer
       blk_start_q <= taken && sym_first_q;
       blk_done_q <= at_boundary;
       cw_abort_q <= taken && sym_abort_q;
-      release_q <= (at_boundary && from_buf_q) || (mode_q == F_PREP && !fetch_wait_q && replace);
+      // While off, free a held block without sending it when told to drop
+      release_q <= (at_boundary && from_buf_q) || (mode_q == F_PREP && !fetch_wait_q && replace)
+          || (drop_i && mode_q == F_IDLE && cw_valid_i && !release_q);
       apply_q <= at_boundary && enable_i && (restart_pending_q || restart_i);
     end
   end
