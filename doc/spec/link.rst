@@ -1119,11 +1119,11 @@ the traffic, the caller hailing after the teardown and the responder off.
 that each of the 1,568 voted bits is held by three flip-flops of its own
 (4,704 in all), that each register above is present, and that no other
 flip-flop is left but the 11 of the upset reporting. Alone at the slow
-corner the unit meets the 2,083 ps clock by the layout estimate with 188 ps
-of slack, and misses it by 70 ps in the netlist (ideal clock, wide nets
-unbuffered), on paths from ``rx_cw_i`` into ``u_state``
-(``make synth-unit U=mac``, 37,570 cells). The same run without the upset
-reporting gave 320 ps and 101 ps (32,414 cells). The bottom of each ladder and its
+corner the unit meets the 2,083 ps clock by the layout estimate with 258 ps
+of slack, and in the netlist with 46 ps (ideal clock, wide nets
+unbuffered), whose worst paths run from ``rx_cw_i`` into ``u_state``
+(``make synth-unit U=mac``, 37,475 cells). An earlier run of the unit without
+the upset reporting gave 320 ps and 101 ps (32,414 cells). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
 them. ``mac_unit_upset`` flips one bit of
