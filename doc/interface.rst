@@ -554,7 +554,8 @@ same clock is lost.
      - frames received with a good CRC
    * - 0x424
      - ``PLCW_TX``
-     - PLCWs taken into a control block
+     - PLCWs taken by ``mg_cs``, into a control block or, at the end of a
+       session, to be dropped (see Teardown in the link chapter)
    * - 0x428
      - ``PLCW_RX``
      - PLCWs of the session in use received
