@@ -975,12 +975,12 @@ out ahead of the teardown word:
   refuses the frame request that waits, as the framing chapter describes.
   The teardown word is still in the word queue then, so it survives and goes
   into the next control block.
-* Once the enable is low, the teardown word is on air or the recovery time
+* Once the enable is low, the teardown word has left or the recovery time
   has passed, and ``mg_tx`` drops every block it still holds while it is off.
-  ``mg_mac`` keeps ``mg_cs`` flushed and the word queue empty meanwhile, also
-  after it has left the ending state, until the transmitter has been off for
-  at least one microsecond, which outlasts a block still being handed over
-  and encoded. A caller hails again only after that.
+  ``mg_mac`` keeps ``mg_cs`` flushed and the word queue empty meanwhile, and
+  it leaves the ending state after the transmitter has been off for at least
+  one microsecond, which outlasts a block still being handed over and
+  encoded.
 
 A responder that ends its session for a marked hail drops what its
 transmitter holds the same way while it waits for the caller's turn word.
@@ -1348,8 +1348,8 @@ Decisions
   ``mg_mac`` follows its accept, turn and teardown words to the air.
 * The recovery time counts from the last readable header or receiver
   restart and adds up over the peer's turns. The turn timeout starts again
-  at each pass. The ending state lasts at most one recovery time, and the
-  blocks a side still holds at the end of a session are dropped.
+  at each pass. The teardown word is sent for at most one recovery time, and
+  the blocks a side still holds at the end of a session are dropped.
 * Proposals, accepts and confirms carry a 2-bit tag.
 * A reject with cause 2 of a proposal made from the hailing parameters moves
   the caller to the next step, which it proposes in its next burst. At step 2,

@@ -109,7 +109,6 @@ module mg_mac
   logic                 words_upset;
   logic                 turn_upset;
 
-  logic                 fifo_empty;
   logic                 proposal_valid;
   proposal_t            proposal;
   logic          [23:0] airtime;
@@ -286,7 +285,6 @@ module mg_mac
       .tx_drop_o           (tx_drop),
       .accept_sent_o       (accept_sent),
       .renegotiation_sent_o(renegotiation_sent),
-      .queue_empty_o       (fifo_empty),
       .word_sent_o         (word_sent),
       .upset_o             (turn_upset)
   );
@@ -482,9 +480,10 @@ module mg_mac
       MAC_LISTEN, MAC_WAIT: begin
       end
 
-      // Leave once the teardown word has left, or after a recovery time
+      // Leave once the teardown word has left, or a recovery time has passed,
+      // and the transmitter has dropped what it still held
       MAC_ENDING: begin
-        if (fifo_empty && !mac_cw_valid_o && word_sent && state_q.phase >= 24'd2 || end_bound) begin
+        if (!state_q.dropping) begin
           state_d.state = MAC_OFF;
           state_d.want  = cfg_i.enable && (cfg_i.auto_rehail || !caller);
         end

@@ -58,7 +58,6 @@ module mg_mac_turn
     output logic                     tx_drop_o,
     output logic                     accept_sent_o,
     output logic                     renegotiation_sent_o,
-    output logic                     queue_empty_o,
     output logic                     word_sent_o,
     output logic                     upset_o
 );
@@ -424,7 +423,6 @@ module mg_mac_turn
   assign holding_o = holding;
   assign sending_o = state_q.turn == TURN_SENDING;
   assign frames_o = full_duplex_i || state_q.turn == TURN_SENDING && !pass_due;
-  assign queue_empty_o = fifo_empty;
   assign word_sent_o = word_sent;
   assign tx_drop_o = drop;
 
