@@ -17,6 +17,7 @@ module mg_mac_queue #(
     input  logic               pop_ready_i,
     output logic [  WIDTH-1:0] pop_data_o,
     output logic [COUNT_W-1:0] count_o,
+    output logic               kept_o,
     output logic               upset_o
 );
 
@@ -33,6 +34,7 @@ module mg_mac_queue #(
   state_t state_d;
   logic push;
   logic pop;
+  logic keep;
   logic [PTR_W-1:0] tail;
 
   // An upset copy is outvoted and written back by the register itself
@@ -48,7 +50,12 @@ module mg_mac_queue #(
   assign count_o = state_q.count;
   assign push = push_valid_i && (push_ready_o || clear_i && state_q.active);
   assign pop = pop_valid_o && pop_ready_i;
-  assign tail = clear_i ? state_q.head + PTR_W'(pop) : state_q.head + PTR_W'(state_q.count);
+
+  // Keep a word that is offered and not yet taken through a clear, because
+  // an offer is never withdrawn
+  assign keep = clear_i && pop_valid_o && !pop_ready_i;
+  assign kept_o = keep;
+  assign tail = clear_i ? state_q.head + PTR_W'(pop || keep) : state_q.head + PTR_W'(state_q.count);
 
   always_comb begin
     state_d = state_q;
@@ -58,9 +65,10 @@ module mg_mac_queue #(
     if (push) state_d.words[tail] = push_data_i;
     if (pop) state_d.head = state_q.head + 1'b1;
 
-    // Count the entries, or drop them all but a word pushed in this clock
+    // Count the entries, or drop them all but an offered word and a word
+    // pushed in this clock
     if (clear_i) begin
-      state_d.count = COUNT_W'(push);
+      state_d.count = COUNT_W'(keep) + COUNT_W'(push);
     end else if (push && !pop) begin
       state_d.count = state_q.count + 1'b1;
     end else if (pop && !push) begin

@@ -11,6 +11,7 @@ module mg_mac_track #(
     input  logic               track_i,
     input  logic               clear_i,
     input  logic               drop_i,
+    input  logic               kept_i,
     input  logic [COUNT_W-1:0] fifo_count_i,
     input  logic               pop_i,
     input  logic               tx_taken_i,
@@ -102,7 +103,7 @@ module mg_mac_track #(
     // A newer word replaces the one followed, because words leave in order
     if (track_i) begin
       state_d.track = TRACK_FIFO;
-      state_d.count = clear_i ? COUNT_W'(1) : fifo_count_i + 1'b1 - COUNT_W'(pop_i);
+      state_d.count = clear_i ? COUNT_W'(1) + COUNT_W'(kept_i) : fifo_count_i + 1'b1 - COUNT_W'(pop_i);
     end
   end
 

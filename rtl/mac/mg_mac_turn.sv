@@ -116,6 +116,7 @@ module mg_mac_turn
   logic                                   ending_send;
   logic                                   clear;
   logic                                   drop;
+  logic                                   words_kept;
 
   assign caller = caller_i;
   assign holding = state_q.turn != TURN_NONE;
@@ -384,6 +385,7 @@ module mg_mac_turn
       .pop_ready_i (mac_cw_ready_i),
       .pop_data_o  (mac_cw_o),
       .count_o     (fifo_count),
+      .kept_o      (words_kept),
       .upset_o     (words_upset)
   );
 
@@ -395,6 +397,7 @@ module mg_mac_turn
       .track_i        (track),
       .clear_i        (clear),
       .drop_i         (drop),
+      .kept_i         (words_kept),
       .fifo_count_i   (fifo_count),
       .pop_i          (mac_cw_valid_o && mac_cw_ready_i),
       .tx_taken_i     (tx_taken_i),
