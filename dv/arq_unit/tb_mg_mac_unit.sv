@@ -515,6 +515,33 @@ module tb_mg_mac_unit;
     if (ends[0] + ends[1] != ended) fail($sformatf("%s: the session ended", name));
   endtask
 
+  // Answers of the responder to proposals
+  logic [31:0] responder_answers[$];
+
+  always @(posedge clk) begin
+    if (cw_valid[1] && cw_ready[1] && cw[1][31:28] == 4'(CW_ACCEPT)) responder_answers.push_back(cw[1]);
+  end
+
+  // Send the six words of a proposal to the responder as if the caller had
+  // sent them, at the programmed parameters. Unless the divisor is to be
+  // convertible, part 0 claims a caller of the other build with R = 1, which
+  // no divisor of this build matches.
+  task automatic responder_propose(mg_session_t named, logic [1:0] tag, bit foreign);
+    logic [15:0] data[6];
+    logic [31:0] fwd_freq = cfg[0].proposal_fwd.chan_freq;
+    logic [31:0] rev_freq = cfg[0].proposal_rev.chan_freq;
+    data[0] = {8'd1, 2'(MOD_QPSK), 2'(ROLLOFF_035), 1'b1, foreign ? !IS_SMALL : IS_SMALL, 2'b00};
+    data[1] = {8'd1, 2'(MOD_QPSK), 2'(ROLLOFF_035), 4'd0};
+    data[2] = fwd_freq[15:0];
+    data[3] = fwd_freq[31:16];
+    data[4] = rev_freq[15:0];
+    data[5] = rev_freq[31:16];
+    @(negedge clk);
+    for (int part = 0; part < 6; part++) begin
+      air[0].push_back('{word: {4'(CW_PROPOSAL), named, tag, 3'(part), 3'd0, data[part]}, due: cycle + AIR_DELAY});
+    end
+  endtask
+
   // Send a word to the caller as if the responder had sent it
   task automatic inject(logic [31:0] word);
     @(negedge clk);
@@ -1503,6 +1530,61 @@ module tb_mg_mac_unit;
         fail($sformatf("case 26: session %0d after session %0d", session[0].session, earlier));
       end
     end
+
+    $display("case 27: a reject carries the tag of the proposal it answers");
+    // The caller is made deaf, so only the responder acts on the words sent
+    // in its name and the caller never hears the rejects
+    enabled[0] = 1'b0;
+    clocks(200);
+    for (int tag = 1; tag <= 4; tag++) begin
+      // Tags 1 to 3 name the session held with a divisor this build cannot
+      // convert (cause 2). The last goes to a responder reset and listening,
+      // which holds no session (cause 1).
+      automatic bit unknown = tag == 4;
+      automatic logic [1:0] proposal_tag_sent = unknown ? 2'd2 : 2'(tag);
+      automatic mg_session_t held = session[1].session;
+      automatic mg_session_t named = unknown ? held + 4'd1 : held;
+      automatic logic [31:0] expected = {
+        4'(CW_ACCEPT), named, 1'b0, proposal_tag_sent, unknown ? 3'd1 : 3'd2, 18'd0
+      };
+      automatic logic [31:0] answer;
+      automatic int unsigned seen_then = responder_answers.size();
+      automatic longint start;
+      if (unknown) begin
+        rst_n[1] = 1'b0;
+        clocks(3);
+        rst_n[1] = 1'b1;
+        connect[1] <= 1'b1;
+        clocks(1);
+        connect[1] <= 1'b0;
+        clocks(10);
+        if (state[1] != 4'(mg_mac_pkg::MAC_LISTEN)) fail("case 27: the responder does not listen after reset");
+        seen_then = responder_answers.size();
+      end
+      responder_propose(named, proposal_tag_sent, !unknown);
+
+      // A listening responder answers in its own turn, so hand it the turn
+      if (unknown) begin
+        @(negedge clk);
+        air[0].push_back('{word: {4'(CW_TURN), named, 1'b1, 23'd0}, due: cycle + AIR_DELAY});
+      end
+      start = cycle;
+      while (responder_answers.size() == seen_then && cycle - start < 20_000) clocks(10);
+      if (responder_answers.size() == seen_then) begin
+        fail($sformatf("case 27: no answer to the proposal with tag %0d", proposal_tag_sent));
+      end else begin
+        answer = responder_answers[seen_then];
+        if (answer != expected) begin
+          fail($sformatf("case 27: proposal for session %0d with tag %0d answered with %08h, expected %08h",
+                         named, proposal_tag_sent, answer, expected));
+        end else begin
+          $display("case 27: proposal for session %0d with tag %0d rejected with %08h", named,
+                   proposal_tag_sent, answer);
+        end
+      end
+      clocks(500);
+    end
+    enabled[0] = 1'b1;
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],
              ends[1]);

@@ -106,6 +106,7 @@ endtask
 // These groups read signals inside modem A, which a netlist does not have
 `ifndef MG_TOP_NETLIST_A
 `include "tb_mg_top_session.svh"
+`include "tb_mg_top_ends.svh"
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"
 `endif
@@ -136,6 +137,7 @@ task automatic run_test(string name);
 `ifndef MG_TOP_E2E_MODEL
 `ifndef MG_TOP_NETLIST_A
       if (!found) session_group(name, found);
+      if (!found) ends_group(name, found);
       if (!found) periphery_group(name, found);
       if (!found) reneg_group(name, found);
 `endif
