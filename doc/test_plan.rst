@@ -117,6 +117,15 @@ show the case was reached. A cover point is named by its module and label
 (``cover property``) or by its covergroup and coverpoint. The corner cases
 that the requirements name are marked as such.
 
+The tests of rejects and session ends judge what went on air. Their monitor
+(``dv/top/tb_mg_top_ends.svh``) takes each block that ``mg_cs`` hands to
+``mg_tx`` with its words or its frame, matches the blocks to the block
+events of ``mg_tx`` and groups them into bursts by ``tx_on_o``, so a block
+counts as sent when its last symbol has gone out. Lead-in and idle blocks
+come from the events alone. Every burst is printed as it ends, and the
+caller's hail bursts are checked against the Bursts and turns section of
+the link chapter, so a monitor that loses or misreads a block fails.
+
 .. list-table:: Features and corner cases
    :header-rows: 1
    :widths: 40 32 28
@@ -229,6 +238,18 @@ that the requirements name are marked as such.
    * - Hailing, negotiation, commit and revert, and teardown with its cause
      - ``mac_unit``, ``top_large_accept_heard``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_large_reset_each``, ``top_large_reneg_revert``
      - ``tb_mg_mac_unit.hail``, ``tb_mg_mac_unit.negotiate``, ``tb_mg_mac_unit.commit``, ``tb_mg_mac_unit.revert``, ``session_cover.revert``, ``tb_mg_mac_unit.teardown_host``, ``tb_mg_mac_unit.teardown_watchdog``, ``tb_mg_mac_unit.teardown_peer``, ``session_cover.hail``, ``session_cover.negotiate``, ``session_cover.commit``, ``session_cover.end_host``, ``session_cover.end_retx_limit``, ``session_cover.end_watchdog``, ``session_cover.end_refetch``, ``session_cover.end_peer``, ``session_cover.end_new_session``
+   * - A reject carries the tag of the proposal it answers, with cause 2 for a rate divisor the responder's build cannot convert (tags 1 to 3) and with cause 1 for a session the responder does not hold
+     - ``mac_unit``
+     - none
+   * - A responder that refuses the caller's step 0 with cause 2: the caller proposes step 1 and the session commits there, and SEQ frames then flow
+     - ``top_large_refuse_step0``, ``top_small_refuse_step0``
+     - none
+   * - Teardown in mid-frame by the caller or the responder: the ending side's first burst of the next session carries no block of the torn-down frame and no word of the ended session, and the caller's follows one recovery time of silence
+     - ``top_large_teardown_caller``, ``top_large_teardown_responder``, ``top_small_teardown_caller``, ``top_small_teardown_responder``
+     - none
+   * - Hailing ended by the watchdog at several points of a hail burst: after the end only the teardown word of the ended session, and the next session's first hail burst a burst of its own after one recovery time of silence
+     - ``top_large_hail_end``, ``top_small_hail_end``
+     - none
    * - Session controls written in a session: the code rate controls taken with the next report or header of the peer, the enable and ``CFG_MODE`` bit 2 read at the end of the session
      - ``mac_unit``, ``top_large_session_controls``
      - ``controls_cover.taken``
