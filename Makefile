@@ -66,7 +66,7 @@ TMR_EXCUSED := *u_tmr_gather.mismatch_q*
 # gives the reason for each. Every other failing test fails the target,
 # long forms included, so each known failure is listed by its own name.
 TESTS :=
-KNOWN_FAILING := top_large_teardown_caller top_small_teardown_caller top_small_teardown_responder
+KNOWN_FAILING :=
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 

@@ -10,40 +10,7 @@ reports it without failing.
 Failing tests
 -------------
 
-``top_large_teardown_caller``, ``top_small_teardown_caller`` and
-``top_small_teardown_responder`` fail on an assertion of the RTL, although
-every check of the tests themselves passes. When the host of a side in a
-committed full-duplex session writes ``CMD.teardown``, the assertion
-``cw_stable`` of ``mg_mac_turn`` reports that the control word offered to
-``mg_cs`` changed before it was taken. The session unit empties its word
-queue when the session ends, and a word it offers at that moment must be
-held until ``mg_cs`` takes it. The cases, all with seed 1:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Teardown written (clock)
-     - Assertion (simulation time)
-     - End seen by the host (clock)
-   * - ``top_large_teardown_caller``
-     - 721,732 (modem A)
-     - 1,504,092.6 ns
-     - 721,783
-   * - ``top_small_teardown_caller``
-     - 3,171,583 (modem A)
-     - 6,609,582.1 ns
-     - 3,171,633
-   * - ``top_small_teardown_responder``
-     - 3,219,838 (modem B)
-     - 6,710,145.5 ns
-     - 3,219,878
-
-In the large-build caller the teardown word ``0x81200000`` was taken at
-clock 721,774, after the assertion. The large-build responder
-(``top_large_teardown_responder``) passes. The
-three tests stay in ``KNOWN_FAILING`` until the offer is held at the end
-of a session.
+No test is listed in ``KNOWN_FAILING`` now.
 
 ``link_buf_long`` had failed on seeds 11 and 14, each with one read answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). The frame store was right. The testbench injects its random upsets at the falling edge, and in each failing seed one struck the word in the clock after a read of it was taken, before that read reached the macros at the next rising edge. The testbench had fixed the read's expectation when the read was taken. It now lets such a read report the single error, and the Memory access section of the frame store chapter states when a read samples the word. Seeds 11 to 14 pass (``make test T=link_buf_long``), and such an upset struck once in each of seeds 11 and 14 and never in seeds 12 and 13.
 

@@ -967,7 +967,9 @@ from the blocks that the transmitter already holds at that moment, which go
 out ahead of the teardown word:
 
 * In the clock of the end ``mg_mac`` empties its word queue and queues the
-  teardown word alone. It passes no turn and queues no other word while it
+  teardown word. A word that ``mg_cs`` has been offered and has not yet
+  taken stays, because an offer is never withdrawn, and it leaves ahead of
+  the teardown word. It passes no turn and queues no other word while it
   ends the session.
 * In the clock of ``session_end_o`` ``mg_cs`` drops the words of a control
   block it has not yet begun to hand over, and the PLCW that ``mg_arq``
