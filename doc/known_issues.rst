@@ -44,6 +44,8 @@ Settings that differ from the specified defaults
 Weaknesses of the checks
 ------------------------
 
+* The tests of session ends (``top_large_hail_end``, ``top_small_hail_end`` and the four teardown tests) count the silence before the next session's first burst from the clock in which ``tx_on_o`` falls to the clock in which it rises, and accept it up to 1 us below the recovery time, because the timers count ticks of one microsecond. The responder's silence after its own teardown is not checked, because the chapter asks it of a caller only.
+
 * At Es/N0 3 dB the framer read the idle block's header as another readable word in 4 of the 600 first locks of the acquisition runs (1 of 200 QPSK bursts at 1 Msym/s, 3 of 200 BPSK bursts), each time at the right marker. Those bursts count as missed. What the framer does with the misread block and whether it keeps the lock afterwards was not checked.
 * A marker event counts at a sent marker from 2.5 symbols before the model's delay of 12.5 symbols to 2.5 symbols plus 128 clocks after it. The 128 clocks allow for the pipeline, which the unit chapters give as 75 clocks without the equalizer. The first locks came 4.1 symbols late at 25 Msym/s (79 clocks) and within half a symbol at 1 Msym/s. A lock misplaced by less than the window is caught only by its header.
 * The survey of the receive chain restarts ``mg_dmp`` after every find, before the header. Unlike the model's survey, each find still pulses ``found_o``, which ends the FLL at 1 Msym/s, and the carrier loop is never loaded. Its per-marker figures therefore describe a receiver whose carrier loop stays held, and they are not compared with the model marker by marker.
