@@ -162,6 +162,11 @@ module tb_mg_top;
 
   int unsigned adc_phase[2];
   int unsigned adc_count[2];
+
+  // A half-duplex radio hears nothing while it transmits. With deafen set,
+  // each converter input is blanked while its own modem's tx_on_o is high.
+  bit deafen = 1'b0;
+  longint unsigned blanked[2] = '{0, 0};
   mg_conv_t last_dac[2];
   bit last_on[2];
   longint unsigned last_dac_cycle[2];
@@ -208,8 +213,16 @@ module tb_mg_top;
       automatic bit strobe = (adc_count[m] + adc_phase[m]) % CLKS_PER_SAMPLE == 0;
       adc_count[m]++;
       adc_valid[m] <= strobe;
-      if (strobe && started) adc[m] <= channel[1-m].step(last_dac[1-m], last_on[1-m]);
-      else if (strobe) adc[m] <= '0;
+      if (strobe && started) begin
+        automatic mg_conv_t heard = channel[1-m].step(last_dac[1-m], last_on[1-m]);
+        if (deafen && port_vif[m].tx_on === 1'b1) begin
+          heard = '0;
+          blanked[m]++;
+        end
+        adc[m] <= heard;
+      end else if (strobe) begin
+        adc[m] <= '0;
+      end
     end
   end
 
