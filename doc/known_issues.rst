@@ -10,7 +10,30 @@ reports it without failing.
 Failing tests
 -------------
 
-No test is listed in ``KNOWN_FAILING`` now.
+The six tests of bursts and turns (``dv/top/turns.mk``) are listed in
+``KNOWN_FAILING``. They watch the blocks on air between ``mg_cs`` and
+``mg_tx`` and check them against the Bursts and turns section of the link
+chapter. Each fails on the current design as follows (seed 1).
+
+* Every hail burst sends three blocks after the block that carries the turn
+  word, where the link chapter allows two. This is seen in all four
+  ``top_*_turn_hail_*`` tests, in BPSK and QPSK and in both builds
+  (``make test T="top_large_turn_hail_bpsk top_large_turn_hail_qpsk
+  top_small_turn_hail_bpsk top_small_turn_hail_qpsk"``).
+* With a lead-in of more than one block, the turn word is queued before the
+  hail has left, and it goes on air in the block right after the hail
+  instead of after one idle block. In ``top_large_turn_hail_bpsk`` (three
+  lead-in blocks) the turn word of the first burst was queued at clock
+  311,397 and the hail left at 344,570. ``top_small_turn_hail_qpsk`` (three
+  lead-in blocks) shows the same. With one lead-in block
+  (``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``) the hail,
+  an idle block and the turn word follow each other as the chapter says.
+* In a committed half-duplex session, blocks of a frame that started before
+  the turn word go on after it, and the peer, which transmits from the turn
+  word on, loses them. With frames of 2,040 payload bytes (17 blocks) no
+  frame was delivered either way, and both tests stopped at their stall
+  limit of 3 M clocks (``make test T="top_large_turn_frames
+  top_large_turn_frames_short"``, bursts of 16 and of 5 blocks).
 
 ``link_buf_long`` had failed on seeds 11 and 14, each with one read answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). The frame store was right. The testbench injects its random upsets at the falling edge, and in each failing seed one struck the word in the clock after a read of it was taken, before that read reached the macros at the next rising edge. The testbench had fixed the read's expectation when the read was taken. It now lets such a read report the single error, and the Memory access section of the frame store chapter states when a read samples the word. Seeds 11 to 14 pass (``make test T=link_buf_long``), and such an upset struck once in each of seeds 11 and 14 and never in seeds 12 and 13.
 

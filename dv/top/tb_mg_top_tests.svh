@@ -108,6 +108,7 @@ endtask
 `include "tb_mg_top_session.svh"
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"
+`include "tb_mg_top_turns.svh"
 `endif
 `endif
 `endif
@@ -138,6 +139,7 @@ task automatic run_test(string name);
       if (!found) session_group(name, found);
       if (!found) periphery_group(name, found);
       if (!found) reneg_group(name, found);
+      if (!found) turns_group(name, found);
 `endif
 `endif
 `endif

@@ -117,7 +117,8 @@ top_large_random_init_ARGS := +test=session +random_start +rates=1 $(TOP_CHANNEL
 top_large_random_init_RANDOM_INIT := mg_modem
 
 # Test groups of their own
-include dv/top/session.mk dv/top/e2e.mk dv/top/periphery.mk dv/top/reneg.mk dv/top/netlist.mk
+include dv/top/session.mk dv/top/e2e.mk dv/top/periphery.mk dv/top/reneg.mk dv/top/netlist.mk \
+        dv/top/turns.mk
 
 # Longer forms, run by name outside CI
 LONG_TESTS += top_large_session_long

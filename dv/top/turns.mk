@@ -1,0 +1,39 @@
+# Bursts and turns on air
+
+# A caller hailing in half duplex with nobody answering. Every hail burst is
+# its lead-in, the hail, an idle block, the turn word and two blocks more.
+# The turn timeout is cut so the hails repeat quickly.
+TESTS += top_large_turn_hail_bpsk top_large_turn_hail_qpsk top_small_turn_hail_bpsk top_small_turn_hail_qpsk
+top_large_turn_hail_bpsk_TOP := tb_mg_top
+top_large_turn_hail_bpsk_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_turn_hail_bpsk_ARGS := +test=turn_hail +hail_mod=0 +bursts=3 +turn_10us=20 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+top_large_turn_hail_qpsk_TOP := tb_mg_top
+top_large_turn_hail_qpsk_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_turn_hail_qpsk_ARGS := +test=turn_hail +hail_mod=1 +bursts=3 +turn_10us=20 +leadin=300 $(TOP_CHANNEL) \
+                                 $(TOP_LARGE_HAIL)
+top_small_turn_hail_bpsk_TOP := tb_mg_top
+top_small_turn_hail_bpsk_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_turn_hail_bpsk_ARGS := +test=turn_hail +hail_mod=0 +bursts=2 +turn_10us=50 +leadin=300 $(TOP_CHANNEL) \
+                                 $(TOP_SMALL_HAIL)
+top_small_turn_hail_qpsk_TOP := tb_mg_top
+top_small_turn_hail_qpsk_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_turn_hail_qpsk_ARGS := +test=turn_hail +hail_mod=1 +bursts=2 +turn_10us=50 +leadin=700 $(TOP_CHANNEL) \
+                                 $(TOP_SMALL_HAIL)
+
+# A committed half-duplex session with SEQ frames of 2,040 payload bytes (17
+# blocks) both ways, on a channel that blanks each side's input while it
+# transmits. Every frame arrives once, and no frame block follows a turn
+# word. Bursts of the default 16 blocks, and of 5.
+TOP_TURN_FRAMES := +test=turn_frames +full_duplex=0 +frames=2 +stall_limit=3000000 +phase_limit=12000000 \
+                   $(TOP_CHANNEL) +div=1
+TESTS += top_large_turn_frames top_large_turn_frames_short
+top_large_turn_frames_TOP := tb_mg_top
+top_large_turn_frames_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_turn_frames_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=16 $(TOP_LARGE_HAIL)
+top_large_turn_frames_short_TOP := tb_mg_top
+top_large_turn_frames_short_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LARGE_HAIL)
+
+# Failing on the current design, see doc/known_issues.rst
+KNOWN_FAILING += top_large_turn_hail_bpsk top_large_turn_hail_qpsk top_small_turn_hail_bpsk top_small_turn_hail_qpsk \
+                 top_large_turn_frames top_large_turn_frames_short
