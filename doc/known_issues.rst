@@ -10,30 +10,40 @@ reports it without failing.
 Failing tests
 -------------
 
-The six tests of bursts and turns (``dv/top/turns.mk``) are listed in
+Three tests of bursts and turns (``dv/top/turns.mk``) are listed in
 ``KNOWN_FAILING``. They watch the blocks on air between ``mg_cs`` and
 ``mg_tx`` and check them against the Bursts and turns section of the link
-chapter. Each fails on the current design as follows (seed 1).
+chapter (seed 1).
 
-* Every hail burst sends three blocks after the block that carries the turn
-  word, where the link chapter allows two. This is seen in all four
-  ``top_*_turn_hail_*`` tests, in BPSK and QPSK and in both builds
-  (``make test T="top_large_turn_hail_bpsk top_large_turn_hail_qpsk
-  top_small_turn_hail_bpsk top_small_turn_hail_qpsk"``).
-* With a lead-in of more than one block, the turn word is queued before the
-  hail has left, and it goes on air in the block right after the hail
-  instead of after one idle block. In ``top_large_turn_hail_bpsk`` (three
-  lead-in blocks) the turn word of the first burst was queued at clock
-  311,397 and the hail left at 344,570. ``top_small_turn_hail_qpsk`` (three
-  lead-in blocks) shows the same. With one lead-in block
-  (``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``) the hail,
-  an idle block and the turn word follow each other as the chapter says.
-* In a committed half-duplex session, blocks of a frame that started before
-  the turn word go on after it, and the peer, which transmits from the turn
-  word on, loses them. With frames of 2,040 payload bytes (17 blocks) no
-  frame was delivered either way, and both tests stopped at their stall
-  limit of 3 M clocks (``make test T="top_large_turn_frames
-  top_large_turn_frames_short"``, bursts of 16 and of 5 blocks).
+* ``top_large_turn_hail_bpsk`` and ``top_small_turn_hail_qpsk`` fail
+  because, with a lead-in of more than one block, the turn word is queued
+  before the hail has left and goes on air in the block right after the
+  hail instead of after one idle block. In ``top_large_turn_hail_bpsk``
+  (three lead-in blocks) the turn word of the first burst was queued at
+  clock 311,397 and the hail left at 344,570. The blocks after the turn
+  word are two, as the chapter says. With one lead-in block
+  (``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``) the bursts
+  are as the chapter fixes them, and both tests pass.
+* ``top_large_turn_frames_short`` (bursts of 5 blocks) fails at its stall
+  limit. Every burst of the session had two blocks after its turn word and
+  no frame block after it, and every frame of A reached B, but the second
+  frame of B was lost and the session broke before B sent it again. The peer
+  takes the turn when it reads the turn word, so its lead-in starts while
+  the holder still sends its two blocks after the turn word, and on this
+  channel the holder does not hear that part of the lead-in. In the run, A
+  heard what was left of B's lead-in of 1,520 symbols (five QPSK idle
+  blocks) from the clock its own burst ended, and its status showed marker
+  lock about 1,930 symbols later, after B's first words and its turn word
+  had gone. Neither
+  side then held the turn, B's recovery time ended its session, and A
+  hailed again. The lead-in rule of the chapter (at least one acquisition
+  time) does not count the part of the lead-in that the holder sends over.
+  With bursts of 16 blocks (``top_large_turn_frames``) every frame arrived
+  once and the test passes. With bursts of 5 blocks and a lead-in of 2,500
+  symbols (``make test T=top_large_turn_frames_short_leadin``, run by name)
+  every frame arrived once and no check failed. The small-build form with
+  bursts of 5 blocks and one frame each way passes too (``make test
+  T=top_small_turn_frames_short``, run by name, 21.1 M clocks in 992 s).
 
 ``link_buf_long`` had failed on seeds 11 and 14, each with one read answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). The frame store was right. The testbench injects its random upsets at the falling edge, and in each failing seed one struck the word in the clock after a read of it was taken, before that read reached the macros at the next rising edge. The testbench had fixed the read's expectation when the read was taken. It now lets such a read report the single error, and the Memory access section of the frame store chapter states when a read samples the word. Seeds 11 to 14 pass (``make test T=link_buf_long``), and such an upset struck once in each of seeds 11 and 14 and never in seeds 12 and 13.
 

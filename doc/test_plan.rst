@@ -230,7 +230,7 @@ that the requirements name are marked as such.
      - ``mac_unit``, ``top_large_accept_heard``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_teardown_host``, ``top_large_teardown_retx``, ``top_large_teardown_watchdog``, ``top_large_teardown_refetch``, ``top_large_reset_each``, ``top_large_reneg_revert``
      - ``tb_mg_mac_unit.hail``, ``tb_mg_mac_unit.negotiate``, ``tb_mg_mac_unit.commit``, ``tb_mg_mac_unit.revert``, ``session_cover.revert``, ``tb_mg_mac_unit.teardown_host``, ``tb_mg_mac_unit.teardown_watchdog``, ``tb_mg_mac_unit.teardown_peer``, ``session_cover.hail``, ``session_cover.negotiate``, ``session_cover.commit``, ``session_cover.end_host``, ``session_cover.end_retx_limit``, ``session_cover.end_watchdog``, ``session_cover.end_refetch``, ``session_cover.end_peer``, ``session_cover.end_new_session``
    * - Bursts and turns in half duplex, watched on air block by block: a hail burst is its lead-in, the hail, an idle block, the turn word and two blocks more, in BPSK and QPSK, and frames of 2,040 bytes (17 blocks) cross a channel that blanks each side's input while it transmits, with bursts of 16 and of 5 blocks, every frame delivered once and no frame block after a turn word
-     - ``top_large_turn_hail_bpsk``, ``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``, ``top_small_turn_hail_qpsk``, ``top_large_turn_frames``, ``top_large_turn_frames_short``
+     - ``top_large_turn_hail_bpsk``, ``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``, ``top_small_turn_hail_qpsk``, ``top_large_turn_frames``, ``top_large_turn_frames_short``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``
      - none
    * - Session controls written in a session: the code rate controls taken with the next report or header of the peer, the enable and ``CFG_MODE`` bit 2 read at the end of the session
      - ``mac_unit``, ``top_large_session_controls``

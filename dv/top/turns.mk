@@ -34,6 +34,14 @@ top_large_turn_frames_short_TOP := tb_mg_top
 top_large_turn_frames_short_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LARGE_HAIL)
 
+# Bursts of 5 blocks with a lead-in of 2,500 symbols. The holder sends two
+# blocks after its turn word while the peer's lead-in has begun, and on this
+# channel it hears only what is left of that lead-in. Run by name.
+LONG_TESTS += top_large_turn_frames_short_leadin
+top_large_turn_frames_short_leadin_TOP := tb_mg_top
+top_large_turn_frames_short_leadin_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_turn_frames_short_leadin_ARGS := +leadin=2500 +session_limit=4000000 $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LARGE_HAIL)
+
 # The same in the small build with bursts of 5 blocks and one frame each
 # way. Bring-up takes about 4.3 M clocks and each block at 4 Msym/s about
 # 100,000, so it runs by name.
@@ -43,6 +51,5 @@ top_small_turn_frames_short_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_turn_frames_short_ARGS := +test=turn_frames +full_duplex=0 +frames=1 +stall_limit=20000000 \
                                     +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 $(TOP_SMALL_HAIL)
 
-# Failing on the current design, see doc/known_issues.rst
-KNOWN_FAILING += top_large_turn_hail_bpsk top_large_turn_hail_qpsk top_small_turn_hail_bpsk top_small_turn_hail_qpsk \
-                 top_large_turn_frames top_large_turn_frames_short
+# Failing, see doc/known_issues.rst
+KNOWN_FAILING += top_large_turn_hail_bpsk top_small_turn_hail_qpsk top_large_turn_frames_short
