@@ -250,6 +250,9 @@ the link chapter, so a monitor that loses or misreads a block fails.
    * - Hailing ended by the watchdog at several points of a hail burst: after the end only the teardown word of the ended session, and the next session's first hail burst a burst of its own after one recovery time of silence
      - ``top_large_hail_end``, ``top_small_hail_end``
      - none
+   * - Bursts and turns in half duplex, watched on air block by block: a hail burst is its lead-in, the hail, an idle block, the turn word and two blocks more, in BPSK and QPSK, and frames of 2,040 bytes (17 blocks) cross a channel that blanks each side's input while it transmits, with bursts of 16 and of 5 blocks, every frame delivered once and no frame block after a turn word
+     - ``top_large_turn_hail_bpsk``, ``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``, ``top_small_turn_hail_qpsk``, ``top_large_turn_frames``, ``top_large_turn_frames_short``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``
+     - none
    * - Session controls written in a session: the code rate controls taken with the next report or header of the peer, the enable and ``CFG_MODE`` bit 2 read at the end of the session
      - ``mac_unit``, ``top_large_session_controls``
      - ``controls_cover.taken``

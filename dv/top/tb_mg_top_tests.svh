@@ -109,6 +109,7 @@ endtask
 `include "tb_mg_top_ends.svh"
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"
+`include "tb_mg_top_turns.svh"
 `endif
 `endif
 `endif
@@ -140,6 +141,7 @@ task automatic run_test(string name);
       if (!found) ends_group(name, found);
       if (!found) periphery_group(name, found);
       if (!found) reneg_group(name, found);
+      if (!found) turns_group(name, found);
 `endif
 `endif
 `endif
