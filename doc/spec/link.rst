@@ -712,10 +712,11 @@ at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
 frame in progress has ended. No frame block follows the turn word. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
-turn, so it queues no word while it does not hold the turn. Words that fall
-due while a side passes the turn (its turn word queued, and until two blocks
-after it) wait for its next turn, because behind the turn word they would
-reach the peer in the peer's own turn. A side
+turn, so it queues no word while it does not hold the turn. Session words
+that fall due while a side passes the turn (from the clock in which its turn
+word falls due until it next takes the turn) wait for its next turn, or are
+not sent at all in the case of confirms and rejects, which fall due again.
+Behind the turn word they would reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
@@ -732,9 +733,9 @@ blocks.
 
 A word has left when the block that carries it has been sent to its last
 symbol. Lead-in blocks, and blocks that ``mg_tx`` already holds, go out
-before the control block that carries a new word, so ``mg_mac`` follows its
-accept, turn and teardown words through ``mg_cs`` and the block queue of
-``mg_tx`` to the air. It counts the blocks that ``mg_tx`` takes and the
+before the control block that carries a new word, so ``mg_mac`` follows the
+last word it queued through ``mg_cs`` and the block queue of ``mg_tx`` to the
+air. It counts the blocks that ``mg_tx`` takes and the
 blocks from a buffer that start on air (``evt_o.blk_start``), notes the
 position in that queue of the first control block taken after the word left
 its own word queue, and takes the word as sent at the boundary that ends
@@ -784,9 +785,11 @@ when acquisition meets its target.
    * - responder waiting after silence
      - an unmarked hail reply, in every burst
    * - any side switching, having heard a block
-     - one confirm per block sent, while no other word waits
+     - one confirm per block sent, while no other word waits and the turn
+       word is not due
    * - any side committed, until its switch deadline
-     - one confirm per four blocks sent, while no other word waits
+     - one confirm per four blocks sent, while no other word waits and the
+       turn word is not due
 
 A responder that has sent an accept sends no turn word, because its switch
 ends the burst. In a full-duplex session both sides transmit continuously

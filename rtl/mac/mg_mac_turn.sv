@@ -102,13 +102,13 @@ module mg_mac_turn
   logic                                   track;
   logic                                   turn_push;
   logic        [                CW_W-1:0] turn_word;
-  logic                                   turn_track;
   logic                                   push_ready;
   logic        [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
   logic                                   fifo_empty;
   logic                                   send_burst;
   logic                                   pass_due;
   logic                                   pass_turn;
+  logic                                   passing;
   logic                                   word_sent;
   logic                                   word_on_air;
   logic        [                     1:0] blocks_after;
@@ -150,11 +150,14 @@ module mg_mac_turn
                     && state_i != MAC_ENDING
                     && (state_i != MAC_RUN || state_q.blocks >= burst_blocks_i);
 
+  // Words that fall due from the turn word on wait for the next turn, because
+  // behind the turn word they would reach the peer in its own turn
+  assign passing = pass_due || state_q.turn inside {TURN_PASSING, TURN_NONE};
+
   // Words in order of priority: proposal, reject, confirm, burst, turn
   always_comb begin
     turn_push = 1'b0;
     turn_word = '0;
-    turn_track = 1'b0;
     send_burst = 1'b0;
     pass_turn = 1'b0;
     accept_sent_o = 1'b0;
@@ -177,23 +180,22 @@ module mg_mac_turn
 
     // Reject a proposal heard while listening, for a session not held
     if (state_i == MAC_LISTEN && rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_head_i.part == 3'd0
-        && push_ready) begin
+        && push_ready && !(pass_due || state_q.turn == TURN_PASSING)) begin
       turn_push = 1'b1;
       turn_word = word(CW_ACCEPT, rx_session, {1'b0, rx_head_i.tag, REJECT_SESSION, 18'd0});
     end
 
     // Confirm in every block while no other word waits. Once committed,
     // confirm in every fourth block only, because each confirm opens a
-    // control block and frames would otherwise wait for the deadline.
-    if (confirm_i && fifo_empty && !turn_push && blk_done_i
+    // control block and frames would otherwise wait for the deadline. A
+    // responder confirms nothing between its accept and the switch.
+    if (confirm_i && fifo_empty && !turn_push && blk_done_i && !passing && !switch_pending_i
         && (!confirm_sparse_i || state_q.blocks[1:0] == 2'd3)) begin
       turn_push = 1'b1;
       turn_word = word(CW_CONFIRM, session_i, {tag_i, 22'd0});
     end
 
-    // Start the words of a burst while sending. Words due while the turn is
-    // passed wait for the next turn, because behind the turn word they would
-    // reach the peer in its own turn.
+    // Start the words of a burst while sending
     if (state_q.burst_words && state_q.turn == TURN_SENDING && state_q.prop_left == '0 && !turn_push
         && push_ready && state_i != MAC_ENDING) begin
       send_burst = 1'b1;
@@ -221,7 +223,6 @@ module mg_mac_turn
           ANS_ACCEPT: begin
             turn_push = 1'b1;
             turn_word = word(CW_ACCEPT, session_i, {1'b1, tag_i, 3'd0, 18'd0});
-            turn_track = 1'b1;
             accept_sent_o = 1'b1;
           end
           ANS_REJECT: begin
@@ -236,11 +237,10 @@ module mg_mac_turn
 
     // Pass the turn once the burst has left and lasted long enough, and the
     // frame in progress has ended
-    if (pass_due && fifo_empty && !turn_push && word_sent && !frame_busy_i) begin
-      turn_push  = 1'b1;
-      turn_word  = word(CW_TURN, session_i, 24'h80_0000);
-      turn_track = 1'b1;
-      pass_turn  = 1'b1;
+    if (pass_due && fifo_empty && !turn_push && !propose_i && word_sent && !frame_busy_i) begin
+      turn_push = 1'b1;
+      turn_word = word(CW_TURN, session_i, 24'h80_0000);
+      pass_turn = 1'b1;
     end
   end
 
@@ -249,7 +249,7 @@ module mg_mac_turn
   always_comb begin
     push = turn_push && !end_i;
     push_word = turn_word;
-    track = turn_track && !end_i;
+    track = push;
     if (end_i && end_cause_i != END_PEER && end_cause_i != END_NEW_SESSION) begin
       push = 1'b1;
       push_word = word(CW_TEARDOWN, session_i, {end_cause_i, 21'd0});
