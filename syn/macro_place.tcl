@@ -7,7 +7,10 @@
 # in columns instead, with every pin edge facing the rows, and the other
 # macros are placed around them. A unit whose register files do not fit in
 # one column of the core gets as many columns as it needs, each with a channel
-# of standard cells on its pin side.
+# of standard cells on its pin side. A lone register file is placed the same
+# way, because the macro placer set that of the large-build host port 10 um
+# from the left edge of the core, with its pins facing that edge, and the
+# router left 247 violations at those pins.
 
 # Column position, as shares of the core, and spacing in um
 set column_share_x 0.3
@@ -27,7 +30,7 @@ foreach inst [$block getInsts] {
 }
 set regfiles [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $regfiles]
 
-if {[llength $regfiles] >= 2} {
+if {[llength $regfiles] > 0} {
   # Measure the core and the stack
   set core [$block getCoreArea]
   set core_lx [ord::dbu_to_microns [$core xMin]]
