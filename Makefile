@@ -307,6 +307,8 @@ pnr-run-%:
 	@$(MAKE) --no-print-directory synth-run-$(PNR_BUILD).$*
 	@echo "pnr $(PNR_BUILD) $*"
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@git rev-parse --short HEAD > $(PNR_DIR)/commit.txt
+	@git diff --quiet HEAD -- rtl syn || echo "with changes not committed" >> $(PNR_DIR)/commit.txt
 	@$(call pnr_flow,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/flow.log"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check-$*

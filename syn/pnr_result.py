@@ -20,6 +20,7 @@ COLUMNS = {
     "unrouted": "Unrouted nets",
     "DRC": "DRC violations",
     "equivalence": "Equivalence",
+    "commit": "Commit",
 }
 SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold",
           "WC recovery", "WC removal", "BC recovery", "BC removal")
@@ -77,6 +78,8 @@ def unit_row(folder, top):
     cells = int(read_json(logs / "6_report.json", "finish__design__instance__count__stdcell"))
     slacks, nets, unrouted = read_signoff(reports / "signoff.txt")
     equivalence = read_equivalence(folder / "equiv" / "result.txt")
+    commit = folder / "commit.txt"
+    commit = " ".join(commit.read_text().split()) if commit.is_file() else "not recorded"
     row = {
         "cells": cells,
         "WC setup": slacks["WC", "max"],
@@ -90,6 +93,7 @@ def unit_row(folder, top):
         "nets": nets,
         "unrouted": unrouted,
         "DRC": drc,
+        "commit": commit,
         "equivalence": "proved" if equivalence[0] == "pass" else f"not proved (exit {equivalence[1]})",
     }
     if equivalence[0] == "pass":
@@ -142,11 +146,14 @@ def print_table(root):
         row = json.loads(path.read_text())
         print(f"   * - {path.parent.parent.name}\n     - ``{path.parent.name}``")
         for column in COLUMNS:
-            value = row[column]
+            value = row.get(column, "not recorded")
             if isinstance(value, float):
                 value = f"{value:,.0f} ps"
             elif column == "cells":
                 value = f"{value:,}"
+            elif column == "commit" and value != "not recorded":
+                commit, _, note = value.partition(" ")
+                value = f"``{commit}`` {note}".strip()
             print(f"     - {value}")
 
 
