@@ -638,6 +638,165 @@ the copies.
 Before layout, the same runs gave 198 ps (``mg_arq``, 105,669 cells) and
 136 ps (``mg_mac``, 37,489 cells) by the layout estimate.
 
+Reset release in the unit layouts
+---------------------------------
+
+Each unit laid out alone takes its ``rst_ni`` as the output of the reset
+synchronizer, with the unit budget of 417 ps late and 20 ps early. Sign-off
+checks every asynchronous clear of the unit for recovery before the next
+clock edge and for removal after the edge that launched the release, at both
+corners (``syn/README.rst``). Where both are met, every register of the unit
+leaves reset at the same clock edge. The three copies of a voted register in
+``mg_arq`` and ``mg_mac`` therefore agree from the first clock on, and the
+register port of ``mg_host``, whose three ready outputs are gated by the
+reset net, raises them in the clock in which the write path behind them
+leaves reset. The path from the reset net through those gates to the ready
+outputs is timed for setup and hold like any other.
+
+Removal is the closer check, because the clock reaches each flip-flop
+through the clock tree (365 ps after the edge at the flip-flop of the worst
+removal path of the large-build ``mg_ldd`` at ``WC``), while the early release
+leaves the port 20 ps after the edge. Hold repair after the
+clock tree mends this with delay buffers at the root of the reset tree. In
+the large-build ``mg_ldd`` the worst removal path at ``WC`` reaches its clear
+at 827 ps, against a required 404 ps, and recovery is still met by 731 ps.
+``reset_release.txt`` in each unit's reports folder holds the worst recovery
+and removal path at each corner.
+
+.. list-table:: Reset release in the routed units, ``make pnr``
+   :header-rows: 1
+
+   * - Build
+     - Unit
+     - Recovery ``WC``
+     - Removal ``WC``
+     - Recovery ``BC``
+     - Removal ``BC``
+   * - large
+     - ``mg_acq``
+     - 1,187 ps
+     - 87 ps
+     - 1,447 ps
+     - 38 ps
+   * - large
+     - ``mg_arq``
+     - 606 ps
+     - 257 ps
+     - 1,170 ps
+     - 113 ps
+   * - large
+     - ``mg_buf``
+     - 634 ps
+     - 331 ps
+     - 1,186 ps
+     - 139 ps
+   * - large
+     - ``mg_cs``
+     - 1,226 ps
+     - 85 ps
+     - 1,466 ps
+     - 36 ps
+   * - large
+     - ``mg_dfe``
+     - 1,154 ps
+     - 133 ps
+     - 1,429 ps
+     - 61 ps
+   * - large
+     - ``mg_dmp``
+     - 665 ps
+     - 202 ps
+     - 1,204 ps
+     - 91 ps
+   * - large
+     - ``mg_host``
+     - 790 ps
+     - 90 ps
+     - 1,252 ps
+     - 40 ps
+   * - large
+     - ``mg_ldd``
+     - 731 ps
+     - 422 ps
+     - 1,233 ps
+     - 186 ps
+   * - large
+     - ``mg_mac``
+     - 954 ps
+     - 86 ps
+     - 1,338 ps
+     - 31 ps
+   * - large
+     - ``mg_trk``
+     - 1,016 ps
+     - 148 ps
+     - 1,364 ps
+     - 64 ps
+   * - large
+     - ``mg_tx``
+     - 1,118 ps
+     - 153 ps
+     - 1,420 ps
+     - 66 ps
+   * - small
+     - ``mg_acq``
+     - 1,166 ps
+     - 80 ps
+     - 1,436 ps
+     - 33 ps
+   * - small
+     - ``mg_arq``
+     - 1,007 ps
+     - 128 ps
+     - 1,366 ps
+     - 56 ps
+   * - small
+     - ``mg_buf``
+     - 1,000 ps
+     - 181 ps
+     - 1,342 ps
+     - 85 ps
+   * - small
+     - ``mg_dfe``
+     - 1,081 ps
+     - 154 ps
+     - 1,394 ps
+     - 71 ps
+   * - small
+     - ``mg_host``
+     - 927 ps
+     - 88 ps
+     - 1,332 ps
+     - 36 ps
+   * - small
+     - ``mg_ldd``
+     - 791 ps
+     - 362 ps
+     - 1,280 ps
+     - 158 ps
+   * - small
+     - ``mg_mac``
+     - 1,009 ps
+     - 102 ps
+     - 1,373 ps
+     - 38 ps
+   * - small
+     - ``mg_trk``
+     - 938 ps
+     - 186 ps
+     - 1,325 ps
+     - 85 ps
+   * - small
+     - ``mg_tx``
+     - 1,150 ps
+     - 203 ps
+     - 1,434 ps
+     - 86 ps
+
+The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
+removal slack 31 ps (large ``mg_mac``, ``BC``). The figures are of the RTL of
+commit ``e0b9cfc``, laid out as ``syn/README.rst`` gives.
+
 What has not been run
 ---------------------
 

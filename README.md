@@ -165,9 +165,8 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
 | Full design, worst setup slack (layout estimate) | 0 ps or more | large +35 ps, small -73 ps (missed, in the carrier frequency register of `mg_trk`, see `doc/timing.rst`) | `make synth` |
-| Every unit but `mg_ldd` placed and routed, large build (`mg_cs`, `mg_dfe`, `mg_acq`, `mg_trk`, `mg_dmp`, `mg_tx`, `mg_arq`, `mg_mac`, `mg_buf`, `mg_host`) | every net routed, no DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL | all ten pass, worst setup +10 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), see `syn/README.rst` for the commit of each | `make pnr PNR_TOPS=...` |
-| `mg_ldd` placed and routed, large build | the same | passes with its register files in two columns: 355,017 cells with 24 macros, every net routed, no DRC violation, setup +258 ps (slow corner), hold +19 ps (fast corner), routed netlist proved equal to the RTL | `make pnr PNR_TOPS=mg_ldd` |
-| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass, worst setup +8 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner) | `make pnr PNR_BUILD=small PNR_TOPS=...` |
+| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `e0b9cfc`), worst setup +26 ps (`mg_acq`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +31 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
+| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `e0b9cfc`), worst setup +10 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +33 ps (`mg_acq`, fast corner) | `make pnr PNR_BUILD=small` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,606 ps or more with the enables inverted, from the peer copies as laid out +502 ps or more; small: +1,593 ps and +531 ps or more, but 5 copy bits of `u_edge` in `mg_arq` are reached by no voter path (see `doc/known_issues.rst`) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
@@ -222,7 +221,8 @@ The receive chain meets the acquisition and implementation-loss targets on
 the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
 against the 99.5% of the acquisition chapter. The large build meets the clock
 in synthesis, and the small build misses it by 73 ps by the layout estimate.
-Every unit of both builds is laid out alone, each with its routed netlist
+Every unit of both builds is laid out alone and meets setup, hold and the
+recovery and removal of its reset release at both corners, each with its routed netlist
 proved equal to its RTL (`syn/README.rst`). The synthesized
 large-build netlist leaves reset from X with every control output known, and
 as modem A of a two-modem test it carries SEQ and EXP frames both ways with
