@@ -26,6 +26,19 @@ SLOW_LIBS := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
+# Fast-corner standard cells, for the removal check of the reset release
+FAST_LIBS := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+             $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz
+
+# Layout views and wire values of the platform
+LEF_DIR := $(PLATFORM_DIR)/lef
+LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+        $(MACROS:%=$(LEF_DIR)/%.lef)
+WIRE_RC := $(PLATFORM_DIR)/setRC.tcl
+
 # Memory macro timing views, and the cells the platform bars
 MACRO_LIBS := $(MACROS:%=$(LIB_DIR)/%.lib)
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -222,15 +235,22 @@ elab-%:
 	@echo "elab $*"
 	$(call elab_design,$(FLIST_$*),$(TOP))
 
-tmr-check: tmr-check-survival $(TMR_UNITS:%=tmr-check-%)
+TMR_CHECKS := tmr-check-survival $(foreach build,$(BUILDS),$(TMR_UNITS:%=tmr-check-$(build)-%))
+tmr-check: $(TMR_CHECKS)
 
 tmr-check-survival:
 	$(call tmr_check,$(BUILD)/tmr_check/survival,mg_tmr_survival,$(TMR_WIDTH),$(SLOW_LIBS),$(TMR_SOURCES))
 
-# Each unit alone, large build; a unit without its file list fails
+# Each unit alone in each build, such as tmr-check-small-arq, with the
+# defines of that build. A unit without its file list fails.
+tmr-check-%: TMR_BUILD = $(firstword $(subst -, ,$*))
+tmr-check-%: TMR_UNIT = $(patsubst $(TMR_BUILD)-%,%,$*)
 tmr-check-%:
-	@[ -f rtl/$*/$*.f ] || { echo "tmr check: rtl/$*/$*.f is missing, so mg_$* is not checked"; exit 1; }
-	$(call tmr_check,$(BUILD)/tmr_check/$*,mg_$*,0,$(SLOW_LIBS) $(MACRO_LIBS),$(call unit_sources,$*),$(TMR_REGISTERS_$*),$(filter $*,$(TMR_COMPLETE)),$(TMR_EXCUSED))
+	@[ -n "$(filter $(TMR_BUILD),$(BUILDS))" ] || { echo "tmr check: $* names no build, use tmr-check-<build>-<unit>"; exit 1; }
+	@[ -f rtl/$(TMR_UNIT)/$(TMR_UNIT).f ] || { echo "tmr check: rtl/$(TMR_UNIT)/$(TMR_UNIT).f is missing, so mg_$(TMR_UNIT) is not checked"; exit 1; }
+	$(call tmr_check,$(BUILD)/tmr_check/$(TMR_BUILD)/$(TMR_UNIT),mg_$(TMR_UNIT),0,$(SLOW_LIBS) $(MACRO_LIBS),\
+	  $(call unit_sources,$(TMR_UNIT)),$(TMR_REGISTERS_$(TMR_UNIT)),$(filter $(TMR_UNIT),$(TMR_COMPLETE)),$(TMR_EXCUSED),\
+	  $(if $(FLIST_$(TMR_BUILD)),$(call build_defines,$(TMR_BUILD))))
 
 # Synthesize one unit of the large build alone: make synth-unit U=dmp
 synth-unit:
@@ -241,7 +261,9 @@ synth-unit:
 # Synthesize each build at the slow corner with the memory macros, into
 # build/synth/<build>/<top>/. Until every unit has its file list, each unit
 # that has one is synthesized alone in place of the top. A top whose layout
-# estimate misses the clock fails the target.
+# estimate misses the clock fails the target, and so does the full design
+# when the recovery (slow corner) or removal (fast corner) slack of its reset
+# synchronizer is negative or missing.
 SYNTH_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 SYNTH_TOPS := $(if $(filter-out $(SYNTH_UNITS),$(UNITS)),$(SYNTH_UNITS:%=mg_%),$(TOP))
 SYNTH_JOBS ?= 4
@@ -253,10 +275,10 @@ synth:
 	@failed=0; \
 	for build in $(BUILDS); do \
 	  summary=$(BUILD)/synth/$$build/summary.txt; \
-	  printf '%-10s %9s %9s %8s %9s %6s\n' top estimate netlist cells registers macros > $$summary; \
+	  printf '%-10s %9s %9s %9s %9s %8s %9s %6s\n' top estimate netlist recovery removal cells registers macros > $$summary; \
 	  for top in $(SYNTH_TOPS); do \
-	    row=$(BUILD)/synth/$$build/$$top/row.txt; slack=; \
-	    [ -f $$row ] && read -r name slack rest < $$row; \
+	    row=$(BUILD)/synth/$$build/$$top/row.txt; slack=; recovery=; removal=; \
+	    [ -f $$row ] && read -r name slack netlist recovery removal rest < $$row; \
 	    if ! [[ "$$slack" =~ ^-?[0-9]+$$ ]]; then \
 	      echo "FAIL synth $$build $$top: no report"; failed=$$((failed + 1)); continue; \
 	    fi; \
@@ -265,6 +287,15 @@ synth:
 	      echo "FAIL synth $$build $$top: the estimate misses the clock by $$((-slack)) ps"; \
 	      failed=$$((failed + 1)); \
 	    fi; \
+	    [ $$top = $(TOP) ] || continue; \
+	    for check in "recovery $$recovery" "removal $$removal"; do \
+	      set -- $$check; \
+	      if ! [[ "$$2" =~ ^-?[0-9]+$$ ]]; then \
+	        echo "FAIL synth $$build $$top: no $$1 slack of the reset synchronizer"; failed=$$((failed + 1)); \
+	      elif [ $$2 -lt 0 ]; then \
+	        echo "FAIL synth $$build $$top: the reset release misses $$1 by $$((-$$2)) ps"; failed=$$((failed + 1)); \
+	      fi; \
+	    done; \
 	  done; \
 	  echo "synth $$build, slack in ps ($$summary):"; \
 	  cat $$summary; \
@@ -282,7 +313,7 @@ synth-run-%:
 	@echo "synth $(SYNTH_BUILD) $(SYNTH_TOP)"
 	@$(call synth_top,$(SYNTH_TOP),$(SYNTH_DIR),$(SDC),$(SLOW_LIBS),$(MACRO_LIBS),$(DONT_USE),\
 	  $(call build_defines,$(SYNTH_BUILD)),$(call top_sources,$(SYNTH_BUILD),$(SYNTH_TOP)),\
-	  $(SYNTH_THREADS)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
+	  $(SYNTH_THREADS),$(FAST_LIBS),$(LEFS),$(WIRE_RC)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
 
 # Lay out the units of one build, outside CI, each synthesized alone and laid
 # out from one configuration: make pnr PNR_TOPS=mg_cs, PNR_BUILD=small for the
@@ -438,7 +469,7 @@ MUTANT_TESTS = $(sort $(shell awk -F'\t' -v only=',$(MUTANT_ONLY),' \
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ONLY ?=
 CI_POOL = $(call longest_first,ci-mutants ci-coverage ci-formal-faults $(CI_TESTS:%=test-run-%) $(FORMAL_PROOFS:%=formal-run-%) \
-  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) tmr-check-survival $(TMR_UNITS:%=tmr-check-%))
+  $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) $(TMR_CHECKS))
 
 ci:
 	@rm -rf $(CI_COVERAGE_BUILD)/coverage && mkdir -p $(CI_COVERAGE_BUILD)/coverage
