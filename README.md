@@ -223,8 +223,8 @@ the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
 against the 99.5% of the acquisition chapter. The large build meets the clock
 in synthesis, and the small build misses it by 73 ps by the layout estimate.
 Every unit of both builds is laid out alone and meets setup, hold and the
-recovery and removal of its reset release at both corners, each with its routed netlist
-proved equal to its RTL (`syn/README.rst`). The synthesized
+recovery and removal of its reset release at both corners, each with its
+routed netlist proved equal to its RTL (`syn/README.rst`). The synthesized
 large-build netlist leaves reset from X with every control output known, and
 as modem A of a two-modem test it carries SEQ and EXP frames both ways with
 the RTL as modem B (`make netlist-top`).
