@@ -153,8 +153,8 @@ picks:
 #. the SEQ frame V(S), if one is queued and the window allows it.
 
 SEQ frames are requested only while the session is committed and, in a
-half-duplex session, while this side holds the turn. EXP frames follow the
-same rule. The request carries the buffer, type, sequence number (zero for
+half-duplex session, while this side holds the turn and its turn word is not
+yet due (see Bursts and turns). EXP frames follow the same rule. The request carries the buffer, type, sequence number (zero for
 EXP), session number and length. The ``seq_tx`` or ``seq_retx`` event pulses
 when a SEQ request is taken, ``exp_tx`` when an EXP request is taken.
 
@@ -628,7 +628,10 @@ turn first, so the rule changes nothing there.
 
 After a reset, and after the end of a session, a caller waits one recovery
 time in silence, with its transmitter off, before it hails, so no word of the
-earlier exchange can still reach it. Hails repeat until a reply comes or the
+earlier exchange can still reach it. The silence is counted from the clock in
+which ``tx_on_o`` is low, and it starts again whenever the transmitter is on,
+so the ramp-down of the last burst and any block still on air do not count
+toward it. Hails repeat until a reply comes or the
 watchdog expires. Hailing that nobody answers therefore ends at the watchdog
 with cause 3, and a caller without ``CFG_MODE`` bit 2 then stays off.
 
@@ -707,7 +710,8 @@ turn. The caller takes it when it starts to hail, after a switch, and when it
 proposes from the hailing parameters, but not while it keeps silent before
 hailing. A holder sends its lead-in, then the words of its burst, and after
 at least two blocks (in a committed half-duplex session, after ``CFG_TURN``
-[31:16] blocks) a turn word, once the words before it have left. It stops
+[31:16] blocks) a turn word, once the words before it have left and the
+frame in progress has ended. No frame block follows the turn word. It stops
 transmitting two blocks after the block that carries the turn word. A
 caller that hears a hail reply queues its proposal when it next takes the
 turn, so it queues no word while it does not hold the turn. Words that fall
@@ -717,6 +721,16 @@ reach the peer in the peer's own turn. A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
+
+Once the turn word is due, that is, once the words of the burst are queued
+and the burst has lasted the blocks above, no new frame starts. ``mg_arq``
+offers no further frame, and a request it offered earlier waits in
+``mg_cs`` for the next turn. The turn word therefore waits for one frame at
+most, which can never be starved by the frames that follow it. A burst in a
+committed session lasts longer than ``CFG_TURN`` [31:16] blocks when a frame
+is in progress as the turn word falls due, so a frame of 2,048 bytes (17
+blocks) goes out whole within one burst even with the default burst of 16
+blocks.
 
 A word has left when the block that carries it has been sent to its last
 symbol. Lead-in blocks, and blocks that ``mg_tx`` already holds, go out
@@ -957,6 +971,31 @@ responder listens again if its enable is still set. A
 responder that ends its session for a marked hail (cause 6) enters the new
 session at once.
 
+No other word or frame block of the session goes out after its end, apart
+from the blocks that the transmitter already holds at that moment, which go
+out ahead of the teardown word:
+
+* In the clock of the end ``mg_mac`` empties its word queue and queues the
+  teardown word. A word that ``mg_cs`` has been offered and has not yet
+  taken stays, because an offer is never withdrawn, and it leaves ahead of
+  the teardown word. It passes no turn and queues no other word while it
+  ends the session.
+* In the clock of ``session_end_o`` ``mg_cs`` drops the words of a control
+  block it has not yet begun to hand over, and the PLCW that ``mg_arq``
+  offers. It ends the frame in progress at the next block boundary and
+  refuses the frame request that waits, as the framing chapter describes.
+  The teardown word is still in the word queue then, so it survives and goes
+  into the next control block.
+* Once the enable is low, the teardown word has left or the recovery time
+  has passed, and ``mg_tx`` drops every block it still holds while it is off.
+  ``mg_mac`` keeps ``mg_cs`` flushed and the word queue empty meanwhile, and
+  it leaves the ending state after the transmitter has been off for at least
+  one microsecond, which outlasts a block still being handed over and
+  encoded.
+
+A responder that ends its session for a marked hail drops what its
+transmitter holds the same way while it waits for the caller's turn word.
+
 .. list-table:: ``mg_mac`` states (``state_o``, ``STATUS`` [11:8])
    :header-rows: 1
 
@@ -1034,8 +1073,9 @@ the interface document), and the unit takes it from the live copy.
    * - ``u_state``
      - the session state, session numbers, proposal tag and step, the
        parameters in use, committed and proposed, the silence, phase and
-       watchdog timers, and the renegotiation in progress
-     - 368
+       watchdog timers, the renegotiation in progress, and the drop of the
+       blocks held at the end of a session with its guard time
+     - 371
    * - ``u_cfg``
      - the configuration copy described above
      - 312
@@ -1087,15 +1127,15 @@ the clock after the first report that takes it, the session kept through
 the traffic, the caller hailing after the teardown and the responder off.
 
 ``make elab`` (``make tmr-check-large-mac`` and ``make tmr-check-small-mac``)
-synthesizes the unit alone in each build and checks that each of the 1,565
+synthesizes the unit alone in each build and checks that each of the 1,568
 voted bits, the same in both builds, is held by three flip-flops of its own
-(4,695 in all), that each register above is present, and that no other
+(4,704 in all), that each register above is present, and that no other
 flip-flop is left but the 11 of the upset reporting. Alone at the slow
-corner the unit meets the 2,083 ps clock by the layout estimate with 188 ps
-of slack, and misses it by 70 ps in the netlist (ideal clock, wide nets
-unbuffered), on paths from ``rx_cw_i`` into ``u_state``
-(``make synth-unit U=mac``, 37,570 cells). The same run without the upset
-reporting gave 320 ps and 101 ps (32,414 cells). The bottom of each ladder and its
+corner the unit meets the 2,083 ps clock by the layout estimate with 258 ps
+of slack, and in the netlist with 46 ps (ideal clock, wide nets
+unbuffered), whose worst paths run from ``rx_cw_i`` into ``u_state``
+(``make synth-unit U=mac``, 37,475 cells). An earlier run of the unit without
+the upset reporting gave 320 ps and 101 ps (32,414 cells). The bottom of each ladder and its
 divisor are registered, because the path from the programmed parameters
 through the ladder into the parameters in use missed the clock without
 them. ``mac_unit_upset`` flips one bit of
@@ -1320,7 +1360,8 @@ Decisions
   ``mg_mac`` follows its accept, turn and teardown words to the air.
 * The recovery time counts from the last readable header or receiver
   restart and adds up over the peer's turns. The turn timeout starts again
-  at each pass. The ending state lasts at most one recovery time.
+  at each pass. The teardown word is sent for at most one recovery time, and
+  the blocks a side still holds at the end of a session are dropped.
 * Proposals, accepts and confirms carry a 2-bit tag.
 * A reject with cause 2 of a proposal made from the hailing parameters moves
   the caller to the next step, which it proposes in its next burst. At step 2,

@@ -106,8 +106,10 @@ endtask
 // These groups read signals inside modem A, which a netlist does not have
 `ifndef MG_TOP_NETLIST_A
 `include "tb_mg_top_session.svh"
+`include "tb_mg_top_ends.svh"
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"
+`include "tb_mg_top_turns.svh"
 `endif
 `endif
 `endif
@@ -136,8 +138,10 @@ task automatic run_test(string name);
 `ifndef MG_TOP_E2E_MODEL
 `ifndef MG_TOP_NETLIST_A
       if (!found) session_group(name, found);
+      if (!found) ends_group(name, found);
       if (!found) periphery_group(name, found);
       if (!found) reneg_group(name, found);
+      if (!found) turns_group(name, found);
 `endif
 `endif
 `endif
