@@ -789,10 +789,10 @@ and removal path at each corner.
      - 139 ps
    * - large
      - ``mg_cs``
-     - 1,226 ps
-     - 85 ps
-     - 1,466 ps
-     - 36 ps
+     - 1,244 ps
+     - 69 ps
+     - 1,477 ps
+     - 28 ps
    * - large
      - ``mg_dfe``
      - 1,154 ps
@@ -819,10 +819,10 @@ and removal path at each corner.
      - 186 ps
    * - large
      - ``mg_mac``
-     - 954 ps
-     - 86 ps
-     - 1,338 ps
-     - 31 ps
+     - 930 ps
+     - 91 ps
+     - 1,328 ps
+     - 36 ps
    * - large
      - ``mg_trk``
      - 1,016 ps
@@ -831,10 +831,10 @@ and removal path at each corner.
      - 64 ps
    * - large
      - ``mg_tx``
-     - 1,118 ps
-     - 153 ps
-     - 1,420 ps
-     - 66 ps
+     - 934 ps
+     - 198 ps
+     - 1,318 ps
+     - 89 ps
    * - small
      - ``mg_acq``
      - 1,166 ps
@@ -873,10 +873,10 @@ and removal path at each corner.
      - 158 ps
    * - small
      - ``mg_mac``
-     - 1,009 ps
-     - 102 ps
-     - 1,373 ps
-     - 38 ps
+     - 1,102 ps
+     - 85 ps
+     - 1,411 ps
+     - 34 ps
    * - small
      - ``mg_trk``
      - 938 ps
@@ -885,14 +885,15 @@ and removal path at each corner.
      - 85 ps
    * - small
      - ``mg_tx``
-     - 1,150 ps
-     - 203 ps
-     - 1,434 ps
-     - 86 ps
+     - 1,158 ps
+     - 178 ps
+     - 1,433 ps
+     - 74 ps
 
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
-removal slack 31 ps (large ``mg_mac``, ``BC``). The figures are of the RTL of
-commit ``e0b9cfc``, laid out as ``syn/README.rst`` gives.
+removal slack 28 ps (``mg_cs``, ``BC``). ``mg_cs``, ``mg_mac`` and ``mg_tx``
+are of the RTL of commit ``17b7a26`` and the other units of ``e0b9cfc``, laid
+out as ``syn/README.rst`` gives.
 
 What has not been run
 ---------------------
