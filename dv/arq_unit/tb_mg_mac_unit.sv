@@ -95,6 +95,8 @@ module tb_mg_mac_unit;
         .tx_blk_done_i      (tx_evt[side].blk_done),
         .tx_taken_i         (tx_taken[side]),
         .tx_taken_ctrl_i    (tx_taken[side]),
+        .tx_frame_busy_i    (1'b0),
+        .tx_on_i            (1'b0),
         .tx_phy_o           (tx_phy[side]),
         .rx_phy_o           (rx_phy[side]),
         .tx_enable_o        (tx_enable[side]),

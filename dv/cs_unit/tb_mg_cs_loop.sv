@@ -89,6 +89,7 @@ module tb_mg_cs_loop;
   mg_cs u_cs (
     .clk_i              (clk),
     .rst_ni             (rst_n),
+    .tx_flush_i         (1'b0),
     .session_i          (session),
     .local_addr_i       (PEER_ADDR),
     .peer_addr_i        (PEER_ADDR),

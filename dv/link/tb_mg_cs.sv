@@ -102,6 +102,7 @@ module tb_mg_cs;
   mg_cs u_cs (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .tx_flush_i        (1'b0),
       .session_i         (session),
       .local_addr_i      (LOCAL_ADDR),
       .peer_addr_i       (peer_addr),

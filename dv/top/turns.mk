@@ -51,5 +51,3 @@ top_small_turn_frames_short_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_turn_frames_short_ARGS := +test=turn_frames +full_duplex=0 +frames=1 +stall_limit=20000000 \
                                     +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 $(TOP_SMALL_HAIL)
 
-# Failing, see doc/known_issues.rst
-KNOWN_FAILING += top_large_turn_hail_bpsk top_small_turn_hail_qpsk top_large_turn_frames_short

@@ -29,6 +29,7 @@ module tb_mg_tx;
   mg_tx dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .drop_i     (1'b0),
       .tx_phy_i   (tx_phy),
       .cfg_i      (cfg),
       .tx_enable_i(tx_enable),

@@ -24,8 +24,7 @@ module mg_cs
   input  logic                   mac_cw_valid_i,
   output logic                   mac_cw_ready_o,
   input  logic [CW_W-1:0]        mac_cw_i,
-  // Tied low where no session unit is attached
-  input  logic                   tx_flush_i = 1'b0,
+  input  logic                   tx_flush_i,
   output logic                   txb_valid_o,
   input  logic                   txb_ready_i,
   output mg_tx_beat_t            txb_o,

@@ -27,9 +27,8 @@ module mg_mac
     input  logic                          tx_blk_done_i,
     input  logic                          tx_taken_i,
     input  logic                          tx_taken_ctrl_i,
-    // Tied low where no framing unit or transmitter is attached
-    input  logic                          tx_frame_busy_i = 1'b0,
-    input  logic                          tx_on_i = 1'b0,
+    input  logic                          tx_frame_busy_i,
+    input  logic                          tx_on_i,
     output mg_phy_cfg_t                   tx_phy_o,
     output mg_phy_cfg_t                   rx_phy_o,
     output logic                          tx_enable_o,

@@ -12,8 +12,7 @@ module mg_tx
     input  mg_tx_cfg_t  cfg_i,
     input  logic        tx_enable_i,
     input  logic        restart_i,
-    // Tied low where no session unit is attached
-    input  logic        drop_i = 1'b0,
+    input  logic        drop_i,
     input  logic        blk_valid_i,
     output logic        blk_ready_o,
     input  mg_tx_beat_t blk_i,
