@@ -819,10 +819,10 @@ and removal path at each corner.
      - 186 ps
    * - large
      - ``mg_mac``
-     - 930 ps
-     - 91 ps
-     - 1,328 ps
-     - 36 ps
+     - 1,045 ps
+     - 90 ps
+     - 1,380 ps
+     - 38 ps
    * - large
      - ``mg_trk``
      - 1,016 ps
@@ -873,10 +873,10 @@ and removal path at each corner.
      - 158 ps
    * - small
      - ``mg_mac``
-     - 1,102 ps
-     - 85 ps
-     - 1,411 ps
-     - 34 ps
+     - 929 ps
+     - 103 ps
+     - 1,325 ps
+     - 42 ps
    * - small
      - ``mg_trk``
      - 938 ps
@@ -892,7 +892,7 @@ and removal path at each corner.
 
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
 removal slack 28 ps (``mg_cs``, ``BC``). ``mg_cs``, ``mg_mac`` and ``mg_tx``
-are of the RTL of commit ``17b7a26`` and the other units of ``e0b9cfc``, laid
+are of the RTL of commit ``7d9ba71`` and the other units of ``e0b9cfc``, laid
 out as ``syn/README.rst`` gives.
 
 What has not been run
