@@ -577,125 +577,53 @@ voter's output never reaches the flip-flop and the timer drops the path. As
 laid out, the latest paths from the two other copies into a copy run through
 the vote of the whole register and the next-state logic. With every tie cell
 of the enables inverted by case analysis, the voter paths are timed instead,
-and each starts at the same bit of a peer copy. Both sets meet the clock.
+and each starts at the same bit of a peer copy. The search for a copy's tie
+cell passes over the buffers that layout adds for hold, because a bit whose
+next value comes straight from an input port can have several of them
+between the voter and the flip-flop. Both sets meet the clock in both builds,
+on the layouts of the results table in ``syn/README.rst``
+(``make timing-voted`` and ``make timing-voted PNR_BUILD=small``).
 
 .. list-table:: Setup slack at ``WC``, ``make timing-voted``
    :header-rows: 1
 
-   * - Unit
+   * - Build
+     - Unit
      - Copy bits
      - Latest peer path as laid out
      - Latest voter path
      - Enable pins inverted
-   * - ``mg_arq``
+   * - large
+     - ``mg_arq``
      - 14,343
-     - 587 ps, ``u_tx.u_state`` copy 2 bit 127 to copy 0 bit 59
-     - 1,726 ps, ``u_tx.u_state`` copy 2 bit 28 to copy 1 bit 28
+     - 559 ps, ``u_tx.u_state`` copy 2 bit 127 to copy 0 bit 59
+     - 1,663 ps, ``u_rx.u_state`` copy 1 bit 106 to copy 2 bit 106
      - 28,703
-   * - ``mg_mac``
-     - 4,692
-     - 502 ps, ``u_state`` copy 0 bit 28 to copy 1 bit 321
-     - 1,606 ps, ``u_ladder.u_state`` copy 1 bit 73 to copy 0 bit 73
-     - 9,436
-
-The five registers of each unit with the latest voter paths are listed
-below, each with its latest copy.
-
-.. list-table:: Latest voter paths at ``WC``, ``make timing-voted``
-   :header-rows: 1
-
-   * - Unit
-     - Register
-     - Copy
-     - Setup slack
-   * - ``mg_arq``
-     - ``u_tx.u_state``
-     - 1
-     - 1,726 ps
-   * - ``mg_arq``
-     - ``u_rx.u_state``
-     - 0
-     - 1,740 ps
-   * - ``mg_arq``
-     - ``u_tx.u_seq_table``
-     - 1
-     - 1,753 ps
-   * - ``mg_arq``
-     - ``u_edge``
-     - 1
-     - 1,753 ps
-   * - ``mg_arq``
-     - ``u_rx.u_exp_table``
-     - 1
-     - 1,763 ps
-   * - ``mg_mac``
-     - ``u_ladder.u_state``
-     - 0
-     - 1,606 ps
-   * - ``mg_mac``
-     - ``u_state``
-     - 0
-     - 1,748 ps
-   * - ``mg_mac``
-     - ``u_turn.u_state``
-     - 2
-     - 1,757 ps
-   * - ``mg_mac``
-     - ``u_words.u_airtime``
-     - 1
-     - 1,760 ps
-   * - ``mg_mac``
-     - ``u_cfg``
-     - 1
-     - 1,765 ps
-
-The voter paths reach every copy bit of both units from its peers. As laid
-out, 13,071 of the 14,343 copy bits of ``mg_arq`` and 4,473 of the 4,692 of
-``mg_mac`` have a path from a peer copy. ``u_rx.u_release`` and
-``u_xfer.u_request`` of ``mg_arq`` have none, because their next state does
-not depend on their own value. The voter paths of ``u_edge`` in ``mg_arq``,
-which held the border rows above, have 1,753 ps or more. The latest voter
-path, bit 73 of ``u_ladder.u_state`` from copy 1 to copy 0 in ``mg_mac``,
-arrives at 596 ps and passes four buffers that layout added for hold.
-
-These figures are of the large build. The small-build ``mg_arq`` and
-``mg_mac`` were laid out by ``make pnr PNR_BUILD=small PNR_TOPS=mg_arq`` and
-``PNR_TOPS=mg_mac`` on the RTL of commit ``e0b9cfc`` and timed with
-``make timing-voted PNR_BUILD=small``, which passes.
-
-.. list-table:: Setup slack at ``WC``, small build, ``make timing-voted PNR_BUILD=small``
-   :header-rows: 1
-
-   * - Unit
-     - Copy bits
-     - Latest peer path as laid out
-     - Latest voter path
-     - Enable pins inverted
-   * - ``mg_arq``
+   * - large
+     - ``mg_mac``
+     - 4,701
+     - 809 ps, ``u_words.u_airtime`` copy 0 bit 78 to copy 2 bit 66
+     - 1,670 ps, ``u_ladder.u_state`` copy 0 bit 36 to copy 1 bit 36
+     - 9,456
+   * - small
+     - ``mg_arq``
      - 3,795
-     - 595 ps, ``u_edge`` copy 1 bit 127 to copy 2 bit 98
-     - 1,615 ps, ``u_edge`` copy 0 bit 110 to copy 1 bit 110
+     - 599 ps, ``u_edge`` copy 1 bit 127 to copy 2 bit 98
+     - 1,602 ps, ``u_edge`` copy 0 bit 134 to copy 2 bit 134
      - 7,605
-   * - ``mg_mac``
-     - 4,692
-     - 531 ps, ``u_state`` copy 0 bit 30 to copy 2 bit 320
-     - 1,662 ps, ``u_cfg`` copy 0 bit 249 to copy 1 bit 249
-     - 9,426
+   * - small
+     - ``mg_mac``
+     - 4,701
+     - 473 ps, ``u_words.u_airtime`` copy 0 bit 70 to copy 1 bit 44
+     - 1,656 ps, ``u_cfg`` copy 0 bit 83 to copy 1 bit 83
+     - 9,444
 
-The voter paths reach all 3,795 copy bits of the small ``mg_arq`` and all
-4,692 of ``mg_mac``. In an earlier run five copy bits of ``u_edge`` in
-``mg_arq`` were reached by none: bits 110 and 111 of copy 1 and bits 114, 134
-and 144 of copy 2, which hold the airtime (bits 103 to 126) and the
-programmed allowance (bits 127 to 150) of the sender timeout. Their voters
-were in the netlist and in the layout. Each of these bits takes its next
-value straight from an input port of the unit, so the router put six hold
-buffers between the voter and the flip-flop, and the search for the tied
-enable, which then counted buffers among its four cells, stopped before
-the tie cell. The enable stayed high in the timing and blocked the voter.
-The search now passes over buffers, which inverts ten more enable pins, and
-the latest voter path of the unit is now one of these bits, at 1,615 ps. The
-large-build layouts were timed with the earlier search, in which every copy
-bit was reached, and have not been timed again.
+The voter paths reach every copy bit of both units in both builds. As laid
+out, 13,071 of the 14,343 copy bits of the large ``mg_arq``, 3,147 of the
+3,795 of the small one and 4,482 of the 4,701 of ``mg_mac`` in each build
+have a path from a peer copy. ``u_rx.u_release`` and ``u_xfer.u_request`` of
+``mg_arq`` have none, because their next state does not depend on their own
+value.
 
 Layout of the voted units
 -------------------------
