@@ -6,6 +6,8 @@ SHELL := bash
 
 BUILD := build
 JOBS ?= $(shell nproc)
+# Jobs of a long run, whose tests each take up to two hours
+LONG_JOBS ?= 2
 FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 

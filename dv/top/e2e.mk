@@ -342,10 +342,10 @@ LONG_TESTS += $(SCENARIO_IMAGE_TESTS)
 
 .PHONY: e2e-long e2e-hail scenario scenario-summary scenario-image
 e2e-long:
-	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_LONG)"
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=$(LONG_JOBS) T="$(E2E_LONG)"
 
 e2e-hail:
-	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(E2E_HAIL)"
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=$(LONG_JOBS) T="$(E2E_HAIL)"
 
 # Every slice at once, then the summary, which fails unless every job passed
 scenario:

@@ -101,4 +101,4 @@ RENEG_LONG := top_large_reneg_64 top_large_reneg_both top_large_reneg_hold0 top_
 
 .PHONY: reneg-long
 reneg-long:
-	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=2 T="$(RENEG_LONG)"
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test JOBS=$(LONG_JOBS) T="$(RENEG_LONG)"
