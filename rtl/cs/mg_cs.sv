@@ -68,10 +68,15 @@ module mg_cs
   mg_buf_xfer_req_t rx_xfer_req;
   logic             rsp_to_rx_q;
   logic             frame_start;
+  logic             plcw_start;
 
   // In a committed half-duplex session a new frame starts only while this
   // side may send frames in its turn
   assign frame_start = !(session_i.committed && !session_i.full_duplex && !session_i.tx_turn);
+
+  // In half duplex a PLCW waits for the next turn once the turn word is due,
+  // because behind the turn word it would reach the peer in the peer's turn
+  assign plcw_start = session_i.full_duplex || session_i.tx_turn;
 
   // Transmit side
   mg_cs_tx u_tx (
@@ -79,6 +84,7 @@ module mg_cs
     .rst_ni             (rst_ni),
     .code_rate_i        (session_i.tx_code_rate),
     .frame_start_i      (frame_start),
+    .plcw_start_i       (plcw_start),
     .flush_i            (tx_flush_i),
     .peer_addr_i        (peer_addr_i),
     .frame_req_valid_i  (frame_req_valid_i),

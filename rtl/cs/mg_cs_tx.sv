@@ -9,6 +9,7 @@ module mg_cs_tx
     input logic                       rst_ni,
     input mg_rate_e                   code_rate_i,
     input logic                       frame_start_i,
+    input logic                       plcw_start_i,
     input logic                       flush_i,
     input logic     [LINK_ADDR_W-1:0] peer_addr_i,
 
@@ -296,7 +297,21 @@ module mg_cs_tx
   logic              ctrl_first;
   logic [WORD_W-1:0] ctrl_beat;
 
-  assign ctrl_pending = plcw_valid_i && !flush_i || mac_cw_valid_i;
+  logic              plcw_open_q;
+
+  // A PLCW goes only into a control block chosen while plcw_start_i is high.
+  // The block takes its words from the next clock on, so the PLCW is
+  // qualified by the register, which holds plcw_start_i of the clock in
+  // which the block was chosen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plcw_open_q <= 1'b1;
+    end else begin
+      plcw_open_q <= plcw_start_i;
+    end
+  end
+
+  assign ctrl_pending = plcw_valid_i && plcw_start_i && !flush_i || mac_cw_valid_i;
 
   // A flush ends the frame in progress at the next block boundary and refuses
   // the request that waits, because both belong to an ended session
@@ -389,7 +404,7 @@ module mg_cs_tx
 
   assign ctrl_take = state_q == TX_CTRL_TAKE && ctrl_count_q != CTRL_W'(CTRL_WORDS_PER_BLK)
       && (plcw_first || mac_cw_valid_i) && !flush_i;
-  assign plcw_first = plcw_valid_i && ctrl_count_q == '0;
+  assign plcw_first = plcw_valid_i && plcw_open_q && ctrl_count_q == '0;
 
   // A PLCW offered at a flush is taken and dropped
   assign plcw_ready_o = ctrl_take && plcw_first || plcw_valid_i && flush_i;
