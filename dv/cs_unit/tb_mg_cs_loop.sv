@@ -9,6 +9,9 @@ module tb_mg_cs_loop;
   localparam logic [1:0] BLK_CONTROL = 2'd2;
   localparam logic [5:0] FLOOD_HDR = 6'h09;
   localparam logic [31:0] PLCW_TAG = 32'h1000_0000;
+  localparam logic [31:0] TURN_TAG = {CW_TURN, 28'h0};
+  localparam logic [31:0] MAC_TAG = 32'h2000_0000;
+  localparam int unsigned TURNS = 12;
 
   logic clk;
   logic rst_n;
@@ -62,6 +65,8 @@ module tb_mg_cs_loop;
   logic [CW_W-1:0]  rx_cw;
   logic             frame_boundary;
   logic             tx_frame_active;
+  logic             tx_frame_busy;
+  logic             tx_flush;
   mg_cs_evt_t       cs_evt;
 
   localparam logic [LINK_ADDR_W-1:0] PEER_ADDR = 16'h5A3C;
@@ -89,7 +94,7 @@ module tb_mg_cs_loop;
   mg_cs u_cs (
     .clk_i              (clk),
     .rst_ni             (rst_n),
-    .tx_flush_i         (1'b0),
+    .tx_flush_i         (tx_flush),
     .session_i          (session),
     .local_addr_i       (PEER_ADDR),
     .peer_addr_i        (PEER_ADDR),
@@ -132,6 +137,7 @@ module tb_mg_cs_loop;
     .xfer_rsp_i         (xfer_rsp[XFER_CS]),
     .frame_boundary_o   (frame_boundary),
     .tx_frame_active_o  (tx_frame_active),
+    .tx_frame_busy_o    (tx_frame_busy),
     .evt_o              (cs_evt)
   );
 
@@ -157,6 +163,8 @@ module tb_mg_cs_loop;
   block_t          ctrl_blocks[$];
   block_t          frame_blocks[$];
   logic [31:0]     mac_words[$];
+  int              block_frame[$];
+  int              frame_total[$];
   int              errors;
 
   task automatic load_vectors(string dir);
@@ -203,6 +211,11 @@ module tb_mg_cs_loop;
       else frame_blocks.push_back(block);
     end
     $fclose(file);
+    foreach (frame_blocks[index]) begin
+      if (frame_blocks[index].hdr[3:2] != BLK_CONTINUE) frame_total.push_back(0);
+      frame_total[frame_total.size()-1]++;
+      block_frame.push_back(frame_total.size() - 1);
+    end
     $display("tb_mg_cs_loop: %0d frames, %0d blocks, %0d control words", frames.size(),
              blocks.size(), mac_words.size());
   endtask
@@ -369,6 +382,13 @@ module tb_mg_cs_loop;
   int releases_first;
   int send_ends_first;
 
+  // With +flushes, the frame outstanding at a flush may end aborted
+  bit flushes;
+  int sending_frame;
+  bit sender_busy;
+  int flush_edges;
+  bit frame_aborted[$];
+
   task automatic sender();
     while (frames_done < frames.size()) begin
       mg_frame_req_t    request;
@@ -376,6 +396,7 @@ module tb_mg_cs_loop;
       mg_buf_xfer_rsp_t response;
       mg_frame_done_t   done;
       bit               early;
+      int               flushes_before;
       wait (pending.size() > 0);
       request = pending.pop_front();
       early = collide && frames_done % 2 == 0;
@@ -389,6 +410,9 @@ module tb_mg_cs_loop;
       @(negedge clk);
       frame_req_valid = 1'b1;
       frame_req = request;
+      sending_frame = frames_done;
+      sender_busy = 1'b1;
+      flushes_before = flush_edges;
       #0.1;
       while (!frame_req_ready) begin
         @(negedge clk);
@@ -414,7 +438,10 @@ module tb_mg_cs_loop;
       // Wait for the completion
       wait (done_queue.size() > 0);
       done = done_queue.pop_front();
-      if (done.aborted || done.buf_id != request.buf_id) begin
+      sender_busy = 1'b0;
+      if (done.aborted && flushes && flush_edges != flushes_before && done.buf_id == request.buf_id) begin
+        frame_aborted[frames_done] = 1'b1;
+      end else if (done.aborted || done.buf_id != request.buf_id) begin
         $error("frame %0d done with aborted %0b on buffer %0d", frames_done, done.aborted,
                done.buf_id);
         errors++;
@@ -522,7 +549,7 @@ module tb_mg_cs_loop;
   end
 
   always @(negedge clk) begin
-    plcw_valid <= flood && rst_n && buf_init_done && plcw_sent < plcw_limit;
+    plcw_valid <= rst_n && buf_init_done && plcw_sent < plcw_limit;
     plcw <= PLCW_TAG | 32'(plcw_sent);
   end
 
@@ -547,6 +574,151 @@ module tb_mg_cs_loop;
   int           control_in_frame;
   int           plcw_run;
 
+  // ---------------------------------------------------------------------------
+  // Turns and flushes: words taken, words on air and the turn
+  // ---------------------------------------------------------------------------
+
+  // With +turns the session is committed and half duplex, and the testbench
+  // passes the turn as mg_mac does. With +flushes it flushes the transmit half
+  // now and then. Both offer numbered PLCWs and their own control words.
+  bit          turns;
+  logic [31:0] taken_words[$];
+  logic [31:0] air_words[$];
+  logic [63:0] ctrl_beats[8];
+  int          unoffered;
+  int          words_dropped;
+  int          blocks_begun[$];
+  int          flush_limit[$];
+  bit          turn_low_q;
+  bit          turn_word_out;
+  logic [31:0] waiting_plcw;
+  bit          first_control_due;
+  bit          began_after_turn_word;
+  bit          began_first_of_turn;
+  int          turn_words_out;
+  int          waits_checked;
+  int          frame_held_clocks;
+  bit          busy_q;
+
+  // Drop the words of a block not yet offered at a flush, and follow the turn
+  function automatic void note_words_and_turn();
+    if (txb_valid && txb.hdr[3:2] == BLK_CONTROL) unoffered = 0;
+    if (plcw_valid && plcw_ready) begin
+      if (tx_flush) begin
+        words_dropped++;
+      end else begin
+        taken_words.push_back(plcw);
+        unoffered++;
+      end
+      if (turns && turn_low_q && !session.tx_turn) begin
+        $error("PLCW %08h taken while the turn is being passed", plcw);
+        errors++;
+      end
+    end
+    if (mac_cw_valid && mac_cw_ready) begin
+      if (tx_flush) begin
+        $error("control word %08h taken during a flush", mac_cw);
+        errors++;
+      end
+      taken_words.push_back(mac_cw);
+      unoffered++;
+    end
+
+    if (tx_flush) begin
+      flush_edges++;
+      words_dropped += unoffered;
+      repeat (unoffered) void'(taken_words.pop_back());
+      unoffered = 0;
+      if (sender_busy) begin
+        automatic int limit = (frame_req_valid && !frame_req_ready) ? 0 : blocks_begun[sending_frame] + 1;
+        if (limit < flush_limit[sending_frame]) flush_limit[sending_frame] = limit;
+      end
+    end
+
+    if (turns) begin
+      // A new frame starts only while this side may send frames
+      if (tx_frame_busy && !busy_q && turn_low_q && !session.tx_turn) begin
+        $error("frame started while the turn is being passed");
+        errors++;
+      end
+      if (frame_req_valid && !session.tx_turn && !tx_frame_busy) frame_held_clocks++;
+      busy_q = tx_frame_busy;
+
+      // Note the PLCW that waited through the pass at the new turn
+      if (session.tx_turn && turn_low_q) begin
+        waiting_plcw = (plcw_valid && !plcw_ready) ? plcw : '0;
+        first_control_due = plcw_valid && !plcw_ready;
+        turn_word_out = 1'b0;
+      end
+      turn_low_q = !session.tx_turn;
+    end
+  endfunction
+
+  function automatic void control_begins();
+    began_after_turn_word = turn_word_out && !session.tx_turn;
+    began_first_of_turn = first_control_due && session.tx_turn;
+    if (session.tx_turn) first_control_due = 1'b0;
+  endfunction
+
+  // Check the words of a control block against those taken
+  function automatic void control_ends();
+    bit carries_turn_word = 1'b0;
+    for (int word = 0; word < 15; word++) begin
+      logic [31:0] value = ctrl_beats[word/2][32*(word%2)+:32];
+      if (value == '0) continue;
+      if (taken_words.size() == 0 || taken_words[0] != value) begin
+        $error("control word %08h on air, expected %08h", value,
+               taken_words.size() ? taken_words[0] : '0);
+        errors++;
+      end
+      if (taken_words.size()) void'(taken_words.pop_front());
+      air_words.push_back(value);
+      if (value[31:28] == CW_TURN) carries_turn_word = 1'b1;
+      if (turns && value[31:28] == CW_PLCW && began_after_turn_word) begin
+        $error("PLCW %08h in a block after the block that carries the turn word", value);
+        errors++;
+      end
+    end
+    if (began_first_of_turn) begin
+      if (ctrl_beats[0][31:0] != waiting_plcw) begin
+        $error("first control block of the turn starts with %08h, expected the PLCW %08h that waited",
+               ctrl_beats[0][31:0], waiting_plcw);
+        errors++;
+      end
+      waits_checked++;
+    end
+    if (carries_turn_word) begin
+      turn_word_out = 1'b1;
+      turn_words_out++;
+    end
+  endfunction
+
+  // Find the start of the next frame that went on air after a flush
+  function automatic void skip_cut_frames();
+    if (txb.hdr[3:2] == BLK_CONTINUE) return;
+    if (frame_blocks[frame_index].hdr[3:2] != BLK_CONTINUE && frame_blocks[frame_index].beats[0] == txb.data)
+      return;
+    for (int index = frame_index + 1; index < frame_blocks.size(); index++) begin
+      if (frame_blocks[index].hdr[3:2] != BLK_CONTINUE && frame_blocks[index].beats[0] == txb.data) begin
+        frame_index = index;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void frame_block_begins();
+    int number = block_frame[frame_index];
+    blocks_begun[number]++;
+    if (blocks_begun[number] > flush_limit[number]) begin
+      $error("frame %0d block %0d went on air after the flush", number, blocks_begun[number] - 1);
+      errors++;
+    end
+    if (turns && turn_word_out && !session.tx_turn) begin
+      $error("frame %0d block after the block that carries the turn word", number);
+      errors++;
+    end
+  endfunction
+
   always @(negedge clk) begin
     txb_ready <= rst_n && ($urandom_range(3) != 0);
   end
@@ -556,17 +728,23 @@ module tb_mg_cs_loop;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n && (turns || flushes)) note_words_and_turn();
     if (rst_n && txb_valid && txb_ready) begin
       mg_dec_beat_t beat;
       if (beat_index == 0) in_control = txb.hdr[3:2] == BLK_CONTROL;
       if (in_control && ctrl_index < ctrl_blocks.size()) begin
         check_beat(ctrl_blocks[ctrl_index], "control");
-      end else if (in_control && flood) begin
+      end else if (in_control && (flood || turns || flushes)) begin
         if (txb.hdr != FLOOD_HDR || txb.last != (beat_index == 7)) begin
           $error("PLCW block beat %0d: got hdr %02h last %0b", beat_index, txb.hdr, txb.last);
           errors++;
         end
+        if (beat_index == 0) control_begins();
+        ctrl_beats[beat_index%8] = txb.data;
+        if (txb.last && (turns || flushes)) control_ends();
       end else if (!in_control && frame_index < frame_blocks.size()) begin
+        if (flushes && beat_index == 0) skip_cut_frames();
+        if (beat_index == 0) frame_block_begins();
         check_beat(frame_blocks[frame_index], "frame");
       end else begin
         $error("more %s blocks on air than expected", in_control ? "control" : "frame");
@@ -582,7 +760,7 @@ module tb_mg_cs_loop;
       // Inside a frame, a frame block must follow every control block
       if (txb.last) begin
         if (in_control) begin
-          if (last_control && frame_open()) begin
+          if (!flushes && last_control && frame_open()) begin
             $error("two control blocks in a row inside frame block %0d", frame_index);
             errors++;
           end
@@ -643,7 +821,15 @@ module tb_mg_cs_loop;
   int words_received;
 
   always @(posedge clk) begin
-    if (rst_n && rx_cw_valid) begin
+    if (rst_n && rx_cw_valid && (turns || flushes)) begin
+      if (air_words.size() == 0 || rx_cw != air_words[0]) begin
+        $error("control word %0d: got %08h, expected %08h", words_received, rx_cw,
+               air_words.size() ? air_words[0] : '0);
+        errors++;
+      end
+      if (air_words.size()) void'(air_words.pop_front());
+      words_received++;
+    end else if (rst_n && rx_cw_valid) begin
       if (flood ? rx_cw != (PLCW_TAG | 32'(words_received))
                 : words_received >= mac_words.size() || rx_cw != mac_words[words_received]) begin
         $error("control word %0d: got %08h", words_received, rx_cw);
@@ -653,22 +839,35 @@ module tb_mg_cs_loop;
     end
   end
 
-  task automatic receiver();
-    while (frames_received < frames.size()) begin
-      mg_rx_frame_t got;
-      frame_t want;
-      wait (rx_frame_valid);
-      repeat ($urandom_range(5)) @(negedge clk);
-      @(negedge clk);
-      rx_frame_ready = 1'b1;
-      got = rx_frame;
-      @(negedge clk);
-      rx_frame_ready = 1'b0;
-      want = frames[frames_received];
+  bit delivered[$];
+  bit receiving;
+
+  // Take the frame offered, check it against the vectors and free its buffer
+  task automatic receive_one(input bit by_seq);
+    mg_rx_frame_t got;
+    frame_t want;
+    int number;
+    wait (rx_frame_valid);
+    receiving = 1'b1;
+    repeat ($urandom_range(5)) @(negedge clk);
+    @(negedge clk);
+    rx_frame_ready = 1'b1;
+    got = rx_frame;
+    @(negedge clk);
+    rx_frame_ready = 1'b0;
+    number = by_seq ? int'(got.seq) : frames_received;
+    if (number >= frames.size() || delivered[number]) begin
+      $error("frame with seq %0d delivered, not expected", got.seq);
+      errors++;
+      number = -1;
+    end
+    if (number >= 0) begin
+      want = frames[number];
+      delivered[number] = 1'b1;
       if (got.ftype != mg_frame_type_e'(want.ftype) || got.seq != SEQ_W'(want.seq)
           || got.session != SESSION_W'(want.session) || got.len != LEN_W'(want.len)
           || got.link_addr != PEER_ADDR) begin
-        $error("frame %0d: fields differ (len %0d want %0d)", frames_received, got.len, want.len);
+        $error("frame %0d: fields differ (len %0d want %0d)", number, got.len, want.len);
         errors++;
       end
       foreach (want.words[word]) begin
@@ -676,26 +875,118 @@ module tb_mg_cs_loop;
         host_access('{buf_id: got.buf_id, addr: BUF_ADDR_W'(word + 1), write: 1'b0, wdata: '0},
                     data);
         if (data != want.words[word]) begin
-          $error("frame %0d word %0d: got %016h want %016h", frames_received, word + 1, data,
+          $error("frame %0d word %0d: got %016h want %016h", number, word + 1, data,
                  want.words[word]);
           errors++;
         end
       end
-      begin
-        mg_buf_xfer_req_t release_request;
-        mg_buf_xfer_rsp_t response;
-        release_request = '0;
-        release_request.op = BUF_OP_TRANSFER;
-        release_request.buf_id = got.buf_id;
-        release_request.from_owner = OWN_RX_ASSEMBLY;
-        release_request.to_owner = OWN_FREE;
-        xfer(XFER_ARQ, release_request, response);
-        if (!response.ok) begin
-          $error("receive buffer %0d release refused", got.buf_id);
-          errors++;
-        end
+    end
+    begin
+      mg_buf_xfer_req_t release_request;
+      mg_buf_xfer_rsp_t response;
+      release_request = '0;
+      release_request.op = BUF_OP_TRANSFER;
+      release_request.buf_id = got.buf_id;
+      release_request.from_owner = OWN_RX_ASSEMBLY;
+      release_request.to_owner = OWN_FREE;
+      xfer(XFER_ARQ, release_request, response);
+      if (!response.ok) begin
+        $error("receive buffer %0d release refused", got.buf_id);
+        errors++;
       end
-      frames_received++;
+    end
+    frames_received++;
+    receiving = 1'b0;
+  endtask
+
+  task automatic receiver();
+    while (frames_received < frames.size()) receive_one(1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Turns and flushes: stimulus
+  // ---------------------------------------------------------------------------
+
+  int late_after_turn_word;
+
+  // Pass the turn as mg_mac does: the turn word falls due, goes into the word
+  // queue once no frame is busy, and the turn comes back after the peer's burst
+  task automatic turn_keeper();
+    for (int turn = 0; turn < TURNS; turn++) begin
+      repeat ($urandom_range(150, 1200)) @(negedge clk);
+
+      // Offer a PLCW just before the turn word falls due, now and then
+      if ($urandom_range(1)) begin
+        @(posedge clk);
+        plcw_limit++;
+        repeat ($urandom_range(20)) @(negedge clk);
+      end
+
+      @(negedge clk);
+      session.tx_turn = 1'b0;
+      fork
+        begin
+          repeat ($urandom_range(1, 300)) @(posedge clk);
+          if (turn_word_out) late_after_turn_word++;
+          plcw_limit++;
+        end
+        begin
+          @(posedge clk);
+          while (tx_frame_busy) @(posedge clk);
+          mac_words.push_back(TURN_TAG | 32'(turn));
+        end
+      join
+      while (!turn_word_out) @(negedge clk);
+
+      repeat ($urandom_range(150, 1500)) @(negedge clk);
+      session.tx_turn = 1'b1;
+    end
+  endtask
+
+  // Aim a flush at a state of the transmit half
+  localparam int unsigned AIMS = 6;
+  int unsigned aim_hits[AIMS];
+  int unsigned flushes_sent;
+
+  function automatic bit aimed(int unsigned aim);
+    case (aim)
+      1: return u_cs.u_tx.state_q == 3;
+      2: return u_cs.u_tx.state_q == 4;
+      3: return u_cs.u_tx.state_q == 6;
+      4: return u_cs.u_tx.state_q inside {1, 2};
+      5: return frame_req_valid && !frame_req_ready;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic flusher();
+    while (frames_done + 1 < frames.size()) begin
+      int unsigned aim = $urandom_range(AIMS - 1);
+      int unsigned waited = 0;
+      repeat ($urandom_range(20, 400)) @(negedge clk);
+      while (waited < 3000 && !aimed(aim)) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (frames_done + 1 >= frames.size()) break;
+      if (aimed(aim)) aim_hits[aim]++;
+
+      // Pulse, or hold for a few clocks well before the last frame
+      tx_flush = 1'b1;
+      repeat ((frames_done + 4 < frames.size() && $urandom_range(3) == 0) ? $urandom_range(2, 6) : 1)
+        @(negedge clk);
+      tx_flush = 1'b0;
+      flushes_sent++;
+    end
+  endtask
+
+  // Numbered PLCWs and control words now and then while frames flow
+  task automatic word_source();
+    int unsigned mac_count = 0;
+    while (frames_done < frames.size()) begin
+      repeat ($urandom_range(40)) @(posedge clk);
+      if (plcw_sent == plcw_limit) plcw_limit++;
+      if ($urandom_range(3) == 0) mac_words.push_back(MAC_TAG | 32'(mac_count++));
     end
   endtask
 
@@ -718,14 +1009,25 @@ module tb_mg_cs_loop;
     plcw_valid = 1'b0;
     plcw = '0;
     rx_frame_ready = 1'b0;
+    tx_flush = 1'b0;
     session = '0;
+    session.tx_turn = 1'b1;
     session.tx_code_rate = RATE_1_2;
     collide = $test$plusargs("collide");
     flood = $test$plusargs("plcw_flood");
-    if (flood) begin
+    turns = $test$plusargs("turns");
+    flushes = $test$plusargs("flushes");
+    session.committed = turns;
+    if (flood || turns || flushes) begin
       mac_words.delete();
       ctrl_blocks.delete();
-      plcw_limit = frame_blocks.size();
+    end
+    if (flood) plcw_limit = frame_blocks.size();
+    foreach (frames[index]) begin
+      blocks_begun.push_back(0);
+      flush_limit.push_back(1 << 30);
+      frame_aborted.push_back(1'b0);
+      delivered.push_back(1'b0);
     end
     releases_first = 0;
     send_ends_first = 0;
@@ -733,12 +1035,71 @@ module tb_mg_cs_loop;
     rst_n = 1'b1;
     wait (buf_init_done);
     $display("tb_mg_cs_loop: frame store ready at %0t", $time);
+    if (flushes) begin
+      fork
+        forever receive_one(1'b1);
+      join_none
+    end
     fork
       host_fill();
       sender();
-      receiver();
+      if (!flushes) receiver();
+      if (turns) turn_keeper();
+      if (flushes) flusher();
+      if (flushes) word_source();
     join
-    wait (words_received == (flood ? plcw_limit : mac_words.size()));
+    if (turns || flushes) begin
+      while (plcw_sent != plcw_limit || mac_sent != mac_words.size() || taken_words.size() != 0
+             || air_words.size() != 0 || loop.size() != 0 || rx_frame_valid || receiving) begin
+        @(negedge clk);
+      end
+    end else begin
+      wait (words_received == (flood ? plcw_limit : mac_words.size()));
+    end
+    if (turns) begin
+      $display("tb_mg_cs_loop: %0d turns passed, %0d turn words on air, %0d PLCWs waited for the next turn",
+               TURNS, turn_words_out, waits_checked);
+      $display("tb_mg_cs_loop: %0d PLCWs offered after the turn word left, %0d clocks with a frame held back",
+               late_after_turn_word, frame_held_clocks);
+      if (turn_words_out != TURNS || waits_checked != TURNS) begin
+        $error("every pass must send its turn word and hold a PLCW for the next turn");
+        errors++;
+      end
+      if (late_after_turn_word == 0 || frame_held_clocks == 0) begin
+        $error("no PLCW was offered after the turn word left, or no frame waited for the turn");
+        errors++;
+      end
+    end
+    if (flushes) begin
+      automatic int aborted = 0;
+      foreach (frames[index]) begin
+        aborted += frame_aborted[index];
+        if (!frame_aborted[index] && (!delivered[index] || blocks_begun[index] != frame_total[index])) begin
+          $error("frame %0d not aborted, %0d of %0d blocks on air, delivered %0b", index,
+                 blocks_begun[index], frame_total[index], delivered[index]);
+          errors++;
+        end
+        if (delivered[index] && blocks_begun[index] != frame_total[index]) begin
+          $error("frame %0d delivered with %0d of %0d blocks on air", index, blocks_begun[index],
+                 frame_total[index]);
+          errors++;
+        end
+      end
+      $display("tb_mg_cs_loop: %0d flushes, %0d frames aborted, %0d delivered, %0d words dropped",
+               flushes_sent, aborted, frames_received, words_dropped);
+      $display("tb_mg_cs_loop: flushes met any state %0d, word collection %0d, control CRC %0d, frame block %0d, frame start %0d, waiting request %0d",
+               aim_hits[0], aim_hits[1], aim_hits[2], aim_hits[3], aim_hits[4], aim_hits[5]);
+      for (int aim = 1; aim < AIMS; aim++) begin
+        if (aim_hits[aim] == 0) begin
+          $error("no flush met aim %0d", aim);
+          errors++;
+        end
+      end
+      if (aborted == 0 || words_dropped == 0) begin
+        $error("no frame was aborted or no word dropped by a flush");
+        errors++;
+      end
+    end
     if (flood) begin
       $display("tb_mg_cs_loop: %0d PLCWs sent, %0d control blocks inside frames", plcw_sent, control_in_frame);
       if (control_in_frame == 0) begin
@@ -785,8 +1146,8 @@ module tb_mg_cs_loop;
 
   // Count receive errors the loop must never see
   always @(posedge clk) begin
-    if (rst_n && (cs_evt.rx_crc_error || cs_evt.rx_len_error || cs_evt.rx_partial_drop
-                  || cs_evt.rx_ctrl_bad || cs_evt.tx_frame_abort)) begin
+    if (rst_n && (cs_evt.rx_crc_error || cs_evt.rx_len_error || cs_evt.rx_ctrl_bad
+                  || !flushes && (cs_evt.rx_partial_drop || cs_evt.tx_frame_abort))) begin
       $error("unexpected framing error event %p", cs_evt);
       errors++;
     end

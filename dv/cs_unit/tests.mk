@@ -26,3 +26,23 @@ cs_loop_plcw_flood_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs
 cs_loop_plcw_flood_ARGS := +vectors=$(BUILD)/cs_loop_plcw_flood +plcw_flood
 cs_loop_plcw_flood_SEEDS := 1 2
 cs_loop_plcw_flood_RANDOM_INIT := $(cs_loop_RANDOM_INIT)
+
+# A committed half-duplex session whose turn is passed again and again, with
+# PLCWs offered around the turn word and frames waiting for the next turn
+TESTS += cs_loop_turn
+cs_loop_turn_TOP := tb_mg_cs_loop
+cs_loop_turn_FILES := $(cs_loop_FILES)
+cs_loop_turn_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs_loop_turn --seed 5
+cs_loop_turn_ARGS := +vectors=$(BUILD)/cs_loop_turn +turns
+cs_loop_turn_SEEDS := 1 2
+cs_loop_turn_RANDOM_INIT := $(cs_loop_RANDOM_INIT)
+
+# Flushes aimed at every state of the transmit half, with words and frames
+# in flight
+TESTS += cs_loop_flush
+cs_loop_flush_TOP := tb_mg_cs_loop
+cs_loop_flush_FILES := $(cs_loop_FILES)
+cs_loop_flush_PRE := python3 dv/cs_unit/gen_cs_vectors.py --out $(BUILD)/cs_loop_flush --seed 6 --frames 60
+cs_loop_flush_ARGS := +vectors=$(BUILD)/cs_loop_flush +flushes
+cs_loop_flush_SEEDS := 1 2
+cs_loop_flush_RANDOM_INIT := $(cs_loop_RANDOM_INIT)

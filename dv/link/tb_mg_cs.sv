@@ -1284,6 +1284,7 @@ module tb_mg_cs;
     host_mem_req = '0;
     session = '0;
     session.active = 1'b1;
+    session.tx_turn = 1'b1;
     session.tx_code_rate = RATE_1_2;
     peer_addr = LOCAL_ADDR;
 
