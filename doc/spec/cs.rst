@@ -72,6 +72,22 @@ At every block boundary the transmit half picks, in this order:
 So control blocks can fall between any two blocks of a frame. The half sends
 no idle blocks, because ``mg_tx`` fills every gap itself.
 
+In half duplex (``session_i.full_duplex`` low) a PLCW goes only into a
+control block that is chosen while ``session_i.tx_turn`` is high. A PLCW
+offered while it is low waits in the handshake (``plcw_ready_o`` low) until
+this side takes the turn again, and then opens the first control block of
+that turn. ``mg_mac`` queues the turn word no earlier than the clock in which
+``tx_turn`` falls, so a PLCW goes out no later than the block that carries
+the turn word and never in the two blocks after it, where the peer may
+already transmit. A block takes its first word one clock after it is chosen,
+and the PLCW is qualified by a register that holds ``tx_turn`` of the clock
+of the choice. A PLCW offered in the clock in which ``tx_turn`` falls can
+therefore still be taken, ahead of the turn word. Words of ``mg_mac`` are not
+held back here, because ``mg_mac`` queues none behind its turn word apart
+from a teardown word. ``make test T=cs_loop_turn`` passes the turn of a
+committed half-duplex session as ``mg_mac`` does and checks these rules and
+the frame start rule above.
+
 Two control blocks are never sent in a row while a frame block can go. After
 a control block, the frame in progress, or a new frame that ``mg_arq``
 requests, goes ahead of further control words, and the words wait for the
@@ -113,6 +129,8 @@ half:
 A control block or frame block whose first beat has been handed over is
 finished. ``mg_arq`` keeps its one-request-at-a-time handshake, because every
 request taken is answered by exactly one ``frame_done_valid_o``.
+``make test T=cs_loop_flush`` aims flushes at each state of the transmit half
+and checks the words dropped, the frames ended and the requests refused.
 
 A read that returns a double error aborts the frame. The rest of the block
 in progress is sent as zeros, no further block of the frame is sent,

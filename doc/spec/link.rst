@@ -718,7 +718,8 @@ turn, so it queues no word while it does not hold the turn. Session words
 that fall due while a side passes the turn (from the clock in which its turn
 word falls due until it next takes the turn) wait for its next turn, or are
 not sent at all in the case of confirms and rejects, which fall due again.
-Behind the turn word they would reach the peer in the peer's own turn. A side
+Behind the turn word they would reach the peer in the peer's own turn.
+PLCWs wait in ``mg_cs`` in the same way (see the framing chapter). A side
 takes the turn when it receives a turn word of its session, or any turn word
 while it listens for hails. A caller that does not hold the turn and hears
 no readable block header for the turn timeout takes the turn back.
