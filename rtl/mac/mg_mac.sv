@@ -264,6 +264,7 @@ module mg_mac
       .end_i               (ending),
       .end_cause_i         (end_cause),
       .end_bound_i         (end_bound),
+      .session_reset_i     (reset_pulse),
       .dropping_i          (state_q.dropping),
       .hold_i              (hold),
       .hdr_valid_i         (hdr_valid_i),

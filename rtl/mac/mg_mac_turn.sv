@@ -36,6 +36,7 @@ module mg_mac_turn
     input  logic                     end_i,
     input  mg_end_cause_e            end_cause_i,
     input  logic                     end_bound_i,
+    input  logic                     session_reset_i,
     input  logic                     dropping_i,
     input  logic                     hold_i,
     // link
@@ -79,6 +80,9 @@ module mg_mac_turn
     logic               burst_words;
     logic [2:0]         prop_left;
     answer_e            answer;
+    logic               reject_due;
+    logic [1:0]         reject_tag;
+    mg_session_t        reject_session;
     logic [TIMER_W-1:0] turn_wait;
   } state_t;
 
@@ -116,6 +120,8 @@ module mg_mac_turn
   logic                                   clear;
   logic                                   drop;
   logic                                   words_kept;
+  logic                                   stranger;
+  logic                                   reject_sent;
 
   assign caller = caller_i;
   assign holding = state_q.turn != TURN_NONE;
@@ -123,6 +129,11 @@ module mg_mac_turn
   assign rx_type = rx_head_i.kind;
   assign rx_session = rx_head_i.session;
   assign fifo_empty = fifo_count == '0;
+
+  // Part 0 of a proposal for a session this responder does not hold
+  assign stranger = !caller && rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_head_i.part == 3'd0
+                    && (state_i == MAC_LISTEN || rx_session != session_i
+                        && state_i inside {MAC_WAIT, MAC_SWITCH, MAC_RUN});
 
   // The hailing flag stays local
   /* verilator lint_off UNUSEDSIGNAL */
@@ -146,7 +157,8 @@ module mg_mac_turn
   // burst has lasted long enough. From then on no new frame starts, so the
   // frame in progress is the last one before the turn word.
   assign pass_due = state_q.turn == TURN_SENDING && !full_duplex_i && !state_q.burst_words
-                    && state_q.prop_left == '0 && state_q.blocks >= 16'd2 && !switch_pending_i
+                    && state_q.prop_left == '0 && !state_q.reject_due
+                    && state_q.blocks >= 16'd2 && !switch_pending_i
                     && state_i != MAC_ENDING
                     && (state_i != MAC_RUN || state_q.blocks >= burst_blocks_i);
 
@@ -162,6 +174,7 @@ module mg_mac_turn
     pass_turn = 1'b0;
     accept_sent_o = 1'b0;
     renegotiation_sent_o = 1'b0;
+    reject_sent = 1'b0;
 
     // Send the proposal words one per clock
     if (state_q.prop_left != '0 && push_ready) begin
@@ -178,11 +191,15 @@ module mg_mac_turn
       );
     end
 
-    // Reject a proposal heard while listening, for a session not held
-    if (state_i == MAC_LISTEN && rx_cw_valid_i && rx_type == CW_PROPOSAL && rx_head_i.part == 3'd0
-        && push_ready && !(pass_due || state_q.turn == TURN_PASSING)) begin
+    // Reject a proposal for a session not held, while holding the turn. It is
+    // held back while an accept is pending, because the block that carries
+    // the accept ends the burst.
+    if (state_q.reject_due && state_q.turn == TURN_SENDING && !turn_push && push_ready
+        && !switch_pending_i && state_i != MAC_ENDING) begin
       turn_push = 1'b1;
-      turn_word = word(CW_ACCEPT, rx_session, {1'b0, rx_head_i.tag, REJECT_SESSION, 18'd0});
+      turn_word = word(CW_ACCEPT, state_q.reject_session,
+                       {1'b0, state_q.reject_tag, REJECT_SESSION, 18'd0});
+      reject_sent = 1'b1;
     end
 
     // Confirm in every block while no other word waits. Once committed,
@@ -280,6 +297,22 @@ module mg_mac_turn
     if (end_i) begin
       state_d.burst_words = 1'b0;
       state_d.answer = ANS_NONE;
+    end
+
+    // Note a reject of a session not held for this turn or the next. One
+    // that falls due while passing the turn is dropped, and the caller's
+    // next proposal brings it back.
+    if (reject_sent) state_d.reject_due = 1'b0;
+    if (stranger && !(pass_due || state_q.turn == TURN_PASSING)) begin
+      state_d.reject_due = 1'b1;
+      state_d.reject_tag = rx_head_i.tag;
+      state_d.reject_session = rx_session;
+    end
+
+    // Drop that reject at the end or the start of a session and when off, so
+    // that no burst of a new session carries it
+    if (end_i || session_reset_i || next_state_i inside {MAC_OFF, MAC_QUIET}) begin
+      state_d.reject_due = 1'b0;
     end
 
     // Note the answer or the renegotiation for the next burst
