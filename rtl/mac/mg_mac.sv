@@ -557,8 +557,10 @@ module mg_mac
       end_now   = 1'b1;
       end_cause = END_PEER;
     end
-    if (caller && rx_cw_valid_i && rx_type == CW_ACCEPT && !rx_cw_i[23]
-        && rx_cw_i[20:18] == REJECT_SESSION && rx_session == state_q.session && in_session) begin
+    if (caller && rx_ours && rx_type == CW_ACCEPT && !rx_cw_i[23]
+        && rx_cw_i[20:18] == REJECT_SESSION && rx_cw_i[22:21] == state_q.tag
+        && (state_q.state == MAC_PROPOSE
+            || state_q.state == MAC_RUN && state_q.renegotiating)) begin
       end_now   = 1'b1;
       end_cause = END_PEER;
     end
