@@ -179,7 +179,8 @@ module tb_mg_mac_unit;
         words_in_block[side]++;
         if (heard_by_peer(
                 side
-            ) && !(side == 0 && drop_proposals && cw[side][31:28] == 4'(CW_PROPOSAL))) begin
+            ) && !(side == 0 && drop_proposals && cw[side][31:28] == 4'(CW_PROPOSAL))
+              && !(side == 0 && drop_confirms && cw[side][31:28] == 4'(CW_CONFIRM))) begin
           air[side].push_back('{word: cw[side], due: cycle + AIR_DELAY});
         end
       end
@@ -322,6 +323,8 @@ module tb_mg_mac_unit;
 
   // drop the caller's proposal words on air, or keep its turn word queued
   bit                 drop_proposals = 1'b0;
+  // drop the caller's confirm words on air
+  bit                 drop_confirms = 1'b0;
   bit                 hold_turn_word = 1'b0;
   // the caller hears no block header of the responder
   bit                 mute_headers = 1'b0;
@@ -541,6 +544,120 @@ module tb_mg_mac_unit;
     @(negedge clk);
     for (int part = 0; part < 6; part++) begin
       air[0].push_back('{word: {4'(CW_PROPOSAL), named, tag, 3'(part), 3'd0, data[part]}, due: cycle + AIR_DELAY});
+    end
+  endtask
+
+  // Words the responder hands over, with the clock and whether it held the turn
+  typedef struct {
+    logic [31:0] word;
+    longint      at;
+    bit          turn;
+  } sent_t;
+
+  sent_t responder_sent[$];
+
+  always @(posedge clk) begin
+    if (cw_valid[1] && cw_ready[1]) begin
+      responder_sent.push_back('{word: cw[1], at: cycle, turn: session[1].tx_turn});
+    end
+  end
+
+  // What a reject of another session must leave alone in the responder
+  typedef struct packed {
+    logic [3:0]          state;
+    mg_session_t         session;
+    logic                committed;
+    mg_phy_cfg_t         tx;
+    mg_phy_cfg_t         rx;
+    int unsigned         ends;
+    longint              restart;
+    logic [1:0]          tag;
+    mg_mac_pkg::params_t kept;
+  } held_t;
+
+  function automatic held_t responder_held();
+    held_t h;
+    h.state = state[1];
+    h.session = session[1].session;
+    h.committed = session[1].committed;
+    h.tx = tx_phy[1];
+    h.rx = rx_phy[1];
+    h.ends = ends[1];
+    h.restart = last_restart[1];
+`ifdef MG_MAC_NETLIST
+    h.tag = '0;
+    h.kept = '0;
+`else
+    h.tag = g_side[1].dut.state_q.tag;
+    h.kept = g_side[1].dut.state_q.committed;
+`endif
+    return h;
+  endfunction
+
+  // Wait for the responder to transmit in its turn and then stop. A reject
+  // that falls due while it passes the turn is not sent.
+  task automatic wait_responder_passed(string name, longint limit);
+    automatic longint start = cycle;
+    while (!tx_enable[1] && cycle - start < limit) clocks(1);
+    while (tx_enable[1] && cycle - start < limit) clocks(1);
+    if (cycle - start >= limit) fail($sformatf("%s: the responder passes no turn", name));
+  endtask
+
+  // Propose a session the responder does not hold. The reject (cause 1, the
+  // tag and session of the proposal) must come in the turn the responder
+  // holds next, ahead of its turn word, and leave its own session as it was.
+  task automatic expect_stranger_reject(string name, mg_mac_pkg::mac_state_e in_state,
+                                        mg_session_t named, logic [1:0] tag, bit give_turn,
+                                        longint limit);
+    automatic logic [31:0] expected = {4'(CW_ACCEPT), named, 1'b0, tag, 3'd1, 18'd0};
+    automatic int unsigned from = responder_sent.size();
+    held_t earlier = responder_held();
+    held_t later;
+    automatic longint start;
+    automatic int found = -1;
+    if (earlier.state != 4'(in_state)) begin
+      fail($sformatf("%s: responder in state %0d, not %0d", name, earlier.state, in_state));
+    end
+    responder_propose(named, tag, 1'b0);
+    if (give_turn) begin
+      air[0].push_back('{word: {4'(CW_TURN), earlier.session, 1'b1, 23'd0},
+                         due: cycle + AIR_DELAY});
+    end
+    start = cycle;
+    while (found < 0 && cycle - start < limit) begin
+      clocks(10);
+      for (int i = from; i < responder_sent.size(); i++) begin
+        if (responder_sent[i].word[31:28] == 4'(CW_ACCEPT)) begin
+          found = i;
+          break;
+        end
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("%s: no answer within %0d clocks to the proposal of session %0d, tag %0d",
+                     name, limit, named, tag));
+      return;
+    end
+    if (responder_sent[found].word != expected) begin
+      fail($sformatf("%s: answer %08h, expected %08h", name, responder_sent[found].word, expected));
+    end
+    if (!responder_sent[found].turn) fail($sformatf("%s: reject sent without the turn", name));
+    for (int i = from; i < found; i++) begin
+      if (responder_sent[i].word[31:28] == 4'(CW_TURN)) begin
+        fail($sformatf("%s: the responder passed the turn before its reject", name));
+        break;
+      end
+    end
+    clocks(2000);
+    later = responder_held();
+    if (later != earlier) begin
+      fail($sformatf(
+           "%s: own session changed, state %0d to %0d, session %0d to %0d, tag %0d to %0d, %s",
+           name, earlier.state, later.state, earlier.session, later.session, earlier.tag, later.tag,
+           $sformatf("ends %0d to %0d", earlier.ends, later.ends)));
+    end else begin
+      $display("%s: proposal of session %0d, tag %0d rejected with %08h %0d clocks later", name,
+               named, tag, expected, responder_sent[found].at - start);
     end
   endtask
 
@@ -1587,6 +1704,170 @@ module tb_mg_mac_unit;
       clocks(500);
     end
     enabled[0] = 1'b1;
+
+    $display({"case 28: the caller ends with cause 5 at the reject of its proposal by a ",
+              "listening responder"});
+    // The caller loses the reset responder and proposes again at the hailing parameters
+    begin
+      automatic int unsigned ended = ends[0];
+      automatic int unsigned from = responder_sent.size();
+      automatic mg_session_t held = session[0].session;
+      automatic longint start = cycle;
+      while (ends[0] == ended && cycle - start < 400_000) clocks(10);
+      if (ends[0] == ended) begin
+        fail("case 28: the caller did not end its session");
+      end else begin
+        automatic logic [31:0] expected = {
+          4'(CW_ACCEPT), held, 1'b0, proposal_tag, 3'd1, 18'd0
+        };
+        automatic int found = -1;
+        for (int i = from; i < responder_sent.size(); i++) begin
+          if (responder_sent[i].word[31:28] == 4'(CW_ACCEPT)) begin
+            found = i;
+            break;
+          end
+        end
+        if (end_cause[0] != END_PEER) fail($sformatf("case 28: caller cause %0d", end_cause[0]));
+        if (found < 0) fail("case 28: the caller ended with no reject sent");
+        else if (responder_sent[found].word != expected)
+          fail($sformatf("case 28: reject %08h, expected %08h", responder_sent[found].word,
+                         expected));
+        else $display("case 28: reject %08h ended session %0d", expected, held);
+      end
+    end
+    wait_committed("case 28", 1_000_000);
+
+    $display("case 29: the caller ignores a reject with cause 1 when no proposal is outstanding");
+    begin
+      automatic int unsigned ended = ends[0];
+      for (int tag = 0; tag < 4; tag++) begin
+        inject({4'(CW_ACCEPT), session[0].session, 1'b0, 2'(tag), 3'd1, 18'd0});
+        clocks(500);
+      end
+      clocks(2000);
+      if (ends[0] != ended || !session[0].committed) fail("case 29: the caller left its session");
+    end
+
+    $display("case 30: a committed full-duplex responder rejects another session with cause 1");
+    for (int tag = 1; tag <= 3; tag++) begin
+      expect_stranger_reject($sformatf("case 30 tag %0d", tag), mg_mac_pkg::MAC_RUN,
+                             session[1].session + 4'(tag),
+                             2'(tag), 1'b0, 1000);
+    end
+
+    $display("case 31: a committed half-duplex responder rejects another session in its next turn");
+    cfg[0].full_duplex = 1'b0;
+    end_and_commit_again("case 31 half duplex", 1_000_000);
+    if (session[1].full_duplex) fail("case 31: not a half-duplex session");
+    for (int tag = 1; tag <= 3; tag++) begin
+      wait_responder_passed("case 31", 20_000);
+      expect_stranger_reject($sformatf("case 31 tag %0d", tag), mg_mac_pkg::MAC_RUN,
+                             session[1].session + 4'(tag),
+                             2'(tag), 1'b0, 20_000);
+    end
+    cfg[0].full_duplex = 1'b1;
+
+    $display("case 32: a responder waiting at the hailing parameters rejects another session");
+    // With the caller held in reset the responder falls back to waiting after silence
+    rst_n[0] = 1'b0;
+    begin
+      automatic longint start = cycle;
+      while (state[1] != 4'(mg_mac_pkg::MAC_WAIT) && cycle - start < 200_000) clocks(10);
+      if (state[1] != 4'(mg_mac_pkg::MAC_WAIT)) begin
+        fail($sformatf("case 32: the responder does not wait, state %0d", state[1]));
+      end
+    end
+    clocks(1000);
+    for (int tag = 1; tag <= 3; tag++) begin
+      expect_stranger_reject($sformatf("case 32 tag %0d", tag), mg_mac_pkg::MAC_WAIT,
+                             session[1].session + 4'(tag),
+                             2'(tag), 1'b1, 2000);
+    end
+    rst_n[0] = 1'b1;
+    connect[0] <= 1'b1;
+    clocks(1);
+    connect[0] <= 1'b0;
+    wait_committed("case 32", 1_000_000);
+
+    $display("case 33: a switching responder rejects another session with cause 1");
+    // The responder hears no confirm and keeps switching for a long deadline
+    cfg[1].switch_deadline_us = 24'd5000;
+    drop_confirms = 1'b1;
+    teardown[0] <= 1'b1;
+    clocks(1);
+    teardown[0] <= 1'b0;
+    begin
+      automatic longint start = cycle;
+      while (!(state[1] == 4'(mg_mac_pkg::MAC_SWITCH) && tx_enable[1]) && cycle - start < 400_000)
+        clocks(1);
+      if (state[1] != 4'(mg_mac_pkg::MAC_SWITCH)) fail("case 33: the responder does not switch");
+    end
+    for (int tag = 1; tag <= 3; tag++) begin
+      expect_stranger_reject($sformatf("case 33 tag %0d", tag), mg_mac_pkg::MAC_SWITCH,
+                             session[1].session + 4'(tag),
+                             2'(tag), 1'b0, 1000);
+    end
+    drop_confirms = 1'b0;
+    cfg[1].switch_deadline_us = base_cfg(1'b0).switch_deadline_us;
+    wait_committed("case 33", 1_000_000);
+
+    $display({"case 34: a reject due while listening does not open the first burst of a new ",
+              "session"});
+    rst_n[0] = 1'b0;
+    clocks(200);
+    rst_n[1] = 1'b0;
+    clocks(3);
+    rst_n[1] = 1'b1;
+    connect[1] <= 1'b1;
+    clocks(1);
+    connect[1] <= 1'b0;
+    clocks(10);
+    if (state[1] != 4'(mg_mac_pkg::MAC_LISTEN)) fail("case 34: the responder does not listen");
+    begin
+      automatic int unsigned from = responder_sent.size();
+      // The first session of the caller after its reset is 1
+      automatic mg_session_t stale = 4'd8;
+      automatic mg_session_t fresh;
+      automatic int unsigned resets = resets_seen[1];
+      automatic longint start;
+      automatic bit replied = 1'b0;
+      responder_propose(stale, 2'd3, 1'b0);
+      clocks(500);
+      rst_n[0] = 1'b1;
+      connect[0] <= 1'b1;
+      clocks(1);
+      connect[0] <= 1'b0;
+      start = cycle;
+      while (resets_seen[1] == resets && cycle - start < 400_000) clocks(10);
+      fresh = session[1].session;
+      if (resets_seen[1] == resets || fresh == stale) begin
+        fail("case 34: the responder took no hail of a new session");
+      end
+      // Every word up to the turn word of the first burst must be of the new session
+      start = cycle;
+      while (!replied && cycle - start < 20_000) begin
+        clocks(10);
+        foreach (responder_sent[i]) begin
+          if (i >= from && responder_sent[i].word[31:28] == 4'(CW_TURN)) replied = 1'b1;
+        end
+      end
+      if (!replied) fail("case 34: no turn word after the hail");
+      for (int i = from; i < responder_sent.size(); i++) begin
+        if (responder_sent[i].word[27:24] != fresh) begin
+          fail($sformatf("case 34: word %08h of session %0d in the first burst of session %0d",
+                         responder_sent[i].word, responder_sent[i].word[27:24], fresh));
+        end
+        if (responder_sent[i].word[31:28] == 4'(CW_TURN)) break;
+      end
+      if (responder_sent.size() <= from || responder_sent[from].word[31:28] != 4'(CW_HAIL_REPLY)
+          || !responder_sent[from].word[23]) begin
+        fail("case 34: the first burst does not open with a marked hail reply");
+      end else begin
+        $display("case 34: first burst of session %0d opens with %08h", fresh,
+                 responder_sent[from].word);
+      end
+    end
+    wait_committed("case 34", 1_000_000);
 
     $display("sessions started %0d and %0d, ended %0d and %0d", starts[0], starts[1], ends[0],
              ends[1]);
