@@ -241,6 +241,9 @@ the link chapter, so a monitor that loses or misreads a block fails.
    * - A reject carries the tag of the proposal it answers, with cause 2 for a rate divisor the responder's build cannot convert (tags 1 to 3) and with cause 1 for a session the responder does not hold
      - ``mac_unit``
      - none
+   * - A responder that is committed (full and half duplex), waiting or switching rejects a proposal of another session with cause 1, with the proposal's tag and session, in its next turn, and its own session goes on unchanged. A reject due while listening is not sent in the first burst of a new session. The caller ends with cause 5 only at a cause-1 reject of its outstanding proposal.
+     - ``mac_unit`` (cases 28 to 34)
+     - none
    * - A responder that refuses the caller's step 0 with cause 2: the caller proposes step 1 and the session commits there, and SEQ frames then flow
      - ``top_large_refuse_step0``, ``top_small_refuse_step0``
      - none

@@ -792,6 +792,8 @@ when acquisition meets its target.
      - a marked hail reply
    * - responder after a proposal
      - accept, or reject with cause 2
+   * - responder after a proposal of a session it does not hold
+     - reject with cause 1, with the tag and session of the proposal
    * - responder waiting after silence
      - an unmarked hail reply, in every burst
    * - any side switching, having heard a block
@@ -800,6 +802,13 @@ when acquisition meets its target.
    * - any side committed, until its switch deadline
      - one confirm per four blocks sent, while no other word waits and the
        turn word is not due
+
+A responder sends the reject with cause 1 in its next turn (at once in full
+duplex), whatever state of the session it is in, and leaves its own session
+as it was. The reject waits while an accept is on its way. It is not sent
+for a proposal that arrives from the clock in which the responder's turn
+word falls due until it stops transmitting, nor once a session has ended or
+a new one has started, because the caller proposes again.
 
 A responder that has sent an accept sends no turn word, because its switch
 ends the burst. In a full-duplex session both sides transmit continuously
