@@ -580,9 +580,12 @@ of the enables inverted by case analysis, the voter paths are timed instead,
 and each starts at the same bit of a peer copy. The search for a copy's tie
 cell passes over the buffers that layout adds for hold, because a bit whose
 next value comes straight from an input port can have several of them
-between the voter and the flip-flop. Both sets meet the clock in both builds,
-on the layouts of the results table in ``syn/README.rst``
-(``make timing-voted`` and ``make timing-voted PNR_BUILD=small``).
+between the voter and the flip-flop. Both sets meet the clock in both builds
+(``make timing-voted`` and ``make timing-voted PNR_BUILD=small``). They were
+timed on the layouts of ``mg_mac`` in the results table of ``syn/README.rst``,
+from commit ``38baa32``, and on layouts of ``mg_arq`` from commit
+``dc3ecfc``. The RTL of ``mg_arq`` in that commit is the one of its rows in
+that table, and these layouts gave the same cell counts and slacks.
 
 .. list-table:: Setup slack at ``WC``, ``make timing-voted``
    :header-rows: 1
@@ -601,10 +604,10 @@ on the layouts of the results table in ``syn/README.rst``
      - 28,703
    * - large
      - ``mg_mac``
-     - 4,701
-     - 809 ps, ``u_words.u_airtime`` copy 0 bit 78 to copy 2 bit 66
-     - 1,670 ps, ``u_ladder.u_state`` copy 0 bit 36 to copy 1 bit 36
-     - 9,456
+     - 4,722
+     - 485 ps, ``u_words.u_airtime`` copy 0 bit 80 to copy 2 bit 67
+     - 1,646 ps, ``u_ladder.u_state`` copy 1 bit 53 to copy 0 bit 53
+     - 9,498
    * - small
      - ``mg_arq``
      - 3,795
@@ -613,14 +616,14 @@ on the layouts of the results table in ``syn/README.rst``
      - 7,605
    * - small
      - ``mg_mac``
-     - 4,701
-     - 473 ps, ``u_words.u_airtime`` copy 0 bit 70 to copy 1 bit 44
-     - 1,656 ps, ``u_cfg`` copy 0 bit 83 to copy 1 bit 83
-     - 9,444
+     - 4,722
+     - 433 ps, ``u_words.u_airtime`` copy 0 bit 70 to copy 1 bit 45
+     - 1,716 ps, ``u_words.u_collect`` copy 2 bit 84 to copy 1 bit 84
+     - 9,486
 
 The voter paths reach every copy bit of both units in both builds. As laid
 out, 13,071 of the 14,343 copy bits of the large ``mg_arq``, 3,147 of the
-3,795 of the small one and 4,482 of the 4,701 of ``mg_mac`` in each build
+3,795 of the small one and 4,503 of the 4,722 of ``mg_mac`` in each build
 have a path from a peer copy. ``u_rx.u_release`` and ``u_xfer.u_request`` of
 ``mg_arq`` have none, because their next state does not depend on their own
 value.
