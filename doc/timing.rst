@@ -720,10 +720,10 @@ and removal path at each corner.
      - 139 ps
    * - large
      - ``mg_cs``
-     - 1,244 ps
-     - 69 ps
-     - 1,477 ps
-     - 28 ps
+     - 1,242 ps
+     - 78 ps
+     - 1,476 ps
+     - 29 ps
    * - large
      - ``mg_dfe``
      - 1,154 ps
@@ -750,10 +750,10 @@ and removal path at each corner.
      - 186 ps
    * - large
      - ``mg_mac``
-     - 1,045 ps
-     - 90 ps
-     - 1,380 ps
-     - 38 ps
+     - 1,056 ps
+     - 80 ps
+     - 1,392 ps
+     - 26 ps
    * - large
      - ``mg_trk``
      - 1,016 ps
@@ -804,10 +804,10 @@ and removal path at each corner.
      - 158 ps
    * - small
      - ``mg_mac``
-     - 929 ps
-     - 103 ps
-     - 1,325 ps
-     - 42 ps
+     - 1,169 ps
+     - 87 ps
+     - 1,442 ps
+     - 38 ps
    * - small
      - ``mg_trk``
      - 938 ps
@@ -822,9 +822,9 @@ and removal path at each corner.
      - 74 ps
 
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
-removal slack 28 ps (``mg_cs``, ``BC``). ``mg_cs``, ``mg_mac`` and ``mg_tx``
-are of the RTL of commit ``7d9ba71`` and the other units of ``e0b9cfc``, laid
-out as ``syn/README.rst`` gives.
+removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
+commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32`` and
+the other units of ``e0b9cfc``, laid out as ``syn/README.rst`` gives.
 
 What has not been run
 ---------------------
