@@ -110,6 +110,7 @@ endtask
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"
 `include "tb_mg_top_turns.svh"
+`include "tb_mg_top_lost.svh"
 `endif
 `endif
 `endif
@@ -142,6 +143,7 @@ task automatic run_test(string name);
       if (!found) periphery_group(name, found);
       if (!found) reneg_group(name, found);
       if (!found) turns_group(name, found);
+      if (!found) lost_group(name, found);
 `endif
 `endif
 `endif
