@@ -250,6 +250,9 @@ the link chapter, so a monitor that loses or misreads a block fails.
    * - Hailing ended by the watchdog at several points of a hail burst: after the end only the teardown word of the ended session, and the next session's first hail burst a burst of its own after one recovery time of silence
      - ``top_large_hail_end``, ``top_small_hail_end``
      - none
+   * - A responder reset in a committed half-duplex session and listening for hails again: it rejects the caller's next proposal with cause 1, the proposal's tag and the caller's session, the caller ends with ``END_CAUSE`` 5 and hails the next session after one recovery time of silence, no word of the lost session but that reject goes on air after the reset, and neither side's first burst of the next session names it
+     - ``top_large_lost_session``, ``top_small_lost_session``
+     - none
    * - Bursts and turns in half duplex, watched on air block by block: a hail burst is its lead-in, the hail, an idle block, the turn word and two blocks more, in BPSK and QPSK, and frames of 2,040 bytes (17 blocks) cross a channel that blanks each side's input while it transmits, with bursts of 16 and of 5 blocks, every frame delivered once and no frame block after a turn word
      - ``top_large_turn_hail_bpsk``, ``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``, ``top_small_turn_hail_qpsk``, ``top_large_turn_frames``, ``top_large_turn_frames_short``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``
      - none
