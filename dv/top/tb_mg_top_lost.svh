@@ -11,6 +11,33 @@ always @(posedge clk) begin
   end
 end
 
+// Control words each modem decoded, as a check of the on-air monitor
+longint unsigned lost_heard_at[2][$];
+logic [31:0] lost_heard[2][$];
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (started && rst_n[m] === 1'b1 && heard_word_now[m] === 1'b1) begin
+      lost_heard_at[m].push_back(cycle);
+      lost_heard[m].push_back(heard_word_value[m]);
+    end
+  end
+end
+
+// Words of a session that one modem decoded from a clock on, other than cause 1 rejects if allowed
+function automatic int unsigned heard_old_words(int unsigned m, int unsigned session, longint unsigned from,
+                                                bit allow_reject, string why);
+  int unsigned found = 0;
+  foreach (lost_heard[m][i]) begin
+    if (lost_heard_at[m][i] < from || !names_session(lost_heard[m][i], session)) continue;
+    if (allow_reject && is_reject(lost_heard[m][i]) && lost_heard[m][i][20:18] == 3'd1) continue;
+    fail($sformatf("%s decoded word %08h of session %0d at %0.1f us, %s", modem_name[m], lost_heard[m][i], session,
+                   to_us(lost_heard_at[m][i]), why));
+    found++;
+  end
+  return found;
+endfunction
+
 // Ended bursts of one modem that start at or after from and before last_on
 function automatic void lost_bursts(int unsigned m, longint unsigned from, longint unsigned last_on,
                                     ref air_burst list[$]);
@@ -77,6 +104,7 @@ task automatic lost_session_test();
   air_burst earlier;
   air_burst answer;
   logic [31:0] reject_seen;
+  longint unsigned reject_done;
   int tag;
 
   // Committed half-duplex session at the programmed parameters
@@ -132,7 +160,10 @@ task automatic lost_session_test();
 
   // Let B's burst that carries the reject close
   start = cycle;
-  while (port_vif[1].tx_on === 1'b1 && cycle - start < 200_000) @(posedge clk);
+  while (port_vif[1].tx_on === 1'b1) begin
+    @(posedge clk);
+    if (cycle - start > 4 * turn_clocks + 1_000_000) stall("B kept transmitting after A's end");
+  end
   @(posedge clk);
 
   // B's first reject after its reset answers A's proposal before it
@@ -145,6 +176,7 @@ task automatic lost_session_test();
         if (reject_burst == null && is_reject(burst.blocks[b].words[w])) begin
           reject_burst = burst;
           reject_seen = burst.blocks[b].words[w];
+          reject_done = burst.blocks[b].done;
         end
       end
     end
@@ -166,6 +198,10 @@ task automatic lost_session_test();
   end else if (tag >= 0) begin
     progress($sformatf("B: burst %0d rejects with %08h (cause 1, tag %0d, session %0d)", reject_burst.index,
                        reject_seen, tag, session));
+  end
+  if (reject_burst != null && end_clock < reject_done) begin
+    fail($sformatf("A ended session %0d at %0.1f us, before the block with B's reject left at %0.1f us", session,
+                   to_us(end_clock), to_us(reject_done)));
   end
 
   // Cause 5 at the end, in END_CAUSE and by the session_end interrupt
@@ -236,8 +272,8 @@ task automatic lost_session_test();
     if (!reply) fail($sformatf("B: burst %0d, its first after the hail, carries no marked hail reply of session %0d",
                                answer.index, session + 1));
     if (old_blocks(1, answer, session, 0, 1'b0, "the next session's first") == 0) begin
-      progress($sformatf("first bursts of session %0d: A %0d, B %0d, no word or block of session %0d",
-                         session + 1, hail.index, answer.index, session));
+      progress($sformatf("B: burst %0d, its first of session %0d, carries no word or block of session %0d",
+                         answer.index, session + 1, session));
     end
   end
 
@@ -256,6 +292,23 @@ task automatic lost_session_test();
     foreach (list[i]) found += old_blocks(0, list[i], session, end_clock, 1'b0, "after the end");
     if (found == 0) progress($sformatf("A: %0d bursts since its end, none with a word or block of session %0d",
                                        list.size(), session));
+  end
+
+  // The peers decoded no such word either
+  begin
+    air_burst first_after_reset = burst_from(1, reset_at);
+    air_burst first_after_end = burst_from(0, end_clock);
+    int unsigned found = 0;
+    if (first_after_end != null) begin
+      found += heard_old_words(1, session, first_after_end.on, 1'b0,
+                               "from A after the end of that session, which sends no teardown word at cause 5");
+    end
+    if (first_after_reset != null) begin
+      found += heard_old_words(0, session, first_after_reset.on, 1'b1,
+                               "from B after B's reset, which may name it only in a cause 1 reject");
+    end
+    if (found == 0) progress($sformatf("neither side decoded a word of session %0d from the other after the reset and the end but the reject",
+                                       session));
   end
   if (lost_end_at.size() != 1) fail($sformatf("A: %0d session ends, expected one", lost_end_at.size()));
   finish_test();
