@@ -16,8 +16,8 @@ top_large_lost_session_TOP := tb_mg_top
 top_large_lost_session_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_lost_session_ARGS := +test=lost_session +watchdog_us=8000 +plcw_timer_us=100000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
-# The small build needs two bring-ups of about 4.3 M clocks each and more
-# than 10 minutes of processor time, so it runs by name.
+# The small build runs 9.6 M clocks, with two bring-ups of about 4 M each,
+# and takes 9 to 10 minutes of processor time, so it runs by name.
 LONG_TESTS += top_small_lost_session
 top_small_lost_session_TOP := tb_mg_top
 top_small_lost_session_FILES := rtl/mg_small.f $(TOP_TB)
