@@ -106,6 +106,7 @@ endtask
 // These groups read signals inside modem A, which a netlist does not have
 `ifndef MG_TOP_NETLIST_A
 `include "tb_mg_top_session.svh"
+`include "tb_mg_top_air.svh"
 `include "tb_mg_top_ends.svh"
 `include "tb_mg_top_periphery.svh"
 `include "tb_mg_top_reneg.svh"

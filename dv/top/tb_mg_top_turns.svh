@@ -1,453 +1,40 @@
 // Bursts and turns on air
 
-typedef enum int {
-  TURN_AIR_LEADIN,
-  TURN_AIR_IDLE,
-  TURN_AIR_CONTROL,
-  TURN_AIR_START,
-  TURN_AIR_CONT
-} turn_air_kind_e;
-
-typedef struct {
-  turn_air_kind_e kind;
-  logic [14:0][31:0] words;
-  logic [63:0] header;
-  int unsigned index;
-  bit replaced;
-  longint unsigned start;
-  longint unsigned done;
-} turn_air_block_t;
-
-class turn_air_burst;
-  int unsigned number;
-  longint unsigned on;
-  longint unsigned off;
-  turn_air_block_t blocks[$];
-endclass
-
-// Symbols in one idle block, BPSK and QPSK
-localparam int unsigned TURN_AIR_IDLE_BPSK = 608;
-localparam int unsigned TURN_AIR_IDLE_QPSK = 304;
-
-// Blocks taken by mg_tx and not yet on air, blocks on air, and bursts
-turn_air_block_t turn_air_taken[2][$];
-turn_air_block_t turn_air_building[2];
-int unsigned turn_air_beats[2] = '{0, 0};
-logic [63:0] turn_air_frame_header[2];
-int unsigned turn_air_frame_index[2] = '{0, 0};
-turn_air_block_t turn_air_current[2];
-bit turn_air_current_from_buffer[2] = '{1'b0, 1'b0};
-longint unsigned turn_air_boundary[2] = '{0, 0};
-int unsigned turn_air_leadin_clocks[2] = '{0, 0};
-int unsigned turn_air_block_clocks[2] = '{0, 0};
-turn_air_burst turn_air_open[2];
-turn_air_burst turn_air_bursts[2][$];
-bit turn_air_was_on[2] = '{1'b0, 1'b0};
-bit turn_air_print = 1'b0;
-int unsigned turn_air_orphans[2] = '{0, 0};
-
-// Turn words as mg_mac queues them, by clock
-longint unsigned turn_air_turn_queued[2][$];
-
-// Bursts of a half-duplex session, checked as they close
-bit turn_air_session_check = 1'b0;
-int unsigned turn_air_session_bursts[2] = '{0, 0};
-int unsigned turn_air_session_turns[2] = '{0, 0};
-int unsigned turn_air_session_frame_blocks[2] = '{0, 0};
-
-logic turn_air_beat_now[2];
-mg_pkg::mg_tx_beat_t turn_air_beat[2];
-mg_pkg::mg_tx_evt_t turn_air_evt[2];
-logic turn_air_leadin_now[2];
-
-// The block beats and the transmitter's events are read between the units
-always_comb begin
-  turn_air_beat_now[0] = g_modem[0].u_modem.txb_valid && g_modem[0].u_modem.txb_ready;
-  turn_air_beat_now[1] = g_modem[1].u_modem.txb_valid && g_modem[1].u_modem.txb_ready;
-  turn_air_beat[0] = g_modem[0].u_modem.txb;
-  turn_air_beat[1] = g_modem[1].u_modem.txb;
-  turn_air_evt[0] = g_modem[0].u_modem.tx_evt;
-  turn_air_evt[1] = g_modem[1].u_modem.tx_evt;
-  turn_air_leadin_now[0] = g_modem[0].u_modem.tx_leadin;
-  turn_air_leadin_now[1] = g_modem[1].u_modem.tx_leadin;
-end
-
-function automatic string turn_air_frame_text(logic [63:0] header);
-  return $sformatf("%s %0d len %0d", header[4] ? "EXP" : "SEQ", header[15:8], header[26:16]);
-endfunction
-
-function automatic string turn_air_block_text(turn_air_block_t block);
-  string text;
-  case (block.kind)
-    TURN_AIR_LEADIN: text = "lead-in";
-    TURN_AIR_IDLE: text = "idle";
-    TURN_AIR_CONTROL: begin
-      text = "control [";
-      for (int w = 0; w < 15; w++) begin
-        if (block.words[w] != 0) text = {text, $sformatf(" %08h", block.words[w])};
-      end
-      text = {text, " ]"};
-    end
-    TURN_AIR_START: text = {"start of ", turn_air_frame_text(block.header)};
-    TURN_AIR_CONT:
-    text = $sformatf("block %0d of %s", block.index, turn_air_frame_text(block.header));
-  endcase
-  if (block.replaced) text = {text, " (sent as idle)"};
-  return text;
-endfunction
-
-function automatic void turn_air_print_burst(int unsigned m, turn_air_burst burst);
-  string text = $sformatf(
-      "%s burst %0d on air from %0d to %0d, %0d blocks:",
-      modem_name[m],
-      burst.number,
-      burst.on,
-      burst.off,
-      burst.blocks.size()
-  );
-  foreach (burst.blocks[i]) begin
-    text = {
-      text,
-      $sformatf("\n    %0d to %0d  ", burst.blocks[i].start, burst.blocks[i].done),
-      turn_air_block_text(burst.blocks[i])
-    };
-  end
-  note(text);
-endfunction
-
-// Block the monitor takes from the beats of mg_cs
-function automatic void turn_air_take_beat(int unsigned m);
-  mg_pkg::mg_tx_beat_t beat = turn_air_beat[m];
-  if (turn_air_beats[m] == 0) begin
-    turn_air_building[m] = '{
-        kind: TURN_AIR_IDLE,
-        words: '0,
-        header: '0,
-        index: 0,
-        replaced: 1'b0,
-        start: 0,
-        done: 0
-    };
-    case (beat.hdr.btype)
-      mg_pkg::BLK_CONTROL: turn_air_building[m].kind = TURN_AIR_CONTROL;
-      mg_pkg::BLK_FRAME_START: begin
-        turn_air_building[m].kind = TURN_AIR_START;
-        turn_air_frame_header[m]  = beat.data;
-        turn_air_frame_index[m]   = 0;
-      end
-      mg_pkg::BLK_FRAME_CONT: begin
-        turn_air_building[m].kind = TURN_AIR_CONT;
-        turn_air_frame_index[m]++;
-      end
-      default: turn_air_building[m].kind = TURN_AIR_IDLE;
-    endcase
-    turn_air_building[m].header = turn_air_frame_header[m];
-    turn_air_building[m].index  = turn_air_frame_index[m];
-  end
-
-  // Collect words 0 to 14 of a control block, two per beat
-  if (turn_air_building[m].kind == TURN_AIR_CONTROL) begin
-    if (2 * turn_air_beats[m] < 15)
-      turn_air_building[m].words[2*turn_air_beats[m]] = beat.data[31:0];
-    if (2 * turn_air_beats[m] + 1 < 15)
-      turn_air_building[m].words[2*turn_air_beats[m]+1] = beat.data[63:32];
-  end
-  turn_air_beats[m]++;
-  if (beat.last) begin
-    turn_air_taken[m].push_back(turn_air_building[m]);
-    turn_air_beats[m] = 0;
-  end
-endfunction
-
-// Block that ends at this boundary, in the order blocks go on air
-function automatic void turn_air_block_done(int unsigned m);
-  turn_air_block_t block;
-  if (turn_air_current_from_buffer[m]) begin
-    block = turn_air_current[m];
-    block.replaced = turn_air_evt[m].idle_sent;
-  end else begin
-    block = '{
-        kind: TURN_AIR_IDLE,
-        words: '0,
-        header: '0,
-        index: 0,
-        replaced: 1'b0,
-        start: 0,
-        done: 0
-    };
-    if (2 * turn_air_leadin_clocks[m] > turn_air_block_clocks[m]) block.kind = TURN_AIR_LEADIN;
-  end
-  block.start = turn_air_boundary[m];
-  block.done  = cycle;
-  if (turn_air_open[m] != null) turn_air_open[m].blocks.push_back(block);
-  else turn_air_orphans[m]++;
-  turn_air_current_from_buffer[m] = 1'b0;
-  turn_air_boundary[m] = cycle;
-  turn_air_leadin_clocks[m] = 0;
-  turn_air_block_clocks[m] = 0;
-endfunction
-
-always @(posedge clk) begin
-  for (int m = 0; m < 2; m++) begin
-    automatic bit on = port_vif[m].tx_on === 1'b1;
-    if (rst_n[m] !== 1'b1) begin
-      turn_air_taken[m].delete();
-      turn_air_beats[m] = 0;
-      turn_air_current_from_buffer[m] = 1'b0;
-      turn_air_open[m] = null;
-      turn_air_was_on[m] = 1'b0;
-      continue;
-    end
-
-    // Open a burst when tx_on_o rises
-    if (on && !turn_air_was_on[m]) begin
-      turn_air_open[m] = new();
-      turn_air_open[m].number = turn_air_bursts[m].size() + 1;
-      turn_air_open[m].on = cycle;
-      turn_air_boundary[m] = cycle;
-      turn_air_leadin_clocks[m] = 0;
-      turn_air_block_clocks[m] = 0;
-    end
-
-    if (mac_word_now[m] === 1'b1 && mac_word_value[m][31:28] == mg_pkg::CW_TURN)
-      turn_air_turn_queued[m].push_back(cycle);
-    if (turn_air_beat_now[m] === 1'b1) turn_air_take_beat(m);
-    turn_air_block_clocks[m]++;
-    if (turn_air_leadin_now[m] === 1'b1) turn_air_leadin_clocks[m]++;
-    if (turn_air_evt[m].blk_done === 1'b1) turn_air_block_done(m);
-    if (turn_air_evt[m].blk_start === 1'b1) begin
-      if (turn_air_taken[m].size() == 0) begin
-        fail($sformatf(
-             "%s: a block from a buffer starts on air that mg_tx never took", modem_name[m]));
-      end else begin
-        turn_air_current[m] = turn_air_taken[m].pop_front();
-        turn_air_current_from_buffer[m] = 1'b1;
-      end
-    end
-
-    // Close it when tx_on_o falls
-    if (!on && turn_air_was_on[m] && turn_air_open[m] != null) begin
-      turn_air_open[m].off = cycle;
-      turn_air_bursts[m].push_back(turn_air_open[m]);
-      if (turn_air_print) turn_air_print_burst(m, turn_air_open[m]);
-      if (turn_air_session_check) begin
-        turn_air_session_bursts[m]++;
-        if (turn_air_check_session_burst(m, turn_air_open[m])) turn_air_session_turns[m]++;
-        foreach (turn_air_open[m].blocks[b]) begin
-          if (turn_air_open[m].blocks[b].kind inside {TURN_AIR_START, TURN_AIR_CONT})
-            turn_air_session_frame_blocks[m]++;
-        end
-      end
-      turn_air_open[m] = null;
-    end
-    turn_air_was_on[m] = on;
-  end
-end
-
-// Position in a burst of the first block that carries a turn word, or -1
-function automatic int turn_air_turn_block(turn_air_burst burst);
-  foreach (burst.blocks[i]) begin
-    if (burst.blocks[i].kind == TURN_AIR_CONTROL) begin
-      for (int w = 0; w < 15; w++) begin
-        if (burst.blocks[i].words[w][31:28] == mg_pkg::CW_TURN) return i;
-      end
-    end
-  end
-  return -1;
-endfunction
-
-function automatic int unsigned turn_air_leadin_blocks(int unsigned symbols,
-                                                       int unsigned per_block);
-  int unsigned blocks = (symbols + per_block - 1) / per_block;
-  return blocks == 0 ? 1 : blocks;
-endfunction
-
-// A hail burst as the link chapter fixes it: the lead-in, the hail alone,
-// an idle block, the turn word alone, then two blocks
-function automatic void turn_air_check_hail_burst(int unsigned m, turn_air_burst burst,
-                                                  int unsigned leadin_blocks, logic [15:0] called);
-  int unsigned leadins = 0;
-  int unsigned turn;
-  logic [3:0] session;
-  string where = $sformatf("%s burst %0d at %0d", modem_name[m], burst.number, burst.on);
-  while (leadins < burst.blocks.size() && burst.blocks[leadins].kind == TURN_AIR_LEADIN) leadins++;
-  if (leadins != leadin_blocks) begin
-    fail($sformatf("%s: %0d lead-in blocks, expected %0d", where, leadins, leadin_blocks));
-    return;
-  end
-  if (burst.blocks.size() < leadins + 3) begin
-    fail($sformatf(
-         "%s: %0d blocks, too short for a hail and a turn word", where, burst.blocks.size()));
-    return;
-  end
-
-  // Hail alone in the first block after the lead-in
-  begin
-    turn_air_block_t hail = burst.blocks[leadins];
-    session = hail.words[0][27:24];
-    if (hail.kind != TURN_AIR_CONTROL || hail.words[0][31:28] != mg_pkg::CW_HAIL || hail.words[0][23:16] != 8'h80
-        || hail.words[0][15:0] != called || hail.words[14:1] != '0) begin
-      fail($sformatf(
-           "%s: block after the lead-in is %s, expected a hail of 0x%04h alone",
-           where,
-           turn_air_block_text(
-               hail
-           ),
-           called
-           ));
-      return;
-    end
-  end
-
-  // Turn word of the hail's session alone, after one idle block
-  begin
-    int found = turn_air_turn_block(burst);
-    if (found < 0) begin
-      fail($sformatf("%s: no turn word on air", where));
-      return;
-    end
-    turn = found;
-  end
-  if (turn != leadins + 2) begin
-    fail($sformatf(
-         "%s: turn word in block %0d after the lead-in, expected block 3 (hail, idle, turn)",
-         where,
-         turn - leadins + 1
-         ));
-  end
-  for (int i = leadins + 1; i < turn; i++) begin
-    if (burst.blocks[i].kind != TURN_AIR_IDLE) begin
-      fail($sformatf(
-           "%s: %s between the hail and the turn word", where, turn_air_block_text(burst.blocks[i])
-           ));
-    end
-  end
-  if (burst.blocks[turn].words[0] != {4'h7, session, 24'h800000} || burst.blocks[turn].words[14:1] != '0) begin
-    fail($sformatf(
-         "%s: turn block is %s, expected the turn word 0x%08h alone",
-         where,
-         turn_air_block_text(
-             burst.blocks[turn]
-         ),
-         {
-           4'h7, session, 24'h800000
-         }
-         ));
-  end
-
-  // The turn word waits until the hail has left
-  begin
-    longint unsigned queued = 0;
-    foreach (turn_air_turn_queued[m][i]) begin
-      if (turn_air_turn_queued[m][i] < burst.blocks[turn].start)
-        queued = turn_air_turn_queued[m][i];
-    end
-    if (queued < burst.on) begin
-      fail($sformatf("%s: no turn word queued in the burst before its block", where));
-    end else if (queued < burst.blocks[leadins].done) begin
-      fail($sformatf(
-           "%s: turn word queued at %0d, before the hail left at %0d",
-           where,
-           queued,
-           burst.blocks[leadins].done
-           ));
-    end
-  end
-
-  // Two idle blocks after the turn word, then the end of the burst
-  if (burst.blocks.size() != turn + 3) begin
-    fail($sformatf(
-         "%s: %0d blocks after the block with the turn word, expected 2 (burst ends %0d clocks after it)",
-         where,
-         burst.blocks.size() - turn - 1,
-         burst.off - burst.blocks[turn].done
-         ));
-  end
-  for (int i = turn + 1; i < burst.blocks.size(); i++) begin
-    if (burst.blocks[i].kind != TURN_AIR_IDLE) begin
-      fail($sformatf(
-           "%s: block %0d after the turn word is %s, expected idle",
-           where,
-           i - turn,
-           turn_air_block_text(
-               burst.blocks[i]
-           )
-           ));
-    end
-  end
-endfunction
-
-// A half-duplex burst in a session: nothing but two blocks after the turn
-// word, and no frame block among them. Returns 1 if the burst had a turn word.
-function automatic bit turn_air_check_session_burst(int unsigned m, turn_air_burst burst);
-  int turn = turn_air_turn_block(burst);
-  string where = $sformatf("%s burst %0d at %0d", modem_name[m], burst.number, burst.on);
-  if (turn < 0) return 1'b0;
-  if (burst.blocks.size() != turn + 3) begin
-    fail($sformatf(
-         "%s: %0d blocks after the block with the turn word, expected 2",
-         where,
-         burst.blocks.size() - turn - 1
-         ));
-  end
-  for (int i = turn + 1; i < burst.blocks.size(); i++) begin
-    if (burst.blocks[i].kind inside {TURN_AIR_START, TURN_AIR_CONT}) begin
-      fail($sformatf(
-           "%s: %s on air %0d blocks after the turn word",
-           where,
-           turn_air_block_text(
-               burst.blocks[i]
-           ),
-           i - turn
-           ));
-    end
-  end
-  return 1'b1;
-endfunction
-
 // Caller hailing in half duplex with nobody answering. The responder is out
 // of reset but never programmed, so it stays silent. Every hail burst is
 // checked against the link chapter.
 task automatic turn_hail_test();
   int unsigned bursts = arg("bursts", 3);
   int unsigned modulation = arg("hail_mod", MOD_BPSK);
-  int unsigned per_block = modulation == MOD_QPSK ? TURN_AIR_IDLE_QPSK : TURN_AIR_IDLE_BPSK;
+  int unsigned per_block = modulation == MOD_QPSK ? AIR_IDLE_QPSK : AIR_IDLE_BPSK;
   int unsigned leadin_blocks;
   longint unsigned limit;
   modem_setup();
   setup[0].full_duplex = 1'b0;
   setup[0].hail_phy = phy(hail_div, modulation, 1);
-  leadin_blocks = turn_air_leadin_blocks(leadin, per_block);
+  leadin_blocks = air_leadin_blocks(leadin, per_block);
   limit = longint'(bursts + 2) * (longint'(setup[0].recovery_us) + 10 * longint'(setup[0].turn[15:0])) * CLOCKS_PER_US
           + 4_000_000;
-  turn_air_print = 1'b1;
+  air_print_blocks = 1'b1;
   reset_both($urandom_range(40, 5));
   host[0].start();
   fork
     host[0].run();
   join_none
-  progress($sformatf(
-           "caller hailing in %s with a lead-in of %0d symbols (%0d blocks), responder silent",
-           modulation == MOD_QPSK ? "QPSK" : "BPSK",
-           leadin,
-           leadin_blocks
-           ));
+  progress($sformatf("caller hailing in %s with a lead-in of %0d symbols (%0d blocks), responder silent",
+                     modulation == MOD_QPSK ? "QPSK" : "BPSK", leadin, leadin_blocks));
 
   begin
     longint unsigned start = cycle;
-    while (turn_air_bursts[0].size() < bursts) begin
+    while (air_bursts[0].size() < bursts) begin
       @(posedge clk);
-      if (cycle - start > limit)
-        stall($sformatf("%0d of %0d hail bursts on air", turn_air_bursts[0].size(), bursts));
+      if (cycle - start > limit) stall($sformatf("%0d of %0d hail bursts on air", air_bursts[0].size(), bursts));
     end
   end
   if (host[0].session_ends != 0) fail("hailing ended before the bursts were checked");
-  foreach (turn_air_bursts[0][i])
-    turn_air_check_hail_burst(0, turn_air_bursts[0][i], leadin_blocks, setup[0].peer_addr);
-  if (turn_air_orphans[0] != 0)
-    fail($sformatf("%0d block ends outside a burst", turn_air_orphans[0]));
-  if (turn_air_bursts[1].size() != 0) fail("the responder transmitted while not programmed");
-  progress($sformatf("%0d hail bursts checked", turn_air_bursts[0].size()));
+  foreach (air_bursts[0][i]) check_hail_burst_exact(0, air_bursts[0][i], leadin_blocks, setup[0].peer_addr);
+  if (air_bursts[1].size() != 0) fail("the responder transmitted while not programmed");
+  progress($sformatf("%0d hail bursts checked", air_bursts[0].size()));
   host[0].halt();
   finish_test();
 endtask
@@ -463,22 +50,17 @@ task automatic turn_frames_test();
   lengths.min_length = arg("min_len", PAYLOAD_BYTES_MAX);
   lengths.edge_percent = 0;
   deafen = arg("deafen", 1) != 0;
-  turn_air_print = arg("print_bursts", 1) != 0;
-  progress($sformatf(
-           "half duplex, bursts of %0d blocks, frames of %0d to %0d bytes, %s while transmitting",
-           setup[0].turn[31:16],
-           lengths.min_length,
-           lengths.max_length,
-           deafen ? "deaf" : "hearing"
-           ));
+  air_print_blocks = arg("print_bursts", 1) != 0;
+  progress($sformatf("half duplex, bursts of %0d blocks, frames of %0d to %0d bytes, %s while transmitting",
+                     setup[0].turn[31:16], lengths.min_length, lengths.max_length, deafen ? "deaf" : "hearing"));
   bring_up();
   for (int m = 0; m < 2; m++) begin
-    if (host[m].status & STATUS_FULL_DUPLEX)
-      fail($sformatf("%s: session is full duplex", modem_name[m]));
+    if (host[m].status & STATUS_FULL_DUPLEX) fail($sformatf("%s: session is full duplex", modem_name[m]));
   end
   ends_before = host[0].session_ends + host[1].session_ends;
 
-  turn_air_session_check = 1'b1;
+  // Send the frames, checking the bursts as they close
+  air_count_session = 1'b1;
   traffic = 1'b1;
   for (int m = 0; m < 2; m++) begin
     for (int i = 0; i < frames; i++) begin
@@ -489,31 +71,21 @@ task automatic turn_frames_test();
   end
   wait_idle(arg("phase_limit", 20_000_000));
   traffic = 1'b0;
+  air_count_session = 1'b0;
 
-  // Every burst of the session has been checked as it closed
-  turn_air_session_check = 1'b0;
+  // Summarize the session's bursts
   for (int m = 0; m < 2; m++) begin
-    progress($sformatf(
-             "%s: %0d bursts in the session, %0d with a turn word, %0d frame blocks, %0d samples blanked",
-             modem_name[m],
-             turn_air_session_bursts[m],
-             turn_air_session_turns[m],
-             turn_air_session_frame_blocks[m],
-             blanked[m]
-             ));
-    if (turn_air_session_turns[m] == 0)
-      fail($sformatf("%s sent no turn word in the session", modem_name[m]));
-    if (turn_air_session_frame_blocks[m] < frames * ((lengths.min_length + 12 + 127) / 128)) begin
-      fail($sformatf(
-           "%s sent %0d frame blocks, fewer than its frames hold",
-           modem_name[m],
-           turn_air_session_frame_blocks[m]
-           ));
+    progress($sformatf("%s: %0d bursts in the session, %0d with a turn word, %0d frame blocks, %0d samples blanked",
+                       modem_name[m], air_session_bursts[m], air_session_turns[m], air_session_frame_blocks[m],
+                       blanked[m]));
+    if (air_session_turns[m] == 0) fail($sformatf("%s sent no turn word in the session", modem_name[m]));
+    if (air_session_frame_blocks[m] < frames * ((lengths.min_length + 12 + 127) / 128)) begin
+      fail($sformatf("%s sent %0d frame blocks, fewer than its frames hold", modem_name[m],
+                     air_session_frame_blocks[m]));
     end
   end
   if (deafen && (blanked[0] == 0 || blanked[1] == 0)) fail("the channel blanked nothing");
-  if (host[0].session_ends + host[1].session_ends != ends_before)
-    fail("the session ended during the traffic");
+  if (host[0].session_ends + host[1].session_ends != ends_before) fail("the session ended during the traffic");
   modem_finish(1'b0);
 endtask
 
