@@ -163,21 +163,67 @@ int unsigned air_session_bursts[2] = '{0, 0};
 int unsigned air_session_turns[2] = '{0, 0};
 int unsigned air_session_frame_blocks[2] = '{0, 0};
 
+// Bursts checked against the rule after the turn word
+int unsigned air_turn_bursts[2] = '{0, 0};
+int unsigned air_turn_faults[2] = '{0, 0};
+
 // ---------------------------------------------------------------------------
-// Bursts of a counted session: two blocks after the turn word and no frame
-// block among them
+// Rule of Bursts and turns after the turn word
 // ---------------------------------------------------------------------------
 
-function automatic void air_check_session_turn(int unsigned m, air_burst burst, int turn_block);
-  string where = $sformatf("%s burst %0d at %0d", modem_name[m], burst.index, burst.on);
-  if (burst.blocks.size() != turn_block + 3) begin
-    fail($sformatf("%s: %0d blocks after the block with the turn word, expected 2", where,
-                   burst.blocks.size() - turn_block - 1));
-  end
-  for (int i = turn_block + 1; i < burst.blocks.size(); i++) begin
-    if (burst.blocks[i].taken().is_frame()) begin
-      fail($sformatf("%s: %s on air %0d blocks after the turn word", where, burst.blocks[i].text(), i - turn_block));
+function automatic bit air_session_ended_in(int unsigned m, air_burst burst);
+  foreach (end_at[m][i]) if (end_at[m][i] >= burst.on && end_at[m][i] <= burst.off) return 1'b1;
+  return 1'b0;
+endfunction
+
+// The holder sends exactly two blocks after the block with the turn word and
+// stops, with no frame block and no word among them. When its session ends
+// in the burst, the teardown word of that session may follow, and the burst
+// ends with the block that carries it, or within two blocks without one.
+function automatic void air_check_turn(int unsigned m, air_burst burst, int turn_block, int turn_slot);
+  logic [31:0] turn = burst.blocks[turn_block].taken().slots[turn_slot];
+  bit ended = air_session_ended_in(m, burst);
+  int unsigned after = burst.blocks.size() - 1 - turn_block;
+  int teardown_block = -1;
+  string faults[$];
+
+  // Frame blocks and words behind the turn word
+  for (int b = turn_block; b < burst.blocks.size(); b++) begin
+    air_block block = burst.blocks[b].taken();
+    if (b > turn_block && block.is_frame()) begin
+      faults.push_back($sformatf("frame block %s %0d blocks after the turn word", block.text(), b - turn_block));
     end
+    if (block.kind != AIR_CONTROL) continue;
+    for (int s = b == turn_block ? turn_slot + 1 : 0; s < 15; s++) begin
+      logic [31:0] word = block.slots[s];
+      if (word == 0) continue;
+      if (ended && word[31:28] == mg_pkg::CW_TEARDOWN && word[27:24] == turn[27:24]) begin
+        teardown_block = b;
+      end else begin
+        faults.push_back($sformatf("word %08h %0d blocks after the turn word", word, b - turn_block));
+      end
+    end
+  end
+
+  // Blocks after the turn word
+  if (!ended && after != 2) begin
+    faults.push_back($sformatf("%0d blocks after the block with the turn word, expected 2", after));
+  end else if (ended && teardown_block >= 0 && teardown_block != burst.blocks.size() - 1) begin
+    faults.push_back($sformatf("%0d blocks after the block with the teardown word, expected none",
+                               burst.blocks.size() - 1 - teardown_block));
+  end else if (ended && teardown_block < 0 && after > 2) begin
+    faults.push_back($sformatf("%0d blocks after the block with the turn word and a session end, expected 2 at most",
+                               after));
+  end
+
+  air_turn_bursts[m]++;
+  if (faults.size() != 0) begin
+    string all = "";
+    foreach (faults[i]) all = {all, i == 0 ? "" : ", ", faults[i]};
+    air_turn_faults[m]++;
+    fail($sformatf("%s burst %0d at %0.1f us, turn word %08h in block %0d: %s; burst is %s", modem_name[m],
+                   burst.index, to_us(burst.on), turn, turn_block + 1, all,
+                   burst.text(60, turn_block > 4 ? turn_block - 4 : 0)));
   end
 endfunction
 
@@ -208,10 +254,12 @@ function automatic void air_close(int unsigned m);
   if (air_print_blocks) air_print_each_block(m, burst);
   if (burst.cut) return;
 
-  // Count and check the bursts of a session
+  // Check the blocks after the turn word
   burst.find_turn(turn_block, turn_slot);
+  if (turn_block >= 0) air_check_turn(m, burst, turn_block, turn_slot);
+
+  // Count the bursts of a session
   if (air_count_session) begin
-    if (turn_block >= 0) air_check_session_turn(m, burst, turn_block);
     air_session_bursts[m]++;
     if (turn_block >= 0) air_session_turns[m]++;
     foreach (burst.blocks[b]) if (burst.blocks[b].is_frame()) air_session_frame_blocks[m]++;

@@ -41,7 +41,7 @@ endtask
 
 // Committed half-duplex session with SEQ frames of the longest length, on a
 // channel where each side hears nothing while it transmits. Every frame
-// must arrive once, and no frame block may follow a turn word.
+// must arrive once, and every burst meets the rule after the turn word.
 task automatic turn_frames_test();
   int unsigned frames = arg("frames", 2);
   int unsigned ends_before;
@@ -59,7 +59,7 @@ task automatic turn_frames_test();
   end
   ends_before = host[0].session_ends + host[1].session_ends;
 
-  // Send the frames, checking the bursts as they close
+  // Send the frames, counting the bursts as they close
   air_count_session = 1'b1;
   traffic = 1'b1;
   for (int m = 0; m < 2; m++) begin
@@ -86,6 +86,8 @@ task automatic turn_frames_test();
   end
   if (deafen && (blanked[0] == 0 || blanked[1] == 0)) fail("the channel blanked nothing");
   if (host[0].session_ends + host[1].session_ends != ends_before) fail("the session ended during the traffic");
+  progress($sformatf("rule after the turn word: A %0d bursts checked, %0d failed; B %0d checked, %0d failed",
+                     air_turn_bursts[0], air_turn_faults[0], air_turn_bursts[1], air_turn_faults[1]));
   modem_finish(1'b0);
 endtask
 
