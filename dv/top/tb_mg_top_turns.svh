@@ -39,23 +39,68 @@ task automatic turn_hail_test();
   finish_test();
 endtask
 
-// Committed half-duplex session with SEQ frames of the longest length, on a
-// channel where each side hears nothing while it transmits. Every frame
-// must arrive once, and every burst meets the rule after the turn word.
-task automatic turn_frames_test();
+// PLCWs that mg_arq offers while its side passes the turn, from the clock in
+// which the turn word is queued to the side's next burst
+logic air_plcw_offer[2];
+logic air_plcw_offer_was[2] = '{1'b0, 1'b0};
+bit air_passing_on[2] = '{1'b0, 1'b0};
+bit air_passing[2] = '{1'b0, 1'b0};
+int unsigned air_plcw_passing[2] = '{0, 0};
+
+always_comb begin
+  air_plcw_offer[0] = g_modem[0].u_modem.plcw_valid;
+  air_plcw_offer[1] = g_modem[1].u_modem.plcw_valid;
+end
+
+always @(posedge clk) begin
+  for (int m = 0; m < 2; m++) begin
+    if (rst_n[m] !== 1'b1) begin
+      air_passing[m] = 1'b0;
+      air_plcw_offer_was[m] = 1'b0;
+      air_passing_on[m] = 1'b0;
+      continue;
+    end
+    if (mac_word_now[m] === 1'b1 && mac_word_value[m][31:28] == mg_pkg::CW_TURN) air_passing[m] = 1'b1;
+    if (port_vif[m].tx_on === 1'b1 && !air_passing_on[m]) air_passing[m] = 1'b0;
+    air_passing_on[m] = port_vif[m].tx_on === 1'b1;
+    if (air_plcw_offer[m] === 1'b1 && !air_plcw_offer_was[m] && air_passing[m] && air_count_session) begin
+      air_plcw_passing[m]++;
+    end
+    air_plcw_offer_was[m] = air_plcw_offer[m] === 1'b1;
+  end
+end
+
+// PLCWs on air in a burst
+function automatic int unsigned air_plcw_count(air_burst burst);
+  int unsigned count = 0;
+  foreach (burst.blocks[b]) begin
+    foreach (burst.blocks[b].words[w]) if (burst.blocks[b].words[w][31:28] == mg_pkg::CW_PLCW) count++;
+  end
+  return count;
+endfunction
+
+// Committed half-duplex session with SEQ frames both ways, on a channel where
+// each side hears nothing while it transmits. Every frame must arrive once,
+// and every burst meets the rule after the turn word. With plcw set, PLCWs
+// must have fallen due on both sides while they passed the turn.
+task automatic turn_frames_test(bit plcw);
   int unsigned frames = arg("frames", 2);
   int unsigned ends_before;
+  int unsigned plcws_on_air[2] = '{0, 0};
+  int unsigned first_burst[2];
   modem_setup();
   for (int m = 0; m < 2; m++) setup[m].full_duplex = 1'b0;
   lengths.min_length = arg("min_len", PAYLOAD_BYTES_MAX);
   lengths.edge_percent = 0;
   deafen = arg("deafen", 1) != 0;
   air_print_blocks = arg("print_bursts", 1) != 0;
-  progress($sformatf("half duplex, bursts of %0d blocks, frames of %0d to %0d bytes, %s while transmitting",
-                     setup[0].turn[31:16], lengths.min_length, lengths.max_length, deafen ? "deaf" : "hearing"));
+  progress($sformatf("half duplex, bursts of %0d blocks, frames of %0d to %0d bytes, PLCW timer %0d us, %s while transmitting",
+                     setup[0].turn[31:16], lengths.min_length, lengths.max_length, setup[0].plcw_timer_us,
+                     deafen ? "deaf" : "hearing"));
   bring_up();
   for (int m = 0; m < 2; m++) begin
     if (host[m].status & STATUS_FULL_DUPLEX) fail($sformatf("%s: session is full duplex", modem_name[m]));
+    first_burst[m] = air_bursts[m].size();
   end
   ends_before = host[0].session_ends + host[1].session_ends;
 
@@ -75,13 +120,18 @@ task automatic turn_frames_test();
 
   // Summarize the session's bursts
   for (int m = 0; m < 2; m++) begin
-    progress($sformatf("%s: %0d bursts in the session, %0d with a turn word, %0d frame blocks, %0d samples blanked",
+    for (int i = first_burst[m]; i < air_bursts[m].size(); i++) plcws_on_air[m] += air_plcw_count(air_bursts[m][i]);
+    progress($sformatf("%s: %0d bursts in the session, %0d with a turn word, %0d frame blocks, %0d PLCWs on air, %0d PLCWs offered while passing the turn, %0d samples blanked",
                        modem_name[m], air_session_bursts[m], air_session_turns[m], air_session_frame_blocks[m],
-                       blanked[m]));
+                       plcws_on_air[m], air_plcw_passing[m], blanked[m]));
     if (air_session_turns[m] == 0) fail($sformatf("%s sent no turn word in the session", modem_name[m]));
     if (air_session_frame_blocks[m] < frames * ((lengths.min_length + 12 + 127) / 128)) begin
       fail($sformatf("%s sent %0d frame blocks, fewer than its frames hold", modem_name[m],
                      air_session_frame_blocks[m]));
+    end
+    if (plcw && air_plcw_passing[m] == 0) begin
+      fail($sformatf("%s: no PLCW fell due while it passed the turn, so the test did not exercise it",
+                     modem_name[m]));
     end
   end
   if (deafen && (blanked[0] == 0 || blanked[1] == 0)) fail("the channel blanked nothing");
@@ -95,7 +145,8 @@ task automatic turns_group(string name, output bit found);
   found = 1'b1;
   case (name)
     "turn_hail": turn_hail_test();
-    "turn_frames": turn_frames_test();
+    "turn_frames": turn_frames_test(1'b0);
+    "turn_plcw": turn_frames_test(1'b1);
     default: found = 1'b0;
   endcase
 endtask

@@ -34,6 +34,21 @@ top_large_turn_frames_short_TOP := tb_mg_top
 top_large_turn_frames_short_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LARGE_HAIL)
 
+# PLCWs in half duplex: SEQ frames both ways with the PLCW timer at 1 us, so
+# the period in force is the floor of the transmit parameters (177 us in the
+# large build, 1,107 us in the small one at 4 Msym/s) and PLCWs fall due
+# while each side passes the turn. The test fails if none did on either side.
+TESTS += top_large_turn_plcw top_small_turn_plcw
+top_large_turn_plcw_TOP := tb_mg_top
+top_large_turn_plcw_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_turn_plcw_ARGS := +test=turn_plcw +frames=6 +min_len=400 +max_len=1000 +plcw_timer_us=1 \
+                            $(TOP_TURN_FRAMES) +burst_blocks=16 $(TOP_LARGE_HAIL)
+top_small_turn_plcw_TOP := tb_mg_top
+top_small_turn_plcw_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_turn_plcw_ARGS := +test=turn_plcw +full_duplex=0 +frames=3 +min_len=100 +max_len=240 +plcw_timer_us=1 \
+                            +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
+                            $(TOP_SMALL_HAIL)
+
 # Bursts of 5 blocks with a lead-in of 2,500 symbols. The holder sends two
 # blocks after its turn word while the peer's lead-in has begun, and on this
 # channel it hears only what is left of that lead-in. Run by name.
