@@ -20,6 +20,7 @@ class air_block;
   int frame_len = -1;
   bit frame_exp;
   int unsigned frame_block;
+  int unsigned rate_div;
   longint unsigned start;
   longint unsigned done;
 
@@ -112,6 +113,7 @@ mg_pkg::mg_tx_beat_t air_beat_value[2];
 mg_pkg::mg_tx_evt_t air_event[2];
 logic air_leadin_now[2];
 mg_pkg::mg_session_info_t air_session_now[2];
+int unsigned air_rate_div_now[2];
 
 always_comb begin
   air_beat_now[0] = g_modem[0].u_modem.txb_valid && g_modem[0].u_modem.txb_ready;
@@ -124,6 +126,8 @@ always_comb begin
   air_leadin_now[1] = g_modem[1].u_modem.tx_leadin;
   air_session_now[0] = g_modem[0].u_modem.session;
   air_session_now[1] = g_modem[1].u_modem.session;
+  air_rate_div_now[0] = g_modem[0].u_modem.tx_phy.rate_div;
+  air_rate_div_now[1] = g_modem[1].u_modem.tx_phy.rate_div;
 end
 
 // ---------------------------------------------------------------------------
@@ -166,6 +170,11 @@ int unsigned air_session_frame_blocks[2] = '{0, 0};
 // Bursts checked against the rule after the turn word
 int unsigned air_turn_bursts[2] = '{0, 0};
 int unsigned air_turn_faults[2] = '{0, 0};
+
+// Overlap at each pass of the turn, in symbols of the holder
+real air_overlaps[$];
+air_burst air_pass_waiting[2];
+int air_pass_turn[2];
 
 // ---------------------------------------------------------------------------
 // Rule of Bursts and turns after the turn word
@@ -228,6 +237,36 @@ function automatic void air_check_turn(int unsigned m, air_burst burst, int turn
 endfunction
 
 // ---------------------------------------------------------------------------
+// Overlap at a pass of the turn, from the taker's tx_on_o rising to the
+// holder's falling
+// ---------------------------------------------------------------------------
+
+function automatic void air_note_pass(int unsigned holder, air_burst burst, int turn_block,
+                                      longint unsigned taken_at);
+  real clocks = real'(burst.off) - real'(taken_at);
+  real clocks_per_symbol = real'(CLK_HZ) * real'(burst.blocks[turn_block].rate_div) / real'(SYM_RATE_MAX_HZ);
+  real symbols = clocks / clocks_per_symbol;
+  air_overlaps.push_back(symbols);
+  note($sformatf("turn passed from %s to %s: %0.0f symbols of overlap (%0.0f clocks)", modem_name[holder],
+                 modem_name[1-holder], symbols, clocks));
+endfunction
+
+function automatic void air_report_overlap();
+  real largest = 0.0;
+  real smallest = 0.0;
+  foreach (air_overlaps[i]) begin
+    if (i == 0 || air_overlaps[i] > largest) largest = air_overlaps[i];
+    if (i == 0 || air_overlaps[i] < smallest) smallest = air_overlaps[i];
+  end
+  if (air_overlaps.size() == 0) begin
+    progress("overlap at the turn: no pass of the turn");
+  end else begin
+    progress($sformatf("overlap at the turn: %0d passes, largest %0.0f symbols, smallest %0.0f symbols",
+                       air_overlaps.size(), largest, smallest));
+  end
+endfunction
+
+// ---------------------------------------------------------------------------
 // Opening and closing bursts
 // ---------------------------------------------------------------------------
 
@@ -265,6 +304,17 @@ function automatic void air_close(int unsigned m);
     foreach (burst.blocks[b]) if (burst.blocks[b].is_frame()) air_session_frame_blocks[m]++;
   end
 
+  // Measure the pass now if the peer already took the turn, else when it does
+  air_pass_waiting[m] = null;
+  if (turn_block >= 0) begin
+    int unsigned peer = 1 - m;
+    if (air_now[peer] != null && air_now[peer].on >= burst.blocks[turn_block].start) begin
+      air_note_pass(m, burst, turn_block, air_now[peer].on);
+    end else if (air_now[peer] == null) begin
+      air_pass_waiting[m] = burst;
+      air_pass_turn[m] = turn_block;
+    end
+  end
 endfunction
 
 function automatic void air_open(int unsigned m);
@@ -274,6 +324,13 @@ function automatic void air_open(int unsigned m);
   air_boundary[m] = cycle;
   air_leadin_clocks[m] = 0;
   air_block_clocks[m] = 0;
+
+  // A taker that starts after the holder stopped has a gap, a negative overlap
+  if (air_pass_waiting[1-m] != null) begin
+    air_note_pass(1 - m, air_pass_waiting[1-m], air_pass_turn[1-m], cycle);
+    air_pass_waiting[1-m] = null;
+  end
+  air_pass_waiting[m] = null;
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -287,6 +344,7 @@ always @(posedge clk) begin
       air_taken[m].delete();
       air_building[m] = null;
       air_started[m] = null;
+      air_pass_waiting[m] = null;
       if (air_now[m] != null) begin
         air_now[m].cut = 1'b1;
         air_close(m);
@@ -377,6 +435,7 @@ always @(posedge clk) begin
       end
       block.start = air_boundary[m];
       block.done = cycle;
+      block.rate_div = air_rate_div_now[m];
       air_now[m].blocks.push_back(block);
       air_boundary[m] = cycle;
       air_leadin_clocks[m] = 0;

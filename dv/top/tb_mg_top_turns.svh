@@ -35,6 +35,7 @@ task automatic turn_hail_test();
   foreach (air_bursts[0][i]) check_hail_burst_exact(0, air_bursts[0][i], leadin_blocks, setup[0].peer_addr);
   if (air_bursts[1].size() != 0) fail("the responder transmitted while not programmed");
   progress($sformatf("%0d hail bursts checked", air_bursts[0].size()));
+  air_report_overlap();
   host[0].halt();
   finish_test();
 endtask
@@ -138,6 +139,7 @@ task automatic turn_frames_test(bit plcw);
   if (host[0].session_ends + host[1].session_ends != ends_before) fail("the session ended during the traffic");
   progress($sformatf("rule after the turn word: A %0d bursts checked, %0d failed; B %0d checked, %0d failed",
                      air_turn_bursts[0], air_turn_faults[0], air_turn_bursts[1], air_turn_faults[1]));
+  air_report_overlap();
   modem_finish(1'b0);
 endtask
 
