@@ -38,14 +38,18 @@ top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LAR
 # the period in force is the floor of the transmit parameters (177 us in the
 # large build, 1,107 us in the small one at 4 Msym/s) and PLCWs fall due
 # while each side passes the turn. The test fails if none did on either side.
-TESTS += top_large_turn_plcw top_small_turn_plcw
+TESTS += top_large_turn_plcw
 top_large_turn_plcw_TOP := tb_mg_top
 top_large_turn_plcw_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_plcw_ARGS := +test=turn_plcw +frames=6 +min_len=400 +max_len=1000 +plcw_timer_us=1 \
                             $(TOP_TURN_FRAMES) +burst_blocks=16 $(TOP_LARGE_HAIL)
+
+# The same in the small build with bursts of 5 blocks and three short frames
+# each way. It takes about 12 minutes, so it runs by name.
+LONG_TESTS += top_small_turn_plcw
 top_small_turn_plcw_TOP := tb_mg_top
 top_small_turn_plcw_FILES := rtl/mg_small.f $(TOP_TB)
-top_small_turn_plcw_ARGS := +test=turn_plcw +full_duplex=0 +frames=3 +min_len=100 +max_len=240 +plcw_timer_us=1 \
+top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 +plcw_timer_us=1 \
                             +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
                             $(TOP_SMALL_HAIL)
 
