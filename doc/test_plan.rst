@@ -117,14 +117,16 @@ show the case was reached. A cover point is named by its module and label
 (``cover property``) or by its covergroup and coverpoint. The corner cases
 that the requirements name are marked as such.
 
-The tests of rejects and session ends judge what went on air. Their monitor
-(``dv/top/tb_mg_top_ends.svh``) takes each block that ``mg_cs`` hands to
-``mg_tx`` with its words or its frame, matches the blocks to the block
-events of ``mg_tx`` and groups them into bursts by ``tx_on_o``, so a block
-counts as sent when its last symbol has gone out. Lead-in and idle blocks
-come from the events alone. Every burst is printed as it ends, and the
-caller's hail bursts are checked against the Bursts and turns section of
-the link chapter, so a monitor that loses or misreads a block fails.
+The tests of rejects, session ends and turns judge what went on air. Their
+monitor (``dv/top/tb_mg_top_air.svh``), which every two-modem test on the
+RTL includes, takes each block that ``mg_cs`` hands to ``mg_tx`` with its
+words or its frame, matches the blocks to the block events of ``mg_tx`` and
+groups them into bursts by ``tx_on_o``, so a block counts as sent when its
+last symbol has gone out. Lead-in and idle blocks come from the events
+alone, and a block is lead-in when ``leadin_o`` is high for most of it.
+Every burst is printed as it ends, and the caller's hail bursts are checked
+against the Bursts and turns section of the link chapter, so a monitor that
+loses or misreads a block fails.
 
 .. list-table:: Features and corner cases
    :header-rows: 1
@@ -250,8 +252,14 @@ the link chapter, so a monitor that loses or misreads a block fails.
    * - Hailing ended by the watchdog at several points of a hail burst: after the end only the teardown word of the ended session, and the next session's first hail burst a burst of its own after one recovery time of silence
      - ``top_large_hail_end``, ``top_small_hail_end``
      - none
-   * - Bursts and turns in half duplex, watched on air block by block: a hail burst is its lead-in, the hail, an idle block, the turn word and two blocks more, in BPSK and QPSK, and frames of 2,040 bytes (17 blocks) cross a channel that blanks each side's input while it transmits, with bursts of 16 and of 5 blocks, every frame delivered once and no frame block after a turn word
+   * - Bursts and turns in half duplex, watched on air block by block: a hail burst is its lead-in, the hail, an idle block, the turn word and two blocks more, in BPSK and QPSK, and frames of 2,040 bytes (17 blocks) cross a channel that blanks each side's input while it transmits, with bursts of 16 and of 5 blocks, every frame delivered once. The turn tests print the number of passes of the turn and the largest and smallest overlap of the two transmitters, from the taker's ``tx_on_o`` rising to the holder's falling, in symbols of the holder
      - ``top_large_turn_hail_bpsk``, ``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``, ``top_small_turn_hail_qpsk``, ``top_large_turn_frames``, ``top_large_turn_frames_short``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``
+     - none
+   * - After the block with the turn word the holder sends exactly two blocks and stops, with no frame block and no word after the turn word in that burst. If the holder's session ends within the burst, the teardown word of that session may follow, and the burst then ends with the block that carries it (or within two blocks without one). The monitor checks every burst with a turn word, of both modems, in every two-modem test on the RTL
+     - every test of ``tb_mg_top`` on the RTL, among them the turn tests above and ``top_large_turn_plcw``, ``top_small_turn_plcw``
+     - none
+   * - PLCWs in a committed half-duplex session: SEQ frames both ways with the PLCW timer at 1 us, so that the period in force is the floor and PLCWs fall due while each side passes the turn. The test fails if no PLCW fell due in that time on either side
+     - ``top_large_turn_plcw``, ``top_small_turn_plcw``
      - none
    * - Session controls written in a session: the code rate controls taken with the next report or header of the peer, the enable and ``CFG_MODE`` bit 2 read at the end of the session
      - ``mac_unit``, ``top_large_session_controls``
