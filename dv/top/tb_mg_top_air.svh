@@ -114,6 +114,7 @@ mg_pkg::mg_tx_evt_t air_event[2];
 logic air_leadin_now[2];
 mg_pkg::mg_session_info_t air_session_now[2];
 int unsigned air_rate_div_now[2];
+logic air_drop_now[2];
 
 always_comb begin
   air_beat_now[0] = g_modem[0].u_modem.txb_valid && g_modem[0].u_modem.txb_ready;
@@ -128,6 +129,8 @@ always_comb begin
   air_session_now[1] = g_modem[1].u_modem.session;
   air_rate_div_now[0] = g_modem[0].u_modem.tx_phy.rate_div;
   air_rate_div_now[1] = g_modem[1].u_modem.tx_phy.rate_div;
+  air_drop_now[0] = g_modem[0].u_modem.tx_drop;
+  air_drop_now[1] = g_modem[1].u_modem.tx_drop;
 end
 
 // ---------------------------------------------------------------------------
@@ -404,6 +407,13 @@ always @(posedge clk) begin
         air_taken[m].push_back(air_building[m]);
         air_building[m] = null;
       end
+    end
+
+    // Forget the blocks that mg_tx frees unsent while it is off and drop_i is
+    // high, or every later block would be matched to an older one
+    if (air_drop_now[m] === 1'b1 && !on && air_now[m] == null && air_taken[m].size() != 0) begin
+      note($sformatf("%s: %0d blocks taken by mg_tx are dropped unsent", modem_name[m], air_taken[m].size()));
+      air_taken[m].delete();
     end
 
     if (on && air_now[m] == null) air_open(m);
