@@ -6,19 +6,14 @@
 # the next session after one recovery time of silence. The large build's
 # watchdog is cut to 8 ms, above three switch deadlines and three recovery
 # times, so that a missing reject ends the session within the test's time.
-# The PLCW timer is raised to 100 ms, so that no PLCW waits in the
-# transmitter of A when its session ends while B holds the turn. The
-# transmitter drops such a block, and the on-air monitor, which pairs the
-# blocks the transmitter takes with those that start on air, would then show
-# every later block of A one place late.
 TESTS += top_large_lost_session
 top_large_lost_session_TOP := tb_mg_top
 top_large_lost_session_FILES := rtl/mg_large.f $(TOP_TB)
-top_large_lost_session_ARGS := +test=lost_session +watchdog_us=8000 +plcw_timer_us=100000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
+top_large_lost_session_ARGS := +test=lost_session +watchdog_us=8000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
 # The small build runs 9.6 M clocks, with two bring-ups of about 4 M each,
 # and takes 9 to 10 minutes of processor time, so it runs by name.
 LONG_TESTS += top_small_lost_session
 top_small_lost_session_TOP := tb_mg_top
 top_small_lost_session_FILES := rtl/mg_small.f $(TOP_TB)
-top_small_lost_session_ARGS := +test=lost_session +plcw_timer_us=100000 +rehail_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
+top_small_lost_session_ARGS := +test=lost_session +rehail_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
