@@ -752,8 +752,20 @@ with QPSK at 1 Msym/s, 1,292 symbols with BPSK at the hailing parameters and
 1,568 symbols with QPSK at 25 Msym/s, where 2 of 200 bursts never locked
 (``make phy-long``). No such figure has been measured for the small build,
 nor the silence that must precede a burst in either build, and a lead-in or
-silence that is too short may lose the first blocks of a burst. After a
-switch the caller hears nothing until the responder has
+silence that is too short may lose the first blocks of a burst.
+
+A side takes the turn as soon as it reads the turn word, while the holder
+still sends the two blocks after it, so the two transmitters overlap. On a
+channel where a side cannot hear while it transmits, the holder misses the
+start of the taker's lead-in, and the lead-in must then cover the
+acquisition time and this overlap. In the turn tests the taker's
+``tx_on_o`` rose at most 105 of the holder's symbols before the holder's
+fell in the large build at 25 Msym/s (``make test
+T=top_large_turn_frames``), and at most 670 symbols in a small-build session
+at 4 Msym/s and 1,019 symbols at the small build's hailing parameters
+(``make test T=top_small_turn_plcw``).
+
+After a switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
 hold two acquisition times at the session parameters. The two-modem tests
 program the default lead-in of 1,500 symbols, which the transmitter sends as

@@ -531,6 +531,18 @@ module tb_mg_mac_unit;
   // sent them, at the programmed parameters. Unless the divisor is to be
   // convertible, part 0 claims a caller of the other build with R = 1, which
   // no divisor of this build matches.
+  // Reset the responder alone and connect it, so that it listens for hails
+  task automatic restart_responder(string name);
+    rst_n[1] = 1'b0;
+    clocks(3);
+    rst_n[1] = 1'b1;
+    connect[1] <= 1'b1;
+    clocks(1);
+    connect[1] <= 1'b0;
+    clocks(10);
+    if (state[1] != 4'(mg_mac_pkg::MAC_LISTEN)) fail({name, ": the responder does not listen after reset"});
+  endtask
+
   task automatic responder_propose(mg_session_t named, logic [1:0] tag, bit foreign);
     logic [15:0] data[6];
     logic [31:0] fwd_freq = cfg[0].proposal_fwd.chan_freq;
@@ -1670,14 +1682,7 @@ module tb_mg_mac_unit;
       automatic int unsigned seen_then = responder_answers.size();
       automatic longint start;
       if (unknown) begin
-        rst_n[1] = 1'b0;
-        clocks(3);
-        rst_n[1] = 1'b1;
-        connect[1] <= 1'b1;
-        clocks(1);
-        connect[1] <= 1'b0;
-        clocks(10);
-        if (state[1] != 4'(mg_mac_pkg::MAC_LISTEN)) fail("case 27: the responder does not listen after reset");
+        restart_responder("case 27");
         seen_then = responder_answers.size();
       end
       responder_propose(named, proposal_tag_sent, !unknown);
@@ -1815,14 +1820,7 @@ module tb_mg_mac_unit;
               "session"});
     rst_n[0] = 1'b0;
     clocks(200);
-    rst_n[1] = 1'b0;
-    clocks(3);
-    rst_n[1] = 1'b1;
-    connect[1] <= 1'b1;
-    clocks(1);
-    connect[1] <= 1'b0;
-    clocks(10);
-    if (state[1] != 4'(mg_mac_pkg::MAC_LISTEN)) fail("case 34: the responder does not listen");
+    restart_responder("case 34");
     begin
       automatic int unsigned from = responder_sent.size();
       // The first session of the caller after its reset is 1
