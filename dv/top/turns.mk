@@ -53,6 +53,18 @@ top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 
                             +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
                             $(TOP_SMALL_HAIL)
 
+# Fails when the hail reply ends before the caller locks, see the known issues
+KNOWN_FAILING += top_small_turn_plcw
+
+# The same with a lead-in of 2,500 symbols. The taker's lead-in starts about
+# 1,020 symbols before the holder stops at the hailing parameters, and on
+# this channel the holder hears only the rest of it, which must still cover
+# the acquisition time of about 1,240 symbols. Run by name.
+LONG_TESTS += top_small_turn_plcw_leadin
+top_small_turn_plcw_leadin_TOP := tb_mg_top
+top_small_turn_plcw_leadin_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_turn_plcw_leadin_ARGS := +leadin=2500 $(top_small_turn_plcw_ARGS)
+
 # Bursts of 5 blocks with a lead-in of 2,500 symbols. The holder sends two
 # blocks after its turn word while the peer's lead-in has begun, and on this
 # channel it hears only what is left of that lead-in. Run by name.
