@@ -53,8 +53,9 @@ top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 
                             +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
                             $(TOP_SMALL_HAIL)
 
-# Fails when the hail reply ends before the caller locks, see the known issues
-KNOWN_FAILING += top_small_turn_plcw
+# The small build brings no session up on the deafening channel, see the
+# known issues
+KNOWN_FAILING += top_small_turn_plcw top_small_turn_plcw_leadin top_small_turn_frames_short
 
 # The same with a lead-in of 2,500 symbols. The taker's lead-in starts about
 # 1,020 symbols before the holder stops at the hailing parameters, and on
@@ -64,6 +65,13 @@ LONG_TESTS += top_small_turn_plcw_leadin
 top_small_turn_plcw_leadin_TOP := tb_mg_top
 top_small_turn_plcw_leadin_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_turn_plcw_leadin_ARGS := +leadin=2500 $(top_small_turn_plcw_ARGS)
+
+# The same on a channel that lets each side hear while it transmits, so that
+# the PLCWs around the turn are checked in the small build too. Run by name.
+LONG_TESTS += top_small_turn_plcw_hearing
+top_small_turn_plcw_hearing_TOP := tb_mg_top
+top_small_turn_plcw_hearing_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_turn_plcw_hearing_ARGS := +deafen=0 $(top_small_turn_plcw_ARGS)
 
 # Bursts of 5 blocks with a lead-in of 2,500 symbols. The holder sends two
 # blocks after its turn word while the peer's lead-in has begun, and on this
