@@ -761,9 +761,9 @@ start of the taker's lead-in, and the lead-in must then cover the
 acquisition time and this overlap. In the turn tests the taker's
 ``tx_on_o`` rose at most 105 of the holder's symbols before the holder's
 fell in the large build at 25 Msym/s (``make test
-T=top_large_turn_frames``), and at most 670 symbols in a small-build session
-at 4 Msym/s and 1,019 symbols at the small build's hailing parameters
-(``make test T=top_small_turn_plcw``).
+T=top_large_turn_frames``), and at most 412 symbols in a small-build session
+at 4 Msym/s and 1,018 symbols at the small build's hailing parameters
+(``make test T=top_small_turn_plcw_hearing``).
 
 After a switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
