@@ -52,9 +52,10 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=
 
 # Per-landing set: uncoded and rate 4/5 with lengths 1 to 2,040 bytes (rate
 # 4/5 and up to 600 bytes in the small build, whose blocks take six times
-# longer). In each phase one dropout per direction is aimed at the longest
-# SEQ frame, at its continuation blocks one way and its start block the
-# other, and two random dropouts follow. The small build's longest frame
+# longer). In each phase two dropouts per direction are aimed at SEQ frames,
+# one at continuation blocks and one at a start block, in opposite order in
+# the two directions, so that a test meets both kinds even when an aim meets
+# a control block, and two random dropouts follow. The small build's longest frame
 # takes five blocks, the fewest that leave room to aim past the blocks the
 # transmitter may still hold, and a third frame follows it, so its loss shows
 # as a gap rather than at the sender timeout. That timeout is 9,056 us in the
@@ -67,14 +68,14 @@ TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
 top_large_e2e_duplex_ARGS := +test=e2e_duplex +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
-                             +div=1 +window=64 +rates=9 +frames=3 +exp_frames=1 +aimed=1 +drops=2 +drop_spacing=60000 \
+                             +div=1 +window=64 +rates=9 +frames=6 +exp_frames=1 +aimed=2 +drops=2 +drop_spacing=60000 \
                              +fill=0
 
 TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
 top_small_e2e_duplex_ARGS := +test=e2e_duplex +stall_limit=6000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
-                             +div=1 +window=8 +rates=8 +frames=3 +exp_frames=1 +max_len=600 +aimed=1 +drops=2 \
+                             +div=1 +window=8 +rates=8 +frames=6 +exp_frames=1 +max_len=600 +aimed=2 +drops=2 \
                              +drop_spacing=100000 +fill=0
 
 # PLCWs lost until the window is full, then restored. The recovery time is
@@ -90,8 +91,9 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +reco
 # each direction, aimed at continuation blocks of frames of 1,000 to 1,600
 # bytes. A jump that meets a control block between them, or a block so late
 # that the decoder corrects it, is aimed again at the next frame that goes out
-# after the miss is known, which can be two frames on, so each direction
-# queues eight frames. The small build's form takes frames of five and six
+# after the miss is known, which can be two frames on. Each jump is aimed up
+# to five times, so each direction queues fourteen frames. The small build's
+# form, up to three times at eight frames, takes frames of five and six
 # blocks and runs by name. A block at rate 1/2 lasts 268 us there, longer
 # than the PLCW timer of 200 us, so nearly every other block would be a
 # control block. Its PLCW timer is raised to 1 ms, so fewer jumps meet
@@ -100,8 +102,8 @@ TESTS += top_large_cycle_slip
 top_large_cycle_slip_TOP := tb_mg_top
 top_large_cycle_slip_FILES := $(E2E_LARGE)
 top_large_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                             +mod=1 +rate=1 +window=64 +frames=8 +exp_frames=1 +min_len=1000 +max_len=1600 \
-                             +slips=2
+                             +mod=1 +rate=1 +window=64 +frames=14 +exp_frames=1 +min_len=1000 +max_len=1600 \
+                             +slips=2 +slip_attempts=5
 
 LONG_TESTS += top_small_cycle_slip
 top_small_cycle_slip_TOP := tb_mg_top
@@ -214,12 +216,14 @@ top_small_e2e_half_duplex_ARGS := +test=e2e_half_duplex $(TOP_CHANNEL) $(TOP_SMA
 # sequence wrap, and maximum-length frames ending in a shortened block. In
 # the small build a dropout shorter than a block can meet a control block
 # alone. The wrap test drops 5,000 samples there, just over two uncoded
-# blocks of 2,432 samples, which always meets a frame block.
+# blocks of 2,432 samples, which always meets a frame block. The PLCW loss
+# test's stall limit holds a sender timeout of 9,056 us and a resend, because
+# a frame lost after the return path is restored waits for that timeout.
 LONG_TESTS += top_small_e2e_plcw_loss
 top_small_e2e_plcw_loss_TOP := tb_mg_top
 top_small_e2e_plcw_loss_FILES := $(E2E_SMALL)
-top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=8000000 +recovery_us=4000 $(TOP_CHANNEL) \
-                                $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +window=8 +hold=100000
+top_small_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=8000000 +recovery_us=4000 +stall_limit=10000000 \
+                                $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +window=8 +hold=100000
 
 LONG_TESTS += top_large_e2e_seq_wrap top_small_e2e_seq_wrap
 top_large_e2e_seq_wrap_TOP := tb_mg_top
