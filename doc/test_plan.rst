@@ -262,7 +262,7 @@ loses or misreads a block fails.
      - ``top_large_turn_hail_bpsk``, ``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``, ``top_small_turn_hail_qpsk``, ``top_large_turn_frames``, ``top_large_turn_frames_short``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``
      - none
    * - After the block with the turn word the holder sends exactly two blocks and stops, with no frame block and no word after the turn word in that burst. If the holder's session ends within the burst, the teardown word of that session may follow, and the burst then ends with the block that carries it (or within two blocks without one). The monitor checks every burst with a turn word, of both modems, in every two-modem test on the RTL
-     - every test of ``tb_mg_top`` on the RTL, among them the turn tests above and the PLCW tests below
+     - ``top_large_turn_plcw``, ``top_small_turn_plcw_hearing``, ``top_large_refuse_step0``, ``top_small_refuse_step0``, ``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex``, and every other two-modem test on the RTL
      - none
    * - PLCWs in a committed half-duplex session: SEQ frames both ways with the PLCW timer at 1 us, so that the period in force is the floor and PLCWs fall due while each side passes the turn. The test fails if no PLCW fell due in that time on either side
      - ``top_large_turn_plcw``, ``top_small_turn_plcw``, ``top_small_turn_plcw_leadin``, ``top_small_turn_plcw_hearing``
