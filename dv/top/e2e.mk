@@ -93,8 +93,7 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +reco
 # that the decoder corrects it, is aimed again at the next frame that goes out
 # after the miss is known, which can be two frames on. Each jump is aimed up
 # to five times, so each direction queues fourteen frames. The small build's
-# form, up to three times at eight frames, takes frames of five and six
-# blocks and runs by name. A block at rate 1/2 lasts 268 us there, longer
+# form takes frames of five and six blocks and runs by name. A block at rate 1/2 lasts 268 us there, longer
 # than the PLCW timer of 200 us, so nearly every other block would be a
 # control block. Its PLCW timer is raised to 1 ms, so fewer jumps meet
 # control blocks.
@@ -109,8 +108,8 @@ LONG_TESTS += top_small_cycle_slip
 top_small_cycle_slip_TOP := tb_mg_top
 top_small_cycle_slip_FILES := $(E2E_SMALL)
 top_small_cycle_slip_ARGS := +test=e2e_cycle_slip +stall_limit=6000000 +plcw_timer_us=1000 $(TOP_CHANNEL) \
-                             $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=8 \
-                             +exp_frames=1 +min_len=600 +max_len=700 +slips=2
+                             $(TOP_SMALL_HAIL) $(E2E_PROGRESS) +div=1 +mod=1 +rate=1 +window=8 +frames=14 \
+                             +exp_frames=1 +min_len=600 +max_len=700 +slips=2 +slip_attempts=5
 
 # Long forms, outside the per-landing set: make e2e-long
 LONG_TESTS += top_large_e2e_rates
