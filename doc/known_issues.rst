@@ -64,7 +64,7 @@ Weaknesses of the checks
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
 * The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
-* The long forms of ``make e2e-long`` all ran to the end in both builds (seed 1, ``top_large_e2e_rates`` also seed 2), but on two designs. ``top_small_e2e_plcw_loss``, ``_seq_wrap``, ``_max_frame`` and ``_hail`` and every large-build long form ran before the PLCW period got its floor and the large-build tests their default lead-in, and the other small-build forms after the floor. ``top_small_e2e_rates`` last ran on the current design. Its stall limit is the bound of the link chapter, nine sender timeouts with the resends between them. Every other long form still stops on a stall shorter than that bound (25 ms for the large-build delayed-channel forms, 8.3 ms to 25 ms for the others), so a stall that the link chapter allows can fail them.
+* The long runs last ran on the RTL of commit ``38baa32``, seed 1, on 8 cores shared with CI runs and layouts (load average 16 to 30). ``make e2e-hail`` passed 2 of 2 in 48 minutes, ``make reneg-long`` 5 of 5 in 113 minutes and ``make periphery`` (with ``TEST_TIMEOUT=7200``, two jobs) 32 of 32 in 98 minutes. ``make e2e-long`` ran its six longest forms with three jobs, and the other fifteen in a second ``make test`` with the same list and limits on the testbench of commit ``f0d51af``, four jobs, to finish in time. ``top_large_e2e_rates`` seed 1 passed and seed 2 was stopped unfinished. ``top_small_e2e_plcw_loss`` stopped on its stall limit of 4 M clocks, shorter than the small build's sender timeout of 9,056 us (4.35 M clocks), while a frame lost after the return path was restored waited for that timeout. Its limit now holds a timeout and a resend, and it passed. ``top_small_cycle_slip`` aimed its second jump from B at a control block three times, as ``top_large_cycle_slip`` did in a CI run, so both now aim up to five times at fourteen frames. Every other long form of the small build still stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
@@ -81,7 +81,7 @@ Weaknesses of the checks
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * ``make phy-long`` ran in 60 minutes with three simulator jobs (``make phy-long JOBS=3``) on a machine shared with other work, with a load average of 30 to 60: 8.5 minutes for ``make phy-model``, 18 for ``make phy-fer-model`` with three processes, and 34 for the 64 parts and the three 20-burst dropout tests, which all passed. It ended with a failure, the per-marker target at 25 Msym/s above. The parts took 4,557 s of simulation together and 160 s at most each, and the longest dropout test took 516 s. A run with eight jobs was not made, so the half hour or so that these times suggest for it is an estimate.
-* The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give. ``make periphery`` ran 31 tests in 66.5 minutes with two jobs on a loaded machine, and 30 passed. The one that failed, ``top_large_errors``, had flipped a word in a buffer that the receiver had already freed after a frame lost on the channel, where the specification ignores a double error. It now resends the received frames until none is lost, up to five times, and fails plainly when no written word can be flipped. It passed with seeds 1 and 2 (``make test T=top_large_errors``) before the changes below.
+* The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 
   An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 stalled in the later held-frame phase, for two reasons. The frame that met the double error was requested again at once after each abort, and its new send set the sending flag a few clocks after the last one ended, so the transfer of the buffer to ``OWN_REFETCH`` was refused 13,258 times over 252,000 clocks. The frame store now refuses ``BUF_OP_SEND_BEGIN`` for a buffer that has reported a double error under its present owner (see the frame store chapter). Then the fetched frame went out five times in 4 M clocks without being delivered, and the stall limit of 4 M clocks ended the test. That trace did not take B's CRCs per send. A trace of the design with the new rule (a monitor bound to ``mg_cs_tx`` and ``mg_cs_rx`` in a copy of the testbench, not kept) shows such losses to be bit errors of the uncoded channel at Es/N0 12 dB, and not a corrupted frame. The held frame of 2,032 bytes aborted at its double error, 75 sends were refused in the 377 clocks of the fetch, and four whole sends followed, one sender timeout apart, each with the same payload. B received the right CRC field in all four, computed a different CRC in each of the first three, and accepted the fourth. In that trace, frames of 500 to 1,000 bytes were lost at B in 6 of 14 receptions. With the new rule seed 1 passes (``make test T=top_large_errors``, 16.6 M clocks in 1,119 s). The run and the trace took the same course. The double flip was made at clock 11,364,442 in word 177 of buffer 35, the next whole send began 381 clocks after the abort, and the held-frame phase ended with the frame delivered once 2.6 M clocks after the flip. Channel losses leave this test with little margin. With seed 1 the receive phase needed four of its five attempts before three frames arrived without loss.
 * ``make scenario`` sends the image in six slices (four uncoded and two at rate 4/5), each by EXP and by SEQ in a session of its own, as parallel jobs. SEQ delivery exactly once is checked over the whole image, but SEQ order and EXP frames going ahead of SEQ frames are checked within each slice, and the summed counter rows include six bring-ups. In the last ``.ci/run`` the six jobs took 689 s. On a machine shared with about 15 simulations they took 3,431 s, and the longest job (20.9 M clocks) finished 169 s inside its limit of 3,600 s, so a busier machine can fail it on time.
