@@ -98,4 +98,3 @@ Weaknesses of the checks
 * ``top_large_parity`` fails under the coverage simulator and passes under poppy. Under Verilator A's upset of a live configuration bit is handled, and then B's parity upset of register 0x068 leaves ``PARITY`` unchanged, so the test stops. ``mg_top_cfg_probe`` deposits each upset by a force released in the same step, which Verilator may not keep. The cause was not traced.
 * In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section now says. The turn tests measured up to 105 symbols of overlap in the large build at 25 Msym/s and up to 412 symbols in a small-build session and 1,020 symbols at the small build's hailing parameters at 4 Msym/s. With the default lead-in of 1,500 symbols and an acquisition time of about 1,240 symbols, the small build therefore misses the hail reply on such a channel: ``top_small_turn_plcw`` and the long form ``top_small_turn_frames_short`` (lead-in 1,500 symbols, the channel blanking each side's input while it transmits) reached no session within 8 M clocks at seed 1, because A locked only after B's hail reply had ended, in every burst. With a lead-in of 2,500 symbols (``top_small_turn_plcw_leadin``) the hail, the proposal and the accept got through and A committed, but B heard no confirm from A at the session parameters before its switch deadline, and both sides went back to the hailing parameters, so no session was committed on both sides within 8 M clocks. That was not traced. The three tests are listed in ``KNOWN_FAILING``. ``top_small_turn_plcw_hearing`` runs the PLCW test on a channel where each side hears while it transmits. ``top_large_turn_frames_short`` stalled once on the deafening channel (no delivery from A to B within 3 M clocks) with another draw of seed 1, while the two on-air monitors were merged, and passes with the current testbench, so its margin is small. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
 * The acquisition time at 1 MHz and 200 ppm has been measured in the large build only (``make phy-long``), and the silence that a receiver needs before a burst has been measured in neither build, so the lead-in paragraph of the link chapter gives no figure for them.
-* The unit tests cover 86.4% of the lines and 83.9% of the branches of ``mg_cs`` (``make coverage``, commit ``7d9ba71``), below the 90% that the whole RTL meets, because the flush at a session end and the frame start held back by the turn word are reached only by the two-modem tests, which the coverage run does not include.
