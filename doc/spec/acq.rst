@@ -278,8 +278,10 @@ the current one, which is what the host reads.
 A state named "started" is entered when ``trk_start_o`` pulses during the
 pull, and the FLL keeps running in it (see `Acquisition at low Es/N0`_). The
 wait states count 16 power blocks before ``trk_start_o`` pulses. The blind
-states follow a start without a detection (the lead-in timeout), until
-``trk_lock_i`` is seen or a detection ends them. The stepped search and the locate state below the
+states follow the lead-in timeout, or a wait whose detection has gone by its
+end, until ``trk_lock_i`` is seen or a detection ends them. A start in a blind
+state may have run on noise, so a detection there starts the hand-off again,
+and ``mg_trk`` is started again from it. The stepped search and the locate state below the
 hailing rate run in ``mg_acq_step``, which the main machine starts and
 whose result it takes.
 
@@ -295,7 +297,7 @@ restart, and a loss of lock in a track state, come before all of them (see
      - Next state, action
    * - search, at or above the hailing rate, at a power block
      - G valid, ``leadin_symbols`` not 0, and a detection or the lead-in over
-     - wait when the FLL is not used, otherwise track with a start, FR stays E
+     - wait (detection) or blind wait, FR stays E
    * -
      - a detection, or the lead-in over with ``leadin_symbols`` not 0
      - without the FLL: wait (detection) or blind wait. Otherwise the FLL
@@ -309,14 +311,17 @@ restart, and a loss of lock in a track state, come before all of them (see
    * - locate
      - ``mg_acq_step`` has chosen the candidate
      - pull, the FLL starts
-   * - pull, blind, pull started, blind started
+   * - pull started, blind started
      - ``dmp_found_i``
      - track, FR holds
    * - blind, at a power block
      - a detection
      - pull, the FLL starts again
    * - blind started, at a power block
-     - a detection
+     - a detection without ``marker_lock_i`` or ``trk_lock_i``
+     - pull, the FLL starts again
+   * -
+     - a detection with ``marker_lock_i`` or ``trk_lock_i``
      - pull started
    * - pull, pull started, at a power block
      - the eighth block in a row without detection
@@ -326,17 +331,18 @@ restart, and a loss of lock in a track state, come before all of them (see
      - pull started or blind started, ``trk_start_o`` pulses
    * - blind wait, at a power block
      - a detection without ``marker_lock_i`` or ``trk_lock_i``
-     - wait, the count of 16 blocks starts again
+     - wait, the count of 16 blocks starts again, FR takes E
    * - wait, blind wait
      - the 16th power block
-     - track (blind track from the blind wait without ``trk_lock_i``),
-       ``trk_start_o`` pulses
+     - ``trk_start_o`` pulses. Track with ``trk_lock_i``, or in the wait with
+       a detection at that block, otherwise blind track.
    * -
      - ``trk_lock_i`` in the blind wait
      - wait
    * - blind track, at a power block
      - a detection without ``marker_lock_i`` or ``trk_lock_i``
-     - without the FLL: wait. Otherwise pull, the FLL starts.
+     - without the FLL (R = 1 in the large build, or G valid): wait, FR takes
+       E. Otherwise pull, the FLL starts.
    * - track, blind track, at a power block
      - 2,048 symbols without ``trk_lock_i`` or ``marker_lock_i``
      - pull with the FLL when the burst is detected, otherwise search with
@@ -375,9 +381,10 @@ burst and the lock detector is only slower to confirm it.
 
 Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
-off without the FLL. A detection, or the blind timeout, then moves search
-straight to track with FR at E (which is G after a restart or a loss of
-lock) and pulses ``trk_start_o``. The carrier offset between two fixed
+off without the FLL. A detection then moves search to the wait, and the
+blind timeout to the blind wait, with FR at E (which is G after a restart or
+a loss of lock), and ``trk_start_o`` pulses 16 power blocks later, when the
+AGC has settled on the burst. The carrier offset between two fixed
 modems changes little from burst to burst, so G is usually closer than a new
 FLL estimate. G lags the carrier loop, though, because ``mg_trk`` moves its
 frequency to the NCO by one quantum per 16 symbols at most. A
@@ -433,7 +440,7 @@ Re-entry
 
    * - Event
      - Action
-   * - ``trk_loss_i`` in the track state
+   * - ``trk_loss_i`` in the track or blind track state
      - E and FR take G, the search starts again at step 0. The power blocks,
        level and floor continue.
    * - ``restart_i``, or a change of ``rate_div`` or ``rolloff``
@@ -443,8 +450,9 @@ Re-entry
    * - ``rst_ni``
      - every register clears, G, E and FR are 0
 
-``trk_loss_i`` outside the track state is ignored, and so are the
-corrections of ``mg_trk``. The rate and roll-off in the first clock after
+``trk_loss_i`` in any other state is ignored, the wait states included,
+because a wait ends in a start anyway. Outside the track group the
+corrections of ``mg_trk`` are ignored too. The rate and roll-off in the first clock after
 reset are taken without a restart.
 
 Structure
@@ -498,8 +506,10 @@ stays at E, and ``trk_start_o`` pulses 16 power blocks later (about 107
 symbols), when the AGC has settled on the burst. Started at once, the
 equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in BPSK
 while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same
-through the blind wait state, and a detection during the 16 blocks after a
-blind start begins the wait again.
+through the blind wait state, and a detection during its 16 blocks begins the
+wait again. A detection on noise that has gone by the end of the wait leads
+to a blind start, so the next detection starts the wait again and no burst
+that follows it is lost.
 
 At every other rate the FLL pulls as before, and ``trk_start_o`` pulses when
 the settled time first reaches ``settle_symbols``. The state stays pull (or
@@ -509,17 +519,19 @@ which halves the last steps. A step of the FLL within the 32 symbols of a
 marker moves the carrier under the data-aided estimate of ``mg_dmp``. At gear
 5 that estimate spreads 0.0035 Rs at 1 Msym/s, against 0.0019 Rs at 25 Msym/s
 where no FLL runs, and the FLL still closes in after the start. The first
-``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) ends the
-FLL: FR holds, the state becomes track and no further start is sent. The end
-of a pull by eight power blocks without detection returns to search as before,
-and the next hand-off starts ``mg_trk`` again.
+``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) after the
+start ends the FLL: FR holds, the state becomes track and no further start is
+sent. Before the start, ``mg_trk`` still runs from an earlier start, and its
+markers are ignored. The end of a pull by eight power blocks without
+detection returns to search as before, and the next hand-off starts
+``mg_trk`` again.
 
-The carried hand-off from G above comes first: once G is valid, a detection
-at R = 1 moves to the track state with FR at E, and ``trk_start_o`` pulses 16
-power blocks later, as in the hand-off without the FLL, because the AGC ramps
-on a carried hand-off too. A detection in
-the blind state after the start moves to pull without starting the FLL
-again, so ``mg_trk`` is started once per pull.
+The carried hand-off from G above comes first, in both builds and at every
+rate at or above the hailing rate. A detection in the blind started state
+without ``marker_lock_i`` or ``trk_lock_i`` starts the FLL again in the pull
+state, because the blind pull before it ran on noise, and ``mg_trk`` starts
+again at the next hand-off. With either lock high the state becomes pull
+started and the FLL and its start are kept.
 
 Re-entry on ``trk_loss_i`` in the track state sets E and FR to G, as before.
 When ``detect_o`` is still high and R is at most ``HAIL_RATE_DIV``, the state
@@ -539,8 +551,9 @@ above. ``settle_symbols`` is 300, so that the FLL averages longer before
 dB burst over a floor that has averaged only a few hundred symbols of noise
 crosses the threshold late or not at all, and many bursts then wait for the
 blind pull. The price is a higher rate of false detections on noise alone
-(10.4% of power blocks in the model), each of which starts a pull that ends
-after eight blocks without detection.
+(10.4% of power blocks in the model). Where the FLL runs, each of them starts
+a pull that ends after eight blocks without detection. Where it does not,
+each leads to a blind track after the wait, which the next detection ends.
 
 The idle-block payload (see the on-air format) keeps the discriminator
 unbiased on a lead-in. Measured with the model (``make phy-model``), 200

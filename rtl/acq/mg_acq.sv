@@ -130,7 +130,10 @@ module mg_acq
   logic                         carrier_over;
   logic                         reenter;
   logic                         rejoin;
+  logic                         carried;
   logic                         carry;
+  logic                         without_fll;
+  logic                         unlocked;
   logic                         pull_lost;
   logic                         fll_step;
   logic                         restart_carrier;
@@ -352,14 +355,17 @@ module mg_acq
   assign carrier_over = carrier_time_q + TIME_W'(BLOCK_UNITS) >= carrier_limit;
 
   // Search again from the last good frequency on a restart or a loss of lock,
-  // or start mg_trk again at once while the burst is still detected
-  assign reenter = restart_q || (in_track && trk_loss_i);
-  assign rejoin = !restart_q && in_track && trk_loss_i && detect && !below_hail_q;
+  // or start mg_trk again at once while the burst is still detected. A wait
+  // ignores the loss, because it ends in a start anyway.
+  assign reenter = restart_q || (in_track && !in_wait && trk_loss_i);
+  assign rejoin = !restart_q && in_track && !in_wait && trk_loss_i && detect && !below_hail_q;
 
   // Hand off from the last good frequency, without the FLL, once tracking has
   // locked since reset
-  assign carry = power_block && !below_hail_q && good_valid_q
-              && cfg_i.leadin_symbols != '0 && (detect || leadin_over);
+  assign carried = !below_hail_q && good_valid_q && cfg_i.leadin_symbols != '0;
+  assign carry = power_block && carried && (detect || leadin_over);
+  assign without_fll = early_q || carried;
+  assign unlocked = !marker_lock_i && !trk_lock_i;
 
   assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
                 && settle_next >= settle_limit_q;
@@ -384,12 +390,11 @@ module mg_acq
         ACQ_SEARCH: begin
           if (power_block && !below_hail_q) begin
             if (carry) begin
-              // Wait for the AGC at R = 1 as the early hand-off does. Started
-              // on the ramp, the equalizer can settle by CMA where the carrier
+              // Wait for the AGC in every build and at every rate. Started on
+              // the ramp, the equalizer can settle by CMA where the carrier
               // loop never locks.
-              state_d   = early_q ? ACQ_WAIT : ACQ_TRACK;
-              start_d   = !early_q;
-              wait_load = early_q;
+              state_d   = detect ? ACQ_WAIT : ACQ_WAIT_BLIND;
+              wait_load = 1'b1;
             end else if (detect || (cfg_i.leadin_symbols != '0 && leadin_over)) begin
               // Track without the FLL where the widest raw offset is within
               // the tolerance of the marker search
@@ -414,15 +419,19 @@ module mg_acq
         end
 
         ACQ_PULL, ACQ_BLIND, ACQ_PULL_STARTED, ACQ_BLIND_STARTED: begin
-          if (dmp_found_i) begin
-            // Hold FR and leave the frequency to the data-aided estimates
+          if (dmp_found_i && started) begin
+            // Hold FR and leave the frequency to the data-aided estimates. A
+            // marker before the start of this pull comes from a run of mg_trk
+            // that began elsewhere, so it is ignored.
             state_d = ACQ_TRACK;
-          end else if (power_block && detect && state_q == ACQ_BLIND) begin
+          end else if (power_block && detect && (state_q == ACQ_BLIND
+                       || (state_q == ACQ_BLIND_STARTED && unlocked))) begin
+            // Pull again from the detection, because a blind start ran on noise
             fll_start = 1'b1;
             state_d   = ACQ_PULL;
           end else begin
             if (power_block && detect && state_q == ACQ_BLIND_STARTED) begin
-              // A detection after the start keeps the FLL and its start
+              // Keep the FLL and its start while tracking follows a signal
               state_d = ACQ_PULL_STARTED;
             end
             if (power_block && !detect && lost_q == 4'(LOST_BLOCKS - 1)
@@ -440,9 +449,8 @@ module mg_acq
         end
 
         ACQ_WAIT, ACQ_WAIT_BLIND: begin
-          if (power_block && state_q == ACQ_WAIT_BLIND && detect && !marker_lock_i
-              && !trk_lock_i) begin
-            // A detection after a blind start begins the wait again
+          if (power_block && state_q == ACQ_WAIT_BLIND && detect && unlocked) begin
+            // Wait again from a detection
             state_d   = ACQ_WAIT;
             wait_load = 1'b1;
           end else begin
@@ -450,18 +458,21 @@ module mg_acq
               state_d = ACQ_WAIT;
             end
             if (power_block && wait_q == 5'd1) begin
+              // Start blind where the detection has gone, so that the next
+              // one starts mg_trk again
               start_d = 1'b1;
-              state_d = (state_q == ACQ_WAIT_BLIND && !trk_lock_i) ? ACQ_TRACK_BLIND : ACQ_TRACK;
+              state_d = (trk_lock_i || (state_q == ACQ_WAIT && detect)) ? ACQ_TRACK
+                                                                        : ACQ_TRACK_BLIND;
             end
             track_adjust = trk_freq_valid_i;
           end
         end
 
         ACQ_TRACK, ACQ_TRACK_BLIND: begin
-          if (power_block && state_q == ACQ_TRACK_BLIND && detect && !marker_lock_i
-              && !trk_lock_i) begin
-            // The blind hand-off may have locked onto noise
-            if (early_q) begin
+          if (power_block && state_q == ACQ_TRACK_BLIND && detect && unlocked) begin
+            // Hand off again from the detection, because the blind start may
+            // have run on noise
+            if (without_fll) begin
               state_d   = ACQ_WAIT;
               wait_load = 1'b1;
             end else begin
@@ -537,7 +548,7 @@ module mg_acq
         entry_q <= good_q;
       end else if (restart_carrier) begin
         freq_q <= good_q;
-      end else if (end_to_search) begin
+      end else if (end_to_search || wait_load) begin
         freq_q <= entry_q;
       end else if (pull_lost) begin
         freq_q <= step_freq;
@@ -561,8 +572,8 @@ module mg_acq
       // Apply a tracking adjustment a clock after its sum, because the sum and
       // its saturation do not fit one clock. Tracking moves the frequency only
       // once in several symbols, and a reload of the frequency cancels it.
-      tracked_q     <= tracked;
-      track_apply_q <= track_adjust && !reenter && !restart_carrier && !end_to_search;
+      tracked_q <= tracked;
+      track_apply_q <= track_adjust && !reenter && !restart_carrier && !end_to_search && !wait_load;
 
       // Lead-in and hand-off timers, cleared with every change of state
       if (reenter || state_d != state_q) begin

@@ -277,14 +277,12 @@ class Acquisition:
                 self.dwell = 0
                 self.events.append(("pull ended", sample, self.frequency))
         elif self.state == BLIND:
+            # a start in the blind state ran on noise, so the pull and its start begin again
             if self.detect:
-                self.state = PULL
-                self.misses = 0
+                self.events.append(("detect", sample, self.frequency))
+                self.start_fll(PULL)
+                self.tracking = False
         elif self.state == TRACK:
-            if self.early_wait:
-                self.early_wait -= 1
-                if not self.early_wait:
-                    self.request_start(sample)
             if self.blind_handoff and not self.lock_seen and self.detect:
                 self.events.append(("detect", sample, self.frequency))
                 if self.early:
@@ -292,11 +290,19 @@ class Acquisition:
                 else:
                     self.start_fll(PULL)
                     self.tracking = False
+            elif self.early_wait:
+                self.early_wait -= 1
+                if not self.early_wait:
+                    # start blind where the detection has gone by the end of the wait
+                    if not self.detect and not self.lock_seen:
+                        self.blind_handoff = True
+                    self.request_start(sample)
 
     def start_early(self, sample, blind):
         """Track from FR, without the FLL, when the widest raw offset is within the tolerance
         of the marker search. The start waits EARLY_WAIT power blocks for the AGC."""
         self.state = TRACK
+        self.frequency = self.entry
         self.blind_handoff = blind
         self.lock_seen = False
         self.early_wait = EARLY_WAIT
@@ -314,7 +320,7 @@ class Acquisition:
 
     def freeze(self, sample):
         """A marker found by the search ends the pull: the data-aided estimate takes over."""
-        if self.state in (PULL, BLIND):
+        if self.state in (PULL, BLIND) and self.tracking:
             self.state = TRACK
             self.blind_handoff = False
             self.lock_seen = False
