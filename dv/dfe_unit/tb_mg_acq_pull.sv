@@ -24,7 +24,7 @@ module tb_mg_acq_pull;
   localparam int SETTLE_HIGH = 13107;
   localparam int FLOOR_BLOCKS = 300;
   localparam real PI = 3.14159265358979;
-  localparam longint WATCHDOG = 64'd8_000_000;
+  localparam longint WATCHDOG = 64'd16_000_000;
 
   // A tone at this frequency (cycles per CIC sample) gives a discriminator
   // near +0.1, which stays settled at every gear
@@ -33,6 +33,7 @@ module tb_mg_acq_pull;
 
   logic                    clk;
   logic                    rst_n;
+  logic                    restart;
   mg_phy_cfg_t             rx_phy;
   mg_acq_cfg_t             acq_cfg;
   logic                    cic_valid;
@@ -41,6 +42,7 @@ module tb_mg_acq_pull;
   logic                    trk_start;
   logic                    dmp_found;
   logic                    trk_lock;
+  logic                    trk_loss;
   logic                    marker_lock;
   logic                    trk_freq_valid;
   logic signed [NCO_W-1:0] trk_freq_adj;
@@ -55,11 +57,11 @@ module tb_mg_acq_pull;
       .rst_ni          (rst_n),
       .rx_phy_i        (rx_phy),
       .cfg_i           (acq_cfg),
-      .restart_i       (1'b0),
+      .restart_i       (restart),
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
       .trk_lock_i      (trk_lock),
-      .trk_loss_i      (1'b0),
+      .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),
       .dmp_found_i     (dmp_found),
       .trk_freq_valid_i(trk_freq_valid),
@@ -100,6 +102,9 @@ module tb_mg_acq_pull;
   int     model_state;
   int     lost_count;
   int     pull_ends;
+  int     model_leadin;
+  bit     model_hold;
+  bit     detect_at    [int];
 
   function automatic void clear_model();
     level = 0;
@@ -110,6 +115,9 @@ module tb_mg_acq_pull;
     model_state = SEARCH;
     lost_count = 0;
     pull_ends = 0;
+    model_leadin = 0;
+    model_hold = 1'b0;
+    detect_at.delete();
   endfunction
 
   function automatic int bit_length(longint value);
@@ -153,13 +161,16 @@ module tb_mg_acq_pull;
     model_detect = floor_count >= 8
         && (level >> shift) * 4096 > (noise_floor >> shift) * DETECT_RATIO;
     block_count++;
+    detect_at[block_count] = model_detect;
 
+    // Leave the search on a detection or at the lead-in, and with model_hold
+    // set stay out of it, as the wait and track states do
     if (model_state == SEARCH) begin
-      if (model_detect) begin
+      if (model_detect || (model_leadin > 0 && block_count >= model_leadin)) begin
         model_state = PULL;
         lost_count  = 0;
       end
-    end else if (model_detect) begin
+    end else if (model_detect || model_hold) begin
       lost_count = 0;
     end else if (lost_count == LOST_BLOCKS - 1) begin
       model_state = SEARCH;
@@ -237,9 +248,14 @@ module tb_mg_acq_pull;
   // Stimulus
   // ---------------------------------------------------------------------------
 
-  bit     check_state;
-  longint block_sum;
-  int     sample_index;
+  bit                      check_state;
+  longint                  block_sum;
+  int                      sample_index;
+  int                      state_after     [int];
+  logic signed [NCO_W-1:0] freq_after      [int];
+  logic signed [NCO_W-1:0] last_good;
+  bit                      last_good_valid;
+  longint                  tone_index;
 
   // Feed one CIC sample, with the block checks of the model
   task automatic feed(input int re, input int im);
@@ -274,6 +290,10 @@ module tb_mg_acq_pull;
              ));
       end
     end
+    if (sample_index % BLOCK == BLOCK / 2) begin
+      state_after[block_count] = int'(state);
+      freq_after[block_count]  = freq_offset;
+    end
     if (sample_index % BLOCK == 0) begin
       end_block(block_sum);
       block_sum = 0;
@@ -292,6 +312,7 @@ module tb_mg_acq_pull;
     clear_model();
     block_sum = 0;
     sample_index = 0;
+    last_good_valid = 1'b0;
   endtask
 
   // A short burst: detection for one block, then eight blocks end the pull
@@ -617,17 +638,525 @@ module tb_mg_acq_pull;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Hand-offs that may start on noise or on a ramp
+  // ---------------------------------------------------------------------------
+
+  localparam int SYMBOL_UNITS = IS_SMALL ? 8 : 24;
+  localparam int BLOCK_UNITS = IS_SMALL ? 32 : 160;
+  localparam int LEADIN = 200;
+  // Silence before a burst. The floor must have averaged 16 blocks, or it rises
+  // as fast as the level and the burst is never detected.
+  localparam int QUIET_BLOCKS = 19;
+  localparam int OTHER_RATE = IS_SMALL ? 1 : 2;
+  localparam real QUIET_LEVEL = 12000.0;
+  localparam real LOUD_LEVEL = 24000.0;
+  localparam int FLOOR_LEVEL = 1000;
+  localparam int FALSE_FLOOR_BLOCKS = 64;
+  localparam int GOOD_STEP = 5000;
+  localparam int TRACK_STEP = 3000;
+  localparam int CODE_PULL = 1;
+  localparam int CODE_BLIND = 2;
+  localparam int CODE_TRACK = 3;
+
+  int                      start_samples  [$];
+  int                      start_states   [$];
+  logic signed [NCO_W-1:0] start_freqs    [$];
+  int                      expected_blocks[$];
+  int                      expected_first [$];
+  int                      expected_last  [$];
+  int                      expected_states[$];
+  bit                      expected_fixed [$];
+  logic signed [NCO_W-1:0] expected_freqs [$];
+
+  // Record every start with the number of samples the unit has seen
+  always @(posedge clk) begin
+    if (trk_start === 1'b1) begin
+      start_samples.push_back(sample_index + 1);
+      start_states.push_back(int'(state));
+      start_freqs.push_back(freq_offset);
+    end
+  end
+
+  // Power blocks by which a time in symbols has passed
+  function automatic int blocks_for(input int symbols);
+    return (symbols * SYMBOL_UNITS + BLOCK_UNITS - 1) / BLOCK_UNITS;
+  endfunction
+
+  function automatic void clear_starts();
+    start_samples.delete();
+    start_states.delete();
+    start_freqs.delete();
+    expected_blocks.delete();
+    expected_first.delete();
+    expected_last.delete();
+    expected_states.delete();
+    expected_fixed.delete();
+    expected_freqs.delete();
+    state_after.delete();
+    freq_after.delete();
+    tone_index = 0;
+  endfunction
+
+  // Expect a start that follows the end of a power block, within its next sample
+  function automatic void expect_start(input int block, input int code, input bit fixed = 1'b0,
+                                       input logic signed [NCO_W-1:0] freq = '0);
+    expected_blocks.push_back(block);
+    expected_first.push_back(block * BLOCK);
+    expected_last.push_back(block * BLOCK + 1);
+    expected_states.push_back(code);
+    expected_fixed.push_back(fixed);
+    expected_freqs.push_back(freq);
+  endfunction
+
+  // An FLL hand-off follows the band-edge output of the last sample of its FLL
+  // block. The first FLL block begins with the output of the last sample of the
+  // power block that started the FLL, or of the sample after it, depending on
+  // whether the detector or the band-edge filter finishes that sample first. The
+  // spec does not fix that latency, so the pulse can come one sample before the
+  // end of the power block.
+  function automatic void expect_handoff(input int block, input int code);
+    expect_start(block, code);
+    expected_first[$] = block * BLOCK - 1;
+  endfunction
+
+  function automatic string as_list(input int values[$]);
+    string text = "";
+    foreach (values[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", values[k])};
+    return (values.size() == 0) ? "none" : text;
+  endfunction
+
+  task automatic check_starts(input string name);
+    int blocks[$];
+    foreach (start_samples[k]) blocks.push_back((start_samples[k] - 1) / BLOCK + 1);
+    $display("%s: starts after samples %s (blocks %s) with states %s, expected blocks %s with %s",
+             name, as_list(start_samples), as_list(blocks), as_list(start_states), as_list(
+             expected_blocks), as_list(expected_states));
+    if (start_samples.size() != expected_blocks.size())
+      fail($sformatf(
+           "%s: %0d starts, expected %0d", name, start_samples.size(), expected_blocks.size()));
+    for (int k = 0; k < start_samples.size() && k < expected_blocks.size(); k++) begin
+      if (start_samples[k] < expected_first[k] || start_samples[k] > expected_last[k]
+          || start_states[k] != expected_states[k]) begin
+        fail($sformatf(
+             "%s: start %0d after sample %0d with state %0d, expected after %0d to %0d (block %0d) with state %0d",
+             name,
+             k + 1,
+             start_samples[k],
+             start_states[k],
+             expected_first[k],
+             expected_last[k],
+             expected_blocks[k],
+             expected_states[k]
+             ));
+      end
+      if (expected_fixed[k] && start_freqs[k] !== expected_freqs[k]) begin
+        fail($sformatf(
+             "%s: start %0d with frequency %0d, expected %0d",
+             name,
+             k + 1,
+             start_freqs[k],
+             expected_freqs[k]
+             ));
+      end
+    end
+  endtask
+
+  // State and frequency in the middle of the block after the one given
+  task automatic check_state_after(input string name, input int block, input int code);
+    if (!state_after.exists(block)) fail($sformatf("%s: no state after block %0d", name, block));
+    else if (state_after[block] != code)
+      fail($sformatf(
+           "%s: state %0d after block %0d, expected %0d", name, state_after[block], block, code));
+  endtask
+
+  task automatic check_freq_after(input string name, input int block,
+                                  input logic signed [NCO_W-1:0] freq);
+    if (!freq_after.exists(block)) fail($sformatf("%s: no frequency after block %0d", name, block));
+    else if (freq_after[block] !== freq)
+      fail($sformatf(
+           "%s: frequency %0d after block %0d, expected %0d", name, freq_after[block], block, freq
+           ));
+  endtask
+
+  // Check that the model detects the burst first in the block given
+  task automatic check_detected_first(input string name, input int block);
+    for (int b = 1; b <= block; b++) begin
+      if (!detect_at.exists(b) || detect_at[b] != (b == block))
+        $fatal(
+            1, "testbench: %s: detection in block %0d does not start in block %0d", name, b, block
+        );
+    end
+  endtask
+
+  task automatic feed_tone(input int blocks, input real amplitude);
+    repeat (blocks * BLOCK) begin
+      real angle = 2.0 * PI * TONE * tone_index;
+      feed(int'($floor(amplitude * $cos(angle) + 0.5)), int'($floor(amplitude * $sin(angle) + 0.5
+           )));
+      tone_index++;
+    end
+  endtask
+
+  // Wait for a quarter of a power block, counted from 1
+  task automatic at_block(input int block);
+    while (sample_index < (block - 1) * BLOCK + BLOCK / 4) @(posedge clk);
+  endtask
+
+  task automatic pulse_found();
+    dmp_found <= 1'b1;
+    @(posedge clk);
+    dmp_found <= 1'b0;
+  endtask
+
+  task automatic pulse_loss();
+    trk_loss <= 1'b1;
+    @(posedge clk);
+    trk_loss <= 1'b0;
+  endtask
+
+  task automatic adjust(input int step);
+    trk_freq_valid <= 1'b1;
+    trk_freq_adj   <= NCO_W'(step);
+    @(posedge clk);
+    trk_freq_valid <= 1'b0;
+  endtask
+
+  // Restart at a rate between samples, which keeps the last good frequency
+  task automatic restart_at(input int rate);
+    rx_phy.rate_div = RATE_DIV_W'(rate);
+    restart <= 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    repeat (4) @(posedge clk);
+    clear_model();
+    block_sum = 0;
+    sample_index = 0;
+  endtask
+
+  // Steady tone from the start: the blind pull at the lead-in hands off on it
+  // without a detection, and a louder tone is then detected. Without lock the
+  // FLL starts again in the pull state and tracking starts again at its
+  // hand-off. Under marker lock the state becomes pull started and the first
+  // start is kept. The marker after the last start ends the FLL.
+  task automatic blind_restart_case(input bit locked);
+    string name;
+    int    handoff;
+    int    blind_block;
+    int    first_block;
+    int    detect_block;
+    int    second_block;
+    int    found_block;
+    int    last_block;
+
+    name = locked ? "blind start kept" : "blind start again";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    blind_block = blocks_for(LEADIN);
+    first_block = blind_block + handoff;
+    detect_block = first_block + 4;
+    second_block = detect_block + handoff;
+    found_block = second_block + 2;
+    last_block = found_block + 6;
+    $display("%s: blind from block %0d, hand-offs after %0d blocks, burst in block %0d%s", name,
+             blind_block, handoff, detect_block, locked ? " under marker lock" : "");
+
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'(LEADIN);
+    restart_from_reset();
+    check_state  = 1'b0;
+    model_leadin = blind_block;
+    model_hold   = 1'b1;
+    clear_starts();
+    fork
+      begin
+        feed_tone(detect_block - 1, QUIET_LEVEL);
+        feed_tone(last_block - detect_block + 1, LOUD_LEVEL);
+      end
+      begin
+        if (locked) begin
+          at_block(detect_block);
+          marker_lock <= 1'b1;
+        end
+        at_block(found_block);
+        pulse_found();
+      end
+    join
+    marker_lock <= 1'b0;
+
+    // The level reaches 1.375 times the frozen floor in the first loud block
+    check_detected_first(name, detect_block);
+    expect_handoff(first_block, CODE_BLIND);
+    if (!locked) expect_handoff(second_block, CODE_PULL);
+    check_starts(name);
+    check_state_after(name, blind_block, CODE_BLIND);
+    check_state_after(name, first_block, CODE_BLIND);
+    check_state_after(name, detect_block, CODE_PULL);
+    check_state_after(name, found_block, CODE_TRACK);
+    check_freq_after(name, last_block - 1, freq_after[found_block]);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // A marker found before the start of the current pull is ignored, and the
+  // first one after it ends the FLL with FR held
+  task automatic early_marker_case(input bit blind);
+    string name;
+    int    handoff;
+    int    pull_block;
+    int    code;
+    int    start_block;
+    int    last_block;
+
+    name = blind ? "marker before a blind start" : "marker before a start";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    pull_block = blind ? blocks_for(LEADIN) : QUIET_BLOCKS + 1;
+    code = blind ? CODE_BLIND : CODE_PULL;
+    start_block = pull_block + handoff;
+    last_block = start_block + 8;
+    $display("%s: FLL from block %0d, markers in blocks %0d and %0d", name, pull_block,
+             pull_block + 4, start_block + 2);
+
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = blind ? 16'(LEADIN) : 16'd0;
+    restart_from_reset();
+    check_state  = 1'b0;
+    model_leadin = blind ? pull_block : 0;
+    model_hold   = 1'b1;
+    clear_starts();
+    fork
+      begin
+        if (!blind) feed_blocks(QUIET_BLOCKS, 0, 0);
+        feed_tone(last_block - (blind ? 0 : QUIET_BLOCKS), QUIET_LEVEL);
+      end
+      begin
+        at_block(pull_block + 4);
+        pulse_found();
+        at_block(start_block + 2);
+        pulse_found();
+      end
+    join
+
+    if (!blind) check_detected_first(name, pull_block);
+    expect_handoff(start_block, code);
+    check_starts(name);
+    check_state_after(name, pull_block + 4, code);
+    check_state_after(name, start_block + 2, CODE_TRACK);
+    check_freq_after(name, last_block - 1, freq_after[start_block+2]);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // Pull on a burst and lock once, so that the last good frequency is valid
+  task automatic lock_once();
+    int                      start_block;
+    logic signed [NCO_W-1:0] pulled;
+
+    start_block = QUIET_BLOCKS + 1 + blocks_for(SETTLE_SYMBOLS);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+    restart_from_reset();
+    check_state = 1'b0;
+    model_hold  = 1'b1;
+    clear_starts();
+    fork
+      begin
+        feed_blocks(QUIET_BLOCKS, 0, 0);
+        feed_tone(start_block + 4 - QUIET_BLOCKS, QUIET_LEVEL);
+      end
+      begin
+        at_block(start_block + 2);
+        pulse_found();
+      end
+    join
+    expect_handoff(start_block, CODE_PULL);
+    check_starts("lock");
+    if (state !== 3'(CODE_TRACK)) fail($sformatf("lock: state %0d after the marker", state));
+
+    // Correct the frequency, then lock, which copies FR to G
+    pulled = freq_offset;
+    adjust(GOOD_STEP);
+    repeat (3) @(posedge clk);
+    if (freq_offset !== pulled + NCO_W'(GOOD_STEP))
+      fail($sformatf(
+           "lock: frequency %0d after a correction of %0d from %0d", freq_offset, GOOD_STEP, pulled
+           ));
+    trk_lock <= 1'b1;
+    repeat (2) @(posedge clk);
+    last_good = freq_offset;
+    trk_lock <= 1'b0;
+    @(posedge clk);
+    last_good_valid = 1'b1;
+    $display("lock: last good frequency %0d", last_good);
+  endtask
+
+  // Restart with the last good frequency valid, which E and FR take
+  task automatic begin_carried(input string name, input int rate);
+    if (!last_good_valid) lock_once();
+    acq_cfg.leadin_symbols = 16'(LEADIN);
+    restart_at(rate);
+    check_state  = 1'b0;
+    model_leadin = blocks_for(LEADIN);
+    model_hold   = 1'b1;
+    clear_starts();
+    if (freq_offset !== last_good)
+      fail($sformatf(
+           "%s: frequency %0d after the restart, expected %0d", name, freq_offset, last_good));
+  endtask
+
+  // With G valid a detection waits 16 power blocks, for the gain to settle,
+  // before tracking starts from G
+  task automatic carried_detect_case(input int rate);
+    string name;
+    int    detect_block;
+    int    start_block;
+
+    name = $sformatf("carried start at R %0d", rate);
+    detect_block = QUIET_BLOCKS + 1;
+    start_block = detect_block + EARLY_BLOCKS;
+    $display("%s: burst in block %0d, start expected in block %0d", name, detect_block,
+             start_block);
+    begin_carried(name, rate);
+    feed_blocks(QUIET_BLOCKS, 0, 0);
+    feed_tone(start_block + 4 - QUIET_BLOCKS, QUIET_LEVEL);
+
+    check_detected_first(name, detect_block);
+    expect_start(start_block, CODE_TRACK, 1'b1, last_good);
+    check_starts(name);
+    check_state_after(name, detect_block, CODE_TRACK);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // With G valid the lead-in timeout waits 16 power blocks and starts blind.
+  // A burst detected after that start returns to the wait with FR at E, and
+  // tracking starts again 16 blocks later.
+  task automatic carried_leadin_case();
+    string name;
+    int    blind_block;
+    int    first_block;
+    int    detect_block;
+    int    second_block;
+
+    name = "carried blind start";
+    blind_block = blocks_for(LEADIN);
+    first_block = blind_block + EARLY_BLOCKS;
+    detect_block = first_block + 4;
+    second_block = detect_block + EARLY_BLOCKS;
+    $display("%s: blind wait from block %0d, burst in block %0d", name, blind_block, detect_block);
+    begin_carried(name, RATE);
+    fork
+      begin
+        feed_blocks(detect_block - 1, 0, 0);
+        feed_tone(second_block + 4 - detect_block + 1, QUIET_LEVEL);
+      end
+      begin
+        at_block(first_block + 2);
+        adjust(TRACK_STEP);
+      end
+    join
+
+    check_detected_first(name, detect_block);
+    expect_start(first_block, CODE_TRACK, 1'b1, last_good);
+    expect_start(second_block, CODE_TRACK, 1'b1, last_good);
+    check_starts(name);
+    check_freq_after(name, first_block + 2, last_good + NCO_W'(TRACK_STEP));
+    check_freq_after(name, detect_block, last_good);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // A loss of lock during the wait is ignored, because the wait ends in a
+  // start anyway. The wait is carried from G, or at R = 1 in the large build
+  // the one without the FLL.
+  task automatic wait_loss_case(input bit carried);
+    string                   name;
+    int                      detect_block;
+    int                      start_block;
+    logic signed [NCO_W-1:0] entry;
+
+    name = carried ? "loss in the carried wait" : "loss in the wait at R 1";
+    detect_block = QUIET_BLOCKS + 1;
+    start_block = detect_block + EARLY_BLOCKS;
+    $display("%s: burst in block %0d, loss in block %0d", name, detect_block, detect_block + 5);
+    if (carried) begin
+      begin_carried(name, RATE);
+      entry = last_good;
+    end else begin
+      rx_phy.rate_div = RATE_DIV_W'(1);
+      acq_cfg.leadin_symbols = 16'd0;
+      restart_from_reset();
+      check_state = 1'b0;
+      model_hold  = 1'b1;
+      clear_starts();
+      entry = '0;
+    end
+    fork
+      begin
+        feed_blocks(QUIET_BLOCKS, 0, 0);
+        feed_tone(start_block + 4 - QUIET_BLOCKS, QUIET_LEVEL);
+      end
+      begin
+        at_block(detect_block + 5);
+        pulse_loss();
+      end
+    join
+
+    check_detected_first(name, detect_block);
+    expect_start(start_block, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    check_state_after(name, detect_block + 5, CODE_TRACK);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // Large build at R = 1: a detection that has gone by the end of its wait
+  // starts blind, so the burst detected after it starts tracking again
+  task automatic false_detect_case();
+    string name;
+    int    false_block;
+    int    first_block;
+    int    burst_block;
+    int    second_block;
+
+    name = "false detection at R 1";
+    false_block = FALSE_FLOOR_BLOCKS + 1;
+    first_block = false_block + EARLY_BLOCKS;
+    burst_block = first_block + 4;
+    second_block = burst_block + EARLY_BLOCKS;
+    $display("%s: one block of 4 times the floor power in block %0d, burst in block %0d", name,
+             false_block, burst_block);
+
+    rx_phy.rate_div = RATE_DIV_W'(1);
+    acq_cfg.leadin_symbols = 16'd0;
+    restart_from_reset();
+    check_state = 1'b0;
+    model_hold  = 1'b1;
+    clear_starts();
+    feed_blocks(FALSE_FLOOR_BLOCKS, FLOOR_LEVEL, 0);
+    feed_blocks(1, 2 * FLOOR_LEVEL, 0);
+    feed_blocks(burst_block - false_block - 1, FLOOR_LEVEL, 0);
+    feed_blocks(second_block + 4 - burst_block + 1, 2 * FLOOR_LEVEL, 0);
+
+    check_detected_first(name, false_block);
+    if (detect_at[first_block] || !detect_at[burst_block] || detect_at[burst_block-1])
+      $fatal(1, "testbench: %s: the false detection lasts or the burst is not detected", name);
+    expect_start(first_block, CODE_TRACK, 1'b1, '0);
+    expect_start(second_block, CODE_TRACK, 1'b1, '0);
+    check_starts(name);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+  endtask
+
   initial begin
     cycles = 0;
     errors = 0;
     rst_n = 1'b0;
+    restart = 1'b0;
     cic_valid = 1'b0;
     cic_sample = '0;
     dmp_found = 1'b0;
     trk_lock = 1'b0;
+    trk_loss = 1'b0;
     marker_lock = 1'b0;
     trk_freq_valid = 1'b0;
     trk_freq_adj = '0;
+    last_good_valid = 1'b0;
+    tone_index = 0;
     rx_phy = '0;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     rx_phy.rolloff = ROLLOFF_035;
@@ -641,10 +1170,20 @@ module tb_mg_acq_pull;
 
     short_burst_case();
     steady_tone_case();
+    blind_restart_case(1'b0);
+    blind_restart_case(1'b1);
+    early_marker_case(1'b0);
+    early_marker_case(1'b1);
+    carried_detect_case(RATE);
+    carried_detect_case(OTHER_RATE);
+    carried_leadin_case();
+    wait_loss_case(1'b1);
     if (!IS_SMALL) begin
       early_blind_case();
       carrier_bound_case(1'b0);
       carrier_bound_case(1'b1);
+      false_detect_case();
+      wait_loss_case(1'b0);
     end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
