@@ -198,6 +198,36 @@ loses or misreads a block fails.
    * - Burst detection, hand-off to tracking and search again after a lost lock
      - ``acq_unit_large``, ``acq_unit_small``, ``acq_search_large``, ``acq_search_small``
      - ``tb_mg_acq.handed_to_tracking``, ``tb_mg_acq.search_again_after_tracking``
+   * - A detection after a blind start without lock starts the FLL again in the pull state, and tracking starts again at its hand-off
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A detection after a blind start under marker lock keeps the FLL and its start
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A marker found in the pull state before the start is ignored, and the first one after the start ends the FLL with FR held
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A marker found in the blind state before the start is ignored, and the first one after the start ends the FLL with FR held
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, a detection at the hailing rate waits 16 power blocks before tracking starts from it
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, a detection at R = 2 (large build) or R = 1 (small build) waits 16 power blocks before tracking starts from it
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, the lead-in timeout waits 16 power blocks and starts blind, and a later detection returns to the wait with FR at E and starts again
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A loss of lock during the wait carried from the last good frequency is ignored
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A loss of lock during the wait at R = 1 in the large build is ignored
+     - ``acq_pull_large``
+     - none
+   * - Large build at R = 1: a detection that has gone by the end of its wait starts blind, and the burst detected after it starts tracking again
+     - ``acq_pull_large``
+     - none
    * - Marker search, header decoding and loss of the marker
      - ``dmp_bad_header``, ``dmp_flywheel``, ``dmp_flywheel_search``, ``dmp_abort``
      - ``tb_mg_dmp.header_bad``, ``tb_mg_dmp.marker_lost``
