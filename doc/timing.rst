@@ -19,13 +19,14 @@ both (see Reset release below).
 Results
 -------
 
-The figures below are from ``make synth`` on the current RTL, in which the
-bound multiplier of the marker search takes four clocks, and on the RTL of
-commit ``2ca20c1`` just before that change. The run of ``2ca20c1`` gave the
+The figures below are from ``make synth`` on three commits: ``2ca20c1``, just
+before the bound multiplier of the marker search took four clocks,
+``caf8dbd``, with that change and the constraints that time the reset
+release, and ``96425c6``, the current RTL. The run of ``2ca20c1`` gave the
 same figures as the run before it on the same RTL, so synthesis repeats
-itself on unchanged sources. The current RTL was synthesized again on commit
-``caf8dbd``, with the constraints that time the reset release, and gave the
-same setup slacks, cells and registers in both builds.
+itself on unchanged sources. Between ``caf8dbd`` and ``96425c6`` the RTL of
+``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the top changed in function,
+and no path was changed for timing.
 
 .. list-table::
    :header-rows: 1
@@ -45,11 +46,18 @@ same setup slacks, cells and registers in both builds.
      - 161,558
      - 45
    * - large
-     - current
+     - ``caf8dbd``
      - 35 ps
      - -358 ps
      - 768,546
      - 161,562
+     - 45
+   * - large
+     - ``96425c6``
+     - 17 ps
+     - -252 ps
+     - 769,683
+     - 161,657
      - 45
    * - small
      - ``2ca20c1``
@@ -59,34 +67,44 @@ same setup slacks, cells and registers in both builds.
      - 147,311
      - 10
    * - small
-     - current
+     - ``caf8dbd``
      - -73 ps
      - -356 ps
      - 663,239
      - 147,376
      - 10
+   * - small
+     - ``96425c6``
+     - -12 ps
+     - -313 ps
+     - 663,905
+     - 147,408
+     - 10
 
-The large build meets the clock by the layout estimate with 35 ps to spare,
-its latest path running from ``u_trk.u_refine.modulation_q[0]`` into
-``u_dmp.load_span_q[31]``. The small build still misses it, by 73 ps against
-125 ps before. Its latest path is no longer the bound multiplier but the
-carrier frequency register of ``mg_trk``, from ``u_trk.u_engine.stage_q[18]``
-to ``u_trk.u_carrier.freq_q[31]``, which has not been changed. In the estimate it
-passes a net with a fan-out of 33 and an operand multiplexer, then a 32-bit
-ripple adder. The same path had 32 ps to spare in the large build of the run of ``2ca20c1``. In the
-routed small-build ``mg_trk`` (``make pnr PNR_BUILD=small PNR_TOPS=mg_trk``)
-the latest path to ``u_trk.u_carrier.freq_q[31]`` starts at
-``u_carrier.ready_q`` and meets the clock with 236 ps, timed with
-``syn/endpoints.tcl``. The unit layout thus does not show the miss, but the
-full design, in which the path starts in the engine, has not been laid out. Over five
-earlier runs on RTL that differed elsewhere the small build's estimate moved
-between +127 ps and -162 ps, and its latest path between the lag correlator's
-angle, ``mg_acq``'s frequency register and the bound multiplier.
+On the current RTL the large build meets the clock by the layout estimate with
+17 ps to spare, its latest path running from
+``u_trk.u_refine.modulation_q[0]`` into ``u_dmp.load_span_q[31]`` as on
+``caf8dbd``. The small build misses it by 12 ps. Its latest path is the phase
+accumulator of the carrier loop in ``mg_trk``, from
+``u_trk.u_carrier.phase_q[0]`` to ``u_trk.u_carrier.phase_q[30]``, a ripple
+adder of 30 full adders from the phase register back into itself. The RTL of
+``mg_trk`` is the same as on ``caf8dbd``. On ``caf8dbd`` the small build
+missed by 73 ps in the carrier frequency register of ``mg_trk``
+(``u_trk.u_engine.stage_q[18]`` to ``u_trk.u_carrier.freq_q[31]``), which is
+not among the latest paths now. In the routed small-build ``mg_trk``
+(``make pnr PNR_BUILD=small PNR_TOPS=mg_trk``) the latest path to
+``u_trk.u_carrier.freq_q[31]`` starts at ``u_carrier.ready_q`` and meets the
+clock with 236 ps, timed with ``syn/endpoints.tcl``. The phase register has
+not been timed in that layout, and the full design has not been laid out. Over
+the earlier runs on RTL that differed elsewhere the small build's estimate
+moved between +127 ps and -162 ps, and its latest path between the lag
+correlator's angle, ``mg_acq``'s frequency register, the bound multiplier and
+the carrier frequency register of ``mg_trk``.
 
-Note that the list of latest paths in ``report.txt`` does not agree with the
-row ``worst slack, estimate``. In the current small build it gives the
-``mg_trk`` path above at 40 ps, and in the run of ``2ca20c1`` it did not list
-the bound multiplier at all. Read the row and the path that it names.
+Note that the list of latest paths in ``report.txt`` does not always agree
+with the row ``worst slack, estimate``. In the current small build it gives
+the ``mg_trk`` path above at 22 ps, and in the run of ``2ca20c1`` it did not
+list the bound multiplier at all. Read the row and the path that it names.
 
 The fixes that brought the design to these figures were:
 
@@ -114,8 +132,8 @@ The fixes that brought the design to these figures were:
 
 The unit tests of the demapper, the tracking loops, the decoder and the LDPC
 code, the receive-chain tests, ``top_large_session`` and ``top_small_session``
-pass on the current RTL (``make test``). On the shared machine the two-modem
-tests needed more than the default limit of 1,800 s of wall time
+passed on the RTL with these fixes (``make test``). On the shared machine the
+two-modem tests needed more than the default limit of 1,800 s of wall time
 (``TEST_TIMEOUT=2700``), with 439 s and 706 s of processor time.
 
 Synthesis spends the time it has to spare on area, so most paths end close to
@@ -128,8 +146,8 @@ Reset release
 
 ``mg_rst_sync`` in ``mg_modem`` asserts the reset at once and releases it two
 clock edges after ``rst_ni`` rises. In the synthesized netlist its second
-flip-flop drives, through one inverter, the asynchronous clears of 41,672
-flip-flops and the presets of 645 in the large build (28,954 and 641 in the
+flip-flop drives, through one inverter, the asynchronous clears of 41,766
+flip-flops and the presets of 646 in the large build (28,985 and 642 in the
 small build), and the three ready outputs of the register port. The release
 must reach each clear after the removal time that follows one clock edge and
 before the recovery time that precedes the next.
@@ -139,9 +157,9 @@ unbuffered, so the router's repair first gives every net buffers for load and
 slew, with no cell placed and wires from the wire load model. The worst
 recovery path is then timed with the slow-corner cells (``WC``) and the worst
 removal path with the fast-corner cells (``BC``), both with an ideal clock.
-The figures below are from ``make synth`` on commit ``caf8dbd``.
+The figures below are from ``make synth`` on commit ``96425c6``.
 
-.. list-table:: Reset release, ``make synth`` on commit ``caf8dbd``
+.. list-table:: Reset release, ``make synth`` on commit ``96425c6``
    :header-rows: 1
 
    * - Build
@@ -151,24 +169,24 @@ The figures below are from ``make synth`` on commit ``caf8dbd``.
      - Earliest clear
      - Cells added by the repair
    * - large
-     - 1,765 ps
-     - ``u_host.u_cfg.g_reg[18].shadow_q[18]`` (preset)
-     - 92 ps
+     - 1,768 ps
+     - ``u_host.u_cfg.g_reg[12].shadow_par_q`` (preset)
+     - 94 ps
      - ``tick_count_q[1]``
-     - 4,414
+     - 4,467
    * - small
-     - 1,774 ps
+     - 1,770 ps
      - ``u_arq.u_edge.g_copy[0].u_copy.value_q[112]`` (preset)
      - 99 ps
      - ``tick_count_q[0]``
-     - 3,596
+     - 3,515
 
 Both builds meet both checks. In the large build the latest release passes
-the inverter and four buffers and arrives 302 ps after the clock edge, so
-recovery has most of the period to spare. The earliest arrives 114 ps after
+the inverter and four buffers and arrives 299 ps after the clock edge, so
+recovery has most of the period to spare. The earliest arrives 116 ps after
 the edge at the fast corner, through the inverter and three buffers, against
 a removal time of 22 ps. Removal is the closer check, and these figures leave
-out what decides it in silicon: the skew of the clock tree, of which 92 ps
+out what decides it in silicon: the skew of the clock tree, of which 94 ps
 between the synchronizer and a clear that it reaches early would use up the
 large build's slack, and the wire of a reset tree that spans the die.
 They come from the netlist of the whole design, which has not been laid out
@@ -187,8 +205,14 @@ below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
 19 and 20 ps in the large build, and bits 44, 45, 46 and 51 of
 ``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
 The output rows started at 426 ps (large) and 405 ps (small), and the input
-rows at 1,195 ps. In the run of the results above the register rows are
-paths inside the units, with the latest ones named there.
+rows at 1,195 ps. On the current RTL the register rows are paths inside
+the units. In the large build all four start at
+``u_trk.u_refine.modulation_q[0]`` and end in ``mg_dmp`` (17 to 35 ps). In
+the small build they end in the CRC register of ``u_cs.u_tx`` (14 ps), in
+``u_ldd.u_back.iter_ok_q`` behind a read of the Q FIFO (16 ps), in the
+carrier phase of ``mg_trk`` (22 ps) and in ``u_dmp.u_carrier.half_span_q``
+(23 ps). The output rows start at 288 ps (large) and 596 ps (small), and the
+input rows at 1,142 ps and 1,199 ps.
 
 Worst netlist endpoints
 -----------------------
@@ -202,7 +226,7 @@ layout, so the gates of the routed path differ from those of the top netlist
 and only the registers match. The estimate gives its slack for the latest
 path of the design only, so the column gives the bound that this puts on
 every other path. The layouts were made by ``make pnr PNR_TOPS=mg_x`` (``PNR_BUILD=small``
-for ``mg_trk``) on the current RTL. ``mg_dmp`` synthesizes to the same
+for ``mg_trk``) on the RTL of the tables. ``mg_dmp`` synthesizes to the same
 netlist in both builds, so its large-build layout stands for the small build,
 and the search multipliers of the endpoints of the run of ``2ca20c1`` are
 unchanged in it. In a unit layout the latest path to an endpoint often starts
@@ -371,7 +395,7 @@ figure is at most the slack of the register path of the top netlist.
      - net that layout buffers
      - none needed
 
-.. list-table:: Large build, current RTL
+.. list-table:: Large build, RTL of commit ``caf8dbd``
    :header-rows: 1
 
    * - Endpoint
@@ -452,7 +476,7 @@ figure is at most the slack of the register path of the top netlist.
      - net that layout buffers
      - none needed
 
-.. list-table:: Small build, current RTL
+.. list-table:: Small build, RTL of commit ``caf8dbd``
    :header-rows: 1
 
    * - Endpoint
@@ -540,11 +564,21 @@ buffer yet, and the cells that drive such nets take 430 to 820 ps of the
 path. None of them is deep logic, so none was changed. In the ``mg_dfe``
 paths the step register of the AGC (``u_dfe.u_agc.step_q``) drives 33 loads
 and the inverter after it 28, and these two cells alone take 567 ps. In the
-current small build the step register of the marker search
+small build of ``caf8dbd`` the step register of the marker search
 (``u_dmp.u_search.step_q[0]``) drives 142 loads. The paths into
 ``u_cs.u_rx.u_crc`` start in ``mg_ldd`` at ``u_ldd.u_output.beat_q[1]`` and
 cross into ``mg_cs``, so a unit layout times them from its input port with
 the unit budget of 417 ps, not as one path.
+
+The worst endpoints of the current netlists have not been timed in the
+routed units, because ``make timing-endpoints`` has not been run on this
+RTL. In the large build they lie at -252 ps to -230 ps, in the search
+multipliers of ``mg_dmp`` (``u_dmp.u_search.u_re_sin`` and ``u_im_sin``), in
+``u_buf.len_q[59]`` from ``u_cs.u_rx.state_q[3]`` and in
+``u_ldd.u_ctrl.credit_q[6]``. In the small build they lie at -313 ps to
+-205 ps, in the engine multiplier of ``mg_trk`` (``u_trk.u_engine.u_mul_a``),
+in the same search multipliers of ``mg_dmp`` and in a half-band multiplier of
+``mg_dfe``.
 
 The front end of the decoder (``u_ldd.u_front.pass_mag_o``), which filled
 five of the ten small-build rows in the run of commit ``0c5a609``, is in
@@ -702,10 +736,10 @@ and removal path at each corner.
      - Removal ``BC``
    * - large
      - ``mg_acq``
-     - 1,187 ps
-     - 87 ps
-     - 1,447 ps
-     - 38 ps
+     - 1,154 ps
+     - 95 ps
+     - 1,435 ps
+     - 42 ps
    * - large
      - ``mg_arq``
      - 606 ps
@@ -768,10 +802,10 @@ and removal path at each corner.
      - 89 ps
    * - small
      - ``mg_acq``
-     - 1,166 ps
-     - 80 ps
-     - 1,436 ps
-     - 33 ps
+     - 1,204 ps
+     - 70 ps
+     - 1,465 ps
+     - 29 ps
    * - small
      - ``mg_arq``
      - 1,007 ps
@@ -823,8 +857,9 @@ and removal path at each corner.
 
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
 removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
-commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32`` and
-the other units of ``e0b9cfc``, laid out as ``syn/README.rst`` gives.
+commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32``,
+``mg_acq`` of ``96425c6`` and the other units of ``e0b9cfc``, laid out as
+``syn/README.rst`` gives.
 
 What has not been run
 ---------------------
@@ -832,8 +867,9 @@ What has not been run
 The full design has not been placed and routed as one block. Of the units,
 every unit of both builds is laid out on its own (``syn/README.rst``). The
 voter paths were timed in the routed ``mg_arq`` and ``mg_mac`` of both builds
-(``make timing-voted``). The small build's miss in the carrier frequency
-register of ``mg_trk`` has not been fixed, and the front end of the decoder
+(``make timing-voted``). The small build's miss in the carrier phase of
+``mg_trk`` has not been fixed, the worst netlist endpoints of the current RTL
+have not been timed in the routed units, and the front end of the decoder
 has not been pipelined, because none of its paths is among the worst
 endpoints.
 
