@@ -163,6 +163,11 @@ module tb_mg_top;
   int unsigned adc_phase[2];
   int unsigned adc_count[2];
 
+  // Samples that a test queues here go into a channel in place of that
+  // modem's transmitter output, one per strobe of the receiver behind it
+  mg_conv_t replay[2][$];
+  longint unsigned replayed[2] = '{0, 0};
+
   // A half-duplex radio hears nothing while it transmits. With deafen set,
   // each converter input is blanked while its own modem's tx_on_o is high.
   bit deafen = 1'b0;
@@ -214,7 +219,15 @@ module tb_mg_top;
       adc_count[m]++;
       adc_valid[m] <= strobe;
       if (strobe && started) begin
-        automatic mg_conv_t heard = channel[1-m].step(last_dac[1-m], last_on[1-m]);
+        automatic mg_conv_t sent = last_dac[1-m];
+        automatic bit on = last_on[1-m];
+        automatic mg_conv_t heard;
+        if (replay[1-m].size() != 0) begin
+          sent = replay[1-m].pop_front();
+          on = 1'b1;
+          replayed[1-m]++;
+        end
+        heard = channel[1-m].step(sent, on);
         if (deafen && port_vif[m].tx_on === 1'b1) begin
           heard = '0;
           blanked[m]++;
