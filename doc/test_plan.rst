@@ -228,6 +228,9 @@ loses or misreads a block fails.
    * - Large build at R = 1: a detection that has gone by the end of its wait starts blind, and the burst detected after it starts tracking again
      - ``acq_pull_large``
      - none
+   * - A burst that begins after tracking was started on noise is acquired. A caller hailing at R = 1 in QPSK with nobody answering must read the control block behind the five-block lead-in of a second transmitter (0.5 to 1 MHz and 100 to 200 ppm off, drawn once per run), sent after each hail burst either when the turn word has gone out or 200 symbols after the burst, in all but one burst in eight
+     - ``top_large_hail_bursts``, ``top_small_hail_bursts``
+     - none
    * - Marker search, header decoding and loss of the marker
      - ``dmp_bad_header``, ``dmp_flywheel``, ``dmp_flywheel_search``, ``dmp_abort``
      - ``tb_mg_dmp.header_bad``, ``tb_mg_dmp.marker_lost``

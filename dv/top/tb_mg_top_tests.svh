@@ -112,6 +112,7 @@ endtask
 `include "tb_mg_top_reneg.svh"
 `include "tb_mg_top_turns.svh"
 `include "tb_mg_top_lost.svh"
+`include "tb_mg_top_acq.svh"
 `endif
 `endif
 `endif
@@ -145,6 +146,7 @@ task automatic run_test(string name);
       if (!found) reneg_group(name, found);
       if (!found) turns_group(name, found);
       if (!found) lost_group(name, found);
+      if (!found) acq_group(name, found);
 `endif
 `endif
 `endif

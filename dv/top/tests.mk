@@ -118,7 +118,7 @@ top_large_random_init_RANDOM_INIT := mg_modem
 
 # Test groups of their own
 include dv/top/session.mk dv/top/e2e.mk dv/top/periphery.mk dv/top/reneg.mk dv/top/netlist.mk \
-        dv/top/ends.mk dv/top/turns.mk dv/top/lost.mk
+        dv/top/ends.mk dv/top/turns.mk dv/top/lost.mk dv/top/acq.mk
 
 # Longer forms, run by name outside CI
 LONG_TESTS += top_large_session_long

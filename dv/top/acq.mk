@@ -1,0 +1,27 @@
+# Acquisition of bursts from a second transmitter
+
+# Modem A hails at R = 1 in QPSK with a lead-in of 300 symbols, every receive
+# setting at reset and nobody answering. After each hail burst a second
+# transmitter, played from the NumPy model through the channel from B, sends
+# five idle blocks, a control block of null words at rate 1/2 and an idle
+# block, 0.5 to 1 MHz and 100 to 200 ppm off, with 2 LSB rms of noise. A
+# must read the control block in all but one burst in eight. Both run on
+# seed 4, because with the offsets of seeds 1 and 2 the large build misses
+# too few bursts for the rule to catch a receiver that misses one in five.
+ACQ_BURST := PYTHONPATH=dv/phy python3 dv/top/gen_acq_burst.py
+
+TESTS += top_large_hail_bursts
+top_large_hail_bursts_TOP := tb_mg_top
+top_large_hail_bursts_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_hail_bursts_PRE := $(ACQ_BURST) --build large --out $(BUILD)/top_large_hail_bursts
+top_large_hail_bursts_ARGS := +test=hail_bursts +burst_dir=$(BUILD)/top_large_hail_bursts +bursts=8 +turn_10us=60 \
+                              +cycle_limit=6000000
+top_large_hail_bursts_SEEDS := 4
+
+TESTS += top_small_hail_bursts
+top_small_hail_bursts_TOP := tb_mg_top
+top_small_hail_bursts_FILES := rtl/mg_small.f $(TOP_TB)
+top_small_hail_bursts_PRE := $(ACQ_BURST) --build small --out $(BUILD)/top_small_hail_bursts
+top_small_hail_bursts_ARGS := +test=hail_bursts +burst_dir=$(BUILD)/top_small_hail_bursts +bursts=8 +turn_10us=100 \
+                              +cycle_limit=16000000
+top_small_hail_bursts_SEEDS := 4
