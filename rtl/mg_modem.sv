@@ -108,6 +108,7 @@ module mg_modem
   logic                    mf_valid;
   mg_cplx_t                mf_sample;
   mg_dfe_snap_t            dfe_snap;
+  logic                    agc_settled;
   logic signed [NCO_W-1:0] freq_offset;
   logic                    trk_start;
   logic                    acq_detect;
@@ -248,7 +249,8 @@ module mg_modem
     .cic_sample_o  (cic_sample),
     .mf_valid_o    (mf_valid),
     .mf_sample_o   (mf_sample),
-    .snap_o        (dfe_snap)
+    .snap_o        (dfe_snap),
+    .agc_settled_o (agc_settled)
   );
 
   // Carrier load and search between mg_dmp, mg_trk and mg_acq
@@ -266,6 +268,7 @@ module mg_modem
     .restart_i        (rx_restart),
     .cic_valid_i      (cic_valid),
     .cic_sample_i     (cic_sample),
+    .agc_settled_i    (agc_settled),
     .trk_lock_i       (trk_lock),
     .trk_loss_i       (trk_loss),
     .marker_lock_i    (marker_lock),

@@ -36,6 +36,9 @@ Ports
    * - ``cic_valid_i``, ``cic_sample_i``
      - in
      - CIC output of ``mg_dfe``, 4.8 (large) or 8 (small) samples per symbol
+   * - ``agc_settled_i``
+     - in
+     - the AGC of ``mg_dfe`` has settled, level
    * - ``trk_lock_i``, ``trk_loss_i``
      - in
      - lock level and loss-of-lock pulse of ``mg_trk``
@@ -277,7 +280,11 @@ the current one, which is what the host reads.
 
 A state named "started" is entered when ``trk_start_o`` pulses during the
 pull, and the FLL keeps running in it (see `Acquisition at low Es/N0`_). The
-wait states count 16 power blocks before ``trk_start_o`` pulses. The blind
+wait states count at least 16 power blocks before ``trk_start_o`` pulses,
+and then go on until ``agc_settled_i`` is high at a power block, for 64
+blocks at most, so that tracking starts on a settled AGC even after silence
+or a blanked input, when the gain starts from its top. One AGC block is two
+power blocks in both builds. The blind
 states follow the lead-in timeout, or a wait whose detection has gone by its
 end, until ``trk_lock_i`` is seen or a detection ends them. A start in a blind
 state may have run on noise, so a detection there starts the hand-off again,
@@ -314,6 +321,9 @@ restart, and a loss of lock in a track state, come before all of them (see
    * - pull started, blind started
      - ``dmp_found_i``
      - track, FR holds
+   * - pull, blind
+     - ``dmp_found_i`` while ``mg_trk`` runs from a start that was not blind
+     - track, FR holds
    * - blind, at a power block
      - a detection
      - pull, the FLL starts again
@@ -331,9 +341,9 @@ restart, and a loss of lock in a track state, come before all of them (see
      - pull started or blind started, ``trk_start_o`` pulses
    * - blind wait, at a power block
      - a detection without ``marker_lock_i`` or ``trk_lock_i``
-     - wait, the count of 16 blocks starts again, FR takes E
+     - wait, the count of blocks starts again, FR takes E
    * - wait, blind wait
-     - the 16th power block
+     - a power block from the 16th on with ``agc_settled_i``, or the 64th
      - ``trk_start_o`` pulses. Track with ``trk_lock_i``, or in the wait with
        a detection at that block, otherwise blind track.
    * -
@@ -383,7 +393,7 @@ Once ``trk_lock_i`` has been seen in the track state since reset, the last
 good frequency G is valid, and at or above the hailing rate the search hands
 off without the FLL. A detection then moves search to the wait, and the
 blind timeout to the blind wait, with FR at E (which is G after a restart or
-a loss of lock), and ``trk_start_o`` pulses 16 power blocks later, when the
+a loss of lock), and ``trk_start_o`` pulses at the end of the wait, when the
 AGC has settled on the burst. The carrier offset between two fixed
 modems changes little from burst to burst, so G is usually closer than a new
 FLL estimate. G lags the carrier loop, though, because ``mg_trk`` moves its
@@ -502,11 +512,11 @@ Tracking starts without the FLL at the highest rate. When the widest raw
 offset is within the search tolerance, which the unit takes as 20 SPAN <=
 STEP(R) (only R = 1 in the large build, where 1 MHz is 0.04 Rs), a detection
 in the search state moves to the track state without starting the FLL, so FR
-stays at E, and ``trk_start_o`` pulses 16 power blocks later (about 107
+stays at E, and ``trk_start_o`` pulses at the end of the wait (at least 107
 symbols), when the AGC has settled on the burst. Started at once, the
 equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in BPSK
 while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same
-through the blind wait state, and a detection during its 16 blocks begins the
+through the blind wait state, and a detection during that wait begins the
 wait again. A detection on noise that has gone by the end of the wait leads
 to a blind start, so the next detection starts the wait again and no burst
 that follows it is lost.
@@ -521,8 +531,10 @@ marker moves the carrier under the data-aided estimate of ``mg_dmp``. At gear
 where no FLL runs, and the FLL still closes in after the start. The first
 ``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) after the
 start ends the FLL: FR holds, the state becomes track and no further start is
-sent. Before the start, ``mg_trk`` still runs from an earlier start, and its
-markers are ignored. The end of a pull by eight power blocks without
+sent. Before the start, ``mg_trk`` still runs from an earlier start. Its
+markers count when that start was made on a detected burst (for example
+before a dropout), and are ignored when it was a blind start (into blind
+started or blind track), because the loops then adapted to noise. The end of a pull by eight power blocks without
 detection returns to search as before, and the next hand-off starts
 ``mg_trk`` again.
 

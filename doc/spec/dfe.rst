@@ -68,6 +68,9 @@ Ports
    * - ``snap_o``
      - out
      - ``agc_gain`` (the AGC gain code G) and ``nco_freq`` (the word F in use)
+   * - ``agc_settled_o``
+     - out
+     - the last AGC block was within half an octave of the target, see `AGC`_
 
 A sample output is valid only in the clock of its pulse. The pulses of
 ``cic_valid_o`` are at least 4 clocks apart in the large build and 15 in
@@ -250,6 +253,14 @@ constant is about 2^agc_step blocks.
 
 ``rst_ni`` sets G to 1024. A restart keeps G, so the AGC starts from the old
 level after a parameter switch. ``snap_o.agc_gain`` shows G, zero extended.
+
+``agc_settled_o`` tells ``mg_acq`` when the gain has reached a new burst. It
+is set from each block b when its step is formed, high when
+``|err_b| <= 4`` (half an octave) and low otherwise, and it is low after
+``rst_ni`` and after a flush until the first block has been measured. After
+silence the gain sits at or near its top, and from G = 4095 the loop takes
+about 19 blocks at ``agc_step = 2`` to reach a burst at the target, because
+the saturated output limits the error it measures.
 
 A target of 4096 leaves 18 dB of headroom for the peaks of a filtered QPSK
 signal at the matched-filter output.

@@ -47,6 +47,8 @@ module tb_mg_acq;
   int                       errors;
   longint                   cycles;
 
+  logic agc_settled;
+
   mg_dfe u_dfe (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -60,7 +62,8 @@ module tb_mg_acq;
       .cic_sample_o (cic_sample),
       .mf_valid_o   (mf_valid),
       .mf_sample_o  (mf_sample),
-      .snap_o       (snap)
+      .snap_o       (snap),
+      .agc_settled_o(agc_settled)
   );
 
   mg_acq u_acq (
@@ -71,6 +74,7 @@ module tb_mg_acq;
       .restart_i       (restart),
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
+      .agc_settled_i   (agc_settled),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (1'b0),

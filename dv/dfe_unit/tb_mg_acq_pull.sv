@@ -52,6 +52,8 @@ module tb_mg_acq_pull;
   int                      errors;
   longint                  cycles;
 
+  logic agc_settled = 1'b1;
+
   mg_acq u_acq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -60,6 +62,7 @@ module tb_mg_acq_pull;
       .restart_i       (restart),
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
+      .agc_settled_i   (agc_settled),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),

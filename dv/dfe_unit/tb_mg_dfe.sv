@@ -60,6 +60,8 @@ module tb_mg_dfe;
   int                       errors;
   longint                   cycles;
 
+  logic agc_settled;
+
   mg_dfe dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -73,7 +75,8 @@ module tb_mg_dfe;
       .cic_sample_o (cic_sample),
       .mf_valid_o   (mf_valid),
       .mf_sample_o  (mf_sample),
-      .snap_o       (snap)
+      .snap_o       (snap),
+      .agc_settled_o(agc_settled)
   );
 
   initial begin

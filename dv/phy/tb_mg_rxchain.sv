@@ -72,6 +72,8 @@ module tb_mg_rxchain;
   logic trk_held;
   logic dmp_restart;
 
+  logic agc_settled;
+
   mg_dfe u_dfe (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -85,7 +87,8 @@ module tb_mg_rxchain;
       .cic_sample_o (cic_sample),
       .mf_valid_o   (mf_valid),
       .mf_sample_o  (mf_sample),
-      .snap_o       (dfe_snap)
+      .snap_o       (dfe_snap),
+      .agc_settled_o(agc_settled)
   );
 
   mg_acq u_acq (
@@ -96,6 +99,7 @@ module tb_mg_rxchain;
       .restart_i       (1'b0),
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
+      .agc_settled_i   (agc_settled),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),

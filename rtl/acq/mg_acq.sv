@@ -18,6 +18,7 @@ module mg_acq
     input  logic                    restart_i,
     input  logic                    cic_valid_i,
     input  mg_cplx_t                cic_sample_i,
+    input  logic                    agc_settled_i,
     input  logic                    trk_lock_i,
     input  logic                    trk_loss_i,
     input  logic                    marker_lock_i,
@@ -67,8 +68,12 @@ module mg_acq
   // Longer averaging once mg_trk runs, so the last steps stay small against
   // the data-aided estimate over a marker
   localparam logic [2:0] GEAR_TRACKING = 3'd5;
-  // Power blocks from an early hand-off to the start, for the AGC to settle
+  // Power blocks from a hand-off without the FLL to the start, for the AGC to
+  // settle: at least EARLY_BLOCKS, and then until the AGC reports a settled
+  // block, or WAIT_BLOCKS at most. From the highest gain, after silence or
+  // while deaf, the AGC takes about 38 blocks at its suggested step.
   localparam int unsigned EARLY_BLOCKS = 16;
+  localparam int unsigned WAIT_BLOCKS = 64;
   localparam int signed SETTLE_LOW = 6554;
   localparam int signed SETTLE_HIGH = 13107;
 
@@ -92,7 +97,9 @@ module mg_acq
   logic        [           3:0] lost_q;
   logic        [    TIME_W-1:0] time_q;
   logic        [    TIME_W-1:0] carrier_time_q;
-  logic        [           4:0] wait_q;
+  logic        [           5:0] wait_q;
+  logic                         wait_over;
+  logic                         run_detected_q;
   logic        [    TIME_W-1:0] settle_time_q;
   logic        [           2:0] gear_q;
   logic        [           2:0] gear_count_q;
@@ -367,6 +374,9 @@ module mg_acq
   assign without_fll = early_q || carried;
   assign unlocked = !marker_lock_i && !trk_lock_i;
 
+  assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_settled_i)
+                                  || wait_q == 6'(WAIT_BLOCKS - 1));
+
   assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
                 && settle_next >= settle_limit_q;
 
@@ -419,10 +429,10 @@ module mg_acq
         end
 
         ACQ_PULL, ACQ_BLIND, ACQ_PULL_STARTED, ACQ_BLIND_STARTED: begin
-          if (dmp_found_i && started) begin
+          if (dmp_found_i && (started || run_detected_q)) begin
             // Hold FR and leave the frequency to the data-aided estimates. A
-            // marker before the start of this pull comes from a run of mg_trk
-            // that began elsewhere, so it is ignored.
+            // marker before the start of this pull is ignored when mg_trk runs
+            // from a blind start, because its loops then adapted to noise.
             state_d = ACQ_TRACK;
           end else if (power_block && detect && (state_q == ACQ_BLIND
                        || (state_q == ACQ_BLIND_STARTED && unlocked))) begin
@@ -457,7 +467,7 @@ module mg_acq
             if (trk_lock_i) begin
               state_d = ACQ_WAIT;
             end
-            if (power_block && wait_q == 5'd1) begin
+            if (wait_over) begin
               // Start blind where the detection has gone, so that the next
               // one starts mg_trk again
               start_d = 1'b1;
@@ -528,6 +538,7 @@ module mg_acq
       time_q         <= '0;
       carrier_time_q <= '0;
       wait_q         <= '0;
+      run_detected_q <= 1'b0;
       settle_time_q  <= '0;
       gear_q         <= '0;
       gear_count_q   <= '0;
@@ -594,11 +605,16 @@ module mg_acq
         end
       end
 
-      // Power blocks to the start after an early hand-off
+      // Note whether mg_trk runs from a start on a detected burst
+      if (start_d) begin
+        run_detected_q <= !(state_d == ACQ_TRACK_BLIND || state_d == ACQ_BLIND_STARTED);
+      end
+
+      // Power blocks to the start after a hand-off without the FLL
       if (wait_load) begin
-        wait_q <= 5'(EARLY_BLOCKS);
-      end else if (in_wait && power_block) begin
-        wait_q <= wait_q - 1'b1;
+        wait_q <= '0;
+      end else if (in_wait && power_block && wait_q != 6'(WAIT_BLOCKS - 1)) begin
+        wait_q <= wait_q + 1'b1;
       end
 
       // Pull: blocks without detection, and the settling of the FLL
@@ -662,7 +678,10 @@ module mg_acq
                    step_freq_valid && !(state_q == ACQ_SEARCH || state_q == ACQ_LOCATE), clk_i,
                    rst_ni)
   `MG_ASSERT_NEVER(start_outside_track, start_q && !(in_track || started), clk_i, rst_ni)
-  `MG_ASSERT_NEVER(wait_without_count, in_wait && wait_q == '0, clk_i, rst_ni)
+  `MG_ASSERT_NEVER(
+      wait_past_limit,
+      in_wait && power_block && wait_q == 6'(WAIT_BLOCKS - 1) && state_d == state_q && !wait_load,
+      clk_i, rst_ni)
   `MG_ASSERT_NEVER(gear_beyond_limit, gear_q > GEAR_TRACKING, clk_i, rst_ni)
   `MG_ASSERT(
       pull_within_limit,

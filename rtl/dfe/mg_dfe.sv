@@ -23,7 +23,8 @@ module mg_dfe
     output mg_cplx_t                 cic_sample_o,
     output logic                     mf_valid_o,
     output mg_cplx_t                 mf_sample_o,
-    output mg_dfe_snap_t             snap_o
+    output mg_dfe_snap_t             snap_o,
+    output logic                     agc_settled_o
 );
 
   localparam int unsigned HB_TAPS = 19;
@@ -189,7 +190,8 @@ module mg_dfe
       .sample_i(hb_sample),
       .valid_o (agc_valid),
       .sample_o(agc_sample),
-      .gain_o  (agc_gain)
+      .gain_o   (agc_gain),
+      .settled_o(agc_settled_o)
   );
 
   mg_dfe_fir #(

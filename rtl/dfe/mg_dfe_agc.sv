@@ -14,7 +14,8 @@ module mg_dfe_agc
     input  mg_cplx_t                  sample_i,
     output logic                      valid_o,
     output mg_cplx_t                  sample_o,
-    output logic     [AGC_GAIN_W-1:0] gain_o
+    output logic     [AGC_GAIN_W-1:0] gain_o,
+    output logic                      settled_o
 );
 
   localparam int unsigned GAIN_W = 12;
@@ -27,8 +28,11 @@ module mg_dfe_agc
   localparam int unsigned COARSE_W = SAMPLE_W + 2;
   localparam int unsigned LOG_W = 9;
   localparam int unsigned STEPS = 13;
+  // Power error of a settled block, in eighths of an octave
+  localparam int signed SETTLED_EIGHTHS = 4;
 
   logic        [    GAIN_W-1:0] gain_q;
+  logic                         settled_q;
   logic        [           4:0] index_q;
   logic                         parity_q;
   logic signed [    GAIN_W+1:0] pending_q     [2];
@@ -213,11 +217,15 @@ module mg_dfe_agc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '{default: '0};
+      settled_q <= 1'b0;
     end else if (flush_i) begin
       pending_q <= '{default: '0};
+      settled_q <= 1'b0;
     end else begin
       if (step_q[12] && last_q[12]) begin
         pending_q[parity_pipe_q[12]] <= step_value;
+        settled_q <= error <= (LOG_W + 1)'(SETTLED_EIGHTHS)
+                  && error >= -(LOG_W + 1)'(SETTLED_EIGHTHS);
       end
       if (step_q[0] && last_q[0]) begin
         pending_q[!parity_pipe_q[0]] <= '0;
@@ -239,6 +247,7 @@ module mg_dfe_agc
   end
 
   assign gain_o = AGC_GAIN_W'(gain_q);
+  assign settled_o = settled_q;
 
   `MG_ASSERT_NEVER(sample_spacing, valid_i && (|step_q[6:0]), clk_i, rst_ni)
 
