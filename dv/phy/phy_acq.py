@@ -88,7 +88,7 @@ def detector_on_noise(args, blocks=20000):
     fired = 0
     for b in range(blocks):
         noise = rng.standard_normal(POWER_BLOCK) + 1j * rng.standard_normal(POWER_BLOCK)
-        acquisition.block(noise, b * POWER_BLOCK)
+        acquisition.block(noise, b * POWER_BLOCK, False)
         if acquisition.state != SEARCH:
             fired += 1
             acquisition.enter_search()

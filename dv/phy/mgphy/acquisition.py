@@ -23,7 +23,10 @@ LOCATE_SKIP = 2
 LOCATE_SCORED = 2
 # widest raw offset, in symbol rates, at which tracking starts at detection
 EARLY_LIMIT = 0.05
+# power blocks of the wait before a start without the FLL: at least EARLY_WAIT, then until
+# the AGC reports a settled block, WAIT_LIMIT at most
 EARLY_WAIT = 16
+WAIT_LIMIT = 64
 
 
 def band_edge_decimation(build, ratio):
@@ -74,6 +77,7 @@ class Acquisition:
         self.early = not self.below_hailing and self.span <= EARLY_LIMIT * self.symbol_rate
 
         self.good = 0.0
+        self.run_detected = False
         self.events = []
         self.restart()
 
@@ -100,7 +104,8 @@ class Acquisition:
         self.lock_seen = False
         self.tracking = False
         self.start_request = False
-        self.early_wait = 0
+        self.waiting = False
+        self.wait_blocks = 0
 
     def start_fll(self, state):
         self.state = state
@@ -113,17 +118,19 @@ class Acquisition:
         self.fll_lower = 0.0
         self.misses = 0
 
-    def block(self, cic, sample):
-        """One power block of 32 CIC samples, True when tracking must (re)start."""
+    def block(self, cic, sample, agc_settled):
+        """One power block of 32 CIC samples and the AGC report at its end, True when
+        tracking must (re)start."""
         self.band_edge(cic, sample)
         self.power(cic)
-        self.transitions(sample)
+        self.transitions(sample, agc_settled)
         start, self.start_request = self.start_request, False
         return start
 
     def request_start(self, sample):
         self.start_request = True
         self.tracking = True
+        self.run_detected = not (self.blind_handoff and not self.lock_seen)
         self.events.append(("start", sample, self.frequency))
 
     def band_edge(self, cic, sample):
@@ -245,7 +252,7 @@ class Acquisition:
                     self.floor += (total - self.floor) / 2 ** shift
         self.detect = self.floor_count >= 8 and self.level > self.floor * self.detect_ratio
 
-    def transitions(self, sample):
+    def transitions(self, sample, agc_settled):
         if self.state == SEARCH:
             self.search_samples += POWER_BLOCK
             if self.detect:
@@ -290,9 +297,11 @@ class Acquisition:
                 else:
                     self.start_fll(PULL)
                     self.tracking = False
-            elif self.early_wait:
-                self.early_wait -= 1
-                if not self.early_wait:
+            elif self.waiting:
+                self.wait_blocks += 1
+                if (self.wait_blocks >= EARLY_WAIT and agc_settled
+                        or self.wait_blocks >= WAIT_LIMIT):
+                    self.waiting = False
                     # start blind where the detection has gone by the end of the wait
                     if not self.detect and not self.lock_seen:
                         self.blind_handoff = True
@@ -300,12 +309,13 @@ class Acquisition:
 
     def start_early(self, sample, blind):
         """Track from FR, without the FLL, when the widest raw offset is within the tolerance
-        of the marker search. The start waits EARLY_WAIT power blocks for the AGC."""
+        of the marker search. The start waits for the AGC to settle."""
         self.state = TRACK
         self.frequency = self.entry
         self.blind_handoff = blind
         self.lock_seen = False
-        self.early_wait = EARLY_WAIT
+        self.waiting = True
+        self.wait_blocks = 0
         self.events.append(("handoff", sample, self.frequency))
 
     def adjust(self, amount):
@@ -319,8 +329,10 @@ class Acquisition:
             self.lock_seen = True
 
     def freeze(self, sample):
-        """A marker found by the search ends the pull: the data-aided estimate takes over."""
-        if self.state in (PULL, BLIND) and self.tracking:
+        """A marker found by the search ends the pull: the data-aided estimate takes over.
+        Before this pull's own start, the marker counts only when the tracker runs from a
+        start that was not blind, because after a blind start its loops adapted to noise."""
+        if self.state in (PULL, BLIND) and (self.tracking or self.run_detected):
             self.state = TRACK
             self.blind_handoff = False
             self.lock_seen = False

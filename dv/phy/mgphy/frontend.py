@@ -5,6 +5,8 @@ from scipy import signal
 from .modulator import converter_rate, rrc, symbol_rate
 
 CIC_STAGES = 4
+# largest power error of a settled AGC block, in octaves (4 eighths)
+AGC_SETTLED = 0.5
 
 
 def saturate(x, limit=32767.0):
@@ -90,6 +92,8 @@ class FrontEnd:
         self.agc_gains = [self.agc_gains[0]] * 2
         self.agc_fill = 0
         self.agc_sum = 0.0
+        self.agc_settled = False
+        self.settled_reports = np.zeros(0, dtype=bool)
         self.mf_state = np.zeros(len(self.matched) - 1, dtype=np.complex128)
 
     def set_word(self, word):
@@ -118,13 +122,16 @@ class FrontEnd:
         return y[first::factor], state, (count + len(x)) % factor
 
     def agc(self, x):
-        """Block AGC on its own output, the step of block b applying from block b + 2."""
+        """Block AGC on its own output, the step of block b applying from block b + 2.
+        Also returns the settled report in force after each sample."""
         out = np.empty_like(x)
+        settled = np.empty(len(x), dtype=bool)
         k = 0
         while k < len(x):
             take = min(self.agc_block - self.agc_fill, len(x) - k)
             segment = saturate(x[k:k + take] * 2.0 ** self.agc_gains[0])
             out[k:k + take] = segment
+            settled[k:k + take] = self.agc_settled
             self.agc_sum += float(np.sum(segment.real ** 2 + segment.imag ** 2))
             self.agc_fill += take
             k += take
@@ -135,7 +142,9 @@ class FrontEnd:
                 self.agc_gains = [self.agc_gains[1], upcoming]
                 self.agc_fill = 0
                 self.agc_sum = 0.0
-        return out
+                self.agc_settled = abs(error) <= AGC_SETTLED
+                settled[k - 1] = self.agc_settled
+        return out, settled
 
     @property
     def agc_gain(self):
@@ -152,9 +161,16 @@ class FrontEnd:
                 y, self.cic, self.cic_state, self.cic_count, self.ratio)
         else:
             cic = y
+        hb_count = self.hb_count
+        previous = self.agc_settled
         hb, self.hb_state, self.hb_count = self.decimate(
             cic, self.halfband, self.hb_state, self.hb_count, 2)
-        levelled = self.agc(hb)
+        levelled, settled = self.agc(hb)
+
+        # keep the AGC report after each CIC sample, that of the last halfband sample by then
+        first = (1 - hb_count) % 2
+        done = (np.arange(len(cic)) - first) // 2 + 1
+        self.settled_reports = np.concatenate([[previous], settled])[done]
         if len(levelled) == 0:
             return cic, levelled
         mf, self.mf_state = signal.lfilter(self.matched, 1.0, levelled, zi=self.mf_state)

@@ -47,12 +47,13 @@ class Receiver:
             cic, mf = self.frontend.process(samples[position:position + size])
             position += size
 
-            # acquisition once per power block
+            # acquisition once per power block, with the AGC report at its end
             start = False
             for b in range(len(cic) // POWER_BLOCK):
                 sample = position - size + (b + 1) * self.block_samples
+                settled = bool(self.frontend.settled_reports[(b + 1) * POWER_BLOCK - 1])
                 start = self.acquisition.block(cic[b * POWER_BLOCK:(b + 1) * POWER_BLOCK],
-                                               sample) or start
+                                               sample, settled) or start
 
             # tracking and demapping of this chunk, then a restart when acquisition asks
             self.track(mf)
