@@ -26,8 +26,8 @@ Targets
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in the small build. ``make synth`` on commit ``96425c6`` meets the 2,083 ps clock by the layout estimate with 17 ps to spare in the large build and misses it by 12 ps in the small build, in the carrier phase accumulator of ``mg_trk`` (``u_trk.u_carrier.phase_q[0]`` to ``u_trk.u_carrier.phase_q[30]``, ``doc/timing.rst``). The phase register has not been timed in the routed small-build ``mg_trk``, the full design has not been laid out, and the accumulator has not been changed since its refine estimates were moved ahead of the choice. On commit ``caf8dbd`` the small build missed by 73 ps in the carrier frequency register of ``mg_trk``, which the routed small-build ``mg_trk`` meets with 236 ps. The bound multiplier of the marker search, the small build's latest path at -125 ps before, now takes four clocks with its final sum split in halves, and its new stages meet the clock with 576 ps or more in the routed ``mg_dmp``. Each of the four paths fixed so far (the bound multiplier, the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations) moved the latest path to another unit, and over the earlier runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,663 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 473 ps or more, and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,768 ps (large) and 1,770 ps (small) and removal at the fast corner with 94 ps and 99 ps (``make synth`` on commit ``96425c6``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -252 ps (large) and -313 ps (small). The ten worst endpoints of each build on commits ``2ca20c1`` and ``caf8dbd`` sit behind nets that have no buffer yet, and all of them meet the clock in the routed layouts of ``mg_dfe``, ``mg_dmp``, ``mg_cs`` (large build) and ``mg_trk`` (small build), the closest with 36 ps. Those of ``96425c6`` have not been timed in the routed units, because ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` is among none of them. It stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
-* Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``96425c6`` for ``mg_acq``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Timing: not met in either build. ``make synth`` on commit ``c8cf99c`` misses the 2,083 ps clock by the layout estimate by 19 ps in the large build, in a squaring multiplier of the marker search (``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to ``p_o[48]``), and by 75 ps in the small build, in the NCO frequency register of ``mg_acq`` (``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``, ``doc/timing.rst``). Neither path has been changed. The RTL of ``mg_dmp`` is the same as on ``96425c6``, where the large build met the clock with 17 ps, and from there to ``c8cf99c`` only ``mg_acq`` and ``mg_dfe`` gained a few registers. In the routed ``mg_acq`` of ``c8cf99c`` the latest path to ``freq_q[31]`` starts at ``freq_q[0]`` and meets the clock with 272 ps (small build) and 255 ps (large build), timed with ``syn/endpoints.tcl``. The squaring multiplier has not been timed in a routed ``mg_dmp``, and the full design has not been laid out. On ``96425c6`` the small build missed by 12 ps in the carrier phase accumulator of ``mg_trk`` (``u_trk.u_carrier.phase_q[0]`` to ``u_trk.u_carrier.phase_q[30]``), which has not been changed and has not been timed in the routed small-build ``mg_trk``. On commit ``caf8dbd`` the small build missed by 73 ps in the carrier frequency register of ``mg_trk``, which the routed small-build ``mg_trk`` meets with 236 ps. The bound multiplier of the marker search, the small build's latest path at -125 ps before, now takes four clocks with its final sum split in halves, and its new stages meet the clock with 576 ps or more in the routed ``mg_dmp``. Each of the four paths fixed so far (the bound multiplier, the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations) moved the latest path to another unit, and over the earlier runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,663 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 473 ps or more, and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,771 ps (large) and 1,777 ps (small) and removal at the fast corner with 94 ps and 99 ps (``make synth`` on commit ``c8cf99c``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -242 ps (large) and -186 ps (small). The ten worst endpoints of each build on commits ``2ca20c1`` and ``caf8dbd`` sit behind nets that have no buffer yet, and all of them meet the clock in the routed layouts of ``mg_dfe``, ``mg_dmp``, ``mg_cs`` (large build) and ``mg_trk`` (small build), the closest with 36 ps. Of those of ``c8cf99c`` only the three in ``mg_dfe`` have been timed in a routed unit, with ``syn/endpoints.tcl``, and they meet the clock with 268 ps or more. ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` is among none of them. It stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
+* Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``c8cf99c`` for ``mg_acq`` and ``mg_dfe``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist (769,082 cells, from the RTL of commit ``2ca20c1``) leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter, and a copy with unreset DMA read flip-flops fails the check as it must. On commit ``7fe3200`` the simulation took 189 s of wall time (70 s of processor time) and the synthesis before it about 25 minutes on the shared machine. The small-build netlist (662,197 cells) passes the same check with noise at its own converter rate (``make netlist-xstart NETLIST_BUILD=small``, 70 s), and its planted copy fails as it must.
 * The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist (of the RTL of commit ``2ca20c1``) as modem A and the RTL as modem B, both started from X. On commit ``0618623`` it passed in 885,638 clocks and 4,758 s of wall time (3,672 s of processor time, 4.7 GB) at a load average of 12 to 30 on 8 cores, with every frame delivered once each way. A first run was stopped after 100,000 clocks because the machine was short of memory. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it. The netlist carries no change made after commit ``2ca20c1`` (the four-clock bound multiplier of the marker search).
 * With a netlist as modem A, the testbench leaves out the session, periphery and renegotiation test groups (define ``MG_TOP_NETLIST_A``), because they read signals inside each modem (MAC state, restarts, marker lock, PLCWs, the counter port and the scrub reads). The probes bound into ``mg_host``, ``mg_tmr_reg`` and ``mg_tmr_copy`` find no such module in modem A, so the configuration parity and voted-register upset tests cannot run on it. The macro backdoor still binds to the macro models of the netlist. The end-to-end test uses none of these, and its scoreboard and link checks run in full on both modems. The netlist is placed by a generate branch in a wrapper (``dv/top/tb_mg_top_netlist.sv``), because a SystemVerilog configuration that bound the one instance to it made the simulator grow past 16 GB while elaborating.

@@ -19,14 +19,15 @@ both (see Reset release below).
 Results
 -------
 
-The figures below are from ``make synth`` on three commits: ``2ca20c1``, just
+The figures below are from ``make synth`` on four commits: ``2ca20c1``, just
 before the bound multiplier of the marker search took four clocks,
 ``caf8dbd``, with that change and the constraints that time the reset
-release, and ``96425c6``, the current RTL. The run of ``2ca20c1`` gave the
-same figures as the run before it on the same RTL, so synthesis repeats
-itself on unchanged sources. Between ``caf8dbd`` and ``96425c6`` the RTL of
-``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the top changed in function,
-and no path was changed for timing.
+release, ``96425c6``, and ``c8cf99c``, the current RTL. The run of
+``2ca20c1`` gave the same figures as the run before it on the same RTL, so
+synthesis repeats itself on unchanged sources. Between ``caf8dbd`` and
+``96425c6`` the RTL of ``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the top
+changed in function, and from ``96425c6`` to ``c8cf99c`` that of ``mg_acq``,
+``mg_dfe`` and the top. No path was changed for timing in either step.
 
 .. list-table::
    :header-rows: 1
@@ -59,6 +60,13 @@ and no path was changed for timing.
      - 769,683
      - 161,657
      - 45
+   * - large
+     - ``c8cf99c``
+     - -19 ps
+     - -242 ps
+     - 771,236
+     - 161,660
+     - 45
    * - small
      - ``2ca20c1``
      - -125 ps
@@ -80,31 +88,56 @@ and no path was changed for timing.
      - 663,905
      - 147,408
      - 10
+   * - small
+     - ``c8cf99c``
+     - -75 ps
+     - -186 ps
+     - 664,016
+     - 147,413
+     - 10
 
-On the current RTL the large build meets the clock by the layout estimate with
-17 ps to spare, its latest path running from
-``u_trk.u_refine.modulation_q[0]`` into ``u_dmp.load_span_q[31]`` as on
-``caf8dbd``. The small build misses it by 12 ps. Its latest path is the phase
-accumulator of the carrier loop in ``mg_trk``, from
-``u_trk.u_carrier.phase_q[0]`` to ``u_trk.u_carrier.phase_q[30]``, a ripple
-adder of 30 full adders from the phase register back into itself. The RTL of
-``mg_trk`` is the same as on ``caf8dbd``. On ``caf8dbd`` the small build
-missed by 73 ps in the carrier frequency register of ``mg_trk``
-(``u_trk.u_engine.stage_q[18]`` to ``u_trk.u_carrier.freq_q[31]``), which is
-not among the latest paths now. In the routed small-build ``mg_trk``
+On the current RTL both builds miss the clock by the layout estimate, the
+large build by 19 ps and the small build by 75 ps. The large build's latest
+path is the final sum of a squaring multiplier of the marker search in
+``mg_dmp``, from ``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to
+``u_dmp.u_search.g_square[1].u_square.p_o[48]``. The RTL of ``mg_dmp`` is the
+same as on ``caf8dbd``, and this path has not been timed in a routed
+``mg_dmp``. The small build's latest path runs from ``u_acq.freq_q[0]`` to
+``u_acq.freq_q[31]``, the NCO frequency register of ``mg_acq`` back into
+itself, where the only full-width sum is the FLL step (``freq_q`` plus
+``delta``). In the routed ``mg_acq`` of the same commit the latest path to
+``freq_q[31]`` also starts at ``freq_q[0]``, and it meets the clock with
+272 ps in the small build and 255 ps in the large one, timed with
+``syn/endpoints.tcl`` on the layouts of ``make pnr PNR_TOPS=mg_acq`` and
+``make pnr PNR_BUILD=small PNR_TOPS=mg_acq``. Neither unit was changed for
+timing in ``c8cf99c``, and the full design has not been laid out. From ``96425c6`` to
+``c8cf99c`` the estimate fell by 36 ps in the large build and by 63 ps in the
+small one, while the RTL gained a few registers in ``mg_acq`` and ``mg_dfe``
+only.
+
+On ``96425c6`` the large build met the clock with 17 ps, its latest path
+running from ``u_trk.u_refine.modulation_q[0]`` into ``u_dmp.load_span_q[31]``,
+and the small build missed it by 12 ps in the phase accumulator of the
+carrier loop in ``mg_trk`` (``u_trk.u_carrier.phase_q[0]`` to
+``u_trk.u_carrier.phase_q[30]``, a ripple adder of 30 full adders). On
+``caf8dbd`` the small build missed by 73 ps in the carrier frequency register
+of ``mg_trk`` (``u_trk.u_engine.stage_q[18]`` to
+``u_trk.u_carrier.freq_q[31]``). In the routed small-build ``mg_trk``
 (``make pnr PNR_BUILD=small PNR_TOPS=mg_trk``) the latest path to
 ``u_trk.u_carrier.freq_q[31]`` starts at ``u_carrier.ready_q`` and meets the
 clock with 236 ps, timed with ``syn/endpoints.tcl``. The phase register has
-not been timed in that layout, and the full design has not been laid out. Over
-the earlier runs on RTL that differed elsewhere the small build's estimate
-moved between +127 ps and -162 ps, and its latest path between the lag
-correlator's angle, ``mg_acq``'s frequency register, the bound multiplier and
-the carrier frequency register of ``mg_trk``.
+not been timed in that layout. None of these paths is among the ten latest
+paths of the current ``report.txt``. Over the earlier runs on RTL that
+differed elsewhere the small build's estimate moved between +127 ps and
+-162 ps, and its latest path between the lag correlator's angle, ``mg_acq``'s
+frequency register, the bound multiplier and the carrier frequency register
+of ``mg_trk``.
 
 Note that the list of latest paths in ``report.txt`` does not always agree
-with the row ``worst slack, estimate``. In the current small build it gives
-the ``mg_trk`` path above at 22 ps, and in the run of ``2ca20c1`` it did not
-list the bound multiplier at all. Read the row and the path that it names.
+with the row ``worst slack, estimate``. In the current run it lists no
+negative slack in either build, the closest path at 44 ps (large) and 32 ps
+(small), and in the run of ``2ca20c1`` it did not list the bound multiplier
+at all. Read the row and the path that it names.
 
 The fixes that brought the design to these figures were:
 
@@ -146,8 +179,8 @@ Reset release
 
 ``mg_rst_sync`` in ``mg_modem`` asserts the reset at once and releases it two
 clock edges after ``rst_ni`` rises. In the synthesized netlist its second
-flip-flop drives, through one inverter, the asynchronous clears of 41,766
-flip-flops and the presets of 646 in the large build (28,985 and 642 in the
+flip-flop drives, through one inverter, the asynchronous clears of 41,769
+flip-flops and the presets of 646 in the large build (28,989 and 642 in the
 small build), and the three ready outputs of the register port. The release
 must reach each clear after the removal time that follows one clock edge and
 before the recovery time that precedes the next.
@@ -157,9 +190,9 @@ unbuffered, so the router's repair first gives every net buffers for load and
 slew, with no cell placed and wires from the wire load model. The worst
 recovery path is then timed with the slow-corner cells (``WC``) and the worst
 removal path with the fast-corner cells (``BC``), both with an ideal clock.
-The figures below are from ``make synth`` on commit ``96425c6``.
+The figures below are from ``make synth`` on commit ``c8cf99c``.
 
-.. list-table:: Reset release, ``make synth`` on commit ``96425c6``
+.. list-table:: Reset release, ``make synth`` on commit ``c8cf99c``
    :header-rows: 1
 
    * - Build
@@ -169,20 +202,20 @@ The figures below are from ``make synth`` on commit ``96425c6``.
      - Earliest clear
      - Cells added by the repair
    * - large
-     - 1,768 ps
-     - ``u_host.u_cfg.g_reg[12].shadow_par_q`` (preset)
+     - 1,771 ps
+     - ``u_host.u_cfg.g_reg[11].shadow_q[6]`` (preset)
      - 94 ps
      - ``tick_count_q[1]``
-     - 4,467
+     - 4,438
    * - small
-     - 1,770 ps
-     - ``u_arq.u_edge.g_copy[0].u_copy.value_q[112]`` (preset)
+     - 1,777 ps
+     - ``u_host.u_cfg.g_reg[12].live_q[14]`` (preset)
      - 99 ps
      - ``tick_count_q[0]``
-     - 3,515
+     - 3,629
 
 Both builds meet both checks. In the large build the latest release passes
-the inverter and four buffers and arrives 299 ps after the clock edge, so
+the inverter and four buffers and arrives 296 ps after the clock edge, so
 recovery has most of the period to spare. The earliest arrives 116 ps after
 the edge at the fast corner, through the inverter and three buffers, against
 a removal time of 22 ps. Removal is the closer check, and these figures leave
@@ -206,13 +239,15 @@ below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
 ``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
 The output rows started at 426 ps (large) and 405 ps (small), and the input
 rows at 1,195 ps. On the current RTL the register rows are paths inside
-the units. In the large build all four start at
-``u_trk.u_refine.modulation_q[0]`` and end in ``mg_dmp`` (17 to 35 ps). In
-the small build they end in the CRC register of ``u_cs.u_tx`` (14 ps), in
-``u_ldd.u_back.iter_ok_q`` behind a read of the Q FIFO (16 ps), in the
-carrier phase of ``mg_trk`` (22 ps) and in ``u_dmp.u_carrier.half_span_q``
-(23 ps). The output rows start at 288 ps (large) and 596 ps (small), and the
-input rows at 1,142 ps and 1,199 ps.
+the units but one. In the large build two run from
+``u_trk.u_engine.z_im_q[0]`` into ``u_trk.u_engine.sector_q`` (44 and 52 ps),
+one ends in ``u_ldd.u_back.iter_ok_q`` behind a read of the Q FIFO (48 ps),
+and one is a border row from a copy of ``u_mac.u_state`` to
+``u_dfe.freq_q[31]`` (48 ps). In the small build they end in
+``u_ldd.u_back.iter_ok_q`` (32 ps), in the CRC register of ``u_cs.u_rx``
+behind ``u_ldd.u_output.beat_q[2]`` (35 and 42 ps) and in
+``u_trk.u_engine.sector_q[13]`` (37 ps). The output rows start at 460 ps
+(large) and 537 ps (small), and the input rows at 1,208 ps and 1,198 ps.
 
 Worst netlist endpoints
 -----------------------
@@ -570,15 +605,23 @@ small build of ``caf8dbd`` the step register of the marker search
 cross into ``mg_cs``, so a unit layout times them from its input port with
 the unit budget of 417 ps, not as one path.
 
-The worst endpoints of the current netlists have not been timed in the
-routed units, because ``make timing-endpoints`` has not been run on this
-RTL. In the large build they lie at -252 ps to -230 ps, in the search
-multipliers of ``mg_dmp`` (``u_dmp.u_search.u_re_sin`` and ``u_im_sin``), in
-``u_buf.len_q[59]`` from ``u_cs.u_rx.state_q[3]`` and in
-``u_ldd.u_ctrl.credit_q[6]``. In the small build they lie at -313 ps to
--205 ps, in the engine multiplier of ``mg_trk`` (``u_trk.u_engine.u_mul_a``),
-in the same search multipliers of ``mg_dmp`` and in a half-band multiplier of
-``mg_dfe``.
+The worst endpoints of the current netlists (commit ``c8cf99c``) lie at
+-242 ps to -207 ps in the large build. Eight of them are bits of the CRC
+register of ``u_cs.u_rx`` behind ``u_ldd.u_output.beat_q[0]``, and the other
+two are ``u_dfe.u_mixer.sin_q[14]`` (-238 ps) and a search multiplier of
+``mg_dmp`` (``u_dmp.u_search.u_re_sin.high_q[22]``, -213 ps). In the small
+build they lie at -186 ps to -161 ps, in the lag multipliers of ``mg_trk``
+(``u_trk.u_refine.u_lag``, five endpoints), in the search multipliers of
+``mg_dmp`` (three) and in the half-band multipliers of ``mg_dfe``
+(``u_dfe.u_halfband.g_rail[0]`` and ``g_rail[1]``, ``g_slot[0].u_mult.high_q[23]``).
+Only the ``mg_dfe`` endpoints were timed in their routed unit, with
+``syn/endpoints.tcl`` on the layouts of ``make pnr PNR_TOPS=mg_dfe`` and
+``make pnr PNR_BUILD=small PNR_TOPS=mg_dfe`` (commit ``c8cf99c``).
+``u_mixer.sin_q[14]``
+meets the clock with 381 ps in the large build, and the two half-band
+endpoints with 268 ps and 271 ps in the small build. The others have not
+been timed in routed units on this RTL, and ``make timing-endpoints`` was
+not run.
 
 The front end of the decoder (``u_ldd.u_front.pass_mag_o``), which filled
 five of the ten small-build rows in the run of commit ``0c5a609``, is in
@@ -736,10 +779,10 @@ and removal path at each corner.
      - Removal ``BC``
    * - large
      - ``mg_acq``
-     - 1,154 ps
-     - 95 ps
+     - 1,144 ps
+     - 80 ps
      - 1,435 ps
-     - 42 ps
+     - 33 ps
    * - large
      - ``mg_arq``
      - 606 ps
@@ -760,10 +803,10 @@ and removal path at each corner.
      - 29 ps
    * - large
      - ``mg_dfe``
-     - 1,154 ps
-     - 133 ps
-     - 1,429 ps
-     - 61 ps
+     - 1,082 ps
+     - 174 ps
+     - 1,400 ps
+     - 78 ps
    * - large
      - ``mg_dmp``
      - 665 ps
@@ -802,10 +845,10 @@ and removal path at each corner.
      - 89 ps
    * - small
      - ``mg_acq``
-     - 1,204 ps
-     - 70 ps
-     - 1,465 ps
-     - 29 ps
+     - 1,138 ps
+     - 103 ps
+     - 1,430 ps
+     - 42 ps
    * - small
      - ``mg_arq``
      - 1,007 ps
@@ -820,10 +863,10 @@ and removal path at each corner.
      - 85 ps
    * - small
      - ``mg_dfe``
-     - 1,081 ps
-     - 154 ps
-     - 1,394 ps
-     - 71 ps
+     - 1,180 ps
+     - 95 ps
+     - 1,450 ps
+     - 40 ps
    * - small
      - ``mg_host``
      - 927 ps
@@ -858,8 +901,8 @@ and removal path at each corner.
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
 removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
 commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32``,
-``mg_acq`` of ``96425c6`` and the other units of ``e0b9cfc``, laid out as
-``syn/README.rst`` gives.
+``mg_acq`` and ``mg_dfe`` of ``c8cf99c`` and the other units of ``e0b9cfc``,
+laid out as ``syn/README.rst`` gives.
 
 What has not been run
 ---------------------
@@ -867,11 +910,13 @@ What has not been run
 The full design has not been placed and routed as one block. Of the units,
 every unit of both builds is laid out on its own (``syn/README.rst``). The
 voter paths were timed in the routed ``mg_arq`` and ``mg_mac`` of both builds
-(``make timing-voted``). The small build's miss in the carrier phase of
-``mg_trk`` has not been fixed, the worst netlist endpoints of the current RTL
-have not been timed in the routed units, and the front end of the decoder
-has not been pipelined, because none of its paths is among the worst
-endpoints.
+(``make timing-voted``). The misses of the current RTL, in the squaring
+multiplier of ``mg_dmp`` (large build) and the frequency register of
+``mg_acq`` (small build), have not been fixed, and the squaring multiplier
+has not been timed in a routed ``mg_dmp``. The worst netlist endpoints of the
+current RTL outside ``mg_dfe`` have not been timed in the routed units, and
+the front end of the decoder has not been pipelined, because none of its
+paths is among the worst endpoints.
 
 Keeping paths short
 -------------------

@@ -163,10 +163,10 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +17 ps, small -12 ps (missed, in the carrier phase accumulator of `mg_trk`, see `doc/timing.rst`) | `make synth` (commit `96425c6`) |
-| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,768 ps, small +1,770 ps; removal: large +94 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `96425c6`) |
-| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `96425c6` for `mg_acq`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +55 ps (`mg_acq`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
-| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `96425c6` for `mg_acq`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +10 ps (`mg_dfe`), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +29 ps (`mg_acq`, fast corner) | `make pnr PNR_BUILD=small` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large -19 ps, small -75 ps (both missed, in a squaring multiplier of the marker search in `mg_dmp` and in the NCO frequency register of `mg_acq`, see `doc/timing.rst`) | `make synth` (commit `c8cf99c`) |
+| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,771 ps, small +1,777 ps; removal: large +94 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `c8cf99c`) |
+| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +17 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
+| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +16 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,646 ps or more with the enables inverted, from the peer copies as laid out +485 ps or more; small: +1,602 ps and +433 ps or more; every copy bit reached by a voter path in both builds (the layouts of the two rows above) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
@@ -219,8 +219,9 @@ silent reverts both sides to the committed parameters
 
 The receive chain meets the acquisition and implementation-loss targets on
 the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
-against the 99.5% of the acquisition chapter. The large build meets the clock
-in synthesis, and the small build misses it by 12 ps by the layout estimate.
+against the 99.5% of the acquisition chapter. Neither build meets the clock
+in synthesis by the layout estimate, which the large build misses by 19 ps
+and the small build by 75 ps.
 Every unit of both builds is laid out alone and meets setup, hold and the
 recovery and removal of its reset release at both corners, each with its
 routed netlist proved equal to its RTL (`syn/README.rst`). The synthesized
