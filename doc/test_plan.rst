@@ -237,6 +237,9 @@ loses or misreads a block fails.
    * - Matched filter at every roll-off
      - ``dfe_unit_large``, ``dfe_unit_small``
      - ``dfe_shape_cover.rolloff``
+   * - The AGC settled flag of every block, low after reset and after a flush, and low while the gain falls from its top after silence to a burst
+     - ``dfe_unit_large``, ``dfe_unit_small``
+     - none
    * - Transmitter at every code rate, modulation and block size
      - ``tx_symbols``, ``tx_symbols_small``
      - ``tx_block_cover.rate``, ``tx_block_cover.size``, ``tx_air_cover.modulation``

@@ -37,6 +37,7 @@ def sine_table():
 
 SIN_QUARTER = sine_table()
 AGC_MANTISSA = [round(2**14 * 2 ** (i / 32)) for i in range(32)]
+SETTLED_EIGHTHS = 4
 
 
 def sine(angle):
@@ -133,6 +134,7 @@ class Agc:
     def run(self, d, target, step):
         out = np.zeros_like(d)
         gains = []
+        settled = []
         pending = [0, 0]
         blocks = (d.shape[0] + 31) // 32
         log_target = log8(32 * target * target)
@@ -150,10 +152,11 @@ class Agc:
                 total = int(np.sum(y[:, 0] * y[:, 0] + y[:, 1] * y[:, 1]))
                 err = log_target - log8(total)
                 pending[b % 2] = (16 * err) >> step
+                settled.append(abs(err) <= SETTLED_EIGHTHS)
         # the last sample of a block also sets the gain of the next block
         if blocks >= 2 and d.shape[0] % 32 == 0:
             self.gain = min(max(self.gain + pending[blocks % 2], 0), 4095)
-        return out, gains
+        return out, gains, settled
 
 
 class Dfe:
@@ -184,9 +187,9 @@ class Dfe:
         c = cic(m, rate)
         hb_taps = symmetric(HB_FLAT if rate == 1 else HB_DROOP)
         d = fir(c, hb_taps, 2)
-        y, gains = self.agc.run(d, cfg["agc_target"], cfg["agc_step"])
+        y, gains, settled = self.agc.run(d, cfg["agc_target"], cfg["agc_step"])
         rolloff = 2 if cfg["rolloff"] == 3 else cfg["rolloff"]
         g = symmetric(MF_HALF[(self.build, rolloff)])
         mf = fir(y, g, 1)
         return {"mix": m, "cic": c, "hb": d, "agc": y, "mf": mf, "gains": gains,
-                "final_gain": self.agc.gain}
+                "settled": settled, "final_gain": self.agc.gain}

@@ -2,9 +2,11 @@
 """Write stimulus and expected outputs for the receive front-end testbench.
 
 Each case is a stretch between two flushes with its own parameters. The
-expected CIC and matched-filter samples come from the model in dfe_model.py.
+expected CIC and matched-filter samples and the settled flag of each AGC
+block come from the model in dfe_model.py.
 The script also checks the model itself: the NCO against a floating-point
-mixer and the AGC settling on every drained case.
+mixer, the AGC settling on every drained case, and the settled flag of the
+AGC over a burst that follows silence.
 """
 import argparse
 import os
@@ -67,14 +69,16 @@ def case_list(build):
     rate_max = dfe_model.BUILDS[build]["rate_max"]
     hail = 25 if build == "large" else 4
     return [
-        # start, end, R, roll-off code, channel Hz, offset Hz, dc_shift, target, step, mf outputs
-        ("reset", "drain", 1, 0, 3.0e6, 1.0e4, 8, 4096, 2, 700),
-        ("change", "kill", 2, 1, -1.5e6, -2.0e4, 10, 4096, 2, 500),
-        ("restart", "cut", hail, 2, 0.5e6, 3.0e4, 12, 6000, 3, 160),
-        ("reset", "drain", rate_max, 3, 0.0, 5.0e3, 12, 4096, 2, 70),
-        ("change", "drain", 3, 0, 1.0e6, 0.0, 0, 8192, 2, 640),
-        ("restart", "reset", 7, 1, -2.0e6, 1.0e3, 9, 4096, 2, 200),
-        ("reset", "drain", 0, 1, -0.25e6, -4.0e4, 6, 2048, 3, 800),
+        # start, end, R, roll-off code, channel Hz, offset Hz, dc_shift, target, step, mf outputs,
+        # silent mf outputs before the burst
+        ("reset", "drain", 1, 0, 3.0e6, 1.0e4, 8, 4096, 2, 700, 0),
+        ("change", "kill", 2, 1, -1.5e6, -2.0e4, 10, 4096, 2, 500, 0),
+        ("restart", "cut", hail, 2, 0.5e6, 3.0e4, 12, 6000, 3, 160, 0),
+        ("reset", "drain", rate_max, 3, 0.0, 5.0e3, 12, 4096, 2, 70, 0),
+        ("change", "drain", 3, 0, 1.0e6, 0.0, 0, 8192, 2, 640, 0),
+        ("restart", "reset", 7, 1, -2.0e6, 1.0e3, 9, 4096, 2, 200, 0),
+        ("reset", "drain", 0, 1, -0.25e6, -4.0e4, 6, 2048, 3, 800, 0),
+        ("reset", "drain", 1, 1, 1.0e6, 2.0e3, 8, 4096, 2, 2048, 16 * 32),
     ]
 
 
@@ -107,6 +111,16 @@ def check_agc(target, agc, label):
         raise SystemExit(f"agc check {label} failed")
 
 
+def check_settled_ramp(settled, silent_blocks, label):
+    """The flag stays low while the gain falls from its top to the burst, then rises."""
+    ramp = settled[silent_blocks:]
+    low = next((k for k, flag in enumerate(ramp) if flag), len(ramp))
+    print(f"settled check {label}: low in all {silent_blocks} silent blocks: {not any(settled[:silent_blocks])}, "
+          f"low for {low} blocks of the burst, high in {sum(ramp[low:])} of the {len(ramp) - low} after")
+    if any(settled[:silent_blocks]) or low < 10 or not all(ramp[-8:]):
+        raise SystemExit(f"settled check {label} failed")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=["large", "small"], default="large")
@@ -119,9 +133,9 @@ def main():
     check_nco(args.build)
 
     model = dfe_model.Dfe(args.build)
-    inputs, cic_words, mf_words, lines = [], [], [], []
+    inputs, cic_words, mf_words, settled_flags, lines = [], [], [], [], []
     for index, case in enumerate(case_list(args.build)):
-        start, end, rate_div, rolloff, chan_hz, offset_hz, dc_shift, target, step, mf_count = case
+        start, end, rate_div, rolloff, chan_hz, offset_hz, dc_shift, target, step, mf_count, silent = case
         rate = dfe_model.effective_rate(rate_div, args.build)
         if start == "reset":
             model.reset()
@@ -132,6 +146,8 @@ def main():
         dc = complex(rng.uniform(-60, 60), rng.uniform(-60, 60))
         samples = qpsk_signal(rng, count, sps_conv, [0.25, 0.35, 0.5, 0.5][rolloff],
                               (chan_hz + offset_hz * 0.7) / FS[args.build], amplitude, noise, dc)
+        # Hold the input at zero so that the gain climbs to its top before the burst
+        samples[: 2 * rate * silent] = 0
         cfg = {
             "rate_div": rate_div,
             "rolloff": rolloff,
@@ -147,17 +163,21 @@ def main():
             result = model.run(samples, cfg)
         if end == "drain" and mf_count >= 384:
             check_agc(target, result["agc"], f"case {index}")
+        if silent:
+            check_settled_ramp(result["settled"], silent // 32, f"case {index}")
         inputs.append(samples)
+        settled_flags += result["settled"]
         cic_words += [((int(re) & 0xFFFF) << 16) | (int(im) & 0xFFFF) for re, im in result["cic"]]
         mf_words += [((int(re) & 0xFFFF) << 16) | (int(im) & 0xFFFF) for re, im in result["mf"]]
         lines.append(
             f"{START[start]} {END[end]} {rate_div} {rolloff} {cfg['chan_freq']} {cfg['freq_offset']} "
             f"{dc_shift} {target} {step} {count} {len(result['cic'])} {len(result['mf'])} "
-            f"{result['final_gain']}"
+            f"{result['final_gain']} {len(result['settled'])}"
         )
         print(f"case {index}: {start}/{end} R={rate_div} roll-off code {rolloff}, {count} inputs, "
               f"{len(result['cic'])} CIC and {len(result['mf'])} matched-filter outputs, "
-              f"gain {result['final_gain']}")
+              f"gain {result['final_gain']}, AGC settled in {sum(result['settled'])} of "
+              f"{len(result['settled'])} blocks")
 
     samples = np.concatenate(inputs)
     with open(os.path.join(args.out, "inputs.hex"), "w") as handle:
@@ -166,11 +186,13 @@ def main():
     for name, words in (("cic.hex", cic_words), ("mf.hex", mf_words)):
         with open(os.path.join(args.out, name), "w") as handle:
             handle.writelines(f"{word:08x}\n" for word in words)
+    with open(os.path.join(args.out, "settled.mem"), "w") as handle:
+        handle.writelines(f"{int(flag)}\n" for flag in settled_flags)
     with open(os.path.join(args.out, "cases.txt"), "w") as handle:
         handle.write(f"{len(lines)}\n")
         handle.writelines(line + "\n" for line in lines)
     print(f"wrote {len(samples)} input samples, {len(cic_words)} CIC and {len(mf_words)} matched-filter "
-          f"samples to {args.out}")
+          f"samples and {len(settled_flags)} AGC settled flags to {args.out}")
 
 
 if __name__ == "__main__":

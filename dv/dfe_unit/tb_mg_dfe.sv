@@ -9,6 +9,12 @@ module tb_mg_dfe;
   localparam int unsigned MAX_OUTPUTS = 1 << 14;
   localparam int unsigned MAX_CASES = 16;
   localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int AGC_BLOCK = 32;
+  // The settled flag of block b is compared at the matched-filter outputs of
+  // block b + 1, except the first and last SETTLED_MARGIN of them. Its change
+  // may therefore fall up to SETTLED_MARGIN outputs either side of the block
+  // boundary, at least 16 clocks in the large build and 60 in the small one.
+  localparam int SETTLED_MARGIN = 2;
 
   localparam int START_RESET = 0;
   localparam int START_RESTART = 1;
@@ -31,36 +37,45 @@ module tb_mg_dfe;
   mg_cplx_t                 mf_sample;
   mg_dfe_snap_t             snap;
 
-  logic         [     23:0] inputs      [ MAX_INPUTS];
-  logic         [     31:0] cic_expect  [MAX_OUTPUTS];
-  logic         [     31:0] mf_expect   [MAX_OUTPUTS];
+  logic         [     23:0] inputs          [ MAX_INPUTS];
+  logic         [     31:0] cic_expect      [MAX_OUTPUTS];
+  logic         [     31:0] mf_expect       [MAX_OUTPUTS];
+  logic                     settled_expect  [MAX_OUTPUTS];
 
-  int                       case_start  [  MAX_CASES];
-  int                       case_end    [  MAX_CASES];
-  int                       case_rate   [  MAX_CASES];
-  int                       case_roll   [  MAX_CASES];
-  longint                   case_chan   [  MAX_CASES];
-  longint                   case_offset [  MAX_CASES];
-  int                       case_dc     [  MAX_CASES];
-  int                       case_target [  MAX_CASES];
-  int                       case_step   [  MAX_CASES];
-  int                       case_inputs [  MAX_CASES];
-  int                       case_cic    [  MAX_CASES];
-  int                       case_mf     [  MAX_CASES];
-  int                       case_gain   [  MAX_CASES];
+  int                       case_start      [  MAX_CASES];
+  int                       case_end        [  MAX_CASES];
+  int                       case_rate       [  MAX_CASES];
+  int                       case_roll       [  MAX_CASES];
+  longint                   case_chan       [  MAX_CASES];
+  longint                   case_offset     [  MAX_CASES];
+  int                       case_dc         [  MAX_CASES];
+  int                       case_target     [  MAX_CASES];
+  int                       case_step       [  MAX_CASES];
+  int                       case_inputs     [  MAX_CASES];
+  int                       case_cic        [  MAX_CASES];
+  int                       case_mf         [  MAX_CASES];
+  int                       case_gain       [  MAX_CASES];
+  int                       case_blocks     [  MAX_CASES];
   int                       cases;
 
   // monitor state, owned by the driver between cases
   int                       current;
   int                       cic_base;
   int                       mf_base;
+  int                       settled_base;
   int                       cic_seen;
   int                       mf_seen;
   bit                       monitor_on;
   int                       errors;
   longint                   cycles;
 
-  logic agc_settled;
+  logic                     agc_settled;
+  logic                     settled_last;
+  bit                       flushed;
+  int                       settled_checked;
+  int                       settled_changes;
+  int                       change_first;
+  int                       change_last;
 
   mg_dfe dut (
       .clk_i        (clk),
@@ -92,11 +107,34 @@ module tb_mg_dfe;
     end
   end
 
+  // Expected settled flag at a matched-filter output, or -1 near a block boundary
+  function automatic int settled_at(input int index);
+    int block = index / AGC_BLOCK;
+    int offset = index % AGC_BLOCK;
+    if (offset < SETTLED_MARGIN || offset >= AGC_BLOCK - SETTLED_MARGIN) return -1;
+    if (block == 0) return 0;
+    return int'(settled_expect[settled_base+block-1]);
+  endfunction
+
   // Compare every output with the model, in order
   always @(posedge clk) begin
+    // Note where the settled flag changes, in outputs from the block boundary
+    if (rst_n && monitor_on && restart) flushed = 1'b1;
+    if (rst_n && monitor_on && !flushed && agc_settled !== settled_last) begin
+      int offset = (mf_seen + AGC_BLOCK / 2) % AGC_BLOCK - AGC_BLOCK / 2;
+      if (settled_changes == 0 || offset < change_first) change_first = offset;
+      if (settled_changes == 0 || offset > change_last) change_last = offset;
+      settled_changes++;
+    end
+    settled_last = agc_settled;
+
     if (!rst_n) begin
       if (cic_valid || mf_valid) begin
         $error("output valid during reset");
+        errors++;
+      end
+      if (agc_settled !== 1'b0) begin
+        $error("AGC settled during reset");
         errors++;
       end
     end else if (monitor_on) begin
@@ -115,10 +153,20 @@ module tb_mg_dfe;
         if (mf_seen >= case_mf[current]) begin
           $error("case %0d: extra matched-filter output", current);
           errors++;
-        end else if ({mf_sample.re, mf_sample.im} !== mf_expect[mf_base+mf_seen]) begin
-          $error("case %0d: matched-filter output %0d is %h, expected %h", current, mf_seen, {
-                 mf_sample.re, mf_sample.im}, mf_expect[mf_base+mf_seen]);
-          errors++;
+        end else begin
+          if ({mf_sample.re, mf_sample.im} !== mf_expect[mf_base+mf_seen]) begin
+            $error("case %0d: matched-filter output %0d is %h, expected %h", current, mf_seen, {
+                   mf_sample.re, mf_sample.im}, mf_expect[mf_base+mf_seen]);
+            errors++;
+          end
+          if (settled_at(mf_seen) >= 0) begin
+            if (agc_settled !== 1'(settled_at(mf_seen))) begin
+              $error("case %0d: AGC settled %b at matched-filter output %0d, expected %0d",
+                     current, agc_settled, mf_seen, settled_at(mf_seen));
+              errors++;
+            end
+            settled_checked++;
+          end
         end
         mf_seen++;
       end
@@ -138,7 +186,7 @@ module tb_mg_dfe;
     for (int c = 0; c < cases; c++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           case_start[c],
           case_end[c],
           case_rate[c],
@@ -151,14 +199,16 @@ module tb_mg_dfe;
           case_inputs[c],
           case_cic[c],
           case_mf[c],
-          case_gain[c]
+          case_gain[c],
+          case_blocks[c]
       );
-      if (code != 13) $fatal(1, "bad line %0d in cases.txt", c);
+      if (code != 14) $fatal(1, "bad line %0d in cases.txt", c);
     end
     $fclose(fd);
     $readmemh({dir, "/inputs.hex"}, inputs);
     $readmemh({dir, "/cic.hex"}, cic_expect);
     $readmemh({dir, "/mf.hex"}, mf_expect);
+    $readmemb({dir, "/settled.mem"}, settled_expect);
   endtask
 
   task automatic drive_sample(input logic [23:0] word);
@@ -193,16 +243,21 @@ module tb_mg_dfe;
     string dir;
     int next_input;
     int spacing;
-    cycles      = 0;
-    errors      = 0;
-    monitor_on  = 1'b0;
-    rst_n       = 1'b1;
-    adc_valid   = 1'b0;
-    adc         = '0;
-    restart     = 1'b0;
-    freq_offset = '0;
-    rx_phy      = '0;
-    cfg         = '0;
+    cycles          = 0;
+    errors          = 0;
+    settled_checked = 0;
+    settled_changes = 0;
+    change_first    = 0;
+    change_last     = 0;
+    flushed         = 1'b0;
+    monitor_on      = 1'b0;
+    rst_n           = 1'b1;
+    adc_valid       = 1'b0;
+    adc             = '0;
+    restart         = 1'b0;
+    freq_offset     = '0;
+    rx_phy          = '0;
+    cfg             = '0;
     #0.2 rst_n = 1'b0;
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors=DIR");
     read_cases(dir);
@@ -211,6 +266,7 @@ module tb_mg_dfe;
     next_input = 0;
     cic_base   = 0;
     mf_base    = 0;
+    settled_base = 0;
     for (int c = 0; c < cases; c++) begin
       // Parameters of the case
       rx_phy.rate_div   <= RATE_DIV_W'(case_rate[c]);
@@ -243,9 +299,16 @@ module tb_mg_dfe;
         gap(3);
       end
 
+      // Check that the flush or reset has cleared the settled flag
+      if (agc_settled !== 1'b0) begin
+        $error("case %0d: AGC settled at the start, expected low until the first block", c);
+        errors++;
+      end
+
       current    = c;
       cic_seen   = 0;
       mf_seen    = 0;
+      flushed    = 1'b0;
       monitor_on = 1'b1;
       $display("case %0d: R=%0d roll-off code %0d, %0d inputs, start %0d, end %0d", c,
                case_rate[c], case_roll[c], case_inputs[c], case_start[c], case_end[c]);
@@ -282,6 +345,12 @@ module tb_mg_dfe;
                  NCO_W'(case_chan[c] + case_offset[c]));
           errors++;
         end
+        if (case_blocks[c] > 0
+            && agc_settled !== settled_expect[settled_base+case_blocks[c]-1]) begin
+          $error("case %0d: AGC settled %b after the last block, expected %b", c, agc_settled,
+                 settled_expect[settled_base+case_blocks[c]-1]);
+          errors++;
+        end
       end else if (case_end[c] == END_RESET) begin
         gap(7);
         rst_n <= 1'b0;
@@ -297,8 +366,16 @@ module tb_mg_dfe;
       next_input += case_inputs[c];
       cic_base += case_cic[c];
       mf_base += case_mf[c];
+      settled_base += case_blocks[c];
     end
 
+    $display(
+        "AGC settled flag: %0d outputs compared, %0d changes, at %0d to %0d outputs from a block boundary",
+        settled_checked, settled_changes, change_first, change_last);
+    if (settled_checked == 0 || settled_changes == 0) begin
+      $error("AGC settled flag never compared or never changed");
+      errors++;
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
