@@ -228,6 +228,33 @@ loses or misreads a block fails.
    * - Large build at R = 1: a detection that has gone by the end of its wait starts blind, and the burst detected after it starts tracking again
      - ``acq_pull_large``
      - none
+   * - With the last good frequency valid, a detection waits past the 16th power block until the AGC reports a settled block, and a report before the 16th block does not end the wait
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, a detection whose AGC never reports a settled block starts tracking at the 64th power block
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, the blind wait after the lead-in timeout waits past the 16th power block until the AGC reports a settled block
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, the blind wait on silence, where the AGC never settles, starts blind at the 64th power block
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - Large build at R = 1: the wait after a detection waits past the 16th power block until the AGC reports a settled block
+     - ``acq_pull_large``
+     - none
+   * - Large build at R = 1: the wait after a detection whose AGC never settles starts tracking at the 64th power block
+     - ``acq_pull_large``
+     - none
+   * - A marker found in the pull state before the start, while tracking runs from a start on a detected burst that a dropout has ended, moves to track with FR held and no new start
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A marker found in the blind state after the lead-in, while tracking runs from a start on a detected burst that a dropout has ended, moves to track with no new start
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A marker found in the pull state before the start, while tracking runs from a blind start, is ignored, and the pull still starts tracking
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
    * - A burst that begins after tracking was started on noise is acquired. A caller hailing at R = 1 in QPSK with nobody answering must read the control block behind the five-block lead-in of a second transmitter (0.5 to 1 MHz and 100 to 200 ppm off, drawn once per run), sent after each hail burst either when the turn word has gone out or 200 symbols after the burst, in all but one burst in eight
      - ``top_large_hail_bursts``, ``top_small_hail_bursts``
      - none

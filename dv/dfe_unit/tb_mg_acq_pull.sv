@@ -52,7 +52,7 @@ module tb_mg_acq_pull;
   int                      errors;
   longint                  cycles;
 
-  logic agc_settled = 1'b1;
+  logic                    agc_settled = 1'b1;
 
   mg_acq u_acq (
       .clk_i           (clk),
@@ -1145,6 +1145,228 @@ module tb_mg_acq_pull;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Waits that end once the AGC has settled
+  // ---------------------------------------------------------------------------
+
+  localparam int WAIT_BLOCKS = 64;
+  localparam int WAIT_CARRIED = 0;
+  localparam int WAIT_CARRIED_BLIND = 1;
+  localparam int WAIT_EARLY = 2;
+  // Power blocks after the entry to the wait in which the AGC reports a
+  // settled block too early to count
+  localparam int EARLY_SETTLED_FROM = 4;
+  localparam int EARLY_SETTLED_TO = 10;
+  localparam int LATE_SETTLED = 22;
+  localparam int FLOOR_DC = 3000;
+
+  // Change agc_settled a quarter into a power block, counted from 1
+  task automatic settle_at(input int block, input logic value);
+    at_block(block);
+    agc_settled <= value;
+  endtask
+
+  // The wait starts mg_trk at the first power block from the 16th on that ends
+  // with agc_settled high, or at the 64th. A settled report before the 16th
+  // block does not end it. With settled_from 0 the report never comes.
+  task automatic settle_wait_case(input int path, input int settled_from);
+    string                   name;
+    int                      entry_block;
+    int                      start_block;
+    logic signed [NCO_W-1:0] entry;
+
+    if (path == WAIT_CARRIED) name = "carried wait";
+    else if (path == WAIT_CARRIED_BLIND) name = "carried blind wait";
+    else name = "wait at R 1";
+    if (settled_from == 0) name = {name, ", AGC never settled"};
+    else name = {name, $sformatf(", AGC settled from its block %0d", settled_from)};
+    entry_block = (path == WAIT_CARRIED_BLIND) ? blocks_for(LEADIN) : QUIET_BLOCKS + 1;
+    start_block = entry_block + (settled_from == 0 ? WAIT_BLOCKS : settled_from);
+    $display(
+        "%s: wait from block %0d, an early settled report in blocks %0d to %0d, start expected in block %0d",
+        name, entry_block, entry_block + EARLY_SETTLED_FROM, entry_block + EARLY_SETTLED_TO - 1,
+        start_block);
+
+    agc_settled = 1'b0;
+    if (path == WAIT_EARLY) begin
+      rx_phy.rate_div = RATE_DIV_W'(1);
+      acq_cfg.leadin_symbols = 16'd0;
+      restart_from_reset();
+      check_state = 1'b0;
+      model_hold  = 1'b1;
+      clear_starts();
+      entry = '0;
+    end else begin
+      begin_carried(name, RATE);
+      entry = last_good;
+    end
+    fork
+      begin
+        if (path == WAIT_CARRIED_BLIND) begin
+          feed_blocks(start_block + 4, 0, 0);
+        end else begin
+          feed_blocks(QUIET_BLOCKS, 0, 0);
+          feed_tone(start_block + 4 - QUIET_BLOCKS, QUIET_LEVEL);
+        end
+      end
+      begin
+        settle_at(entry_block + EARLY_SETTLED_FROM, 1'b1);
+        settle_at(entry_block + EARLY_SETTLED_TO, 1'b0);
+        if (settled_from != 0) settle_at(entry_block + settled_from, 1'b1);
+      end
+    join
+    agc_settled = 1'b1;
+
+    if (path != WAIT_CARRIED_BLIND) check_detected_first(name, entry_block);
+    check_state_after(name, entry_block, CODE_TRACK);
+    expect_start(start_block, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Markers while mg_trk runs from an earlier start
+  // ---------------------------------------------------------------------------
+
+  // A start on a detected burst, into pull started, and a dropout that ends
+  // the pull. A marker found in the next pull (or, with the lead-in, in the
+  // blind state after it) before that pull's own start ends the FLL with FR
+  // held and no new start, because mg_trk still runs from a detected burst.
+  task automatic marker_after_detected_case(input bit in_blind);
+    string name;
+    int    handoff;
+    int    first_detect;
+    int    first_block;
+    int    end_block;
+    int    entry_block;
+    int    marker_block;
+    int    leadin_blocks;
+
+    name = in_blind ? "marker in the blind state after a detected start" :
+        "marker in the pull after a detected start";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    leadin_blocks = blocks_for(LEADIN);
+    first_detect = QUIET_BLOCKS + 1;
+    first_block = first_detect + handoff;
+    marker_block = 0;
+    $display("%s: burst in block %0d, start expected in block %0d, then a dropout from block %0d",
+             name, first_detect, first_block, first_block + 3);
+
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = in_blind ? 16'(LEADIN) : 16'd0;
+    restart_from_reset();
+    check_state  = 1'b0;
+    model_leadin = in_blind ? leadin_blocks : 0;
+    model_hold   = 1'b0;
+    clear_starts();
+    fork
+      begin
+        // A burst at 16 times the floor power is detected in its first block
+        feed_blocks(QUIET_BLOCKS, FLOOR_DC, 0);
+        feed_tone(first_block + 2 - QUIET_BLOCKS, QUIET_LEVEL);
+
+        // Drop out until the pull ends after eight blocks without detection
+        while (pull_ends == 0) feed_blocks(1, 0, 0);
+        end_block = block_count;
+        if (in_blind) begin
+          // The lead-in counts again from the entry to the search
+          entry_block  = end_block + leadin_blocks;
+          model_leadin = entry_block;
+          model_hold   = 1'b1;
+          marker_block = entry_block + 4;
+          feed_blocks(marker_block + 4 - end_block, 0, 0);
+        end else begin
+          feed_blocks(2, 0, 0);
+          entry_block  = block_count + 1;
+          marker_block = entry_block + 4;
+          model_hold   = 1'b1;
+          feed_tone(marker_block + 4 - block_count, QUIET_LEVEL);
+        end
+      end
+      begin
+        wait (marker_block != 0);
+        at_block(marker_block);
+        pulse_found();
+      end
+    join
+    $display("%s: pull ended in block %0d, %s from block %0d, marker in block %0d", name,
+             end_block, in_blind ? "blind" : "pull", entry_block, marker_block);
+
+    check_detected_first(name, first_detect);
+    if (!in_blind && (!detect_at[entry_block] || detect_at[entry_block-1]))
+      $fatal(
+          1, "testbench: %s: the second burst is not detected first in block %0d", name, entry_block
+      );
+    expect_handoff(first_block, CODE_PULL);
+    check_starts(name);
+    check_state_after(name, first_block + 2, CODE_PULL);
+    check_state_after(name, end_block, SEARCH);
+    check_state_after(name, entry_block, in_blind ? CODE_BLIND : CODE_PULL);
+    check_state_after(name, marker_block, CODE_TRACK);
+    check_freq_after(name, marker_block + 3, freq_after[marker_block]);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // A blind start, then a detection that starts the FLL again in the pull. A
+  // marker in that pull before its own start is ignored, because mg_trk runs
+  // from the blind start. The pull then starts tracking, and the first marker
+  // after that start ends the FLL.
+  task automatic marker_after_blind_case();
+    string name;
+    int    handoff;
+    int    blind_block;
+    int    first_block;
+    int    detect_block;
+    int    ignored_block;
+    int    second_block;
+    int    found_block;
+    int    last_block;
+
+    name = "marker in the pull after a blind start";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    blind_block = blocks_for(LEADIN);
+    first_block = blind_block + handoff;
+    detect_block = first_block + 4;
+    ignored_block = detect_block + 4;
+    second_block = detect_block + handoff;
+    found_block = second_block + 2;
+    last_block = found_block + 6;
+    $display(
+        "%s: blind start expected in block %0d, burst in block %0d, markers in blocks %0d and %0d",
+        name, first_block, detect_block, ignored_block, found_block);
+
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'(LEADIN);
+    restart_from_reset();
+    check_state  = 1'b0;
+    model_leadin = blind_block;
+    model_hold   = 1'b1;
+    clear_starts();
+    fork
+      begin
+        feed_tone(detect_block - 1, QUIET_LEVEL);
+        feed_tone(last_block - detect_block + 1, LOUD_LEVEL);
+      end
+      begin
+        at_block(ignored_block);
+        pulse_found();
+        at_block(found_block);
+        pulse_found();
+      end
+    join
+
+    check_detected_first(name, detect_block);
+    expect_handoff(first_block, CODE_BLIND);
+    expect_handoff(second_block, CODE_PULL);
+    check_starts(name);
+    check_state_after(name, first_block, CODE_BLIND);
+    check_state_after(name, ignored_block, CODE_PULL);
+    check_state_after(name, found_block, CODE_TRACK);
+    check_freq_after(name, last_block - 1, freq_after[found_block]);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
   initial begin
     cycles = 0;
     errors = 0;
@@ -1188,6 +1410,17 @@ module tb_mg_acq_pull;
       false_detect_case();
       wait_loss_case(1'b0);
     end
+    settle_wait_case(WAIT_CARRIED, LATE_SETTLED);
+    settle_wait_case(WAIT_CARRIED, 0);
+    settle_wait_case(WAIT_CARRIED_BLIND, LATE_SETTLED);
+    settle_wait_case(WAIT_CARRIED_BLIND, 0);
+    if (!IS_SMALL) begin
+      settle_wait_case(WAIT_EARLY, LATE_SETTLED);
+      settle_wait_case(WAIT_EARLY, 0);
+    end
+    marker_after_detected_case(1'b0);
+    marker_after_detected_case(1'b1);
+    marker_after_blind_case();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
