@@ -144,14 +144,14 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
-| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB, RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-long` (`phy_rx_implementation_loss`) |
+| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.05 dB, RTL 2 of 2,000 blocks lost at 3.55 dB, 8 of 8 bursts locked | `make phy-long` (`phy_rx_implementation_loss`) |
 | Uncoded QPSK blocks of 1,024 bits at Es/N0 12 dB, 100 kHz, 50 ppm, at 25 Msym/s (large) and 4 Msym/s (small) | none in the requirements; the tests fail above FER 0.0838, the ideal receiver's at 11.5 dB | large 24 of 400 lost (0.060, the ideal receiver's rate at 11.7 dB), small 19 of 400 (0.0475, at 11.8 dB), ideal 0.0345 | `make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"` |
-| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
+| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 194 of 200 (97.0%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 199 of 200 (one header misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
 | Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
-| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 752 of 798 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
-| False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at 1 Msym/s, 1 of 200 at 25 Msym/s | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
+| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 748 of 798 (93.7%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
+| False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 2,569 s of wall time on a loaded machine (commit `fc690cf`) | `make scenario` (in `make ci`) |
@@ -192,12 +192,11 @@ one session per code rate, from reset, so they include the bring-up.
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
-never locks count as lost. The figures of `make phy-long` were first taken on
-the RTL of commit `0c5a609`. On the current RTL its parts for acquisition,
-the marker survey, noise alone and implementation loss were run again by name
-(`make test T="phy_rx_acquisition_0 ..."` and the joins of `make phy-join`),
-with the model's FER point of the first run, and gave the same figures. The
-model steps and the three dropout long forms were not run again.
+never locks count as lost. Every part of `make phy-long` ran on the current
+RTL (commit `c8cf99c`) with the current model: the model steps and the
+model's FER point, then the 61 simulator parts as parallel jobs by name and the
+joins of `make phy-join`. All 61 parts passed, and the join of the marker
+survey at 25 Msym/s fails on its target as the table shows.
 
 ## Status
 
