@@ -53,18 +53,25 @@ top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 
                             +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
                             $(TOP_SMALL_HAIL)
 
-# The small build brings no session up on the deafening channel, see the
-# known issues
-KNOWN_FAILING += top_small_turn_plcw top_small_turn_plcw_leadin top_small_turn_frames_short
+# With a lead-in of 1,500 symbols the small build loses the first blocks of
+# some bursts on the deafening channel, and no frame from A reaches B, see
+# the known issues
+KNOWN_FAILING += top_small_turn_plcw
 
 # The same with a lead-in of 2,500 symbols. The taker's lead-in starts about
 # 1,020 symbols before the holder stops at the hailing parameters, and on
 # this channel the holder hears only the rest of it, which must still cover
-# the acquisition time of about 1,240 symbols. Run by name.
+# the acquisition time of about 1,240 symbols. After a switch the caller
+# confirms only once it has heard the responder, who waits to hear the
+# caller, so the switch deadline must hold three lead-ins of nine QPSK idle
+# blocks and the control blocks between them: up to six to each turn word in
+# a burst of five blocks, then the three that the transmitter holds and the
+# confirm. Run by name.
 LONG_TESTS += top_small_turn_plcw_leadin
 top_small_turn_plcw_leadin_TOP := tb_mg_top
 top_small_turn_plcw_leadin_FILES := rtl/mg_small.f $(TOP_TB)
-top_small_turn_plcw_leadin_ARGS := +leadin=2500 $(top_small_turn_plcw_ARGS)
+# 3 x 684 us + (6 + 6 + 3 + 1) x 140 us = 4,292 us, rounded up to 4,400 us for the hand-overs between the sides
+top_small_turn_plcw_leadin_ARGS := +leadin=2500 +switch_deadline_us=4400 $(top_small_turn_plcw_ARGS)
 
 # The same on a channel that lets each side hear while it transmits, so that
 # the PLCWs around the turn are checked in the small build too. Run by name.
