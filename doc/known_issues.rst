@@ -10,11 +10,7 @@ reports it without failing.
 Failing tests
 -------------
 
-No test is listed in ``KNOWN_FAILING`` now.
-
-``link_buf_long`` had failed on seeds 11 and 14, each with one read answered with the right data and ``sec`` set where the testbench expected no single error (seed 11 at cycle 370,454, buffer 32 word 30). The frame store was right. The testbench injects its random upsets at the falling edge, and in each failing seed one struck the word in the clock after a read of it was taken, before that read reached the macros at the next rising edge. The testbench had fixed the read's expectation when the read was taken. It now lets such a read report the single error, and the Memory access section of the frame store chapter states when a read samples the word. Seeds 11 to 14 pass (``make test T=link_buf_long``), and such an upset struck once in each of seeds 11 and 14 and never in seeds 12 and 13.
-
-``top_small_e2e_rates`` had stalled in its uncoded phase on the test's stall limit of 15 M clocks, which was shorter than a stall that the link chapter allows with the peer present. Its limit is now that bound, nine sender timeouts of 10,856 us with eight resends of a full window of maximum frames between them (216.9 M clocks), and it passes (``make test T=top_small_e2e_rates``, seed 1, 62.1 M clocks in 2,998 s). Its uncoded phase took 14.9 M clocks, and by the progress lines, printed every 1 M clocks, the longest time in which no delivery moved was 5 M to 7 M clocks, at the end of that phase with one SEQ frame from B outstanding. The uncoded frame losses do not come from the small build's receive chain, which loses uncoded blocks at 12 dB no more often than the large build's (see Targets).
+* ``top_small_turn_plcw`` (by name, seed 1): the session comes up after 5.2 M clocks and B delivers its three frames, but none of A's three frames reaches B within the test's 40 M clocks. The channel of this test blanks each side's converter input to exact zeros while it transmits. B's tracking unit stays locked through some of its own bursts on that zero input, so the acquisition unit stays in the track state and does not acquire A's next lead-in until the lock detector drops, about 2,000 symbols after B stops. B then loses the first blocks of A's burst, among them the start block of A's first frame, and A's later frames cannot be delivered ahead of it. Whether a lock detector should hold on an input of exact zeros, which a real receiver never sees, was not decided, and the tracking unit was not changed. ``top_small_turn_plcw_hearing`` runs the same test on a channel where each side hears while it transmits, and passes.
 
 Targets
 -------
@@ -96,5 +92,5 @@ Weaknesses of the checks
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.
 * ``make coverage-top`` does not yet give the coverage of the two-modem tests, because its session tests do not finish under the coverage simulator. It was run once (``make coverage-top BUILD=build/cov JOBS=2`` with ``T`` set to the 37 two-modem tests of ``make test``) on the shared machine at a load average of about 30. The large build's model was built in 974 s (557 s to verilate, 417 s to compile and link at ``-O0`` on two job slots). The small build's model did not build, because Verilator found no bound ``mg_tmr_upset`` from the method of the class in ``mg_top_tmr_probe`` that called it by a hierarchical name. The probe now finds each upset injector by its instance path, ``top_large_voted`` and ``top_small_voted`` pass under poppy with it, and the small build's model was then built in 1,105 s (692 s and 413 s) by ``make coverage-run-top_small_registers``. ``top_large_hail_reply`` reached its limit of 1,800 s after 13 minutes of processor time (poppy runs the whole test in 125 s), and ``top_large_session`` was stopped after 27 minutes. The remaining large-build tests were then not started, because at that rate none would finish within its limit, except ``top_large_fetch_error`` (passed in 535 s) and ``top_large_parity``, which were run by their ``coverage-run-NAME`` targets. ``top_small_session``, ``top_small_e2e_duplex``, ``top_small_irq`` and ``top_small_reset_ports`` were not run with the rebuilt model. Sixteen tests passed: the model tests, the self-tests, ``top_regs_header``, both ``registers`` tests and ``top_large_fetch_error``. ``make coverage-report`` over the 37 tests gives 52.0% of the RTL's lines (3,860 of 7,427) and 48.7% of its branches (1,309 of 2,690), with ``mg_modem``'s own 10 lines and 4 branches all hit. Of the test plan's 76 cover points, ``periphery_ring_cover.cause`` was hit in the coverage run, ``periphery_voted_cover.unit`` was read from the poppy logs of the two ``voted`` tests, none was missed and 74 were not run. The unit tests were not part of this run, so these figures are not merged with those of ``make coverage``.
 * ``top_large_parity`` fails under the coverage simulator and passes under poppy. Under Verilator A's upset of a live configuration bit is handled, and then B's parity upset of register 0x068 leaves ``PARITY`` unchanged, so the test stops. ``mg_top_cfg_probe`` deposits each upset by a force released in the same step, which Verilator may not keep. The cause was not traced.
-* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section now says. The turn tests measured up to 105 symbols of overlap in the large build at 25 Msym/s and up to 412 symbols in a small-build session and 1,020 symbols at the small build's hailing parameters at 4 Msym/s. With the default lead-in of 1,500 symbols and an acquisition time of about 1,240 symbols, the small build therefore misses the hail reply on such a channel: ``top_small_turn_plcw`` and the long form ``top_small_turn_frames_short`` (lead-in 1,500 symbols, the channel blanking each side's input while it transmits) reached no session within 8 M clocks at seed 1, because A locked only after B's hail reply had ended, in every burst. With a lead-in of 2,500 symbols (``top_small_turn_plcw_leadin``) the hail, the proposal and the accept got through and A committed, but B heard no confirm from A at the session parameters before its switch deadline, and both sides went back to the hailing parameters, so no session was committed on both sides within 8 M clocks. That was not traced. The three tests are listed in ``KNOWN_FAILING``. ``top_small_turn_plcw_hearing`` runs the PLCW test on a channel where each side hears while it transmits. ``top_large_turn_frames_short`` stalled once on the deafening channel (no delivery from A to B within 3 M clocks) with another draw of seed 1, while the two on-air monitors were merged, and passes with the current testbench, so its margin is small. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
+* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured up to 105 symbols of overlap in the large build at 25 Msym/s and up to 412 symbols in a small-build session and 1,020 symbols at the small build's hailing parameters at 4 Msym/s. On the deafening channel of the turn tests, ``top_small_turn_frames_short`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (by name, seed 1), and ``top_small_turn_plcw`` fails as listed above. ``top_small_turn_frames_short`` passes with little margin: each side sent its frame five times, and once the turn passed only by the turn timeout. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. ``top_large_turn_frames_short`` stalled once on the deafening channel (no delivery from A to B within 3 M clocks) with another draw of seed 1, while the two on-air monitors were merged, and passes with the current testbench, so its margin is small. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
 * The acquisition time at 1 MHz and 200 ppm has been measured in the large build only (``make phy-long``), and the silence that a receiver needs before a burst has been measured in neither build, so the lead-in paragraph of the link chapter gives no figure for them.

@@ -750,9 +750,15 @@ it is lost. At 1 MHz and 200 ppm and Es/N0 3 dB, with the acquisition
 settings for 3 dB, the large build locked at most 1,260 symbols into a burst
 with QPSK at 1 Msym/s, 1,292 symbols with BPSK at the hailing parameters and
 1,568 symbols with QPSK at 25 Msym/s, where 2 of 200 bursts never locked
-(``make phy-long``). No such figure has been measured for the small build,
-nor the silence that must precede a burst in either build, and a lead-in or
-silence that is too short may lose the first blocks of a burst.
+(``make phy-long``). These bursts follow noise, so the AGC starts near the
+burst's level. After silence, or on a channel that blanks a side while it
+transmits, the gain starts from its top, and tracking starts only once the
+AGC has settled, about 19 AGC blocks after the detection at the suggested
+AGC step (about 250 symbols in the large build and 150 in the small build,
+see the acquisition and front-end chapters), which the lead-in must cover as
+well. No acquisition time at Es/N0 3 dB has been measured for the small
+build, nor the silence that must precede a burst in either build, and a
+lead-in or silence that is too short may lose the first blocks of a burst.
 
 A side takes the turn as soon as it reads the turn word, while the holder
 still sends the two blocks after it, so the two transmitters overlap. On a
