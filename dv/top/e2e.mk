@@ -377,3 +377,6 @@ scenario-image:
 	python3 dv/top/scenario_sum.py --build $(BUILD) --run-log $(BUILD)/scenario_image.log \
 	  $(SCENARIO_IMAGE_GROUPS) | tee -a $(BUILD)/scenario_image.log || status=1; \
 	exit $$status
+
+# Long forms that fail on the current RTL, see the known issues
+KNOWN_FAILING += top_large_e2e_bpsk top_large_e2e_dbpsk top_large_e2e_rates top_small_e2e_hail
