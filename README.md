@@ -217,8 +217,14 @@ back up in both builds, and a switch that fails because one direction is
 silent reverts both sides to the committed parameters
 (`top_large_reneg_revert`). The reference scenario runs in CI.
 
+A receiver now acquires a burst that begins after its tracking was started
+on noise (`top_*_hail_bursts`). On a channel that blanks each side's input
+while it transmits, the large build with bursts of 5 blocks and one
+small-build PLCW test stall, and four long forms fail on the current RTL
+(`doc/known_issues.rst`).
+
 The receive chain meets the acquisition and implementation-loss targets on
-the receive-chain testbench, but finds only 94.2% of markers at 25 Msym/s
+the receive-chain testbench, but finds only 93.7% of markers at 25 Msym/s
 against the 99.5% of the acquisition chapter. Neither build meets the clock
 in synthesis by the layout estimate, which the large build misses by 19 ps
 and the small build by 75 ps.
