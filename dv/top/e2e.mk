@@ -262,6 +262,16 @@ E2E_LONG := $(foreach test,$(LONG_TESTS),$(if $(findstring _e2e_,$(test)),$(test
 # two-modem tests. Its receiver reaches marker lock about 1,240 symbols
 # (310 us) into a 4 Msym/s burst, so a recovery time of 300 us would end the
 # session before the first header after the switch.
+#
+# In the small build a SEQ frame lost with nothing behind it waits for the
+# sender timeout T = 200 + 4,428 + 4,428 = 9,056 us (4.35 M clocks) at 4 Msym/s
+# QPSK, longer than the shared stall limit of 4 M clocks, and at 12 dB an
+# uncoded resend of 600 bytes can be lost again. A stall with the peer present
+# ends at the retransmission limit L = 8, after L + 1 sender timeouts, each
+# started when the frame on air (at most C = 4,428 us, a maximum frame at
+# rate 1/2) has ended. The small form's stall limit is therefore
+# (L + 2) (T + C) = 10 x 13,484 us = 134,840 us (64,723,200 clocks), one T + C
+# above that bound to cover the completions after a session end.
 E2E_HAIL := top_large_e2e_hail top_small_e2e_hail
 LONG_TESTS += $(E2E_HAIL)
 top_large_e2e_hail_TOP := tb_mg_top
@@ -271,7 +281,7 @@ top_large_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=
                            +session_limit=40000000
 top_small_e2e_hail_TOP := tb_mg_top
 top_small_e2e_hail_FILES := $(E2E_SMALL)
-top_small_e2e_hail_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(E2E_PROGRESS) +div=1 +rates=3 +frames=2 \
+top_small_e2e_hail_ARGS := +test=e2e_duplex +stall_limit=64723200 $(TOP_CHANNEL) $(E2E_PROGRESS) +div=1 +rates=3 +frames=2 \
                            +exp_frames=1 +max_len=600 +drops=0 +fill=0 +turn_10us=2000 +watchdog_us=200000 \
                            +recovery_us=1000 +switch_deadline_us=3000 +session_limit=60000000
 
