@@ -143,19 +143,24 @@ top_small_e2e_rates_ARGS := +test=e2e_duplex +stall_limit=216933120 +phase_limit
 # dropout 50,000 to 100,000 clocks into a phase can fall before the first
 # frame block is on air. The small BPSK and DBPSK forms therefore aim a
 # dropout at the longest frame of each direction and move the random one 1
-# to 2 ms into the phase.
+# to 2 ms into the phase. In the large build the one random dropout of a
+# phase can meet an EXP frame or a control block and force no go-back, so
+# the BPSK form also aims a dropout at the longest SEQ frame of each
+# direction.
 E2E_MODULATIONS := bpsk dbpsk dqpsk
 E2E_MOD_bpsk := 0
 E2E_MOD_dbpsk := 2
 E2E_MOD_dqpsk := 3
+E2E_LARGE_HITS_bpsk := +aimed=1
 E2E_SMALL_HITS_bpsk := +aimed=1 +drop_spacing=1000000
 E2E_SMALL_HITS_dbpsk := +aimed=1 +drop_spacing=1000000
 define e2e_modulation
 LONG_TESTS += top_large_e2e_$(1) top_small_e2e_$(1)
 top_large_e2e_$(1)_TOP := tb_mg_top
 top_large_e2e_$(1)_FILES := $(E2E_LARGE)
-top_large_e2e_$(1)_ARGS := +test=e2e_duplex $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \
-                           +mod=$(E2E_MOD_$(1)) +rates=3 +frames=6 +exp_frames=2 +drops=1 +fill=0
+top_large_e2e_$(1)_ARGS := +test=e2e_duplex $(E2E_LARGE_HITS_$(1)) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
+                           $(E2E_PROGRESS) +div=1 +mod=$(E2E_MOD_$(1)) +rates=3 +frames=6 +exp_frames=2 +drops=1 \
+                           +fill=0
 top_small_e2e_$(1)_TOP := tb_mg_top
 top_small_e2e_$(1)_FILES := $(E2E_SMALL)
 top_small_e2e_$(1)_ARGS := +test=e2e_duplex +stall_limit=12000000 $(E2E_SMALL_HITS_$(1)) $(TOP_CHANNEL) \
