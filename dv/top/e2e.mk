@@ -394,4 +394,4 @@ scenario-image:
 	exit $$status
 
 # Long forms that fail on the current RTL, see the known issues
-KNOWN_FAILING += top_large_e2e_bpsk top_large_e2e_dbpsk top_large_e2e_rates top_small_e2e_hail
+KNOWN_FAILING += top_large_e2e_dbpsk top_large_e2e_rates

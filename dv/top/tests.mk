@@ -85,6 +85,10 @@ top_small_session_ARGS := +test=session +stall_limit=8000000 $(TOP_CHANNEL) $(TO
                           +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000 \
                           +rx_supply=2
 
+# Its dropout forces no go-back with the draws of the current testbench, see
+# the known issues
+KNOWN_FAILING += top_small_session
+
 # A hailing reply is heard because its burst starts with a lead-in
 TESTS += top_large_hail_reply
 top_large_hail_reply_TOP := tb_mg_top
