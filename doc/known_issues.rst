@@ -13,7 +13,7 @@ Failing tests
 The two-modem testbench gained a process (the header monitor of ``dv/top/tb_mg_top_acq.svh``) ahead of its main ``initial`` block, and that moved the random seeds of every two-modem test, so each now draws other offsets, noise and dropouts than before. Several checks that depend on the draw fail with the new draws, and for some of them the RTL was shown not to be the cause. The fix is to place that process after the main ``initial`` block, which restores the earlier draws, and then to choose the seed of ``top_*_hail_bursts`` again so that it still fails on the RTL before the acquisition change. That has not been done yet.
 
 * ``top_small_session`` (``make test``, seed 1): every frame is delivered, but the dropouts forced no go-back, so its check that retransmission was exercised fails. It passed with the earlier draws.
-* ``top_large_turn_frames_short`` (``make test``, seed 1): a committed half-duplex session in the large build with bursts of 5 blocks on a channel that blanks each side's converter input while it transmits. It passes on the RTL and testbench before the acquisition change (commit ``9cf6028``). With the current testbench, on the RTL of commit ``96425c6`` (tracking started again at a detection after a start on noise) it brings no session up within 1.5 M clocks, and on the current RTL (the wait also holds the start until the AGC has settled) the session comes up and the link stalls after A has delivered two frames and B one (no delivery for 3 M clocks, at 8.26 M clocks). In the last phase B's acquisition unit moves between the search and the track state without a lock while A transmits. The cause was not traced. ``top_large_turn_frames`` (bursts of 16 blocks) passes.
+* ``top_large_turn_frames_short`` (``make test``, seed 1): a committed half-duplex session in the large build with bursts of 5 blocks on a channel that blanks each side's converter input while it transmits. With the testbench's new draws the session comes up and the link stalls after A has delivered two frames and B one (no delivery for 3 M clocks, at 8.26 M clocks), and on the RTL of commit ``96425c6`` it brings no session up within 1.5 M clocks. With the testbench of commit ``9cf6028`` it passes on the current RTL (session up at 0.97 M clocks, a run in a scratch tree), so the failure comes with the new draws. It stalled once before with another draw of seed 1, so its margin is small. The stall was not traced.
 * Long forms that fail on the current RTL (seed 1, by name): ``top_large_e2e_dbpsk`` delivers every frame, but its dropout forced no go-back, so the test's check that retransmission was exercised fails. ``top_large_e2e_bpsk`` failed the same way with the testbench's new draws and also with the RTL of commit ``38baa32`` under the current testbench, and now aims a dropout at a SEQ frame in each direction and phase, with which it passes on seeds 1 and 2. ``top_large_e2e_rates`` stalls (no completion or delivery for 12 M clocks, at 27.0 M clocks). These were not traced to their cause. The rest of ``make e2e-long`` was stopped after these and ``top_small_e2e_bpsk`` (passed), and has not been run on the current RTL. ``top_small_e2e_hail`` stalled with the new draws because its stall limit was shorter than one sender timeout of the small build, and it passes with the link chapter's bound as its limit.
 
 * ``top_small_turn_plcw`` (by name, seed 1): the session comes up after 5.2 M clocks and B delivers its three frames, but none of A's three frames reaches B within the test's 40 M clocks. The channel of this test blanks each side's converter input to exact zeros while it transmits. B's tracking unit stays locked through some of its own bursts on that zero input, so the acquisition unit stays in the track state and does not acquire A's next lead-in until the lock detector drops, about 2,000 symbols after B stops. B then loses the first blocks of A's burst, among them the start block of A's first frame, and A's later frames cannot be delivered ahead of it. Whether a lock detector should hold on an input of exact zeros, which a real receiver never sees, was not decided, and the tracking unit was not changed. ``top_small_turn_plcw_hearing`` runs the same test on a channel where each side hears while it transmits, and passes.

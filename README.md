@@ -218,11 +218,11 @@ silent reverts both sides to the committed parameters
 (`top_large_reneg_revert`). The reference scenario runs in CI.
 
 A receiver now acquires a burst that begins after its tracking was started
-on noise (`top_*_hail_bursts`). On a channel that blanks each side's input
-while it transmits, the large build with bursts of 5 blocks and one
-small-build PLCW test stall, two long forms fail, and one short test fails
-its check that a dropout forced a go-back with the testbench's new random
-draws (`doc/known_issues.rst`).
+on noise (`top_*_hail_bursts`). The testbench change that came with it moved
+the random draws of the two-modem tests, and with the new draws two tests of
+`make test` and two long forms fail checks that depend on the draw, and one
+small-build PLCW test on a channel that blanks each side while it transmits
+still stalls (`doc/known_issues.rst`).
 
 The receive chain meets the acquisition and implementation-loss targets on
 the receive-chain testbench, but finds only 93.7% of markers at 25 Msym/s
