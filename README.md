@@ -219,8 +219,8 @@ silent reverts both sides to the committed parameters
 
 A receiver now acquires a burst that begins after its tracking was started
 on noise (`top_*_hail_bursts`). The testbench change that came with it moved
-the random draws of the two-modem tests, and with the new draws two tests of
-`make test` and two long forms fail checks that depend on the draw, and one
+the random draws of the two-modem tests. With the new draws two tests of
+`make test` fail checks that depend on the draw, two long forms fail, and one
 small-build PLCW test on a channel that blanks each side while it transmits
 still stalls (`doc/known_issues.rst`).
 
