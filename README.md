@@ -106,7 +106,7 @@ from one `.ci/run` from a clean clone of an earlier commit, which passed in
 2,886 s (48 minutes) while up to four other simulations and a synthesis ran
 on the machine (load average 10 to 16). The last `.ci/run`, from a clean
 clone of commit `95d1f77` with an empty HOME, ran in 4,314 s (72 minutes)
-on 8 cores, while layouts, helper simulations and long runs shared the
+on 8 cores, while layouts, other simulations and long runs shared the
 machine (load average up to 25): 214 tests passed and 2 failed
 (`top_large_turn_frames_short` and `top_small_session`, which later commits
 list in `KNOWN_FAILING`, see `doc/known_issues.rst`), 10 proofs, 4 of 4
