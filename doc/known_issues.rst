@@ -66,8 +66,7 @@ Weaknesses of the checks
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
 * The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
-* The long runs last ran on the RTL of commit ``38baa32``, seed 1, on 8 cores shared with CI runs and layouts (load average 16 to 30). ``make e2e-hail`` passed 2 of 2 in 48 minutes, ``make reneg-long`` 5 of 5 in 113 minutes and ``make periphery`` (with ``TEST_TIMEOUT=7200``, two jobs) 32 of 32 in 98 minutes. ``make e2e-long`` ran its six longest forms with three jobs, and the other fifteen in a second ``make test`` with the same list and limits on the testbench of commit ``f0d51af``, four jobs, to finish in time. ``top_large_e2e_rates`` seed 1 passed and seed 2 was stopped unfinished. ``top_small_e2e_plcw_loss`` stopped on its stall limit of 4 M clocks, shorter than the small build's sender timeout of 9,056 us (4.35 M clocks), while a frame lost after the return path was restored waited for that timeout. Its limit now holds a timeout and a resend, and it passed. ``top_small_cycle_slip`` aimed its second jump from B at a control block three times, as ``top_large_cycle_slip`` did in a CI run, so both now aim up to five times at fourteen frames. Every other long form of the small build still stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them.
-* The long runs last ran on the RTL of commit ``38baa32``, seed 1, on 8 cores shared with CI runs and layouts (load average 16 to 30). ``make e2e-hail`` passed 2 of 2 in 48 minutes, ``make reneg-long`` 5 of 5 in 113 minutes and ``make periphery`` (with ``TEST_TIMEOUT=7200``, two jobs) 32 of 32 in 98 minutes. ``make e2e-long`` ran its six longest forms with three jobs, and the other fifteen in a second ``make test`` with the same list and limits on the testbench of commit ``f0d51af``, four jobs, to finish in time. ``top_large_e2e_rates`` seed 1 passed and seed 2 was stopped unfinished. ``top_small_e2e_plcw_loss`` stopped on its stall limit of 4 M clocks, shorter than the small build's sender timeout of 9,056 us (4.35 M clocks), while a frame lost after the return path was restored waited for that timeout. Its limit now holds a timeout and a resend, and it passed. ``top_small_cycle_slip`` aimed its second jump from B at a control block three times, as ``top_large_cycle_slip`` did in a CI run, so both now aim up to five times at fourteen frames. Every other long form of the small build still stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them, except ``top_small_e2e_hail``, which stops only after 134.8 ms without progress, above that bound.
+* The long runs that the README's results row does not give on the current RTL last ran on the RTL of commit ``38baa32``, seed 1, on 8 cores shared with CI runs and layouts (load average 16 to 30). ``make periphery`` (with ``TEST_TIMEOUT=7200``, two jobs) passed 32 of 32 in 98 minutes and ``make reneg-long`` 5 of 5 in 113 minutes. ``make e2e-long`` ran its six longest forms with three jobs and the other fifteen in a second ``make test`` on the testbench of commit ``f0d51af``, four jobs. There ``top_large_e2e_rates`` seed 2 was stopped unfinished, ``top_small_e2e_plcw_loss`` stopped on a stall limit shorter than one sender timeout of the small build, and ``top_small_cycle_slip`` aimed its second jump at a control block. The stall limit of ``top_small_e2e_plcw_loss`` now holds a sender timeout and a resend, and both cycle-slip forms aim up to five times at fourteen frames. Every other long form of the small build but ``top_small_e2e_hail`` stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them. ``top_small_e2e_hail`` stops only after 134.8 ms without progress, above that bound.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
