@@ -20,6 +20,8 @@ class air_block;
   int frame_len = -1;
   bit frame_exp;
   int unsigned frame_block;
+  int unsigned code_rate;
+  int unsigned size;
   int unsigned rate_div;
   longint unsigned start;
   longint unsigned done;
@@ -375,6 +377,8 @@ always @(posedge clk) begin
           mg_pkg::BLK_FRAME_CONT: air_building[m].kind = AIR_CONT;
           default: air_building[m].kind = AIR_IDLE;
         endcase
+        air_building[m].code_rate = beat.hdr.rate;
+        air_building[m].size = beat.hdr.size;
       end
       if (air_building[m].kind == AIR_CONTROL) begin
         for (int half = 0; half < 2; half++) begin
@@ -462,6 +466,79 @@ always @(posedge clk) begin
     if (!on && air_now[m] != null) air_close(m);
   end
 end
+
+// ---------------------------------------------------------------------------
+// Dropouts aimed at SEQ frames on air
+// ---------------------------------------------------------------------------
+
+// Symbols from a block event to the pulse peak of its symbol on dac_o
+localparam int unsigned AIR_SHAPER_SYMBOLS = 4;
+
+int unsigned air_aim_round = 0;
+air_block air_aim_target[2];
+logic [31:0] air_aim_go_backs[2];
+
+// Wait for the start block of a SEQ frame from sender m to begin on air, then
+// silence the middle half of that block at the receiver. The block and its
+// size come from the monitor, so the dropout meets the frame whatever the
+// transmitter held ahead of it.
+task automatic air_aim_dropout(int unsigned m);
+  real samples_per_symbol = real'(SAMPLE_HZ) * real'(session_div) / real'(SYM_RATE_MAX_HZ);
+  int unsigned round = air_aim_round;
+  air_block seen = null;
+  air_aim_target[m] = null;
+  while (traffic && round == air_aim_round) begin
+    air_block block;
+    int unsigned symbols;
+    longint unsigned later;
+    longint unsigned length;
+    @(posedge clk);
+    block = air_started[m];
+    if (block == null || block == seen) continue;
+    seen = block;
+    if (block.kind != AIR_START || block.frame_exp) continue;
+
+    // Drop the middle half of the block
+    symbols = block_symbols(block.code_rate, block.size);
+    later = longint'((real'(AIR_SHAPER_SYMBOLS) + real'(symbols) / 4.0) * samples_per_symbol);
+    length = longint'(real'(symbols) / 2.0 * samples_per_symbol);
+    channel[m].drop_sent(later, length);
+    air_aim_target[m] = block;
+    regs[m].rd(CNT_GO_BACK, air_aim_go_backs[m]);
+    note($sformatf("dropout of %0d samples from %s aimed at the middle of the start block of %s (%0d symbols, code rate %0d)",
+                   length, modem_name[m], block.text(), symbols, block.code_rate));
+    return;
+  end
+endtask
+
+// One aimed dropout per direction in the traffic of a phase
+task automatic air_aim_start();
+  air_aim_round++;
+  for (int m = 0; m < 2; m++) begin
+    automatic int unsigned sender = m;
+    fork
+      air_aim_dropout(sender);
+    join_none
+  end
+endtask
+
+// After the phase, each sender whose SEQ frame was hit must have gone back
+task automatic air_aim_check();
+  air_aim_round++;
+  for (int m = 0; m < 2; m++) begin
+    logic [31:0] go_backs;
+    if (air_aim_target[m] == null) begin
+      fail($sformatf("no SEQ frame from %s went on air to aim a dropout at", modem_name[m]));
+      continue;
+    end
+    regs[m].rd(CNT_GO_BACK, go_backs);
+    note($sformatf("%s: %0d go-backs after the dropout aimed at %s", modem_name[m], go_backs - air_aim_go_backs[m],
+                   air_aim_target[m].text()));
+    if (go_backs == air_aim_go_backs[m]) begin
+      fail($sformatf("%s did not go back after the dropout aimed at %s", modem_name[m], air_aim_target[m].text()));
+    end
+  end
+endtask
 
 // ---------------------------------------------------------------------------
 // Words of the link chapter's control word table

@@ -191,6 +191,7 @@ endtask
 task automatic traffic_phase(int unsigned rate, int unsigned frames, int unsigned exp_frames,
                              int unsigned drops);
   longint unsigned start = cycle;
+  bit aimed = arg("aimed", 0) > 0;
   note($sformatf("phase at code rate %0d: %0d SEQ and %0d EXP frames each way, %0d dropouts", rate,
                  frames, exp_frames, drops));
   for (int m = 0; m < 2; m++) begin
@@ -202,8 +203,18 @@ task automatic traffic_phase(int unsigned rate, int unsigned frames, int unsigne
   fork
     dropouts(drops, arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_spacing", 150_000));
   join_none
+
+  // Aimed dropouts find their frames with the on-air monitor
+`ifdef MG_TOP_NO_AIR
+  if (aimed) fail("aimed dropouts need the on-air monitor, which this build leaves out");
+`else
+  if (aimed) air_aim_start();
+`endif
   wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
+`ifndef MG_TOP_NO_AIR
+  if (aimed) air_aim_check();
+`endif
   check_code_rate(rate);
   note($sformatf("phase at code rate %0d done in %0d clocks", rate, cycle - start));
 endtask

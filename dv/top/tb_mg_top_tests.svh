@@ -100,6 +100,12 @@ endtask
 `ifdef MG_TOP_SELFTEST
 `include "tb_mg_top_selftest.svh"
 `else
+// The netlist and model builds have no on-air monitor
+`ifdef MG_TOP_NETLIST_A
+`define MG_TOP_NO_AIR
+`elsif MG_TOP_E2E_MODEL
+`define MG_TOP_NO_AIR
+`endif
 `include "tb_mg_top_modem.svh"
 `include "tb_mg_top_e2e.svh"
 `ifndef MG_TOP_E2E_MODEL

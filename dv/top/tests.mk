@@ -77,17 +77,17 @@ top_large_session_ARGS := +test=session $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +div=1 
 
 # The same at 4 Msym/s with a window of 8, with two receive descriptors so
 # received frames also wait for the host. The stall limit counts from the
-# start of the test, so it must hold the bring-up.
+# start of the test, so it must hold the bring-up. The random dropout falls
+# 50,000 to 100,000 clocks into a phase, while the transmitters can still
+# be sending control blocks or an EXP frame, so it need not meet a SEQ
+# frame. Each phase therefore also aims one dropout per direction at the
+# start block of a SEQ frame found on air, and each sender must go back.
 TESTS += top_small_session
 top_small_session_TOP := tb_mg_top
 top_small_session_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_session_ARGS := +test=session +stall_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +div=1 +window=8 \
                           +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000 \
-                          +rx_supply=2
-
-# Its dropout forces no go-back with the draws of the current testbench, see
-# the known issues
-KNOWN_FAILING += top_small_session
+                          +aimed=1 +rx_supply=2
 
 # A hailing reply is heard because its burst starts with a lead-in
 TESTS += top_large_hail_reply
