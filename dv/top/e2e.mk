@@ -145,13 +145,14 @@ top_small_e2e_rates_ARGS := +test=e2e_duplex +stall_limit=216933120 +phase_limit
 # dropout at the longest frame of each direction and move the random one 1
 # to 2 ms into the phase. In the large build the one random dropout of a
 # phase can meet an EXP frame or a control block and force no go-back, so
-# the BPSK form also aims a dropout at the longest SEQ frame of each
-# direction.
+# the BPSK and DBPSK forms also aim a dropout at the longest SEQ frame of
+# each direction.
 E2E_MODULATIONS := bpsk dbpsk dqpsk
 E2E_MOD_bpsk := 0
 E2E_MOD_dbpsk := 2
 E2E_MOD_dqpsk := 3
 E2E_LARGE_HITS_bpsk := +aimed=1
+E2E_LARGE_HITS_dbpsk := +aimed=1
 E2E_SMALL_HITS_bpsk := +aimed=1 +drop_spacing=1000000
 E2E_SMALL_HITS_dbpsk := +aimed=1 +drop_spacing=1000000
 define e2e_modulation
@@ -394,4 +395,4 @@ scenario-image:
 	exit $$status
 
 # Long forms that fail on the current RTL, see the known issues
-KNOWN_FAILING += top_large_e2e_dbpsk top_large_e2e_rates
+KNOWN_FAILING += top_large_e2e_rates
