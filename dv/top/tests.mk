@@ -88,6 +88,7 @@ top_small_session_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_session_ARGS := +test=session +stall_limit=8000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) +div=1 +window=8 \
                           +frames=3 +exp_frames=1 +max_len=120 +drops=1 +drop_spacing=100000 \
                           +aimed=1 +rx_supply=2
+top_small_session_TIMEOUT := 3600
 
 # A hailing reply is heard because its burst starts with a lead-in
 TESTS += top_large_hail_reply
