@@ -429,6 +429,8 @@ The marker search keeps the window of every bin, turned as the symbols
 arrive, and sums the products in groups of 16 symbols (two segments) per bin
 and clock. The group with the newest symbol goes third, once its turned
 values are in, and the decision is registered 15 clocks after the symbol.
+The squares of the bin metrics are formed from the 24-bit metric as an
+unsigned operand in three clocks, with the final sum split in halves.
 The window power is a running sum, so ``rx_phy_i.modulation`` must change
 only together with ``restart_i``. The segment sums take 21 bits per part,
 because saturated inputs can reach 2^19. ``marker_threshold`` is six bits wide

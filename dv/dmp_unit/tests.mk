@@ -1,7 +1,7 @@
 # Demapper and framer unit tests
 
 DMP_GEN := python3 dv/dmp_unit/gen_dmp_vectors.py
-DMP_INIT := mg_dmp mg_dmp_front mg_dmp_search mg_dmp_carrier mg_lag_corr mg_dmp_turn mg_dmp_hdr mg_dmp_est mg_dmp_llr
+DMP_INIT := mg_dmp mg_dmp_front mg_dmp_search mg_dmp_square mg_dmp_carrier mg_lag_corr mg_dmp_turn mg_dmp_hdr mg_dmp_est mg_dmp_llr
 
 # Marker search in every rotation of every modulation
 DMP_ROTATIONS := qpsk_0 qpsk_1 qpsk_2 qpsk_3 bpsk_0 bpsk_1 dbpsk_1 dqpsk_3
@@ -162,3 +162,10 @@ dmp_zeros_$(1)_RANDOM_INIT := $(DMP_INIT)
 endef
 $(eval $(call dmp_zeros_test,qpsk,1500:2600))
 $(eval $(call dmp_zeros_test,dbpsk,2800:5000))
+
+# The squarer of the marker metric against the product of the testbench and
+# against the general multiplier that it replaced, clock for clock
+TESTS += dmp_square
+dmp_square_TOP := tb_mg_dmp_square
+dmp_square_FILES := rtl/common/common.f rtl/dmp/mg_dmp_square.sv dv/dmp_unit/tb_mg_dmp_square.sv
+dmp_square_SEEDS := 1 2

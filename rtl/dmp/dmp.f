@@ -1,5 +1,6 @@
 rtl/dmp/mg_dmp_tables_pkg.sv
 rtl/dmp/mg_dmp_front.sv
+rtl/dmp/mg_dmp_square.sv
 rtl/dmp/mg_dmp_search.sv
 rtl/dmp/mg_dmp_turn.sv
 rtl/dmp/mg_dmp_carrier.sv

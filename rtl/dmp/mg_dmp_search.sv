@@ -456,17 +456,14 @@ module mg_dmp_search
   );
 
   // Square the metric of every bin
-  logic signed [2*METRIC_W+1:0] square[BINS];
+  logic [2*METRIC_W-1:0] square[BINS];
 
   for (genvar b = 0; b < BINS; b++) begin : g_square
-    mg_mult #(
-        .A_W   (METRIC_W + 1),
-        .B_W   (METRIC_W + 1),
-        .STAGES(3)
+    mg_dmp_square #(
+        .IN_W(METRIC_W)
     ) u_square (
         .clk_i(clk_i),
-        .a_i  ($signed({1'b0, metric_q[b]})),
-        .b_i  ($signed({1'b0, metric_q[b]})),
+        .a_i  (metric_q[b]),
         .p_o  (square[b])
     );
   end
