@@ -427,7 +427,7 @@ last header symbol arrives.
 
 The marker search keeps the window of every bin, turned as the symbols
 arrive, and sums the products in groups of 16 symbols (two segments) per bin
-and clock. The group with the newest symbol goes third, once its turned
+and clock. The group with the newest symbol goes last, once its turned
 values are in, and the decision is registered 15 clocks after the symbol.
 The squares of the bin metrics are formed from the 24-bit metric as an
 unsigned operand in three clocks, with the final sum split in halves.

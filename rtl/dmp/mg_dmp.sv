@@ -121,25 +121,26 @@ module mg_dmp
   mg_dmp_search #(
       .THRESHOLD_W($bits(cfg_i.marker_threshold))
   ) u_search (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (search_clear),
-      .modulation_i(modulation_q),
-      .threshold_i (cfg_i.marker_threshold),
-      .sym_valid_i (sym_valid_i),
-      .sym_i       (sym_i),
-      .done_o      (corr_done),
-      .found_o     (marker_hit),
-      .rotation_o  (best_rotation),
-      .bin_o       (search_bin),
-      .symbol_o    (search_symbol),
-      .count_o     (search_count),
-      .read_bin_i  (read_bin),
-      .read_pos_i  (read_pos),
-      .read_re_o   (read_re),
-      .read_im_o   (read_im),
-      .feed_pos_i  (feed_pos),
-      .feed_o      (feed_sym)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (search_clear),
+      .modulation_i     (modulation_q),
+      .modulation_next_i(rx_phy_i.modulation),
+      .threshold_i      (cfg_i.marker_threshold),
+      .sym_valid_i      (sym_valid_i),
+      .sym_i            (sym_i),
+      .done_o           (corr_done),
+      .found_o          (marker_hit),
+      .rotation_o       (best_rotation),
+      .bin_o            (search_bin),
+      .symbol_o         (search_symbol),
+      .count_o          (search_count),
+      .read_bin_i       (read_bin),
+      .read_pos_i       (read_pos),
+      .read_re_o        (read_re),
+      .read_im_o        (read_im),
+      .feed_pos_i       (feed_pos),
+      .feed_o           (feed_sym)
   );
 
   // Frequency and phase over a marker found while the carrier loop is held

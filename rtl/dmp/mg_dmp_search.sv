@@ -17,6 +17,7 @@ module mg_dmp_search
     input  logic                            rst_ni,
     input  logic                            clear_i,
     input  mg_mod_e                         modulation_i,
+    input  mg_mod_e                         modulation_next_i,
     input  logic        [  THRESHOLD_W-1:0] threshold_i,
     input  logic                            sym_valid_i,
     input  mg_cplx_t                        sym_i,
@@ -48,11 +49,9 @@ module mg_dmp_search
 
   logic pair;
   logic [6:0] depth;
-  logic [1:0] mod_index;
 
   assign pair = modulation_i == MOD_QPSK || modulation_i == MOD_DQPSK;
   assign depth = pair ? 7'd32 : 7'd64;
-  assign mod_index = modulation_i;
 
   // Count symbols and the window fill since the last clear
   logic [LOAD_SYMBOL_W-1:0] count_q;
@@ -117,8 +116,9 @@ module mg_dmp_search
   end
 
   mg_mult #(
-      .A_W(16),
-      .B_W(16)
+      .A_W   (16),
+      .B_W   (16),
+      .STAGES(3)
   ) u_re_cos (
       .clk_i(clk_i),
       .a_i  (sym_i.re),
@@ -127,8 +127,9 @@ module mg_dmp_search
   );
 
   mg_mult #(
-      .A_W(16),
-      .B_W(16)
+      .A_W   (16),
+      .B_W   (16),
+      .STAGES(3)
   ) u_im_sin (
       .clk_i(clk_i),
       .a_i  (sym_i.im),
@@ -137,8 +138,9 @@ module mg_dmp_search
   );
 
   mg_mult #(
-      .A_W(16),
-      .B_W(16)
+      .A_W   (16),
+      .B_W   (16),
+      .STAGES(3)
   ) u_im_cos (
       .clk_i(clk_i),
       .a_i  (sym_i.im),
@@ -147,8 +149,9 @@ module mg_dmp_search
   );
 
   mg_mult #(
-      .A_W(16),
-      .B_W(16)
+      .A_W   (16),
+      .B_W   (16),
+      .STAGES(3)
   ) u_re_sin (
       .clk_i(clk_i),
       .a_i  (sym_i.re),
@@ -179,7 +182,7 @@ module mg_dmp_search
       window_re_q[0][0] <= sym_i.re;
       window_im_q[0][0] <= sym_i.im;
     end
-    if (step_q[1]) begin
+    if (step_q[2]) begin
       window_re_q[1][0] <= round_turned(33'(re_cos) + 33'(im_sin));
       window_im_q[1][0] <= round_turned(33'(im_cos) - 33'(re_sin));
       window_re_q[2][0] <= round_turned(33'(re_cos) - 33'(im_sin));
@@ -194,22 +197,56 @@ module mg_dmp_search
   assign feed_o.re = window_re_q[0][feed_pos_i];
   assign feed_o.im = window_im_q[0][feed_pos_i];
 
-  // Issue the groups of sixteen symbols, the newest group once its turned symbols are in
+  // Issue the groups of sixteen symbols, the newest group last, once its
+  // turned symbols are in
   logic issue;
   logic issue_first;
-  logic [1:0] group;
+  logic [1:0] next_group;
 
   assign issue = step_q[0] || step_q[1] || step_q[2] || step_q[3];
   assign issue_first = step_q[0];
 
   always_comb begin
-    group = 2'd3;
-    if (step_q[0]) group = 2'd1;
-    else if (step_q[1]) group = 2'd2;
-    else if (step_q[2]) group = 2'd0;
+    next_group = 2'd0;
+    if (sym_valid_i) next_group = 2'd1;
+    else if (step_q[0]) next_group = 2'd2;
+    else if (step_q[1]) next_group = 2'd3;
   end
 
-  // Remove the marker reference
+  // Look up the group and the reference signs of every lane a clock ahead, so
+  // that the wide read of the window starts from flops. The lookup takes the
+  // modulation that modulation_i will have in the next clock, which differs
+  // from it in the clock after reset. Each lane keeps its own copy of the
+  // modulation in its sign flags, to spare one flop the fanout of every
+  // product.
+  logic pair_next;
+  logic [6:0] depth_next;
+  logic [1:0] mod_index_next;
+  logic [1:0] group_q;
+  logic [LANES-1:0] neg_re_q;
+  logic [LANES-1:0] pair_add_q;
+  logic [LANES-1:0] pair_sub_q;
+  logic [LANES-1:0] lane_on_q;
+
+  assign pair_next = modulation_next_i == MOD_QPSK || modulation_next_i == MOD_DQPSK;
+  assign depth_next = pair_next ? 7'd32 : 7'd64;
+  assign mod_index_next = modulation_next_i;
+
+  always_ff @(posedge clk_i) begin
+    group_q <= next_group;
+    for (int i = 0; i < LANES; i++) begin
+      logic neg_im;
+      neg_im = MARKER_REF_IM[mod_index_next][{next_group, 4'(i)}];
+      neg_re_q[i]   <= MARKER_REF_RE[mod_index_next][{next_group, 4'(i)}];
+      pair_add_q[i] <= pair_next && !neg_im;
+      pair_sub_q[i] <= pair_next && neg_im;
+      lane_on_q[i]  <= 7'({next_group, 4'(i)}) < depth_next;
+    end
+  end
+
+  // Remove the marker reference. Each negation is an inversion with its
+  // increment folded into the sum, and the cross term is zero for one bit
+  // per symbol.
   logic signed [PROD_W-1:0] prod_re_q[BINS][LANES];
   logic signed [PROD_W-1:0] prod_im_q[BINS][LANES];
 
@@ -217,29 +254,22 @@ module mg_dmp_search
     if (issue) begin
       for (int b = 0; b < BINS; b++) begin
         for (int i = 0; i < LANES; i++) begin
-          logic signed [PROD_W-1:0] u_re;
-          logic signed [PROD_W-1:0] u_im;
-          logic signed [PROD_W-1:0] s_re;
-          logic signed [PROD_W-1:0] s_im;
-          logic neg_re;
-          logic neg_im;
-          logic [5:0] pos;
-          pos = {group, 4'(i)};
-          u_re = PROD_W'(window_re_q[b][pos]);
-          u_im = PROD_W'(window_im_q[b][pos]);
-          neg_re = MARKER_REF_RE[mod_index][pos];
-          neg_im = MARKER_REF_IM[mod_index][pos];
-          s_re = neg_re ? -u_re : u_re;
-          s_im = neg_re ? -u_im : u_im;
-          if (7'(pos) >= depth) begin
+          logic [PROD_W-1:0] u_re;
+          logic [PROD_W-1:0] u_im;
+          logic [PROD_W-1:0] flip_re;
+          logic [PROD_W-1:0] cross_on;
+          u_re = PROD_W'(window_re_q[b][{group_q, 4'(i)}]);
+          u_im = PROD_W'(window_im_q[b][{group_q, 4'(i)}]);
+          flip_re = {PROD_W{neg_re_q[i]}};
+          cross_on = {PROD_W{pair_add_q[i] || pair_sub_q[i]}};
+          if (!lane_on_q[i]) begin
             prod_re_q[b][i] <= '0;
             prod_im_q[b][i] <= '0;
-          end else if (pair) begin
-            prod_re_q[b][i] <= s_re + (neg_im ? -u_im : u_im);
-            prod_im_q[b][i] <= s_im - (neg_im ? -u_re : u_re);
           end else begin
-            prod_re_q[b][i] <= s_re;
-            prod_im_q[b][i] <= s_im;
+            prod_re_q[b][i] <= (u_re ^ flip_re) + ((u_im & cross_on) ^ {PROD_W{pair_sub_q[i]}})
+                + PROD_W'(neg_re_q[i]) + PROD_W'(pair_sub_q[i]);
+            prod_im_q[b][i] <= (u_im ^ flip_re) + ((u_re & cross_on) ^ {PROD_W{pair_add_q[i]}})
+                + PROD_W'(neg_re_q[i]) + PROD_W'(pair_add_q[i]);
           end
         end
       end
@@ -519,6 +549,7 @@ module mg_dmp_search
   end
 
   `MG_ASSERT_NEVER(symbol_while_busy, sym_valid_i && |step_q, clk_i, rst_ni)
+  `MG_ASSERT(modulation_ahead, !issue || modulation_i == $past(modulation_next_i), clk_i, rst_ni)
   `MG_ASSERT_NEVER(power_negative, step_q[6] && power < 0, clk_i, rst_ni)
 
 endmodule
