@@ -20,8 +20,18 @@ module mg_dmp_front
 
   localparam int unsigned W = 19;
 
-  function automatic logic signed [W-1:0] abs_w(logic signed [W-1:0] value);
-    return value[W-1] ? -value : value;
+  // Form each sum or difference and its negation side by side, so that no
+  // negation waits for the sign
+  function automatic logic signed [W-1:0] abs_sum(logic signed [W-1:0] a, logic signed [W-1:0] b);
+    logic signed [W-1:0] sum;
+    sum = a + b;
+    return sum[W-1] ? -a - b : sum;
+  endfunction
+
+  function automatic logic signed [W-1:0] abs_diff(logic signed [W-1:0] a, logic signed [W-1:0] b);
+    logic signed [W-1:0] diff;
+    diff = a - b;
+    return diff[W-1] ? b - a : diff;
   endfunction
 
   function automatic logic signed [W-1:0] max_w(logic signed [W-1:0] a, logic signed [W-1:0] b);
@@ -40,7 +50,11 @@ module mg_dmp_front
   logic valid_q;
   logic metric_valid_q;
   mg_cplx_t cur_q;
-  mg_cplx_t prev_q;
+  logic signed [15:0] prev_re_q;
+  logic signed [W-1:0] cur_sum_q;
+  logic signed [W-1:0] cur_diff_q;
+  logic signed [W-1:0] prev_sum_q;
+  logic signed [W-1:0] prev_diff_q;
   logic signed [W-1:0] m0_q;
   logic signed [W-1:0] m1_q;
   logic signed [W-1:0] m2_q;
@@ -52,27 +66,40 @@ module mg_dmp_front
   logic signed [15:0] comp_re_q;
   logic signed [15:0] comp_im_q;
 
-  // Keep the current and the previous symbol
+  // Keep the current and the previous symbol, with the QPSK pair sums of each
+  // formed as the symbol arrives
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       metric_valid_q <= 1'b0;
       valid_o <= 1'b0;
       cur_q <= '0;
-      prev_q <= '0;
+      prev_re_q <= '0;
+      cur_sum_q <= '0;
+      cur_diff_q <= '0;
+      prev_sum_q <= '0;
+      prev_diff_q <= '0;
     end else if (clear_i) begin
       valid_q <= 1'b0;
       metric_valid_q <= 1'b0;
       valid_o <= 1'b0;
       cur_q <= '0;
-      prev_q <= '0;
+      prev_re_q <= '0;
+      cur_sum_q <= '0;
+      cur_diff_q <= '0;
+      prev_sum_q <= '0;
+      prev_diff_q <= '0;
     end else begin
       valid_q <= sym_valid_i;
       metric_valid_q <= valid_q;
       valid_o <= metric_valid_q;
       if (sym_valid_i) begin
-        cur_q  <= sym_i;
-        prev_q <= cur_q;
+        cur_q <= sym_i;
+        prev_re_q <= cur_q.re;
+        cur_sum_q <= W'(sym_i.re) + W'(sym_i.im);
+        cur_diff_q <= W'(sym_i.im) - W'(sym_i.re);
+        prev_sum_q <= cur_sum_q;
+        prev_diff_q <= cur_diff_q;
       end
     end
   end
@@ -80,24 +107,24 @@ module mg_dmp_front
   // Pair metrics of the four phase steps
   always_comb begin
     if (qpsk_i) begin
-      p      = W'(cur_q.re) + W'(cur_q.im);
-      q      = W'(cur_q.im) - W'(cur_q.re);
-      p_prev = W'(prev_q.re) + W'(prev_q.im);
-      q_prev = W'(prev_q.im) - W'(prev_q.re);
+      p      = cur_sum_q;
+      q      = cur_diff_q;
+      p_prev = prev_sum_q;
+      q_prev = prev_diff_q;
     end else begin
       p      = W'(cur_q.re);
       q      = '0;
-      p_prev = W'(prev_q.re);
+      p_prev = W'(prev_re_q);
       q_prev = '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q) begin
-      m0_q <= max_w(abs_w(p_prev + p), abs_w(q_prev + q));
-      m1_q <= max_w(abs_w(p_prev + q), abs_w(q_prev - p));
-      m2_q <= max_w(abs_w(p_prev - p), abs_w(q_prev - q));
-      m3_q <= max_w(abs_w(p_prev - q), abs_w(q_prev + p));
+      m0_q <= max_w(abs_sum(p_prev, p), abs_sum(q_prev, q));
+      m1_q <= max_w(abs_sum(p_prev, q), abs_diff(q_prev, p));
+      m2_q <= max_w(abs_diff(p_prev, p), abs_diff(q_prev, q));
+      m3_q <= max_w(abs_diff(p_prev, q), abs_sum(q_prev, p));
       comp_re_q <= cur_q.re;
       comp_im_q <= qpsk_i ? cur_q.im : '0;
     end
