@@ -205,10 +205,14 @@ module mg_dmp_carrier
   logic signed [SEG_W-1:0] seg_acc_re_q;
   logic signed [SEG_W-1:0] seg_acc_im_q;
   logic [5:0] lag_k;
-  logic [5:0] lags;
+  logic [5:0] lags_q;
 
-  assign lags  = pair ? 6'd16 : 6'd32;
   assign lag_k = lag_step_q;
+
+  // Register the lag count, which selects a tap across the lag correlator
+  always_ff @(posedge clk_i) begin
+    lags_q <= pair ? 6'd16 : 6'd32;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +275,7 @@ module mg_dmp_carrier
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
-      .lags_i       (lags),
+      .lags_i       (lags_q),
       .valid_i      (lag_valid_q),
       .first_i      (lag_first_q),
       .p_re_i       (prod_re_q),
@@ -304,7 +308,7 @@ module mg_dmp_carrier
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [39:0] offset_phase;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [7:0] offset;
+  logic signed [7:0] offset_q;
   logic [1:0] offset_valid_q;
   logic [2:0] offset_seg_q[3];
   logic seg_turn_valid;
@@ -315,8 +319,13 @@ module mg_dmp_carrier
   assign turned_sum_re = $signed({turned_re_hi, turned_re_lo});
   assign turned_sum_im = $signed({turned_im_hi, turned_im_lo});
 
-  // The offset of segment s from the window centre is 8 s + 4 - N / 2 symbols
-  assign offset = 8'(step_q << 3) + 8'sd4 - 8'(depth >> 1);
+  // The offset of segment s from the window centre is 8 s + 4 - N / 2
+  // symbols. Step it along with the segments, so that the multiplier starts
+  // from a flop.
+  always_ff @(posedge clk_i) begin
+    if (state_q == SEGMENTS) offset_q <= offset_q + 8'sd8;
+    else offset_q <= 8'sd4 - 8'(depth >> 1);
+  end
 
   mg_mult #(
       .A_W(32),
@@ -324,7 +333,7 @@ module mg_dmp_carrier
   ) u_offset (
       .clk_i(clk_i),
       .a_i  (residual_q),
-      .b_i  (offset),
+      .b_i  (offset_q),
       .p_o  (offset_phase)
   );
 
