@@ -440,24 +440,29 @@ module mg_dmp
   logic abort;
   logic load_armed_q;
   logic [31:0] load_phase_q;
+  logic [31:0] load_five_q;
+  logic [31:0] load_header_q;
   logic [31:0] load_span_q;
-  logic load_span_valid_q;
+  logic [1:0] load_span_valid_q;
 
-  // Phase at the load, theta_f + F (H + 5)
+  // Phase at the load, theta_f + F (H + 5), one sum a clock. The estimate
+  // holds its outputs until the next start, and the header that takes the
+  // phase is decoded long after.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_span_valid_q <= 1'b0;
+      load_span_valid_q <= '0;
     end else begin
-      load_span_valid_q <= carrier_done;
+      load_span_valid_q <= {load_span_valid_q[0], carrier_done};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (carrier_done) begin
-      load_span_q <= (qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5)) + (carrier_freq <<< 2)
-          + carrier_freq;
+      load_five_q   <= carrier_freq + (carrier_freq <<< 2);
+      load_header_q <= qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5);
     end
-    if (load_span_valid_q) load_phase_q <= carrier_fine + load_span_q;
+    if (load_span_valid_q[0]) load_span_q <= load_five_q + load_header_q;
+    if (load_span_valid_q[1]) load_phase_q <= carrier_fine + load_span_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -701,6 +706,7 @@ module mg_dmp
                    clk_i, rst_ni)
   `MG_ASSERT_NEVER(feed_overrun, feed && search_count - feed_next_q > LOAD_SYMBOL_W'(64), clk_i,
                    rst_ni)
+  `MG_ASSERT_NEVER(load_phase_early, hdr_done && load_armed_q && |load_span_valid_q, clk_i, rst_ni)
   `MG_ASSERT_NEVER(header_decision_late, hdr_pending_q && state_q == BODY && count_q >= 12'd64,
                    clk_i, rst_ni)
   `MG_ASSERT(lock_matches_state, marker_lock_o == (state_q != SEARCH), clk_i, rst_ni)
