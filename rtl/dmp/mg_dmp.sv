@@ -121,25 +121,26 @@ module mg_dmp
   mg_dmp_search #(
       .THRESHOLD_W($bits(cfg_i.marker_threshold))
   ) u_search (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (search_clear),
-      .modulation_i(modulation_q),
-      .threshold_i (cfg_i.marker_threshold),
-      .sym_valid_i (sym_valid_i),
-      .sym_i       (sym_i),
-      .done_o      (corr_done),
-      .found_o     (marker_hit),
-      .rotation_o  (best_rotation),
-      .bin_o       (search_bin),
-      .symbol_o    (search_symbol),
-      .count_o     (search_count),
-      .read_bin_i  (read_bin),
-      .read_pos_i  (read_pos),
-      .read_re_o   (read_re),
-      .read_im_o   (read_im),
-      .feed_pos_i  (feed_pos),
-      .feed_o      (feed_sym)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (search_clear),
+      .modulation_i     (modulation_q),
+      .modulation_next_i(rx_phy_i.modulation),
+      .threshold_i      (cfg_i.marker_threshold),
+      .sym_valid_i      (sym_valid_i),
+      .sym_i            (sym_i),
+      .done_o           (corr_done),
+      .found_o          (marker_hit),
+      .rotation_o       (best_rotation),
+      .bin_o            (search_bin),
+      .symbol_o         (search_symbol),
+      .count_o          (search_count),
+      .read_bin_i       (read_bin),
+      .read_pos_i       (read_pos),
+      .read_re_o        (read_re),
+      .read_im_o        (read_im),
+      .feed_pos_i       (feed_pos),
+      .feed_o           (feed_sym)
   );
 
   // Frequency and phase over a marker found while the carrier loop is held
@@ -439,24 +440,29 @@ module mg_dmp
   logic abort;
   logic load_armed_q;
   logic [31:0] load_phase_q;
+  logic [31:0] load_five_q;
+  logic [31:0] load_header_q;
   logic [31:0] load_span_q;
-  logic load_span_valid_q;
+  logic [1:0] load_span_valid_q;
 
-  // Phase at the load, theta_f + F (H + 5)
+  // Phase at the load, theta_f + F (H + 5), one sum a clock. The estimate
+  // holds its outputs until the next start, and the header that takes the
+  // phase is decoded long after.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_span_valid_q <= 1'b0;
+      load_span_valid_q <= '0;
     end else begin
-      load_span_valid_q <= carrier_done;
+      load_span_valid_q <= {load_span_valid_q[0], carrier_done};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (carrier_done) begin
-      load_span_q <= (qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5)) + (carrier_freq <<< 2)
-          + carrier_freq;
+      load_five_q   <= carrier_freq + (carrier_freq <<< 2);
+      load_header_q <= qpsk ? (carrier_freq <<< 4) : (carrier_freq <<< 5);
     end
-    if (load_span_valid_q) load_phase_q <= carrier_fine + load_span_q;
+    if (load_span_valid_q[0]) load_span_q <= load_five_q + load_header_q;
+    if (load_span_valid_q[1]) load_phase_q <= carrier_fine + load_span_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -700,6 +706,7 @@ module mg_dmp
                    clk_i, rst_ni)
   `MG_ASSERT_NEVER(feed_overrun, feed && search_count - feed_next_q > LOAD_SYMBOL_W'(64), clk_i,
                    rst_ni)
+  `MG_ASSERT_NEVER(load_phase_early, hdr_done && load_armed_q && |load_span_valid_q, clk_i, rst_ni)
   `MG_ASSERT_NEVER(header_decision_late, hdr_pending_q && state_q == BODY && count_q >= 12'd64,
                    clk_i, rst_ni)
   `MG_ASSERT(lock_matches_state, marker_lock_o == (state_q != SEARCH), clk_i, rst_ni)
