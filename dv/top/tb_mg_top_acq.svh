@@ -58,6 +58,7 @@ localparam logic [31:0] ACQ_STATUS_BITS = STATUS_DETECT | STATUS_MARKER_LOCK | S
 bit acq_watching = 1'b0;
 bit acq_watch_busy = 1'b0;
 string acq_trace;
+logic [31:0] acq_last_status;
 
 function automatic string acq_state_text(logic [31:0] status);
   string names[5] = '{"search", "pull", "blind", "track", "locate"};
@@ -77,6 +78,7 @@ task automatic acq_watch(longint unsigned start, real clocks_per_symbol, int uns
   acq_trace = "";
   while (acq_watching) begin
     regs[0].rd(STATUS, value);
+    acq_last_status = value;
     if (changes == 0 || (value & ACQ_STATUS_BITS) != (shown & ACQ_STATUS_BITS)) begin
       if (changes < 14) begin
         acq_trace = {acq_trace, changes == 0 ? "" : ", ", acq_state_text(value),
@@ -97,7 +99,8 @@ endtask
 // words and an idle block into A's converter input, with a carrier and clock
 // offset drawn once per run. The burst starts when A's block with the turn
 // word has gone out, or 200 symbols after tx_on_o falls. A reads the burst
-// when BLK_OK steps, and at most one burst in eight may be missed.
+// when BLK_OK steps, and at most one burst in eight may be missed unless
+// +misses sets the number allowed.
 task automatic acq_hail_bursts_test();
   int unsigned bursts = arg("bursts", 8);
   int unsigned trigger = arg("trigger", 0);
@@ -146,6 +149,10 @@ task automatic acq_hail_bursts_test();
   setup[0].turn = {16'd16, 16'(turn_10us)};
   setup[0].recovery_us = arg("recovery_us", 20);
   setup[0].watchdog_us = arg("watchdog_us", 24'hFF_FFFF);
+
+  // Take acquisition and lock settings other than at reset
+  void'($value$plusargs("acq1=%h", setup[0].acq1));
+  void'($value$plusargs("trk1=%h", setup[0].trk1));
   build(real'(SYM_RATE_MAX_HZ), head_start);
 
   // A receiver clock that runs slow takes inputs faster than they come, so
@@ -246,17 +253,18 @@ task automatic acq_hail_bursts_test();
       turn_count++;
       if (read) turn_read++;
     end
-    progress($sformatf("burst %0d %s, from clock %0d: %s (BLK_OK +%0d, BLK_UNCORRECTABLE +%0d, HDR_BAD +%0d, CTRL_BAD +%0d), %0d headers, %0d marker locks, %0d losses of lock, %0d receiver restarts; at the control block %s",
+    progress($sformatf("burst %0d %s, from clock %0d: %s (BLK_OK +%0d, BLK_UNCORRECTABLE +%0d, HDR_BAD +%0d, CTRL_BAD +%0d), %0d headers, %0d marker locks, %0d losses of lock, %0d receiver restarts; at the control block %s, Es/N0 code %0d; after the burst %s, Es/N0 code %0d",
                        k, turn_start ? "after the turn word" : "after A stopped", play_start, read ? "read" : "MISSED",
                        steps[0], steps[1], steps[2], steps[3], acq_count(acq_headers, play_start, cycle),
                        acq_count(marker_rises[0], play_start, cycle), acq_count(lock_losses[0], play_start, cycle),
-                       acq_count(rx_restarts[0], play_start, cycle), acq_state_text(at_control)));
+                       acq_count(rx_restarts[0], play_start, cycle), acq_state_text(at_control),
+                       at_control[31:24], acq_state_text(acq_last_status), acq_last_status[31:24]));
     note($sformatf("  STATUS of A, symbols from the burst start: %s", acq_trace));
   end
 
   // Count the bursts read
   missed = bursts - read_count;
-  allowed = bursts / 8;
+  allowed = arg("misses", bursts / 8);
   foreach (heard[i]) begin
     if (!heard[i]) missed_list = {missed_list, missed_list.len() == 0 ? "" : ", ", $sformatf("%0d", i + 1)};
   end
