@@ -258,6 +258,9 @@ loses or misreads a block fails.
    * - A burst that begins after tracking was started on noise is acquired. A caller hailing at R = 1 in QPSK with nobody answering must read the control block behind the five-block lead-in of a second transmitter (0.5 to 1 MHz and 100 to 200 ppm off, drawn once per run), sent after each hail burst either when the turn word has gone out or 200 symbols after the burst, in all but one burst in eight
      - ``top_large_hail_bursts``, ``top_small_hail_bursts``
      - none
+   * - A burst that begins after tracking was started on noise is acquired by its detection alone. A caller hailing at R = 1 in QPSK with nobody answering, with the acquisition lead-in 0 (no blind pull and no carried hand-off), settle 150 symbols and a lock window of 128 symbols with a threshold of 110, must read the control block behind the six-block lead-in of a second transmitter with no carrier or clock offset, sent 200 symbols after each hail burst, in every burst
+     - ``top_large_hail_bursts_detect``
+     - none
    * - Marker search, header decoding and loss of the marker
      - ``dmp_bad_header``, ``dmp_flywheel``, ``dmp_flywheel_search``, ``dmp_abort``
      - ``tb_mg_dmp.header_bad``, ``tb_mg_dmp.marker_lost``

@@ -25,3 +25,22 @@ top_small_hail_bursts_PRE := $(ACQ_BURST) --build small --out $(BUILD)/top_small
 top_small_hail_bursts_ARGS := +test=hail_bursts +burst_dir=$(BUILD)/top_small_hail_bursts +bursts=8 +turn_10us=100 \
                               +cycle_limit=16000000
 top_small_hail_bursts_SEEDS := 4
+
+# The same caller with the blind pull and the carried hand-off off (lead-in
+# 0 in CFG_ACQ1, settle 150 symbols), a lock window of 128 symbols with a
+# threshold of 110 in CFG_TRK1, and a second transmitter with no carrier or
+# clock offset that starts 200 symbols after each hail burst. Its burst has
+# six idle blocks ahead of the control block. A must read every control
+# block, because at this Es/N0 a clean burst behind a long lead-in must not
+# be lost to a start on the noise before it. Seed 4 runs four bursts, and
+# before the receiver began its hand-off again on a new detection it lost the
+# second of them.
+TESTS += top_large_hail_bursts_detect
+top_large_hail_bursts_detect_TOP := tb_mg_top
+top_large_hail_bursts_detect_FILES := rtl/mg_large.f $(TOP_TB)
+top_large_hail_bursts_detect_PRE := $(ACQ_BURST) --build large --leadin-blocks 6 \
+                                    --out $(BUILD)/top_large_hail_bursts_detect
+top_large_hail_bursts_detect_ARGS := +test=hail_bursts +burst_dir=$(BUILD)/top_large_hail_bursts_detect +bursts=4 \
+                                     +turn_10us=60 +trigger=2 +acq_cfo_hz=0 +acq_ppm_tenths=0 +acq1=00000096 \
+                                     +trk1=0080006E +misses=0 +cycle_limit=3000000
+top_large_hail_bursts_detect_SEEDS := 4
