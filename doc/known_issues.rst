@@ -16,6 +16,8 @@ The two-modem testbench gained a process (the header monitor of ``dv/top/tb_mg_t
 * ``top_large_turn_frames_short`` (``make test``, seed 1): a committed half-duplex session in the large build with bursts of 5 blocks on a channel that blanks each side's converter input while it transmits. With the testbench's new draws the session comes up and the link stalls after A has delivered two frames and B one (no delivery for 3 M clocks, at 8.26 M clocks), and on the RTL of commit ``96425c6`` it brings no session up within 1.5 M clocks. With the testbench of commit ``9cf6028`` it passes on the current RTL (session up at 0.97 M clocks, a run in a scratch tree), so the failure comes with the new draws. It stalled once before with another draw of seed 1, so its margin is small. The stall was not traced.
 * Long forms that fail on the current RTL (seed 1, by name): ``top_large_e2e_dbpsk`` delivers every frame, but its dropout forced no go-back, so the test's check that retransmission was exercised fails. ``top_large_e2e_bpsk`` failed the same way with the testbench's new draws and also with the RTL of commit ``38baa32`` under the current testbench, and now aims a dropout at a SEQ frame in each direction and phase, with which it passes on seeds 1 and 2. ``top_large_e2e_rates`` stalls (no completion or delivery for 12 M clocks, at 27.0 M clocks). These were not traced to their cause. The rest of ``make e2e-long`` was stopped after these and ``top_small_e2e_bpsk`` (passed), and has not been run on the current RTL. ``top_small_e2e_hail`` stalled with the new draws because its stall limit was shorter than one sender timeout of the small build, and it passes with the link chapter's bound as its limit.
 
+* ``top_large_hail_bursts_detect`` (``make test``, seed 4): A hails at R = 1 in QPSK with the blind pull and the carried hand-off off, and 200 symbols after each hail burst a second transmitter sends a clean burst with a lead-in of six idle blocks (1,824 symbols). A reads the control block of bursts 1, 3 and 4 and misses burst 2. About 390 symbols before that burst a detection on noise had moved the acquisition state to track, and the state stayed in the track group through the burst. Marker lock came 358 symbols into the burst and tracking lock only 2,945 symbols into it, and the control block was uncorrectable with an Es/N0 code of 27 in ``STATUS`` (107 to 113 in the bursts read). The likely path is a wait that ends while its detection on noise is still up, so tracking starts on noise and later detections are not acted on until 2,048 symbols pass without lock, which is longer than the lead-in. In runs of eight bursts on seeds 1 to 13, 102 of 104 control blocks were read, and the other miss (seed 12, burst 8) followed a marker lock on noise before the burst.
+
 * ``top_small_turn_plcw`` (by name, seed 1): the session comes up after 5.2 M clocks and B delivers its three frames, but none of A's three frames reaches B within the test's 40 M clocks. The channel of this test blanks each side's converter input to exact zeros while it transmits. B's tracking unit stays locked through some of its own bursts on that zero input, so the acquisition unit stays in the track state and does not acquire A's next lead-in until the lock detector drops, about 2,000 symbols after B stops. B then loses the first blocks of A's burst, among them the start block of A's first frame, and A's later frames cannot be delivered ahead of it. Whether a lock detector should hold on an input of exact zeros, which a real receiver never sees, was not decided, and the tracking unit was not changed. ``top_small_turn_plcw_hearing`` runs the same test on a channel where each side hears while it transmits, and passes.
 
 Targets
