@@ -190,7 +190,6 @@ task automatic acq_hail_bursts_test();
       @(posedge clk);
       if (cycle - start > hail_limit) stall($sformatf("A sent no hail burst %0d within %0d clocks", k, hail_limit));
     end
-    acq_read_counters(first);
 
     // Start when the block with A's turn word has gone out, or 200 symbols after A stops
     if (turn_start) begin
@@ -218,6 +217,11 @@ task automatic acq_hail_bursts_test();
     foreach (acq_samples[i]) replay[1].push_back(acq_samples[i]);
     control_output = channel[1].output_of(acq_control_start + 1);
     end_output = channel[1].output_of(acq_samples.size());
+
+    // Read the counters once the burst is queued, so that blocks framed on the
+    // noise ahead of it are not counted. Its first block takes hundreds of
+    // symbols to reach the decoder, far longer than these reads.
+    acq_read_counters(first);
     acq_watching = 1'b1;
     fork
       acq_watch(play_start, clocks_per_symbol, poll);
