@@ -10,11 +10,10 @@ reports it without failing.
 Failing tests
 -------------
 
-The two-modem testbench gained a process (the header monitor of ``dv/top/tb_mg_top_acq.svh``) ahead of its main ``initial`` block, and that moved the random seeds of every two-modem test, so each now draws other offsets, noise and dropouts than before. Several checks that depend on the draw fail with the new draws, and for some of them the RTL was shown not to be the cause. The fix is to place that process after the main ``initial`` block, which restores the earlier draws, and then to choose the seed of ``top_*_hail_bursts`` again so that it still fails on the RTL before the acquisition change. That has not been done yet.
+The random draws of the two-modem tests changed when the testbench gained the header monitor of ``dv/top/tb_mg_top_acq.svh``, and the tests below fail with the current draws or on the current RTL.
 
-* ``top_small_session`` (``make test``, seed 1): every frame is delivered, but the dropouts forced no go-back, so its check that retransmission was exercised fails. It passed with the earlier draws.
-* ``top_large_turn_frames_short`` (``make test``, seed 1): a committed half-duplex session in the large build with bursts of 5 blocks on a channel that blanks each side's converter input while it transmits. With the testbench's new draws the session comes up and the link stalls after A has delivered two frames and B one (no delivery for 3 M clocks, at 8.26 M clocks), and on the RTL of commit ``96425c6`` it brings no session up within 1.5 M clocks. With the testbench of commit ``9cf6028`` it passes on the current RTL (session up at 0.97 M clocks, a run in a scratch tree), so the failure comes with the new draws. It stalled once before with another draw of seed 1, so its margin is small. The stall was not traced.
-* Long forms that fail on the current RTL (seed 1, by name): ``top_large_e2e_dbpsk`` delivers every frame, but its dropout forced no go-back, so the test's check that retransmission was exercised fails. ``top_large_e2e_bpsk`` failed the same way with the testbench's new draws and also with the RTL of commit ``38baa32`` under the current testbench, and now aims a dropout at a SEQ frame in each direction and phase, with which it passes on seeds 1 and 2. ``top_large_e2e_rates`` stalls (no completion or delivery for 12 M clocks, at 27.0 M clocks). These were not traced to their cause. The rest of ``make e2e-long`` was stopped after these and ``top_small_e2e_bpsk`` (passed), and has not been run on the current RTL. ``top_small_e2e_hail`` stalled with the new draws because its stall limit was shorter than one sender timeout of the small build, and it passes with the link chapter's bound as its limit.
+* ``top_large_turn_frames_short`` (``make test``, seed 1): a committed half-duplex session in the large build with bursts of 5 blocks on a channel that blanks each side's converter input to exact zeros while it transmits. The session comes up and the link stalls after A has delivered two frames and B one (no delivery for 3 M clocks, at 8.26 M clocks). It passed with the earlier draws, and on the RTL of commit ``96425c6`` it brought no session up within 1.5 M clocks. A trace on the RTL of commit ``c8cf99c`` points to the acquisition unit on the blanked input: a receiver that tracks through its own burst on exact zeros, where the lock detector of ``mg_trk`` holds, misses the peer's next lead-in, as in ``top_small_turn_plcw`` below. A mend that holds acquisition in its search while the input is blanked has been tried outside main and is not part of the RTL.
+* ``top_large_e2e_rates`` (long form, by name, seed 1) stalls on the RTL of commit ``c8cf99c``: no completion or delivery for 12 M clocks, at 27.0 M clocks. The stall has not been traced to its cause. Of the other forms of ``make e2e-long`` only ``top_small_e2e_bpsk``, ``top_large_e2e_bpsk`` and ``top_large_e2e_dbpsk`` have run on that RTL, and pass. The large BPSK and DBPSK forms aim one dropout at a SEQ frame in each direction and phase, because the one random dropout of a phase can meet an EXP frame or a control block and force no go-back, and with the aim they pass on seeds 1 and 2. ``top_small_e2e_hail`` stops only after the link chapter's bound without progress, and passes.
 
 * ``top_large_hail_bursts_detect`` (``make test``, seed 4): A hails at R = 1 in QPSK with the blind pull and the carried hand-off off, and 200 symbols after each hail burst a second transmitter sends a clean burst with a lead-in of six idle blocks (1,824 symbols). A reads the control block of bursts 1, 3 and 4 and misses burst 2. About 390 symbols before that burst a detection on noise had moved the acquisition state to track, and the state stayed in the track group through the burst. Marker lock came 358 symbols into the burst and tracking lock only 2,945 symbols into it, and the control block was uncorrectable with an Es/N0 code of 27 in ``STATUS`` (107 to 113 in the bursts read). The likely path is a wait that ends while its detection on noise is still up, so tracking starts on noise and later detections are not acted on until 2,048 symbols pass without lock, which is longer than the lead-in. In runs of eight bursts on seeds 1 to 13, 102 of 104 control blocks were read, and the other miss (seed 12, burst 8) followed a marker lock on noise before the burst.
 
@@ -23,15 +22,15 @@ The two-modem testbench gained a process (the header monitor of ``dv/top/tb_mg_t
 Targets
 -------
 
-* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 194 of 200 bursts at 25 Msym/s (97.0%, ``phy_rx_acquisition_25m``) and in 199 of 200 at 1 Msym/s (``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the current RTL (commit ``c8cf99c``). At 25 Msym/s two bursts never locked and four locked later than 1,500 symbols (worst 1,568). The one miss at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
+* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 194 of 200 bursts at 25 Msym/s (97.0%, ``phy_rx_acquisition_25m``) and in 199 of 200 at 1 Msym/s (``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the RTL of commit ``c8cf99c``, before the timing changes of ``mg_dmp``. At 25 Msym/s two bursts never locked and four locked later than 1,500 symbols (worst 1,568). The one miss at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
 * Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (567 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 748 of 798 markers are found (93.7%, ``phy_rx_marker_survey_25m``), so ``make phy-long`` fails on that target. The misses fell early in the burst in the run on the RTL of commit ``0c5a609`` (752 of 798), which counted them by position. The model finds 793 of 794 in the same window (``make phy-model``). The acquisition target is still met because a later marker is found. The cause is not known, and the RTL of the receive chain was not read for it. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
 * A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.05 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.55 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: not met in either build. ``make synth`` on commit ``c8cf99c`` misses the 2,083 ps clock by the layout estimate by 19 ps in the large build, in a squaring multiplier of the marker search (``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to ``p_o[48]``), and by 75 ps in the small build, in the NCO frequency register of ``mg_acq`` (``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``, ``doc/timing.rst``). Neither path has been changed. The RTL of ``mg_dmp`` is the same as on ``96425c6``, where the large build met the clock with 17 ps, and from there to ``c8cf99c`` only ``mg_acq`` and ``mg_dfe`` gained a few registers. In the routed ``mg_acq`` of ``c8cf99c`` the latest path to ``freq_q[31]`` starts at ``freq_q[0]`` and meets the clock with 272 ps (small build) and 255 ps (large build), timed with ``syn/endpoints.tcl``. The squaring multiplier has not been timed in a routed ``mg_dmp``, and the full design has not been laid out. On ``96425c6`` the small build missed by 12 ps in the carrier phase accumulator of ``mg_trk`` (``u_trk.u_carrier.phase_q[0]`` to ``u_trk.u_carrier.phase_q[30]``), which has not been changed and has not been timed in the routed small-build ``mg_trk``. On commit ``caf8dbd`` the small build missed by 73 ps in the carrier frequency register of ``mg_trk``, which the routed small-build ``mg_trk`` meets with 236 ps. The bound multiplier of the marker search, the small build's latest path at -125 ps before, now takes four clocks with its final sum split in halves, and its new stages meet the clock with 576 ps or more in the routed ``mg_dmp``. Each of the four paths fixed so far (the bound multiplier, the carrier phase of ``mg_trk``, the frequency register of ``mg_acq`` and the angle iterations) moved the latest path to another unit, and over the earlier runs on RTL that differed elsewhere the small build's estimate ranged from +127 ps to -162 ps. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,663 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 473 ps or more, and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,771 ps (large) and 1,777 ps (small) and removal at the fast corner with 94 ps and 99 ps (``make synth`` on commit ``c8cf99c``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -242 ps (large) and -186 ps (small). The ten worst endpoints of each build on commits ``2ca20c1`` and ``caf8dbd`` sit behind nets that have no buffer yet, and all of them meet the clock in the routed layouts of ``mg_dfe``, ``mg_dmp``, ``mg_cs`` (large build) and ``mg_trk`` (small build), the closest with 36 ps. Of those of ``c8cf99c`` only the three in ``mg_dfe`` have been timed in a routed unit, with ``syn/endpoints.tcl``, and they meet the clock with 268 ps or more. ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` is among none of them. It stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
-* Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``c8cf99c`` for ``mg_acq`` and ``mg_dfe``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Timing: met in both builds by the layout estimate, with little margin. ``make synth`` on commit ``9c42884`` (the current RTL) meets the 2,083 ps clock with 51 ps in the large build, on the load phase of the carrier estimate of ``mg_dmp`` (``u_dmp.u_carrier.fine_o[0]`` to ``u_dmp.load_phase_q[31]``), and with 10 ps in the small build, on the NCO frequency register of ``mg_acq`` (``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``, ``doc/timing.rst``). In the routed ``mg_acq`` of ``c8cf99c``, whose RTL is the current one, the latest path to ``freq_q[31]`` starts at ``freq_q[0]`` and meets the clock with 272 ps (small build) and 255 ps (large build), timed with ``syn/endpoints.tcl``. The load phase has not been timed in the routed ``mg_dmp``, and the full design has not been laid out. A trial that split the load phase and the span of the carrier estimate into halves gave 56 ps in the large build but -87 ps in the small build, in ``mg_tx`` (``u_tx.delta_q[0]`` to ``u_tx.u_framer.word_q[12]``), and was not kept. Over the runs on RTL that differed elsewhere the estimate moved by up to about 100 ps without a change to the path it names, so a figure of tens of picoseconds is no safe margin. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,663 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 473 ps or more, and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,769 ps (large) and 1,780 ps (small) and removal at the fast corner with 93 ps and 96 ps (``make synth`` on commit ``9c42884``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -338 ps (large) and -268 ps (small). The ten worst endpoints of each build on commits ``2ca20c1`` and ``caf8dbd`` sit behind nets that have no buffer yet, and all of them meet the clock in the routed layouts of ``mg_dfe``, ``mg_dmp``, ``mg_cs`` (large build) and ``mg_trk`` (small build), the closest with 36 ps. Those of ``9c42884`` have not been timed in routed units, and ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` is among none of them. It stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
+* Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``c8cf99c`` for ``mg_acq`` and ``mg_dfe``, ``c4fdd74`` for ``mg_dmp``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist (769,082 cells, from the RTL of commit ``2ca20c1``) leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter, and a copy with unreset DMA read flip-flops fails the check as it must. On commit ``7fe3200`` the simulation took 189 s of wall time (70 s of processor time) and the synthesis before it about 25 minutes on the shared machine. The small-build netlist (662,197 cells) passes the same check with noise at its own converter rate (``make netlist-xstart NETLIST_BUILD=small``, 70 s), and its planted copy fails as it must.
 * The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist (of the RTL of commit ``2ca20c1``) as modem A and the RTL as modem B, both started from X. On commit ``0618623`` it passed in 885,638 clocks and 4,758 s of wall time (3,672 s of processor time, 4.7 GB) at a load average of 12 to 30 on 8 cores, with every frame delivered once each way. A first run was stopped after 100,000 clocks because the machine was short of memory. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it. The netlist carries no change made after commit ``2ca20c1`` (the four-clock bound multiplier of the marker search).
 * With a netlist as modem A, the testbench leaves out the session, periphery and renegotiation test groups (define ``MG_TOP_NETLIST_A``), because they read signals inside each modem (MAC state, restarts, marker lock, PLCWs, the counter port and the scrub reads). The probes bound into ``mg_host``, ``mg_tmr_reg`` and ``mg_tmr_copy`` find no such module in modem A, so the configuration parity and voted-register upset tests cannot run on it. The macro backdoor still binds to the macro models of the netlist. The end-to-end test uses none of these, and its scoreboard and link checks run in full on both modems. The netlist is placed by a generate branch in a wrapper (``dv/top/tb_mg_top_netlist.sv``), because a SystemVerilog configuration that bound the one instance to it made the simulator grow past 16 GB while elaborating.
@@ -68,7 +67,7 @@ Weaknesses of the checks
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
 * The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
-* The long runs that the README's results row does not give on the current RTL last ran on the RTL of commit ``38baa32``, seed 1, on 8 cores shared with CI runs and layouts (load average 16 to 30). ``make periphery`` (with ``TEST_TIMEOUT=7200``, two jobs) passed 32 of 32 in 98 minutes and ``make reneg-long`` 5 of 5 in 113 minutes. ``make e2e-long`` ran its six longest forms with three jobs and the other fifteen in a second ``make test`` on the testbench of commit ``f0d51af``, four jobs. There ``top_large_e2e_rates`` seed 2 was stopped unfinished, ``top_small_e2e_plcw_loss`` stopped on a stall limit shorter than one sender timeout of the small build, and ``top_small_cycle_slip`` aimed its second jump at a control block. The stall limit of ``top_small_e2e_plcw_loss`` now holds a sender timeout and a resend, and both cycle-slip forms aim up to five times at fourteen frames. Every other long form of the small build but ``top_small_e2e_hail`` stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them. ``top_small_e2e_hail`` stops only after 134.8 ms without progress, above that bound.
+* The long runs that the README's results row does not give on the RTL of commit ``c8cf99c`` last ran on the RTL of commit ``38baa32``, seed 1, on 8 cores shared with CI runs and layouts (load average 16 to 30). ``make periphery`` (with ``TEST_TIMEOUT=7200``, two jobs) passed 32 of 32 in 98 minutes and ``make reneg-long`` 5 of 5 in 113 minutes. ``make e2e-long`` ran its six longest forms with three jobs and the other fifteen in a second ``make test`` on the testbench of commit ``f0d51af``, four jobs. There ``top_large_e2e_rates`` seed 2 was stopped unfinished, ``top_small_e2e_plcw_loss`` stopped on a stall limit shorter than one sender timeout of the small build, and ``top_small_cycle_slip`` aimed its second jump at a control block. The stall limit of ``top_small_e2e_plcw_loss`` now holds a sender timeout and a resend, and both cycle-slip forms aim up to five times at fourteen frames. Every other long form of the small build but ``top_small_e2e_hail`` stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them. ``top_small_e2e_hail`` stops only after 134.8 ms without progress, above that bound.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.

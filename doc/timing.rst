@@ -19,15 +19,18 @@ both (see Reset release below).
 Results
 -------
 
-The figures below are from ``make synth`` on four commits: ``2ca20c1``, just
+The figures below are from ``make synth`` on five commits: ``2ca20c1``, just
 before the bound multiplier of the marker search took four clocks,
 ``caf8dbd``, with that change and the constraints that time the reset
-release, ``96425c6``, and ``c8cf99c``, the current RTL. The run of
+release, ``96425c6``, ``c8cf99c``, and ``9c42884``, whose RTL is the current
+one. The run of
 ``2ca20c1`` gave the same figures as the run before it on the same RTL, so
 synthesis repeats itself on unchanged sources. Between ``caf8dbd`` and
 ``96425c6`` the RTL of ``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the top
 changed in function, and from ``96425c6`` to ``c8cf99c`` that of ``mg_acq``,
-``mg_dfe`` and the top. No path was changed for timing in either step.
+``mg_dfe`` and the top. No path was changed for timing in either step. From
+``c8cf99c`` to ``9c42884`` only ``mg_dmp`` changed, for timing alone. The run
+of ``9c42884`` was made twice and gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +70,13 @@ changed in function, and from ``96425c6`` to ``c8cf99c`` that of ``mg_acq``,
      - 771,236
      - 161,660
      - 45
+   * - large
+     - ``9c42884``
+     - 51 ps
+     - -338 ps
+     - 769,134
+     - 162,023
+     - 45
    * - small
      - ``2ca20c1``
      - -125 ps
@@ -95,25 +105,33 @@ changed in function, and from ``96425c6`` to ``c8cf99c`` that of ``mg_acq``,
      - 664,016
      - 147,413
      - 10
+   * - small
+     - ``9c42884``
+     - 10 ps
+     - -268 ps
+     - 663,016
+     - 147,769
+     - 10
 
-On the current RTL both builds miss the clock by the layout estimate, the
-large build by 19 ps and the small build by 75 ps. The large build's latest
-path is the final sum of a squaring multiplier of the marker search in
-``mg_dmp``, from ``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to
-``u_dmp.u_search.g_square[1].u_square.p_o[48]``. The RTL of ``mg_dmp`` is the
-same as on ``caf8dbd``, and this path has not been timed in a routed
-``mg_dmp``. The small build's latest path runs from ``u_acq.freq_q[0]`` to
-``u_acq.freq_q[31]``, the NCO frequency register of ``mg_acq`` back into
-itself, where the only full-width sum is the FLL step (``freq_q`` plus
-``delta``). In the routed ``mg_acq`` of the same commit the latest path to
-``freq_q[31]`` also starts at ``freq_q[0]``, and it meets the clock with
-272 ps in the small build and 255 ps in the large one, timed with
-``syn/endpoints.tcl`` on the layouts of ``make pnr PNR_TOPS=mg_acq`` and
-``make pnr PNR_BUILD=small PNR_TOPS=mg_acq``. Neither unit was changed for
-timing in ``c8cf99c``, and the full design has not been laid out. From ``96425c6`` to
-``c8cf99c`` the estimate fell by 36 ps in the large build and by 63 ps in the
-small one, while the RTL gained a few registers in ``mg_acq`` and ``mg_dfe``
-only.
+On the current RTL both builds meet the clock by the layout estimate, the
+large build with 51 ps and the small build with 10 ps. The large build's
+latest path runs from ``u_dmp.u_carrier.fine_o[0]`` into
+``u_dmp.load_phase_q[31]``, the phase that the carrier estimate over the
+marker loads into the carrier loop, and the next three paths between
+registers lie in ``mg_trk`` and between ``mg_trk`` and ``mg_dmp``, at 59 ps to
+70 ps. The small build's latest path is still the NCO frequency register of
+``mg_acq`` (``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``), followed by the
+phase accumulator of the carrier loop in ``mg_trk`` at 13 ps and 17 ps, and
+a border row into ``u_dfe.freq_q[31]`` lists 9 ps (see below for border
+rows). In the routed ``mg_acq`` of ``c8cf99c``, whose RTL is the current
+one, the latest path to ``freq_q[31]`` also starts at ``freq_q[0]``, and it
+meets the clock with 272 ps in the small build and 255 ps in the large one,
+timed with ``syn/endpoints.tcl`` on the layouts of ``make pnr PNR_TOPS=mg_acq``
+and ``make pnr PNR_BUILD=small PNR_TOPS=mg_acq``. The full design has not
+been laid out. On ``c8cf99c`` the large build missed by 19 ps in the final
+sum of a squaring multiplier of the marker search
+(``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to ``p_o[48]``), and the
+small build by 75 ps on the path of ``mg_acq`` above.
 
 On ``96425c6`` the large build met the clock with 17 ps, its latest path
 running from ``u_trk.u_refine.modulation_q[0]`` into ``u_dmp.load_span_q[31]``,
@@ -140,6 +158,17 @@ negative slack in either build, the closest path at 44 ps (large) and 32 ps
 at all. Read the row and the path that it names.
 
 The fixes that brought the design to these figures were:
+
+* The marker search squares its three bin metrics with a squarer of the
+  unsigned 24-bit metric (``mg_dmp_square``) in three clocks, with its final
+  sum split in halves, in place of a signed multiplier whose last sum missed
+  by 19 ps in the large build on ``c8cf99c``. The search also reads its
+  window group and reference signs a clock ahead from the next modulation,
+  its four rotor multipliers take three clocks, the front end of ``mg_dmp``
+  registers its pair sums as each symbol arrives, and the carrier estimate
+  registers its segment offset and lag count and forms the phase at the
+  load in three clocks. Every decision of the search is unchanged, and the
+  step schedule keeps its 14 steps.
 
 * The bound of the marker search (threshold times window power,
   ``u_dmp.u_search.u_bound``) is formed in four clocks. With ``STAGES`` set to
@@ -190,9 +219,9 @@ unbuffered, so the router's repair first gives every net buffers for load and
 slew, with no cell placed and wires from the wire load model. The worst
 recovery path is then timed with the slow-corner cells (``WC``) and the worst
 removal path with the fast-corner cells (``BC``), both with an ideal clock.
-The figures below are from ``make synth`` on commit ``c8cf99c``.
+The figures below are from ``make synth`` on commit ``9c42884``.
 
-.. list-table:: Reset release, ``make synth`` on commit ``c8cf99c``
+.. list-table:: Reset release, ``make synth`` on commit ``9c42884``
    :header-rows: 1
 
    * - Build
@@ -202,26 +231,26 @@ The figures below are from ``make synth`` on commit ``c8cf99c``.
      - Earliest clear
      - Cells added by the repair
    * - large
-     - 1,771 ps
-     - ``u_host.u_cfg.g_reg[11].shadow_q[6]`` (preset)
-     - 94 ps
+     - 1,769 ps
+     - ``u_arq.u_edge.g_copy[0].u_copy.value_q[122]`` (preset)
+     - 93 ps
      - ``tick_count_q[1]``
-     - 4,438
+     - 4,413
    * - small
-     - 1,777 ps
-     - ``u_host.u_cfg.g_reg[12].live_q[14]`` (preset)
-     - 99 ps
+     - 1,780 ps
+     - ``u_host.u_cfg.g_reg[11].shadow_q[8]`` (preset)
+     - 96 ps
      - ``tick_count_q[0]``
-     - 3,629
+     - 3,561
 
-Both builds meet both checks. In the large build the latest release passes
-the inverter and four buffers and arrives 296 ps after the clock edge, so
-recovery has most of the period to spare. The earliest arrives 116 ps after
+Both builds meet both checks. In the run of ``c8cf99c`` the large build's latest release passed
+the inverter and four buffers and arrived 296 ps after the clock edge, so
+recovery has most of the period to spare. The earliest arrived 116 ps after
 the edge at the fast corner, through the inverter and three buffers, against
 a removal time of 22 ps. Removal is the closer check, and these figures leave
 out what decides it in silicon: the skew of the clock tree, of which 94 ps
-between the synchronizer and a clear that it reaches early would use up the
-large build's slack, and the wire of a reset tree that spans the die.
+between the synchronizer and a clear that it reaches early would use up
+most of the large build's slack, and the wire of a reset tree that spans the die.
 They come from the netlist of the whole design, which has not been laid out
 as one block. In the layout of a unit the reset port stands for the
 synchronizer, and ``make pnr`` times recovery and removal there with the
@@ -605,23 +634,20 @@ small build of ``caf8dbd`` the step register of the marker search
 cross into ``mg_cs``, so a unit layout times them from its input port with
 the unit budget of 417 ps, not as one path.
 
-The worst endpoints of the current netlists (commit ``c8cf99c``) lie at
--242 ps to -207 ps in the large build. Eight of them are bits of the CRC
-register of ``u_cs.u_rx`` behind ``u_ldd.u_output.beat_q[0]``, and the other
-two are ``u_dfe.u_mixer.sin_q[14]`` (-238 ps) and a search multiplier of
-``mg_dmp`` (``u_dmp.u_search.u_re_sin.high_q[22]``, -213 ps). In the small
-build they lie at -186 ps to -161 ps, in the lag multipliers of ``mg_trk``
-(``u_trk.u_refine.u_lag``, five endpoints), in the search multipliers of
-``mg_dmp`` (three) and in the half-band multipliers of ``mg_dfe``
-(``u_dfe.u_halfband.g_rail[0]`` and ``g_rail[1]``, ``g_slot[0].u_mult.high_q[23]``).
-Only the ``mg_dfe`` endpoints were timed in their routed unit, with
-``syn/endpoints.tcl`` on the layouts of ``make pnr PNR_TOPS=mg_dfe`` and
-``make pnr PNR_BUILD=small PNR_TOPS=mg_dfe`` (commit ``c8cf99c``).
-``u_mixer.sin_q[14]``
-meets the clock with 381 ps in the large build, and the two half-band
-endpoints with 268 ps and 271 ps in the small build. The others have not
-been timed in routed units on this RTL, and ``make timing-endpoints`` was
-not run.
+The worst endpoints of the current netlists (commit ``9c42884``) lie at
+-338 ps to -161 ps in the large build. Seven of them are bits of the power
+multiplier of the AGC (``u_dfe.u_agc.u_power_mult``) behind the AGC's step
+register, two are in a multiplier of the angle engine of ``mg_trk``
+(``u_trk.u_engine.u_mul_a``) and one in the offset multiplier of the carrier
+estimate of ``mg_dmp`` (``u_dmp.u_carrier.u_offset``). In the small build they
+lie at -268 ps to -144 ps, four in the half-band multipliers of ``mg_dfe``
+(``u_dfe.u_halfband``), two in the credit counter of the decoder sequencer
+(``u_ldd.u_ctrl.credit_q``), two in ``u_dmp.u_carrier.u_offset`` and two in
+multipliers of ``mg_trk``. On ``c8cf99c`` the ``mg_dfe`` endpoints of the
+small build and ``u_dfe.u_mixer.sin_q[14]`` of the large build met the clock
+with 268 ps or more in the routed ``mg_dfe`` (``syn/endpoints.tcl``). The
+endpoints of the current netlists have not been timed in routed units, and
+``make timing-endpoints`` was not run.
 
 The front end of the decoder (``u_ldd.u_front.pass_mag_o``), which filled
 five of the ten small-build rows in the run of commit ``0c5a609``, is in
@@ -809,10 +835,10 @@ and removal path at each corner.
      - 78 ps
    * - large
      - ``mg_dmp``
-     - 665 ps
-     - 202 ps
-     - 1,204 ps
-     - 91 ps
+     - 841 ps
+     - 251 ps
+     - 1,284 ps
+     - 111 ps
    * - large
      - ``mg_host``
      - 790 ps
@@ -901,7 +927,7 @@ and removal path at each corner.
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
 removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
 commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32``,
-``mg_acq`` and ``mg_dfe`` of ``c8cf99c`` and the other units of ``e0b9cfc``,
+``mg_acq`` and ``mg_dfe`` of ``c8cf99c``, ``mg_dmp`` of ``c4fdd74`` and the other units of ``e0b9cfc``,
 laid out as ``syn/README.rst`` gives.
 
 What has not been run
@@ -910,10 +936,8 @@ What has not been run
 The full design has not been placed and routed as one block. Of the units,
 every unit of both builds is laid out on its own (``syn/README.rst``). The
 voter paths were timed in the routed ``mg_arq`` and ``mg_mac`` of both builds
-(``make timing-voted``). The misses of the current RTL, in the squaring
-multiplier of ``mg_dmp`` (large build) and the frequency register of
-``mg_acq`` (small build), have not been fixed, and the squaring multiplier
-has not been timed in a routed ``mg_dmp``. The worst netlist endpoints of the
+(``make timing-voted``). The latest paths of the current estimate have not
+been timed in the routed units with ``syn/endpoints.tcl``. The worst netlist endpoints of the
 current RTL outside ``mg_dfe`` have not been timed in the routed units, and
 the front end of the decoder has not been pipelined, because none of its
 paths is among the worst endpoints.
@@ -1012,3 +1036,9 @@ Paths fixed in the RTL
        of the marker search (small build)
      - final sum split in halves over two clocks (``mg_mult`` with
        ``STAGES`` 4), the bound ready at step 9 for the compare at step 12
+   * - ``mg_dmp``
+     - squares of the bin metrics of the marker search, phase at the load of
+       the carrier estimate (large build)
+     - squarer of the unsigned metric with its final sum in halves, window
+       group and reference signs looked up a clock ahead, load phase formed
+       in three clocks

@@ -152,6 +152,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same at 1 Msym/s | the same | 199 of 200 (one header misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
 | Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
+| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 3 of 4 (seed 4, RTL of commit `c8cf99c`), not met | `make test T=top_large_hail_bursts_detect` |
 | Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 748 of 798 (93.7%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
@@ -160,15 +161,15 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 2,569 s of wall time on a loaded machine (commit `fc690cf`) | `make scenario` (in `make ci`) |
 | Reference scenario as above, the whole image in one session per code rate, two parallel jobs | SEQ delivers every frame exactly once and in order, EXP frames go ahead of SEQ frames | rate 4/5: passed, 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent, one SEQ frame ahead of the last EXP frame each way, transfer 18.2 M clocks (37.8 ms); uncoded: passed, 39 of 39 SEQ frames each way (167 and 136 resent), 18 and 16 of 39 EXP frames, at most one SEQ frame ahead of the last EXP frame, transfer 55.7 M clocks (116.1 ms); 6,530 s of wall time on a loaded machine | `make scenario-image` (commit `e31332b`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 583 and 642 SEQ frames delivered, longest SEQ gap 19.5 ms against 57.6 ms (seed 1, RTL of commit `38baa32`) | `make test T=top_large_reneg_64` |
-| Long forms of the two-modem tests, both builds | pass | on the current RTL (commit `c8cf99c`), seed 1: `make e2e-hail` 2 of 2 (the small form with the link chapter's stall bound); of `make reneg-long` `top_large_reneg_both` and `top_large_reneg_hold0` pass; of `make e2e-long` `top_small_e2e_bpsk` and `top_large_e2e_bpsk` (aiming a dropout at a SEQ frame, seeds 1 and 2) pass and `top_large_e2e_dbpsk` and `top_large_e2e_rates` fail, the rest not run; `top_small_turn_plcw_leadin` and `top_small_turn_frames_short` pass and `top_small_turn_plcw` fails; `make periphery` not run (see `doc/known_issues.rst`) | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=...` |
+| Long forms of the two-modem tests, both builds | pass | on the RTL of commit `c8cf99c`, seed 1: `make e2e-hail` 2 of 2 (the small form with the link chapter's stall bound); of `make reneg-long` `top_large_reneg_both` and `top_large_reneg_hold0` pass; of `make e2e-long` `top_small_e2e_bpsk`, and `top_large_e2e_bpsk` and `top_large_e2e_dbpsk` (each aiming a dropout at a SEQ frame, seeds 1 and 2) pass and `top_large_e2e_rates` fails, the rest not run; `top_small_turn_plcw_leadin` and `top_small_turn_frames_short` pass and `top_small_turn_plcw` fails; `make periphery` not run (see `doc/known_issues.rst`) | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=...` |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.9% of lines, 96.3% of branches, 55 test-plan cover points hit, none missed, 21 not run (see `doc/known_issues.rst`) | `make coverage` (in `make ci`, commit `95d1f77`) |
 | Line and branch coverage of the RTL by the two-modem tests of `make test` | 90% of lines and of branches (with the unit tests) | 52.0% of lines (3,860 of 7,427) and 48.7% of branches (1,309 of 2,690) from the 16 tests that passed, of which `top_large_registers`, `top_small_registers` and `top_large_fetch_error` run the RTL; `mg_modem` 10 of 10 lines and 4 of 4 branches; of the test plan's 76 cover points 2 hit, none missed, 74 not run. Of the 21 tests that did not pass, 3 failed (two on the time limit) and 18 were not run (see `doc/known_issues.rst`) | `make coverage-top BUILD=build/cov JOBS=2` with `T` set to the two-modem tests of `make test` (commit 14bbaea), then the small build's model and two tests again by their `coverage-run-NAME` targets and `make coverage-report` (commit 4c67fd6) |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large -19 ps, small -75 ps (both missed, in a squaring multiplier of the marker search in `mg_dmp` and in the NCO frequency register of `mg_acq`, see `doc/timing.rst`) | `make synth` (commit `c8cf99c`) |
-| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,771 ps, small +1,777 ps; removal: large +94 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `c8cf99c`) |
-| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +17 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +51 ps (carrier estimate of `mg_dmp`), small +10 ps (NCO frequency register of `mg_acq`), see `doc/timing.rst` | `make synth` (commit `9c42884`, the current RTL) |
+| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,769 ps, small +1,780 ps; removal: large +93 ps, small +96 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `9c42884`) |
+| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `c4fdd74` for `mg_dmp`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +17 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
 | Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +16 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,646 ps or more with the enables inverted, from the peer copies as laid out +485 ps or more; small: +1,602 ps and +433 ps or more; every copy bit reached by a voter path in both builds (the layouts of the two rows above) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
@@ -195,11 +196,13 @@ one session per code rate, from reset, so they include the bring-up.
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
-never locks count as lost. Every part of `make phy-long` ran on the current
-RTL (commit `c8cf99c`) with the current model: the model steps and the
+never locks count as lost. Every part of `make phy-long` ran on the RTL of
+commit `c8cf99c` with the current model: the model steps and the
 model's FER point, then the 61 simulator parts as parallel jobs by name and the
 joins of `make phy-join`. All 61 parts passed, and the join of the marker
-survey at 25 Msym/s fails on its target as the table shows.
+survey at 25 Msym/s fails on its target as the table shows. The later timing
+changes of `mg_dmp` keep every decision of its marker search, but `make
+phy-long` has not been run on them.
 
 ## Status
 
@@ -220,17 +223,19 @@ silent reverts both sides to the committed parameters
 (`top_large_reneg_revert`). The reference scenario runs in CI.
 
 A receiver now acquires a burst that begins after its tracking was started
-on noise (`top_*_hail_bursts`). The testbench change that came with it moved
-the random draws of the two-modem tests. With the new draws two tests of
-`make test` fail checks that depend on the draw, two long forms fail, and one
-small-build PLCW test on a channel that blanks each side while it transmits
-still stalls (`doc/known_issues.rst`).
+on noise (`top_*_hail_bursts`), but can still lose a burst that follows a
+wait begun on noise (`top_large_hail_bursts_detect`, which fails). The
+testbench change that came with it moved the random draws of the two-modem
+tests. With the new draws `top_large_turn_frames_short` of `make test` and
+the long form `top_large_e2e_rates` stall, and one small-build PLCW test on
+a channel that blanks each side while it transmits still stalls
+(`doc/known_issues.rst`).
 
 The receive chain meets the acquisition and implementation-loss targets on
 the receive-chain testbench, but finds only 93.7% of markers at 25 Msym/s
-against the 99.5% of the acquisition chapter. Neither build meets the clock
-in synthesis by the layout estimate, which the large build misses by 19 ps
-and the small build by 75 ps.
+against the 99.5% of the acquisition chapter. Both builds meet the clock in
+synthesis by the layout estimate, the large build with 51 ps and the small
+build with 10 ps.
 Every unit of both builds is laid out alone and meets setup, hold and the
 recovery and removal of its reset release at both corners, each with its
 routed netlist proved equal to its RTL (`syn/README.rst`). The synthesized
