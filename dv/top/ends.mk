@@ -20,6 +20,9 @@ top_small_refuse_step0_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_refuse_step0_ARGS := +test=refuse_step0 +session_limit=10000000 +recovery_us=2500 \
                                +switch_deadline_us=5000 +window=8 +frames=2 +max_len=120 \
                                +phase_limit=12000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
+# Its session commits after about 5.4 M clocks, which took 28 minutes on a
+# machine at a load average of 25, so it has an hour per seed
+top_small_refuse_step0_TIMEOUT := 3600
 
 # A teardown written once the start block of a SEQ frame of 900 to 2,000
 # bytes has left, by the caller (ender 0) or the responder (ender 1), in a
