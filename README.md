@@ -104,14 +104,19 @@ after 98 minutes with every coverage job ended but only 29 of the 196 test and
 scenario jobs (6 of the 43 two-modem and scenario jobs), and no failure. The 8-core figures are
 from one `.ci/run` from a clean clone of an earlier commit, which passed in
 2,886 s (48 minutes) while up to four other simulations and a synthesis ran
-on the machine (load average 10 to 16). The last `.ci/run`, from a clean
+on the machine (load average 10 to 16). The last complete `.ci/run`, from a clean
 clone of commit `95d1f77` with an empty HOME, ran in 4,314 s (72 minutes)
 on 8 cores, while layouts, other simulations and long runs shared the
 machine (load average up to 25): 214 tests passed and 2 failed
-(`top_large_turn_frames_short` and `top_small_session`, which later commits
-list in `KNOWN_FAILING`, see `doc/known_issues.rst`), 10 proofs, 4 of 4
-deliberate faults caught, 25 mutants killed and 5 equivalent, coverage as in
-the results below, and the six scenario slices passed.
+(`top_large_turn_frames_short`, now in `KNOWN_FAILING`, see
+`doc/known_issues.rst`, and `top_small_session`, which now aims a dropout at
+a SEQ frame and passes on seeds 1 and 2), 10 proofs, 4 of 4 deliberate
+faults caught, 25 mutants killed and 5 equivalent, coverage as in the
+results below, and the six scenario slices passed. A `.ci/run` of commit
+`4e6ad7f` on a machine at a load average of 21 to 29 was stopped unfinished
+after about 70 minutes. By then `top_small_refuse_step0` had failed on its
+wall-clock limit of 1,800 s while still making progress (its session had
+committed), and that test now has an hour per seed.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
