@@ -114,9 +114,11 @@ a SEQ frame and passes on seeds 1 and 2), 10 proofs, 4 of 4 deliberate
 faults caught, 25 mutants killed and 5 equivalent, coverage as in the
 results below, and the six scenario slices passed. A `.ci/run` of commit
 `4e6ad7f` on a machine at a load average of 21 to 29 was stopped unfinished
-after about 70 minutes. By then `top_small_refuse_step0` had failed on its
-wall-clock limit of 1,800 s while still making progress (its session had
-committed), and that test now has an hour per seed.
+after an hour, with 45 tests passed and three failed:
+`top_large_hail_bursts_detect` and `top_large_turn_frames_short`, both in
+`KNOWN_FAILING`, and `top_small_refuse_step0`, on its wall-clock limit of
+1,800 s while still making progress (its session had committed). That test
+now has an hour per seed.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
@@ -157,7 +159,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same at 1 Msym/s | the same | 199 of 200 (one header misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
 | Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
-| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 3 of 4 (seed 4, RTL of commit `c8cf99c`), not met | `make test T=top_large_hail_bursts_detect` |
+| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 3 of 4 (seed 4, RTL of commits `c8cf99c` and `4e6ad7f`), not met | `make test T=top_large_hail_bursts_detect` |
 | Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
 | Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 748 of 798 (93.7%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
