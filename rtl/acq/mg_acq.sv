@@ -112,12 +112,15 @@ module mg_acq
   logic                         fll_block;
   logic        [          39:0] upper_sum;
   logic        [          39:0] lower_sum;
+  logic                         fll_ready;
   logic                         fll_done;
   logic signed [          16:0] ratio;
   logic signed [     NCO_W-1:0] delta;
   logic        [          11:0] fll_level;
   logic signed [          16:0] smooth_next;
-  logic signed [     NCO_W-1:0] pulled;
+  logic signed [     NCO_W-1:0] pulled_q;
+  logic                         above_q;
+  logic                         below_q;
   logic signed [       NCO_W:0] tracked;
   logic signed [       NCO_W:0] tracked_q;
   logic                         track_apply_q;
@@ -239,23 +242,22 @@ module mg_acq
       .gear_i (gear_q),
       .mant_i (mant_q),
       .shift_i(shift_q),
+      .ready_o(fll_ready),
       .done_o (fll_done),
       .ratio_o(ratio),
       .delta_o(delta),
       .level_o(fll_level)
   );
 
-  // FLL step, clamped around the entry frequency
-  assign pulled = freq_q + delta;
   assign smooth_next = smooth_q + ((ratio - smooth_q) >>> 3);
   assign settled = (smooth_next < 17'(SETTLE_LOW)) && (smooth_next > -17'(SETTLE_LOW));
   assign settle_next = settle_time_q + (TIME_W'(BLOCK_UNITS) << decim_q);
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
 
   // Form the bounds of a pull and the room left to them in two halves, the
-  // high half a clock after the low one. The FLL steps at most once in 16
+  // high half a clock after the low one. The FLL steps at most once in 17
   // clocks and nothing else moves the frequency in a pull, so both are current
-  // whenever a step is taken (assertion pull_room_current).
+  // whenever a step is formed (assertion pull_room_current).
   localparam int unsigned HALF_W = NCO_W / 2;
   localparam int unsigned ROOM_W = NCO_W + 2;
   localparam logic signed [ROOM_W-1:0] BOUND_OFFSET[2] = '{ROOM_W'(LIMIT), -ROOM_W'(LIMIT)};
@@ -307,6 +309,20 @@ module mg_acq
     for (int k = 0; k < 2; k++) begin
       pull_bound[k] = {bound_high_q[k], bound_low_q[k]};
       pull_room[k]  = {room_high_q[k], room_low_q[k]};
+    end
+  end
+
+  // Form the FLL step and its clamp a clock before the FLL block is done, so
+  // that no sum feeds FR directly
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulled_q <= '0;
+      above_q  <= 1'b0;
+      below_q  <= 1'b0;
+    end else if (fll_ready) begin
+      pulled_q <= freq_q + delta;
+      above_q  <= ROOM_W'(delta) > pull_room[0];
+      below_q  <= ROOM_W'(delta) < pull_room[1];
     end
   end
 
@@ -566,13 +582,9 @@ module mg_acq
       end else if (step_freq_valid) begin
         freq_q <= step_write;
       end else if (fll_step) begin
-        if (ROOM_W'(delta) > pull_room[0]) begin
-          freq_q <= pull_bound[0];
-        end else if (ROOM_W'(delta) < pull_room[1]) begin
-          freq_q <= pull_bound[1];
-        end else begin
-          freq_q <= pulled;
-        end
+        if (above_q) freq_q <= pull_bound[0];
+        else if (below_q) freq_q <= pull_bound[1];
+        else freq_q <= pulled_q;
       end else if (track_apply_q) begin
         // Saturate where the two top bits of the sum differ
         if (tracked_q[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
@@ -671,7 +683,9 @@ module mg_acq
 
   `MG_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `MG_ASSERT(pull_room_current, fll_done && in_pull |-> $stable(freq_q) && $stable(entry_q)
-                                && $past($stable(freq_q)) && $past($stable(entry_q)), clk_i, rst_ni)
+                                && $past($stable(freq_q)) && $past($stable(entry_q))
+                                && $past($stable(freq_q), 2) && $past($stable(entry_q), 2), clk_i,
+             rst_ni)
   `MG_ASSERT(pull_step_current, power_block && in_pull |-> $stable(step_freq) && $stable(entry_q),
              clk_i, rst_ni)
   `MG_ASSERT_NEVER(step_write_outside_search,

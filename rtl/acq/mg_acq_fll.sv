@@ -15,6 +15,7 @@ module mg_acq_fll
     input  logic        [      2:0] gear_i,
     input  logic        [     16:0] mant_i,
     input  logic        [      3:0] shift_i,
+    output logic                    ready_o,
     output logic                    done_o,
     output logic signed [     16:0] ratio_o,
     output logic signed [NCO_W-1:0] delta_o,
@@ -24,7 +25,7 @@ module mg_acq_fll
   localparam int unsigned SUM_W = 41;
   localparam int unsigned IN_LO_W = 20;
   localparam int unsigned IN_HI_W = 40 - IN_LO_W;
-  localparam int unsigned STEPS = 16;
+  localparam int unsigned STEPS = 17;
 
   logic        [  STEPS-1:0] step_q;
   logic        [IN_LO_W-1:0] total_lo_q;
@@ -135,7 +136,10 @@ module mg_acq_fll
     if (step_q[14]) delta_o <= NCO_W'(product >>> shift_i);
   end
 
-  assign done_o  = step_q[15];
+  // The step is ready a clock before the block is done, so that the unit can
+  // form the new frequency in a register of its own
+  assign ready_o = step_q[15];
+  assign done_o  = step_q[16];
   assign ratio_o = ratio_q;
   assign level_o = {lead_q, index_q};
 
