@@ -286,11 +286,19 @@ blocks at most, so that tracking starts on a settled AGC even after silence
 or a blanked input, when the gain starts from its top. One AGC block is two
 power blocks in both builds. The blind
 states follow the lead-in timeout, or a wait whose detection has gone by its
-end, until ``trk_lock_i`` is seen or a detection ends them. A start in a blind
-state may have run on noise, so a detection there starts the hand-off again,
-and ``mg_trk`` is started again from it. The stepped search and the locate state below the
-hailing rate run in ``mg_acq_step``, which the main machine starts and
-whose result it takes.
+end, until ``trk_lock_i`` is seen or a detection ends them. The stepped
+search and the locate state below the hailing rate run in ``mg_acq_step``,
+which the main machine starts and whose result it takes.
+
+A start can be made on noise, or on the ramp of a burst while the AGC is
+still settled on the noise before it. A detection in a blind state, and a new
+detection in any other pull, wait or track state, therefore starts the
+hand-off again while neither ``marker_lock_i`` nor ``trk_lock_i`` is high,
+and ``mg_trk`` is started again at its end. A new detection is one that
+follows a power block without detection, counted from the last start of the
+wait, of the FLL or of ``mg_trk``. When the hand-off starts again from a
+pull started or a track state, the run of ``mg_trk`` begun there no longer
+counts as a start on a detected burst.
 
 The exits of each state are listed below in their order of priority. A
 restart, and a loss of lock in a track state, come before all of them (see
@@ -322,7 +330,7 @@ restart, and a loss of lock in a track state, come before all of them (see
      - ``dmp_found_i``
      - track, FR holds
    * - pull, blind
-     - ``dmp_found_i`` while ``mg_trk`` runs from a start that was not blind
+     - ``dmp_found_i`` while ``mg_trk`` runs from a start on a detected burst
      - track, FR holds
    * - blind, at a power block
      - a detection
@@ -334,13 +342,17 @@ restart, and a loss of lock in a track state, come before all of them (see
      - a detection with ``marker_lock_i`` or ``trk_lock_i``
      - pull started
    * - pull, pull started, at a power block
+     - a new detection without ``marker_lock_i`` or ``trk_lock_i``
+     - pull, the FLL starts again
+   * -
      - the eighth block in a row without detection
      - search, FR takes the current search step
    * - pull, blind, at the end of an FLL block
      - the settled time reaches ``settle_symbols``
      - pull started or blind started, ``trk_start_o`` pulses
-   * - blind wait, at a power block
-     - a detection without ``marker_lock_i`` or ``trk_lock_i``
+   * - wait, blind wait, at a power block
+     - a detection (blind wait) or a new detection (wait), without
+       ``marker_lock_i`` or ``trk_lock_i``
      - wait, the count of blocks starts again, FR takes E
    * - wait, blind wait
      - a power block from the 16th on with ``agc_settled_i``, or the 64th
@@ -349,11 +361,12 @@ restart, and a loss of lock in a track state, come before all of them (see
    * -
      - ``trk_lock_i`` in the blind wait
      - wait
-   * - blind track, at a power block
-     - a detection without ``marker_lock_i`` or ``trk_lock_i``
+   * - track, blind track, at a power block
+     - a detection (blind track) or a new detection (track), without
+       ``marker_lock_i`` or ``trk_lock_i``
      - without the FLL (R = 1 in the large build, or G valid): wait, FR takes
        E. Otherwise pull, the FLL starts.
-   * - track, blind track, at a power block
+   * -
      - 2,048 symbols without ``trk_lock_i`` or ``marker_lock_i``
      - pull with the FLL when the burst is detected, otherwise search with
        FR at E
@@ -486,10 +499,11 @@ act once per block of 32 samples or outputs.
 
 FR is never written from a sum formed in the same clock. The bounds of an
 FLL step (E plus and minus the limit) and the room between them and FR are
-formed in halves a clock ahead, so a step compares its increment with that
-room. A search step reaches FR two clocks after the dwell ends, and the
-locate state waits one clock after each move of its candidate before it
-reads the sums formed from it.
+formed in halves a clock ahead. The FLL marks its step ready a clock before
+its block is done, and FR plus the step and the comparisons of the step with
+that room are registered then. A search step reaches FR two clocks after the
+dwell ends, and the locate state waits one clock after each move of its
+candidate before it reads the sums formed from it.
 
 ``mg_acq_step`` holds the search step, the dwell count and the candidates of
 the locate state, with a state for each of these steps: dwell, step wait and
@@ -518,8 +532,11 @@ equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in BPSK
 while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same
 through the blind wait state, and a detection during that wait begins the
 wait again. A detection on noise that has gone by the end of the wait leads
-to a blind start, so the next detection starts the wait again and no burst
-that follows it is lost.
+to a blind start. A burst that is detected after a detection on noise has
+gone, during the wait or after its start, is a new detection and begins the
+wait again, so ``mg_trk`` starts on the burst with the AGC settled on it.
+Only a detection on noise that lasts without a gap into the burst keeps the
+start made before it.
 
 At every other rate the FLL pulls as before, and ``trk_start_o`` pulses when
 the settled time first reaches ``settle_symbols``. The state stays pull (or
@@ -533,10 +550,11 @@ where no FLL runs, and the FLL still closes in after the start. The first
 start ends the FLL: FR holds, the state becomes track and no further start is
 sent. Before the start, ``mg_trk`` still runs from an earlier start. Its
 markers count when that start was made on a detected burst (for example
-before a dropout), and are ignored when it was a blind start (into blind
-started or blind track), because the loops then adapted to noise. The end of a pull by eight power blocks without
-detection returns to search as before, and the next hand-off starts
-``mg_trk`` again.
+before a dropout). They are ignored when it was a blind start (into blind
+started or blind track), or a start in the pull or track state that a new
+detection then began again, because the loops then adapted to noise. The end
+of a pull by eight power blocks without detection returns to search as
+before, and the next hand-off starts ``mg_trk`` again.
 
 The carried hand-off from G above comes first, in both builds and at every
 rate at or above the hailing rate. A detection in the blind started state

@@ -24,7 +24,7 @@ module tb_mg_acq_pull;
   localparam int SETTLE_HIGH = 13107;
   localparam int FLOOR_BLOCKS = 300;
   localparam real PI = 3.14159265358979;
-  localparam longint WATCHDOG = 64'd16_000_000;
+  localparam longint WATCHDOG = 64'd40_000_000;
 
   // A tone at this frequency (cycles per CIC sample) gives a discriminator
   // near +0.1, which stays settled at every gear
@@ -1367,6 +1367,229 @@ module tb_mg_acq_pull;
     acq_cfg.leadin_symbols = 16'd0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Detections after a gap, which begin the hand-off again
+  // ---------------------------------------------------------------------------
+
+  // A false detection in the block given, ahead of the lead-in timeout. The
+  // floor has averaged 16 blocks by then, so it rises by a sixteenth of the
+  // step and a step of 9 times its power is detected.
+  localparam int GAP_BLOCKS = 2;
+  localparam int SPIKE_AMPLITUDE = 3;
+  localparam int SPIKE_BLOCKS = 8;
+  localparam int FALSE_BLOCK = 20;
+  // Twice the power of FLOOR_DC
+  localparam int WEAK_LEVEL = 4243;
+  localparam int MARKER_OFFSET = 4;
+
+  // Feed the floor until the model's detection has gone, then GAP_BLOCKS more
+  task automatic feed_gap(input int level);
+    while (model_detect) feed_blocks(1, level, 0);
+    feed_blocks(GAP_BLOCKS, level, 0);
+  endtask
+
+  // After a floor of 64 blocks, which rises by 1/64 of a step, a tone of twice
+  // its power is detected in its third block and lost in the fourth block of
+  // silence, ahead of the end of a pull
+  task automatic feed_weak_tone(input string name);
+    feed_blocks(FALSE_FLOOR_BLOCKS, FLOOR_DC, 0);
+    for (int k = 0; k < 8 && !model_detect; k++) feed_tone(1, WEAK_LEVEL);
+    if (!model_detect) $fatal(1, "testbench: %s: the weak tone is not detected", name);
+  endtask
+
+  // Enter the wait without the FLL: at R = 1 in the large build, or carried from G
+  task automatic begin_wait_path(input string name, input bit carried,
+                                 output logic signed [NCO_W-1:0] entry);
+    if (carried) begin
+      begin_carried(name, RATE);
+      entry = last_good;
+    end else begin
+      rx_phy.rate_div = RATE_DIV_W'(1);
+      acq_cfg.leadin_symbols = 16'd0;
+      restart_from_reset();
+      check_state = 1'b0;
+      model_hold  = 1'b1;
+      clear_starts();
+      entry = '0;
+    end
+  endtask
+
+  // A detection on noise opens the wait and has gone before the burst, which
+  // is detected before the wait ends. The wait begins again from the burst,
+  // so mg_trk starts 16 blocks into it and not on its first blocks.
+  task automatic wait_gap_case(input bit carried);
+    string                   name;
+    int                      burst_block;
+    logic signed [NCO_W-1:0] entry;
+
+    name = carried ? "carried wait, burst after a gap" : "wait at R 1, burst after a gap";
+    begin_wait_path(name, carried, entry);
+    feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
+    feed_blocks(1, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
+    feed_gap(FLOOR_LEVEL);
+    burst_block = block_count + 1;
+    $display("%s: one block of %0d times the floor power in block %0d, burst in block %0d", name,
+             SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
+    feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
+
+    check_detected_first(name, FALSE_BLOCK);
+    if (!detect_at[burst_block] || detect_at[burst_block-1] || burst_block >= FALSE_BLOCK + EARLY_BLOCKS)
+      $fatal(1, "testbench: %s: the burst is not detected after a gap within the wait", name);
+    expect_start(burst_block + EARLY_BLOCKS, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    check_state_after(name, burst_block, CODE_TRACK);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // A detection on noise lasts to the end of its wait, so mg_trk starts on
+  // noise. The burst detected after a gap begins the wait again with FR at E,
+  // and mg_trk starts again 16 blocks later.
+  task automatic track_gap_case(input bit carried);
+    string                   name;
+    int                      first_block;
+    int                      burst_block;
+    logic signed [NCO_W-1:0] entry;
+
+    name = carried ? "carried start on noise, burst after a gap" :
+        "start on noise at R 1, burst after a gap";
+    first_block = FALSE_BLOCK + EARLY_BLOCKS;
+    begin_wait_path(name, carried, entry);
+    fork
+      begin
+        feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
+        feed_blocks(SPIKE_BLOCKS, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
+        feed_gap(FLOOR_LEVEL);
+        burst_block = block_count + 1;
+        feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
+      end
+      begin
+        at_block(first_block + 2);
+        adjust(TRACK_STEP);
+      end
+    join
+    $display("%s: %0d blocks of %0d times the floor power from block %0d, burst in block %0d",
+             name, SPIKE_BLOCKS, SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
+
+    check_detected_first(name, FALSE_BLOCK);
+    if (!detect_at[first_block] || !detect_at[burst_block] || detect_at[burst_block-1])
+      $fatal(1, "testbench: %s: the detection does not last the wait, or no gap before the burst",
+             name);
+    expect_start(first_block, CODE_TRACK, 1'b1, entry);
+    expect_start(burst_block + EARLY_BLOCKS, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    check_freq_after(name, first_block + 2, entry + NCO_W'(TRACK_STEP));
+    check_freq_after(name, burst_block, entry);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // The FLL pulls on a weak tone, and the tone drops out for fewer than eight
+  // blocks before a stronger one is detected. Before the start the FLL starts
+  // again from the detection, so the settled time counts from it.
+  task automatic pull_gap_case();
+    string name;
+    int    handoff;
+    int    pull_block;
+    int    burst_block;
+
+    name = "pull, burst after a gap before the start";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+    restart_from_reset();
+    check_state = 1'b1;
+    model_hold  = 1'b0;
+    clear_starts();
+    feed_weak_tone(name);
+    pull_block = block_count;
+    feed_tone(handoff / 2, WEAK_LEVEL);
+    feed_gap(0);
+    burst_block = block_count + 1;
+    $display("%s: weak tone detected in block %0d, strong tone in block %0d", name, pull_block,
+             burst_block);
+    model_hold = 1'b1;
+    feed_tone(handoff + 4, LOUD_LEVEL);
+
+    if (!detect_at[burst_block] || detect_at[burst_block-1] || model_state != PULL || pull_ends != 0)
+      $fatal(1, "testbench: %s: the strong tone is not detected after a gap within the pull", name);
+    expect_handoff(burst_block + handoff, CODE_PULL);
+    check_starts(name);
+    check_state_after(name, burst_block, CODE_PULL);
+  endtask
+
+  // The FLL hands off on a weak tone, which then drops out for fewer than
+  // eight blocks before a stronger one is detected. Without lock the FLL
+  // starts again in the pull state, a marker before its new start is ignored,
+  // and mg_trk starts again at its hand-off. Under marker lock the first start
+  // is kept. With tracked set, a marker ends the first FLL before the gap, so
+  // the detection comes in the track state.
+  task automatic started_gap_case(input bit locked, input bit tracked);
+    string name;
+    int    handoff;
+    int    pull_block;
+    int    first_block;
+    int    burst_block;
+    int    ignored_block;
+    int    found_block;
+
+    name = tracked ? "track after the FLL, burst after a gap" : locked ?
+        "pull started under marker lock, burst after a gap" : "pull started, burst after a gap";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+    restart_from_reset();
+    check_state = 1'b0;
+    model_hold  = 1'b0;
+    clear_starts();
+    burst_block = 0;
+    fork
+      begin
+        feed_weak_tone(name);
+        pull_block  = block_count;
+        first_block = pull_block + handoff;
+        feed_tone(handoff + 3, WEAK_LEVEL);
+        feed_gap(0);
+        model_hold  = 1'b1;
+        burst_block = block_count + 1;
+        feed_tone(handoff + 8, LOUD_LEVEL);
+      end
+      begin
+        wait (first_block != 0);
+        if (tracked) begin
+          at_block(first_block + 2);
+          pulse_found();
+        end
+        if (locked) begin
+          at_block(first_block + 3);
+          marker_lock <= 1'b1;
+        end
+        wait (burst_block != 0);
+        ignored_block = burst_block + MARKER_OFFSET;
+        found_block   = locked ? ignored_block : burst_block + handoff + 2;
+        at_block(ignored_block);
+        pulse_found();
+        if (!locked) begin
+          at_block(found_block);
+          pulse_found();
+        end
+      end
+    join
+    marker_lock <= 1'b0;
+    $display("%s: weak tone detected in block %0d, strong tone in block %0d", name, pull_block,
+             burst_block);
+
+    if (!detect_at[burst_block] || detect_at[burst_block-1] || pull_ends != 0)
+      $fatal(1, "testbench: %s: the strong tone is not detected after a gap", name);
+    expect_handoff(first_block, CODE_PULL);
+    if (!locked) expect_handoff(burst_block + handoff, CODE_PULL);
+    check_starts(name);
+    if (tracked) check_state_after(name, first_block + 2, CODE_TRACK);
+    check_state_after(name, burst_block, CODE_PULL);
+    check_state_after(name, ignored_block, locked ? CODE_TRACK : CODE_PULL);
+    check_state_after(name, found_block, CODE_TRACK);
+  endtask
+
   initial begin
     cycles = 0;
     errors = 0;
@@ -1421,6 +1644,16 @@ module tb_mg_acq_pull;
     marker_after_detected_case(1'b0);
     marker_after_detected_case(1'b1);
     marker_after_blind_case();
+    wait_gap_case(1'b1);
+    track_gap_case(1'b1);
+    pull_gap_case();
+    started_gap_case(1'b0, 1'b0);
+    started_gap_case(1'b1, 1'b0);
+    started_gap_case(1'b0, 1'b1);
+    if (!IS_SMALL) begin
+      wait_gap_case(1'b0);
+      track_gap_case(1'b0);
+    end
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -100,6 +100,9 @@ module mg_acq
   logic        [           5:0] wait_q;
   logic                         wait_over;
   logic                         run_detected_q;
+  logic                         gap_q;
+  logic                         again;
+  logic                         drop_run;
   logic        [    TIME_W-1:0] settle_time_q;
   logic        [           2:0] gear_q;
   logic        [           2:0] gear_count_q;
@@ -390,6 +393,12 @@ module mg_acq
   assign without_fll = early_q || carried;
   assign unlocked = !marker_lock_i && !trk_lock_i;
 
+  // A detection that follows a power block without one, while neither lock is
+  // high, is taken as a new burst, and the hand-off begins again from it. The
+  // start before it may have been made on noise, or on a ramp with the AGC
+  // still settled on the noise before it.
+  assign again = power_block && detect && unlocked && gap_q;
+
   assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_settled_i)
                                   || wait_q == 6'(WAIT_BLOCKS - 1));
 
@@ -407,6 +416,7 @@ module mg_acq
     end_to_search   = 1'b0;
     track_adjust    = 1'b0;
     wait_load       = 1'b0;
+    drop_run        = 1'b0;
 
     if (reenter) begin
       state_d = rejoin ? ACQ_TRACK : ACQ_SEARCH;
@@ -450,10 +460,13 @@ module mg_acq
             // marker before the start of this pull is ignored when mg_trk runs
             // from a blind start, because its loops then adapted to noise.
             state_d = ACQ_TRACK;
-          end else if (power_block && detect && (state_q == ACQ_BLIND
-                       || (state_q == ACQ_BLIND_STARTED && unlocked))) begin
-            // Pull again from the detection, because a blind start ran on noise
+          end else if ((power_block && detect && (state_q == ACQ_BLIND
+                       || (state_q == ACQ_BLIND_STARTED && unlocked))) || again) begin
+            // Pull again from the detection, because the pull or its start
+            // may have run on noise. Markers of a run started in this pull
+            // no longer count.
             fll_start = 1'b1;
+            drop_run  = started;
             state_d   = ACQ_PULL;
           end else begin
             if (power_block && detect && state_q == ACQ_BLIND_STARTED) begin
@@ -475,7 +488,7 @@ module mg_acq
         end
 
         ACQ_WAIT, ACQ_WAIT_BLIND: begin
-          if (power_block && state_q == ACQ_WAIT_BLIND && detect && unlocked) begin
+          if ((power_block && state_q == ACQ_WAIT_BLIND && detect && unlocked) || again) begin
             // Wait again from a detection
             state_d   = ACQ_WAIT;
             wait_load = 1'b1;
@@ -495,14 +508,15 @@ module mg_acq
         end
 
         ACQ_TRACK, ACQ_TRACK_BLIND: begin
-          if (power_block && state_q == ACQ_TRACK_BLIND && detect && unlocked) begin
-            // Hand off again from the detection, because the blind start may
-            // have run on noise
+          if ((power_block && state_q == ACQ_TRACK_BLIND && detect && unlocked) || again) begin
+            // Hand off again from the detection, because the start may have
+            // run on noise
             if (without_fll) begin
               state_d   = ACQ_WAIT;
               wait_load = 1'b1;
             end else begin
               fll_start = 1'b1;
+              drop_run  = 1'b1;
               state_d   = ACQ_PULL;
             end
           end else if (power_block && !trk_lock_i && !marker_lock_i && bound_over) begin
@@ -555,6 +569,7 @@ module mg_acq
       carrier_time_q <= '0;
       wait_q         <= '0;
       run_detected_q <= 1'b0;
+      gap_q          <= 1'b0;
       settle_time_q  <= '0;
       gear_q         <= '0;
       gear_count_q   <= '0;
@@ -620,6 +635,16 @@ module mg_acq
       // Note whether mg_trk runs from a start on a detected burst
       if (start_d) begin
         run_detected_q <= !(state_d == ACQ_TRACK_BLIND || state_d == ACQ_BLIND_STARTED);
+      end else if (drop_run) begin
+        run_detected_q <= 1'b0;
+      end
+
+      // Note a power block without detection since the last start of the
+      // wait, of the FLL or of mg_trk
+      if (start_d || wait_load || fll_start || !(in_pull || in_track)) begin
+        gap_q <= 1'b0;
+      end else if (power_block && !detect) begin
+        gap_q <= 1'b1;
       end
 
       // Power blocks to the start after a hand-off without the FLL
