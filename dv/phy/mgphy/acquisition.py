@@ -78,6 +78,7 @@ class Acquisition:
 
         self.good = 0.0
         self.run_detected = False
+        self.marker_lock = False
         self.events = []
         self.restart()
 
@@ -106,9 +107,12 @@ class Acquisition:
         self.start_request = False
         self.waiting = False
         self.wait_blocks = 0
+        self.gap = False
 
     def start_fll(self, state):
         self.state = state
+        self.gap = False
+        self.began = True
         self.smoothed = 0.0
         self.gear = 0
         self.settled_samples = 0
@@ -129,6 +133,8 @@ class Acquisition:
 
     def request_start(self, sample):
         self.start_request = True
+        self.gap = False
+        self.began = True
         self.tracking = True
         self.run_detected = not (self.blind_handoff and not self.lock_seen)
         self.events.append(("start", sample, self.frequency))
@@ -253,6 +259,22 @@ class Acquisition:
         self.detect = self.floor_count >= 8 and self.level > self.floor * self.detect_ratio
 
     def transitions(self, sample, agc_settled):
+        # a detection after a power block without one, with neither lock, is a new burst,
+        # and the hand-off begins again from it
+        unlocked = not self.lock_seen and not self.marker_lock
+        again = self.detect and self.gap and unlocked
+        state = self.state
+        self.began = False
+        self.hand_off(sample, agc_settled, again, unlocked)
+
+        # note a power block without detection since the last start of the wait, the FLL
+        # or tracking
+        if self.state in (SEARCH, LOCATE):
+            self.gap = False
+        elif state in (PULL, BLIND, TRACK) and not self.began and not self.detect:
+            self.gap = True
+
+    def hand_off(self, sample, agc_settled, again, unlocked):
         if self.state == SEARCH:
             self.search_samples += POWER_BLOCK
             if self.detect:
@@ -275,6 +297,13 @@ class Acquisition:
                     self.start_early(sample, blind=True)
                 else:
                     self.start_fll(BLIND)
+        elif self.state == PULL and again:
+            # the pull, or the start made in it, may have run on noise
+            self.events.append(("detect", sample, self.frequency))
+            if self.tracking:
+                self.run_detected = False
+            self.start_fll(PULL)
+            self.tracking = False
         elif self.state == PULL:
             self.misses = 0 if self.detect else self.misses + 1
             if self.misses >= PULL_MISSES:
@@ -290,13 +319,14 @@ class Acquisition:
                 self.start_fll(PULL)
                 self.tracking = False
         elif self.state == TRACK:
-            if self.blind_handoff and not self.lock_seen and self.detect:
+            if self.blind_handoff and unlocked and self.detect or again:
                 self.events.append(("detect", sample, self.frequency))
                 if self.early:
                     self.start_early(sample, blind=False)
                 else:
                     self.start_fll(PULL)
                     self.tracking = False
+                    self.run_detected = False
             elif self.waiting:
                 self.wait_blocks += 1
                 if (self.wait_blocks >= EARLY_WAIT and agc_settled
@@ -312,6 +342,8 @@ class Acquisition:
         of the marker search. The start waits for the AGC to settle."""
         self.state = TRACK
         self.frequency = self.entry
+        self.gap = False
+        self.began = True
         self.blind_handoff = blind
         self.lock_seen = False
         self.waiting = True

@@ -3,7 +3,7 @@ import numpy as np
 
 from . import ldpc, onair
 from .acquisition import POWER_BLOCK, TRACK, Acquisition
-from .demapper import Demapper
+from .demapper import SEARCH as FRAMER_SEARCH, Demapper
 from .frontend import FrontEnd
 from .tracking import HELD, Tracker
 
@@ -47,7 +47,9 @@ class Receiver:
             cic, mf = self.frontend.process(samples[position:position + size])
             position += size
 
-            # acquisition once per power block, with the AGC report at its end
+            # acquisition once per power block, with the AGC report at its end and the
+            # framer's lock
+            self.acquisition.marker_lock = self.demapper.state != FRAMER_SEARCH
             start = False
             for b in range(len(cic) // POWER_BLOCK):
                 sample = position - size + (b + 1) * self.block_samples
