@@ -501,9 +501,10 @@ FR is never written from a sum formed in the same clock. The bounds of an
 FLL step (E plus and minus the limit) and the room between them and FR are
 formed in halves a clock ahead. The FLL marks its step ready a clock before
 its block is done, and FR plus the step and the comparisons of the step with
-that room are registered then. A search step reaches FR two clocks after the
-dwell ends, and the locate state waits one clock after each move of its
-candidate before it reads the sums formed from it.
+that room are registered then. The high half of that sum is formed for both
+carries of the low half, which picks one. A search step reaches FR two
+clocks after the dwell ends, and the locate state waits one clock after each
+move of its candidate before it reads the sums formed from it.
 
 ``mg_acq_step`` holds the search step, the dwell count and the candidates of
 the locate state, with a state for each of these steps: dwell, step wait and

@@ -121,7 +121,6 @@ module mg_acq
   logic signed [     NCO_W-1:0] delta;
   logic        [          11:0] fll_level;
   logic signed [          16:0] smooth_next;
-  logic signed [     NCO_W-1:0] pulled_q;
   logic                         above_q;
   logic                         below_q;
   logic signed [       NCO_W:0] tracked;
@@ -273,6 +272,10 @@ module mg_acq
   logic signed [ROOM_W-HALF_W-1:0] room_high_q  [2];
   logic signed [        NCO_W-1:0] pull_bound   [2];
   logic signed [       ROOM_W-1:0] pull_room    [2];
+  logic        [       HALF_W-1:0] pulled_low_q;
+  logic                            pulled_carry_q;
+  logic        [       HALF_W-1:0] pulled_high_q[2];
+  logic signed [        NCO_W-1:0] pulled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,18 +319,25 @@ module mg_acq
   end
 
   // Form the FLL step and its clamp a clock before the FLL block is done, so
-  // that no sum feeds FR directly
+  // that no sum feeds FR directly. The high half of the step is formed for
+  // both carries of the low half, which picks one of them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pulled_q <= '0;
-      above_q  <= 1'b0;
-      below_q  <= 1'b0;
+      pulled_low_q   <= '0;
+      pulled_carry_q <= 1'b0;
+      pulled_high_q  <= '{default: '0};
+      above_q        <= 1'b0;
+      below_q        <= 1'b0;
     end else if (fll_ready) begin
-      pulled_q <= freq_q + delta;
-      above_q  <= ROOM_W'(delta) > pull_room[0];
-      below_q  <= ROOM_W'(delta) < pull_room[1];
+      {pulled_carry_q, pulled_low_q} <= {1'b0, freq_q[HALF_W-1:0]} + {1'b0, delta[HALF_W-1:0]};
+      pulled_high_q[0] <= freq_q[NCO_W-1:HALF_W] + delta[NCO_W-1:HALF_W];
+      pulled_high_q[1] <= freq_q[NCO_W-1:HALF_W] + delta[NCO_W-1:HALF_W] + 1'b1;
+      above_q <= ROOM_W'(delta) > pull_room[0];
+      below_q <= ROOM_W'(delta) < pull_room[1];
     end
   end
+
+  assign pulled = {pulled_high_q[pulled_carry_q], pulled_low_q};
 
   // Register the configured limits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -599,7 +609,7 @@ module mg_acq
       end else if (fll_step) begin
         if (above_q) freq_q <= pull_bound[0];
         else if (below_q) freq_q <= pull_bound[1];
-        else freq_q <= pulled_q;
+        else freq_q <= pulled;
       end else if (track_apply_q) begin
         // Saturate where the two top bits of the sum differ
         if (tracked_q[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
