@@ -255,6 +255,30 @@ loses or misreads a block fails.
    * - A marker found in the pull state before the start, while tracking runs from a blind start, is ignored, and the pull still starts tracking
      - ``acq_pull_large``, ``acq_pull_small``
      - none
+   * - With the last good frequency valid, a detection on noise opens the wait and has gone before a burst is detected within it, and the wait begins again from the burst
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - With the last good frequency valid, a detection on noise lasts to the end of its wait, and a burst detected after a gap returns to the wait with FR at E and starts tracking again
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - Large build at R = 1: a detection on noise opens the wait and has gone before a burst is detected within it, and the wait begins again from the burst
+     - ``acq_pull_large``
+     - none
+   * - Large build at R = 1: a detection on noise lasts to the end of its wait, and a burst detected after a gap returns to the wait with FR at E and starts tracking again
+     - ``acq_pull_large``
+     - none
+   * - A detection after a gap in the pull state, before the start, starts the FLL again, so the settled time counts from it
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A detection after a gap in the pull started state without lock starts the FLL again, a marker before its new start is ignored, and tracking starts again at its hand-off
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A detection after a gap in the pull started state under marker lock keeps the FLL and its start
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
+   * - A detection after a gap in the track state reached by a marker in the pull starts the FLL again, a marker before its new start is ignored, and tracking starts again at its hand-off
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
    * - A burst that begins after tracking was started on noise is acquired. A caller hailing at R = 1 in QPSK with nobody answering must read the control block behind the five-block lead-in of a second transmitter (0.5 to 1 MHz and 100 to 200 ppm off, drawn once per run), sent after each hail burst either when the turn word has gone out or 200 symbols after the burst, in all but one burst in eight
      - ``top_large_hail_bursts``, ``top_small_hail_bursts``
      - none
