@@ -584,7 +584,7 @@ crosses the threshold late or not at all, and many bursts then wait for the
 blind pull. The price is a higher rate of false detections on noise alone
 (10.4% of power blocks in the model). Where the FLL runs, each of them starts
 a pull that ends after eight blocks without detection. Where it does not,
-each leads to a blind track after the wait, which the next detection ends.
+each leads to a wait and a start, which the next new detection ends.
 
 The idle-block payload (see the on-air format) keeps the discriminator
 unbiased on a lead-in. Measured with the model (``make phy-model``), 200
@@ -599,7 +599,7 @@ ends is:
      - Standard deviation
      - Within ±0.05 Rs
    * - 1 Msym/s (R = 25), at the first marker
-     - +0.0038 Rs
+     - +0.0037 Rs
      - 0.0169 Rs
      - 200 of 200
    * - 25 Msym/s (R = 1), no FLL
