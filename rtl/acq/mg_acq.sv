@@ -100,6 +100,9 @@ module mg_acq
   logic        [           5:0] wait_q;
   logic                         wait_over;
   logic                         run_detected_q;
+  logic                         gap_q;
+  logic                         again;
+  logic                         drop_run;
   logic        [    TIME_W-1:0] settle_time_q;
   logic        [           2:0] gear_q;
   logic        [           2:0] gear_count_q;
@@ -112,12 +115,14 @@ module mg_acq
   logic                         fll_block;
   logic        [          39:0] upper_sum;
   logic        [          39:0] lower_sum;
+  logic                         fll_ready;
   logic                         fll_done;
   logic signed [          16:0] ratio;
   logic signed [     NCO_W-1:0] delta;
   logic        [          11:0] fll_level;
   logic signed [          16:0] smooth_next;
-  logic signed [     NCO_W-1:0] pulled;
+  logic                         above_q;
+  logic                         below_q;
   logic signed [       NCO_W:0] tracked;
   logic signed [       NCO_W:0] tracked_q;
   logic                         track_apply_q;
@@ -239,23 +244,22 @@ module mg_acq
       .gear_i (gear_q),
       .mant_i (mant_q),
       .shift_i(shift_q),
+      .ready_o(fll_ready),
       .done_o (fll_done),
       .ratio_o(ratio),
       .delta_o(delta),
       .level_o(fll_level)
   );
 
-  // FLL step, clamped around the entry frequency
-  assign pulled = freq_q + delta;
   assign smooth_next = smooth_q + ((ratio - smooth_q) >>> 3);
   assign settled = (smooth_next < 17'(SETTLE_LOW)) && (smooth_next > -17'(SETTLE_LOW));
   assign settle_next = settle_time_q + (TIME_W'(BLOCK_UNITS) << decim_q);
   assign tracked = (NCO_W + 1)'(freq_q) + (NCO_W + 1)'(trk_freq_adj_i);
 
   // Form the bounds of a pull and the room left to them in two halves, the
-  // high half a clock after the low one. The FLL steps at most once in 16
+  // high half a clock after the low one. The FLL steps at most once in 17
   // clocks and nothing else moves the frequency in a pull, so both are current
-  // whenever a step is taken (assertion pull_room_current).
+  // whenever a step is formed (assertion pull_room_current).
   localparam int unsigned HALF_W = NCO_W / 2;
   localparam int unsigned ROOM_W = NCO_W + 2;
   localparam logic signed [ROOM_W-1:0] BOUND_OFFSET[2] = '{ROOM_W'(LIMIT), -ROOM_W'(LIMIT)};
@@ -268,6 +272,10 @@ module mg_acq
   logic signed [ROOM_W-HALF_W-1:0] room_high_q  [2];
   logic signed [        NCO_W-1:0] pull_bound   [2];
   logic signed [       ROOM_W-1:0] pull_room    [2];
+  logic        [       HALF_W-1:0] pulled_low_q;
+  logic                            pulled_carry_q;
+  logic        [       HALF_W-1:0] pulled_high_q[2];
+  logic signed [        NCO_W-1:0] pulled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -309,6 +317,27 @@ module mg_acq
       pull_room[k]  = {room_high_q[k], room_low_q[k]};
     end
   end
+
+  // Form the FLL step and its clamp a clock before the FLL block is done, so
+  // that no sum feeds FR directly. The high half of the step is formed for
+  // both carries of the low half, which picks one of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulled_low_q   <= '0;
+      pulled_carry_q <= 1'b0;
+      pulled_high_q  <= '{default: '0};
+      above_q        <= 1'b0;
+      below_q        <= 1'b0;
+    end else if (fll_ready) begin
+      {pulled_carry_q, pulled_low_q} <= {1'b0, freq_q[HALF_W-1:0]} + {1'b0, delta[HALF_W-1:0]};
+      pulled_high_q[0] <= freq_q[NCO_W-1:HALF_W] + delta[NCO_W-1:HALF_W];
+      pulled_high_q[1] <= freq_q[NCO_W-1:HALF_W] + delta[NCO_W-1:HALF_W] + 1'b1;
+      above_q <= ROOM_W'(delta) > pull_room[0];
+      below_q <= ROOM_W'(delta) < pull_room[1];
+    end
+  end
+
+  assign pulled = {pulled_high_q[pulled_carry_q], pulled_low_q};
 
   // Register the configured limits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,6 +403,12 @@ module mg_acq
   assign without_fll = early_q || carried;
   assign unlocked = !marker_lock_i && !trk_lock_i;
 
+  // A detection that follows a power block without one, while neither lock is
+  // high, is taken as a new burst, and the hand-off begins again from it. The
+  // start before it may have been made on noise, or on a ramp with the AGC
+  // still settled on the noise before it.
+  assign again = power_block && detect && unlocked && gap_q;
+
   assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_settled_i)
                                   || wait_q == 6'(WAIT_BLOCKS - 1));
 
@@ -391,6 +426,7 @@ module mg_acq
     end_to_search   = 1'b0;
     track_adjust    = 1'b0;
     wait_load       = 1'b0;
+    drop_run        = 1'b0;
 
     if (reenter) begin
       state_d = rejoin ? ACQ_TRACK : ACQ_SEARCH;
@@ -434,10 +470,13 @@ module mg_acq
             // marker before the start of this pull is ignored when mg_trk runs
             // from a blind start, because its loops then adapted to noise.
             state_d = ACQ_TRACK;
-          end else if (power_block && detect && (state_q == ACQ_BLIND
-                       || (state_q == ACQ_BLIND_STARTED && unlocked))) begin
-            // Pull again from the detection, because a blind start ran on noise
+          end else if ((power_block && detect && (state_q == ACQ_BLIND
+                       || (state_q == ACQ_BLIND_STARTED && unlocked))) || again) begin
+            // Pull again from the detection, because the pull or its start
+            // may have run on noise. Markers of a run started in this pull
+            // no longer count.
             fll_start = 1'b1;
+            drop_run  = started;
             state_d   = ACQ_PULL;
           end else begin
             if (power_block && detect && state_q == ACQ_BLIND_STARTED) begin
@@ -459,7 +498,7 @@ module mg_acq
         end
 
         ACQ_WAIT, ACQ_WAIT_BLIND: begin
-          if (power_block && state_q == ACQ_WAIT_BLIND && detect && unlocked) begin
+          if ((power_block && state_q == ACQ_WAIT_BLIND && detect && unlocked) || again) begin
             // Wait again from a detection
             state_d   = ACQ_WAIT;
             wait_load = 1'b1;
@@ -479,14 +518,15 @@ module mg_acq
         end
 
         ACQ_TRACK, ACQ_TRACK_BLIND: begin
-          if (power_block && state_q == ACQ_TRACK_BLIND && detect && unlocked) begin
-            // Hand off again from the detection, because the blind start may
-            // have run on noise
+          if ((power_block && state_q == ACQ_TRACK_BLIND && detect && unlocked) || again) begin
+            // Hand off again from the detection, because the start may have
+            // run on noise
             if (without_fll) begin
               state_d   = ACQ_WAIT;
               wait_load = 1'b1;
             end else begin
               fll_start = 1'b1;
+              drop_run  = 1'b1;
               state_d   = ACQ_PULL;
             end
           end else if (power_block && !trk_lock_i && !marker_lock_i && bound_over) begin
@@ -539,6 +579,7 @@ module mg_acq
       carrier_time_q <= '0;
       wait_q         <= '0;
       run_detected_q <= 1'b0;
+      gap_q          <= 1'b0;
       settle_time_q  <= '0;
       gear_q         <= '0;
       gear_count_q   <= '0;
@@ -566,13 +607,9 @@ module mg_acq
       end else if (step_freq_valid) begin
         freq_q <= step_write;
       end else if (fll_step) begin
-        if (ROOM_W'(delta) > pull_room[0]) begin
-          freq_q <= pull_bound[0];
-        end else if (ROOM_W'(delta) < pull_room[1]) begin
-          freq_q <= pull_bound[1];
-        end else begin
-          freq_q <= pulled;
-        end
+        if (above_q) freq_q <= pull_bound[0];
+        else if (below_q) freq_q <= pull_bound[1];
+        else freq_q <= pulled;
       end else if (track_apply_q) begin
         // Saturate where the two top bits of the sum differ
         if (tracked_q[NCO_W:NCO_W-1] == 2'b01) freq_q <= 32'sh7fff_ffff;
@@ -608,6 +645,16 @@ module mg_acq
       // Note whether mg_trk runs from a start on a detected burst
       if (start_d) begin
         run_detected_q <= !(state_d == ACQ_TRACK_BLIND || state_d == ACQ_BLIND_STARTED);
+      end else if (drop_run) begin
+        run_detected_q <= 1'b0;
+      end
+
+      // Note a power block without detection since the last start of the
+      // wait, of the FLL or of mg_trk
+      if (start_d || wait_load || fll_start || !(in_pull || in_track)) begin
+        gap_q <= 1'b0;
+      end else if (power_block && !detect) begin
+        gap_q <= 1'b1;
       end
 
       // Power blocks to the start after a hand-off without the FLL
@@ -671,7 +718,9 @@ module mg_acq
 
   `MG_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `MG_ASSERT(pull_room_current, fll_done && in_pull |-> $stable(freq_q) && $stable(entry_q)
-                                && $past($stable(freq_q)) && $past($stable(entry_q)), clk_i, rst_ni)
+                                && $past($stable(freq_q)) && $past($stable(entry_q))
+                                && $past($stable(freq_q), 2) && $past($stable(entry_q), 2), clk_i,
+             rst_ni)
   `MG_ASSERT(pull_step_current, power_block && in_pull |-> $stable(step_freq) && $stable(entry_q),
              clk_i, rst_ni)
   `MG_ASSERT_NEVER(step_write_outside_search,
