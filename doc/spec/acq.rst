@@ -281,10 +281,12 @@ the current one, which is what the host reads.
 A state named "started" is entered when ``trk_start_o`` pulses during the
 pull, and the FLL keeps running in it (see `Acquisition at low Es/N0`_). The
 wait states count at least 16 power blocks before ``trk_start_o`` pulses,
-and then go on until ``agc_settled_i`` is high at a power block, for 64
-blocks at most, so that tracking starts on a settled AGC even after silence
-or a blanked input, when the gain starts from its top. One AGC block is two
-power blocks in both builds. The blind
+and then go on until ``agc_settled_i`` has been high at that power block or
+one of the two before it, for 64 blocks at most, so that tracking starts on a
+settled AGC even after silence or a blanked input, when the gain starts from
+its top. One AGC block is two power blocks in both builds. At Es/N0 3 dB a
+settled AGC reports a single unsettled block now and then, and the two earlier
+power blocks keep such a block from holding the start back. The blind
 states follow the lead-in timeout, or a wait whose detection has gone by its
 end, until ``trk_lock_i`` is seen or a detection ends them. A start in a blind
 state may have run on noise, so a detection there starts the hand-off again,
@@ -343,7 +345,8 @@ restart, and a loss of lock in a track state, come before all of them (see
      - a detection without ``marker_lock_i`` or ``trk_lock_i``
      - wait, the count of blocks starts again, FR takes E
    * - wait, blind wait
-     - a power block from the 16th on with ``agc_settled_i``, or the 64th
+     - a power block from the 16th on with ``agc_settled_i`` at it or one of
+       the two before it, or the 64th
      - ``trk_start_o`` pulses. Track with ``trk_lock_i``, or in the wait with
        a detection at that block, otherwise blind track.
    * -

@@ -98,6 +98,8 @@ module mg_acq
   logic        [    TIME_W-1:0] time_q;
   logic        [    TIME_W-1:0] carrier_time_q;
   logic        [           5:0] wait_q;
+  logic        [           1:0] settled_recent_q;
+  logic                         agc_ready;
   logic                         wait_over;
   logic                         run_detected_q;
   logic        [    TIME_W-1:0] settle_time_q;
@@ -374,7 +376,21 @@ module mg_acq
   assign without_fll = early_q || carried;
   assign unlocked = !marker_lock_i && !trk_lock_i;
 
-  assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_settled_i)
+  // Keep the AGC reports of the last two power blocks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_recent_q <= '0;
+    end else if (power_block) begin
+      settled_recent_q <= {settled_recent_q[0], agc_settled_i};
+    end
+  end
+
+  // A settled AGC at low Es/N0 reports one unsettled block (two power blocks)
+  // now and then, so a report at any of the last three power blocks counts.
+  // Asking for it at the exact block delays the start at random.
+  assign agc_ready = agc_settled_i || (|settled_recent_q);
+
+  assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_ready)
                                   || wait_q == 6'(WAIT_BLOCKS - 1));
 
   assign handoff = fll_done && (state_q == ACQ_PULL || state_q == ACQ_BLIND) && settled
