@@ -530,7 +530,7 @@ blind), and the FLL keeps running, so markers found during the pull count.
 From then on every sixth settled block raises the gear up to 5 instead of 4,
 which halves the last steps. A step of the FLL within the 32 symbols of a
 marker moves the carrier under the data-aided estimate of ``mg_dmp``. At gear
-5 that estimate spreads 0.0035 Rs at 1 Msym/s, against 0.0018 Rs at 25 Msym/s
+5 that estimate spreads 0.0035 Rs at 1 Msym/s, against 0.0019 Rs at 25 Msym/s
 where no FLL runs, and the FLL still closes in after the start. The first
 ``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) after the
 start ends the FLL: FR holds, the state becomes track and no further start is

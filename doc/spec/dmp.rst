@@ -214,7 +214,7 @@ slope is then the mean lag L. Its range is ±1/(2 L), about ±0.066 cycle per
 symbol around the bin for N = 32, and its bias grows beyond 0.02 cycle from
 the bin centre (0.0018 cycle at 0.04). Over one QPSK marker at Es/N0 3 dB
 the Cramer-Rao bound is 0.0015 Rs, and the model reaches a standard
-deviation of 0.0018 Rs at 25 Msym/s. At 1 Msym/s it reaches 0.0035 Rs,
+deviation of 0.0019 Rs at 25 Msym/s. At 1 Msym/s it reaches 0.0035 Rs,
 because the FLL of ``mg_acq`` may still step during the marker.
 
 Header and load

@@ -24,7 +24,8 @@ LOCATE_SCORED = 2
 # widest raw offset, in symbol rates, at which tracking starts at detection
 EARLY_LIMIT = 0.05
 # power blocks of the wait before a start without the FLL: at least EARLY_WAIT, then until
-# the AGC reports a settled block, WAIT_LIMIT at most
+# the AGC has reported a settled block at that power block or one of the two before it,
+# WAIT_LIMIT at most
 EARLY_WAIT = 16
 WAIT_LIMIT = 64
 
@@ -78,6 +79,7 @@ class Acquisition:
 
         self.good = 0.0
         self.run_detected = False
+        self.settled_recent = [False, False]
         self.events = []
         self.restart()
 
@@ -123,7 +125,9 @@ class Acquisition:
         tracking must (re)start."""
         self.band_edge(cic, sample)
         self.power(cic)
-        self.transitions(sample, agc_settled)
+        agc_ready = agc_settled or any(self.settled_recent)
+        self.settled_recent = [agc_settled, self.settled_recent[0]]
+        self.transitions(sample, agc_ready)
         start, self.start_request = self.start_request, False
         return start
 
@@ -252,7 +256,7 @@ class Acquisition:
                     self.floor += (total - self.floor) / 2 ** shift
         self.detect = self.floor_count >= 8 and self.level > self.floor * self.detect_ratio
 
-    def transitions(self, sample, agc_settled):
+    def transitions(self, sample, agc_ready):
         if self.state == SEARCH:
             self.search_samples += POWER_BLOCK
             if self.detect:
@@ -299,7 +303,7 @@ class Acquisition:
                     self.tracking = False
             elif self.waiting:
                 self.wait_blocks += 1
-                if (self.wait_blocks >= EARLY_WAIT and agc_settled
+                if (self.wait_blocks >= EARLY_WAIT and agc_ready
                         or self.wait_blocks >= WAIT_LIMIT):
                     self.waiting = False
                     # start blind where the detection has gone by the end of the wait
