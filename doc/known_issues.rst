@@ -22,7 +22,7 @@ Targets
 -------
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 194 of 200 bursts at 25 Msym/s (97.0%, ``phy_rx_acquisition_25m``) and in 199 of 200 at 1 Msym/s (``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the current RTL (commit ``c8cf99c``). At 25 Msym/s two bursts never locked and four locked later than 1,500 symbols (worst 1,568). The one miss at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
-* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (567 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 748 of 798 markers are found (93.7%, ``phy_rx_marker_survey_25m``), so ``make phy-long`` fails on that target. The misses fell early in the burst in the run on the RTL of commit ``0c5a609`` (752 of 798), which counted them by position. The model finds 793 of 794 in the same window (``make phy-model``). The acquisition target is still met because a later marker is found. The cause is not known, and the RTL of the receive chain was not read for it. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
+* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (567 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 752 of 798 markers are found (94.2%, ``phy_rx_marker_survey_25m``), so ``make phy-long`` fails on that target. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 170 of 198, 189 of 200, 195 of 200 and 198 of 200, and 146 of 200 of those near symbol 335, before the counted window. In 28 of the 31 bursts with a miss, the missed markers are the first ones counted, and every marker after them is found. The model finds 793 of 794 in the same window (``make phy-model``), and why the receive chain misses the first markers of some bursts was not found. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%). These figures come from the RTL of commit ``0c5a609`` and from the current RTL, which give the same finds in every burst.
 * A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.05 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.55 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
@@ -51,6 +51,7 @@ Weaknesses of the checks
 * At Es/N0 3 dB the framer read the idle block's header as another readable word in 4 of the 600 first locks of the acquisition runs (1 of 200 QPSK bursts at 1 Msym/s, 3 of 200 BPSK bursts), each time at the right marker. Those bursts count as missed. What the framer does with the misread block and whether it keeps the lock afterwards was not checked.
 * A marker event counts at a sent marker from 2.5 symbols before the model's delay of 12.5 symbols to 2.5 symbols plus 128 clocks after it. The 128 clocks allow for the pipeline, which the unit chapters give as 75 clocks without the equalizer. The first locks came 4.1 symbols late at 25 Msym/s (79 clocks) and within half a symbol at 1 Msym/s. A lock misplaced by less than the window is caught only by its header.
 * The survey of the receive chain restarts ``mg_dmp`` after every find, before the header. Unlike the model's survey, each find still pulses ``found_o``, which ends the FLL at 1 Msym/s, and the carrier loop is never loaded. Its per-marker figures therefore describe a receiver whose carrier loop stays held, and they are not compared with the model marker by marker.
+* Which markers the 25 Msym/s survey finds in a burst depends on the power block at which ``mg_trk`` starts. With every wait of the hand-off held at exactly 17 or 18 power blocks instead of 16 (a scratch change of ``mg_acq``, ``phy_rx_marker_survey_25m``), the counted finds change in 64 and 72 of the 200 bursts, and the total is 746 of 798 both times. A difference of a few markers between two versions of the RTL therefore shows no more than that some starts moved. At commit ``c8cf99c`` a single unsettled report of the AGC held the start back by one or two power blocks in 6 bursts, and 748 markers were found. Such a report no longer holds the start.
 * ``make test`` runs its two-modem tests on seed 1 only, except ``top_large_reset`` (seeds 1 and 2). The tests below were also run with seeds 2 and 3 by setting each test's ``_SEEDS`` on the command line, such as ``make test T=top_large_session top_large_session_SEEDS="2 3" JOBS=2``. The seven tests listed ahead of ``top_large_random_init``, and ``top_large_hail_reply``, ran on commit ``2ca20c1``, and the others on ``174752c``, whose testbench differs only in the random-start exemption of the next entry. Each passed with both seeds: ``top_large_registers``, ``top_small_registers``, ``top_large_parity``, ``top_small_irq``, ``top_small_reset_ports``, ``top_large_fetch_error``, ``top_large_scrub``, ``top_large_random_init`` (seeds 1 to 3 after the change below), ``top_large_accept_heard``, ``top_large_hail_reply``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_commit_resume``, ``top_large_dma_error``, ``top_large_reneg_pinned``, ``top_large_session`` and ``top_large_e2e_plcw_loss``. In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,793 symbols (seed 2) and 1,792 symbols (seed 3) into a burst, within the 1,824 symbols of the lead-in, as with seed 1. ``top_small_session``, ``top_large_cycle_slip``, ``top_large_e2e_duplex`` and ``top_small_e2e_duplex`` were not run with seeds 2 and 3, nor ``top_large_reset`` with seed 3, in the time available, so their margins against the channel draws are not known. ``top_large_recovery`` was run with seeds 2 and 3 before (see Targets), and ``top_large_errors`` with seed 4.
 * ``top_large_random_init`` failed with seed 3 on commit ``2ca20c1``. Modem B had its transmitter on and outputs of both AXI ports active at the first clock edge, although ``rst_ni`` had been low since a quarter period before it, and every output was quiet from the second edge on. From a random start an internal reset that begins asserted has no falling edge, so the registers behind it take reset at the first clock edge and not at once, as they would in hardware. A reset that falls between two clock edges in mid-traffic is checked at the next edge by ``top_small_reset_ports``. The interface checks of quiet outputs in reset therefore skip the first clock edge of a run started with ``+random_start``, which only this test sets, and it passes with seeds 1 to 3. The first clock edge after a random start is not checked.
 * Half-duplex sessions pass at the top level in both builds (``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex`` of ``make e2e-long``, seed 1). In the large build the session stays committed with one commit on each side, also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.

@@ -153,7 +153,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
 | Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
 | Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
-| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 748 of 798 (93.7%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
+| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 752 of 798 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
@@ -199,7 +199,10 @@ never locks count as lost. Every part of `make phy-long` ran on the current
 RTL (commit `c8cf99c`) with the current model: the model steps and the
 model's FER point, then the 61 simulator parts as parallel jobs by name and the
 joins of `make phy-join`. All 61 parts passed, and the join of the marker
-survey at 25 Msym/s fails on its target as the table shows.
+survey at 25 Msym/s fails on its target as the table shows. After the wait of
+the hand-off stopped asking for the AGC's report at one exact power block
+(commit `183ae92`), the eight parts of the 25 Msym/s survey ran again and
+give the figure in the table. The other parts were not run again.
 
 ## Status
 
