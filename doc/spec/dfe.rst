@@ -71,6 +71,9 @@ Ports
    * - ``agc_settled_o``
      - out
      - the last AGC block was within half an octave of the target, see `AGC`_
+   * - ``blank_o``
+     - out
+     - the converter input is blanked, see `Blanked input`_
 
 A sample output is valid only in the clock of its pulse. The pulses of
 ``cic_valid_o`` are at least 4 clocks apart in the large build and 15 in
@@ -310,6 +313,17 @@ the code 3 acts as 0.5. The taps are symmetric, ``g[i] = g[T-1-i]``.
 
 Each ``mf[j]`` is presented on ``mf_sample_o`` with a pulse on
 ``mf_valid_o``.
+
+Blanked input
+-------------
+
+A half-duplex radio may blank the converter input to exact zeros while its
+own transmitter is on. ``blank_o`` is set once 32 converter samples in a row
+have been zero on both rails, and it clears with the first sample accepted
+that is not. Noise of even one LSB RMS never gives such a run. The DC stage
+still sends its rounded estimate through the chain while the input is
+blanked, so the stages after it do not see zeros, and ``mg_acq`` takes the
+flag from here instead. A flush keeps the count, and ``rst_ni`` clears it.
 
 Restart
 -------

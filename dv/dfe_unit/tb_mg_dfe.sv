@@ -70,6 +70,7 @@ module tb_mg_dfe;
   longint                   cycles;
 
   logic                     agc_settled;
+  logic                     blank;
   logic                     settled_last;
   bit                       flushed;
   int                       settled_checked;
@@ -91,7 +92,8 @@ module tb_mg_dfe;
       .mf_valid_o   (mf_valid),
       .mf_sample_o  (mf_sample),
       .snap_o       (snap),
-      .agc_settled_o(agc_settled)
+      .agc_settled_o(agc_settled),
+      .blank_o      (blank)
   );
 
   initial begin
@@ -104,6 +106,44 @@ module tb_mg_dfe;
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) begin
       $fatal(1, "watchdog: no end after %0d clocks", WATCHDOG);
+    end
+  end
+
+  // Blank flag two clocks after each converter sample, from the zeros in a row
+  localparam int BLANK_SAMPLES = 32;
+
+  int blank_run = 0;
+  int blank_due = 0;
+  bit blank_expect = 1'b0;
+  int blank_checked = 0;
+  int blank_rises = 0;
+  int blank_falls = 0;
+  bit blank_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blank_run = 0;
+      blank_due = 0;
+      blank_expect = 1'b0;
+      blank_last = 1'b0;
+    end else begin
+      if (blank_due == 1) begin
+        if (blank !== blank_expect) begin
+          $error("blank flag %b after %0d zero samples in a row, expected %b", blank, blank_run,
+                 blank_expect);
+          errors++;
+        end
+        if (blank_expect && !blank_last) blank_rises++;
+        if (!blank_expect && blank_last) blank_falls++;
+        blank_last = blank_expect;
+        blank_checked++;
+      end
+      if (blank_due > 0) blank_due--;
+      if (adc_valid) begin
+        blank_run = (adc == '0) ? ((blank_run < BLANK_SAMPLES) ? blank_run + 1 : blank_run) : 0;
+        blank_expect = blank_run >= BLANK_SAMPLES;
+        blank_due = 2;
+      end
     end
   end
 
@@ -374,6 +414,12 @@ module tb_mg_dfe;
         settled_checked, settled_changes, change_first, change_last);
     if (settled_checked == 0 || settled_changes == 0) begin
       $error("AGC settled flag never compared or never changed");
+      errors++;
+    end
+    $display("blank flag: %0d samples checked, %0d rises, %0d falls", blank_checked, blank_rises,
+             blank_falls);
+    if (blank_rises == 0 || blank_falls == 0) begin
+      $error("blank flag never rose and fell");
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -24,13 +24,17 @@ module mg_dfe
     output logic                     mf_valid_o,
     output mg_cplx_t                 mf_sample_o,
     output mg_dfe_snap_t             snap_o,
-    output logic                     agc_settled_o
+    output logic                     agc_settled_o,
+    output logic                     blank_o
 );
 
   localparam int unsigned HB_TAPS = 19;
   localparam int unsigned HB_UNIQUE = (HB_TAPS + 1) / 2;
   localparam int unsigned MF_UNIQUE = (MF_TAPS + 1) / 2;
   localparam int unsigned SLOTS = IS_SMALL ? 1 : 2;
+  // Converter samples of exact zero on both rails that mark the input as
+  // blanked. Noise of even one LSB never gives so many in a row.
+  localparam int unsigned BLANK_SAMPLES = 32;
 
   logic                         flush_q;
   logic                         drop_q;
@@ -56,6 +60,7 @@ module mg_dfe
   logic        [AGC_GAIN_W-1:0] agc_gain;
   logic signed [          15:0] hb_coef     [HB_UNIQUE];
   logic signed [          15:0] mf_coef     [MF_UNIQUE];
+  logic        [           5:0] zeros_q;
 
   // Flush on restart and whenever the rate or roll-off changes. A sample
   // accepted in the clock of the request leaves the DC stage one clock after
@@ -106,6 +111,19 @@ module mg_dfe
       freq_q <= rx_phy_i.chan_freq + freq_offset_i;
     end
   end
+
+  // Count the zero samples in a row, up to the blank mark. A restart keeps
+  // the count, because blanking belongs to the radio.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zeros_q <= '0;
+    end else if (in_valid_q) begin
+      if (in_q != '0) zeros_q <= '0;
+      else if (zeros_q != 6'(BLANK_SAMPLES)) zeros_q <= zeros_q + 1'b1;
+    end
+  end
+
+  assign blank_o = zeros_q == 6'(BLANK_SAMPLES);
 
   mg_dfe_dc u_dc (
       .clk_i   (clk_i),
