@@ -109,6 +109,7 @@ module mg_modem
   mg_cplx_t                mf_sample;
   mg_dfe_snap_t            dfe_snap;
   logic                    agc_settled;
+  logic                    adc_blank;
   logic signed [NCO_W-1:0] freq_offset;
   logic                    trk_start;
   logic                    acq_detect;
@@ -250,7 +251,8 @@ module mg_modem
     .mf_valid_o    (mf_valid),
     .mf_sample_o   (mf_sample),
     .snap_o        (dfe_snap),
-    .agc_settled_o (agc_settled)
+    .agc_settled_o (agc_settled),
+    .blank_o       (adc_blank)
   );
 
   // Carrier load and search between mg_dmp, mg_trk and mg_acq
@@ -269,6 +271,7 @@ module mg_modem
     .cic_valid_i      (cic_valid),
     .cic_sample_i     (cic_sample),
     .agc_settled_i    (agc_settled),
+    .blank_i          (adc_blank),
     .trk_lock_i       (trk_lock),
     .trk_loss_i       (trk_loss),
     .marker_lock_i    (marker_lock),

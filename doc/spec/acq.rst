@@ -39,6 +39,9 @@ Ports
    * - ``agc_settled_i``
      - in
      - the AGC of ``mg_dfe`` has settled, level
+   * - ``blank_i``
+     - in
+     - the converter input is blanked (``blank_o`` of ``mg_dfe``), level
    * - ``trk_lock_i``, ``trk_loss_i``
      - in
      - lock level and loss-of-lock pulse of ``mg_trk``
@@ -134,14 +137,20 @@ after a restart. After each block the detector updates, in this order:
    sets ``Nf = P`` and ``n = 1``. Each later block sets ``n = min(n + 1, 256)``
    and then ``Nf = Ps`` if ``Ps < Nf``, or otherwise
    ``Nf = Nf + ((P - Nf) >> min(8, floor(log2 n)))``. The floor therefore
-   starts as a running mean and follows the level down at once.
+   starts as a running mean and follows the level down at once. A block that
+   ends with ``blank_i`` high only sets ``n = min(n + 1, 256)`` and leaves Nf
+   as it is, the first block after a restart included.
 #. The detection flag: ``detect_o`` is set when ``n >= 8`` and
    ``Ps * 4096 > Nf * detect_ratio``, and cleared otherwise. The comparison
    keeps the 17 most significant bits of the larger of Ps and Nf and drops the
    same number of low bits from both.
 
 The floor stays frozen outside the search state, and a loss of lock keeps
-it, so a burst that is still on after a loss is detected again at once.
+it, so a burst that is still on after a loss is detected again at once. A
+blanked input leaves it too. The DC stage of ``mg_dfe`` sends a residue of
+about one converter LSB through the chain while the input is blanked, and a
+floor that followed it down would lie far below the noise, so that noise
+alone would then be taken as a burst until the next restart.
 
 Band-edge discriminator
 -----------------------
@@ -293,8 +302,9 @@ hailing rate run in ``mg_acq_step``, which the main machine starts and
 whose result it takes.
 
 The exits of each state are listed below in their order of priority. A
-restart, and a loss of lock in a track state, come before all of them (see
-`Re-entry`_). Any other event keeps the state.
+restart, a loss of lock in a track state, and a blanked input in any state
+but search, come before all of them (see `Re-entry`_). Any other event keeps
+the state.
 
 .. list-table::
    :header-rows: 1
@@ -365,10 +375,11 @@ restart, and a loss of lock in a track state, come before all of them (see
      - ``trk_lock_i``
      - track
 
-The lead-in time counts from the entry to the search state. Both hand-off
-bounds count from the entry to a track state, from the last ``trk_start_o``
-and from the last ``trk_lock_i``, and the bound of 2,048 symbols also from
-the last ``marker_lock_i``. All three are counted in power blocks of 32 CIC
+The lead-in time counts from the entry to the search state, in power blocks
+that end with ``blank_i`` low, so no blind pull starts on a blanked input.
+Both hand-off bounds count from the entry to a track state, from the last
+``trk_start_o`` and from the last ``trk_lock_i``, and the bound of 2,048
+symbols also from the last ``marker_lock_i``. All three are counted in power blocks of 32 CIC
 samples and compared at the end of each block, so a bound ends at the first
 power block by which its time has passed.
 
@@ -457,6 +468,9 @@ Re-entry
      - E and FR take G, the search starts again at step 0. The power
        blocks, level, floor, band-edge delay line and sample counts start
        again.
+   * - a power block with ``blank_i`` high, in any state but search
+     - E and FR take G, the search starts again at step 0, also while the
+       level is still detected. The power blocks, level and floor continue.
    * - ``rst_ni``
      - every register clears, G, E and FR are 0
 
@@ -464,6 +478,17 @@ Re-entry
 because a wait ends in a start anyway. Outside the track group the
 corrections of ``mg_trk`` are ignored too. The rate and roll-off in the first clock after
 reset are taken without a restart.
+
+A blanked input ends every hand-off and every track state, because the lock
+detector of ``mg_trk`` counts the zeros and the DC residue of a blanked input
+as good symbols and stays high. Held in the track state, the receiver would
+ignore the detection of the peer's next lead-in until the detector dropped,
+two to three windows of the default detector after the blank. In search the blanked blocks leave the floor
+and the lead-in time as they are, so the peer's next burst is detected
+against the floor of the noise before the blank and hands off as after
+silence, once the AGC has settled on it. The level takes some blocks to fall
+at the start of a blank, and a detection in that time can still move search
+to a wait, which the next blanked block ends, so no start comes of it.
 
 Structure
 ---------

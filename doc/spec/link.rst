@@ -759,6 +759,10 @@ see the acquisition and front-end chapters), which the lead-in must cover as
 well. No acquisition time at Es/N0 3 dB has been measured for the small
 build, nor the silence that must precede a burst in either build, and a
 lead-in or silence that is too short may lose the first blocks of a burst.
+A radio that blanks its converter input to zeros while it transmits leaves
+the lock detector of the tracking unit high, so ``mg_dfe`` reports the blank
+and ``mg_acq`` waits in its search until the peer's next lead-in (see the
+acquisition chapter).
 
 A side takes the turn as soon as it reads the turn word, while the holder
 still sends the two blocks after it, so the two transmitters overlap. On a

@@ -48,6 +48,7 @@ module tb_mg_acq;
   longint                   cycles;
 
   logic agc_settled;
+  logic adc_blank;
 
   mg_dfe u_dfe (
       .clk_i        (clk),
@@ -63,7 +64,8 @@ module tb_mg_acq;
       .mf_valid_o   (mf_valid),
       .mf_sample_o  (mf_sample),
       .snap_o       (snap),
-      .agc_settled_o(agc_settled)
+      .agc_settled_o(agc_settled),
+      .blank_o      (adc_blank)
   );
 
   mg_acq u_acq (
@@ -75,6 +77,7 @@ module tb_mg_acq;
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
       .agc_settled_i   (agc_settled),
+      .blank_i         (adc_blank),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (1'b0),

@@ -53,6 +53,7 @@ module tb_mg_acq_pull;
   longint                  cycles;
 
   logic                    agc_settled = 1'b1;
+  logic                    blank = 1'b0;
 
   mg_acq u_acq (
       .clk_i           (clk),
@@ -63,6 +64,7 @@ module tb_mg_acq_pull;
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
       .agc_settled_i   (agc_settled),
+      .blank_i         (blank),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),
@@ -143,7 +145,9 @@ module tb_mg_acq_pull;
 
     if (block_count == 0) level = sum;
     else level = level + ((sum - level) >>> 3);
-    if (model_state == SEARCH) begin
+    if (model_state == SEARCH && blank) begin
+      floor_count = (floor_count + 1 > 256) ? 256 : floor_count + 1;
+    end else if (model_state == SEARCH) begin
       if (floor_count == 0) begin
         noise_floor = sum;
         floor_count = 1;
@@ -167,8 +171,12 @@ module tb_mg_acq_pull;
     detect_at[block_count] = model_detect;
 
     // Leave the search on a detection or at the lead-in, and with model_hold
-    // set stay out of it, as the wait and track states do
-    if (model_state == SEARCH) begin
+    // set stay out of it, as the wait and track states do. A blanked input
+    // returns to it.
+    if (blank && model_state != SEARCH) begin
+      model_state = SEARCH;
+      lost_count  = 0;
+    end else if (model_state == SEARCH) begin
       if (model_detect || (model_leadin > 0 && block_count >= model_leadin)) begin
         model_state = PULL;
         lost_count  = 0;
@@ -658,6 +666,7 @@ module tb_mg_acq_pull;
   localparam int FALSE_FLOOR_BLOCKS = 64;
   localparam int GOOD_STEP = 5000;
   localparam int TRACK_STEP = 3000;
+  localparam int CODE_SEARCH = 0;
   localparam int CODE_PULL = 1;
   localparam int CODE_BLIND = 2;
   localparam int CODE_TRACK = 3;
@@ -1145,6 +1154,58 @@ module tb_mg_acq_pull;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
   endtask
 
+  // A blanked input under a held lock returns to the search, where the lead-in
+  // does not run, and the next burst starts tracking again after its wait
+  localparam int BLANK_FLOOR_BLOCKS = 20;
+  localparam int BLANK_BLOCKS = 80;
+
+  task automatic blank_case();
+    string name;
+    int    detect_block;
+    int    start_block;
+    int    lock_block;
+    int    blank_block;
+    int    last_blank;
+    int    second_block;
+    int    second_start;
+
+    name = "blank under lock";
+    detect_block = BLANK_FLOOR_BLOCKS + 1;
+    start_block = detect_block + EARLY_BLOCKS;
+    lock_block = start_block + 8;
+    blank_block = lock_block + 1;
+    last_blank = blank_block + BLANK_BLOCKS - 1;
+    second_block = last_blank + 1;
+    second_start = second_block + EARLY_BLOCKS;
+    $display("%s: burst in block %0d, blank from block %0d to %0d, burst again in block %0d", name,
+             detect_block, blank_block, last_blank, second_block);
+    begin_carried(name, RATE);
+    model_leadin = 0;
+    if (BLANK_FLOOR_BLOCKS >= blocks_for(LEADIN))
+      $fatal(1, "testbench: %s: the floor blocks reach the lead-in", name);
+
+    feed_blocks(BLANK_FLOOR_BLOCKS, FLOOR_LEVEL, 0);
+    feed_tone(lock_block - BLANK_FLOOR_BLOCKS, QUIET_LEVEL);
+    trk_lock <= 1'b1;
+    blank <= 1'b1;
+    feed_blocks(BLANK_BLOCKS, 0, 0);
+    blank <= 1'b0;
+    feed_tone(second_start + 4 - last_blank, QUIET_LEVEL);
+    trk_lock <= 1'b0;
+
+    check_detected_first(name, detect_block);
+    if (detect_at[last_blank] || !detect_at[second_block])
+      $fatal(1, "testbench: %s: the blank is still detected or the second burst is not", name);
+    expect_start(start_block, CODE_TRACK, 1'b1, last_good);
+    expect_start(second_start, CODE_TRACK, 1'b1, last_good);
+    check_starts(name);
+    check_state_after(name, lock_block, CODE_TRACK);
+    check_state_after(name, blank_block, CODE_SEARCH);
+    check_state_after(name, last_blank, CODE_SEARCH);
+    check_freq_after(name, last_blank, last_good);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Waits that end once the AGC has settled
   // ---------------------------------------------------------------------------
@@ -1421,6 +1482,7 @@ module tb_mg_acq_pull;
     marker_after_detected_case(1'b0);
     marker_after_detected_case(1'b1);
     marker_after_blind_case();
+    blank_case();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

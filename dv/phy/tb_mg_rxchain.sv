@@ -73,6 +73,7 @@ module tb_mg_rxchain;
   logic dmp_restart;
 
   logic agc_settled;
+  logic adc_blank;
 
   mg_dfe u_dfe (
       .clk_i        (clk),
@@ -88,7 +89,8 @@ module tb_mg_rxchain;
       .mf_valid_o   (mf_valid),
       .mf_sample_o  (mf_sample),
       .snap_o       (dfe_snap),
-      .agc_settled_o(agc_settled)
+      .agc_settled_o(agc_settled),
+      .blank_o      (adc_blank)
   );
 
   mg_acq u_acq (
@@ -100,6 +102,7 @@ module tb_mg_rxchain;
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
       .agc_settled_i   (agc_settled),
+      .blank_i         (adc_blank),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),

@@ -19,6 +19,7 @@ module mg_acq
     input  logic                    cic_valid_i,
     input  mg_cplx_t                cic_sample_i,
     input  logic                    agc_settled_i,
+    input  logic                    blank_i,
     input  logic                    trk_lock_i,
     input  logic                    trk_loss_i,
     input  logic                    marker_lock_i,
@@ -136,6 +137,7 @@ module mg_acq
   logic                         bound_over;
   logic                         carrier_over;
   logic                         reenter;
+  logic                         blanked;
   logic                         rejoin;
   logic                         carried;
   logic                         carry;
@@ -207,6 +209,7 @@ module mg_acq
       .rst_ni   (rst_ni),
       .restart_i(restart_q),
       .search_i (state_q == ACQ_SEARCH),
+      .blank_i  (blank_i),
       .ratio_i  (cfg_i.detect_ratio),
       .valid_i  (cic_valid_i),
       .sample_i (cic_sample_i),
@@ -357,15 +360,21 @@ module mg_acq
 
   // Timers at a power block: the lead-in in the search state, and in the track
   // state the bound without any lock and the one without carrier lock
-  assign leadin_over = time_q + TIME_W'(BLOCK_UNITS) >= blind_limit_q;
+  assign leadin_over = !blank_i && time_q + TIME_W'(BLOCK_UNITS) >= blind_limit_q;
   assign bound_over = time_q + TIME_W'(BLOCK_UNITS) >= bound_limit;
   assign carrier_over = carrier_time_q + TIME_W'(BLOCK_UNITS) >= carrier_limit;
 
   // Search again from the last good frequency on a restart or a loss of lock,
   // or start mg_trk again at once while the burst is still detected. A wait
   // ignores the loss, because it ends in a start anyway.
-  assign reenter = restart_q || (in_track && !in_wait && trk_loss_i);
-  assign rejoin = !restart_q && in_track && !in_wait && trk_loss_i && detect && !below_hail_q;
+  assign reenter = restart_q || (in_track && !in_wait && trk_loss_i) || blanked;
+  assign rejoin = !restart_q && in_track && !in_wait && trk_loss_i && detect && !below_hail_q
+                  && !blanked;
+
+  // Leave every other state for the search while the input is blanked. The
+  // lock detector of mg_trk stays high on a blanked input, so tracking would
+  // otherwise hold through the blank and miss the peer's next lead-in.
+  assign blanked = power_block && blank_i && state_q != ACQ_SEARCH;
 
   // Hand off from the last good frequency, without the FLL, once tracking has
   // locked since reset
@@ -591,7 +600,7 @@ module mg_acq
         time_q         <= '0;
         carrier_time_q <= '0;
       end else if (state_q == ACQ_SEARCH) begin
-        if (power_block) time_q <= time_q + TIME_W'(BLOCK_UNITS);
+        if (power_block && !blank_i) time_q <= time_q + TIME_W'(BLOCK_UNITS);
       end else if (in_track) begin
         if (trk_lock_i || marker_lock_i || start_q) begin
           time_q <= '0;

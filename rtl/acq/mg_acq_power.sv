@@ -9,6 +9,7 @@ module mg_acq_power
     input  logic            rst_ni,
     input  logic            restart_i,
     input  logic            search_i,
+    input  logic            blank_i,
     input  logic     [15:0] ratio_i,
     input  logic            valid_i,
     input  mg_cplx_t        sample_i,
@@ -60,6 +61,7 @@ module mg_acq_power
   logic                         add_carry_q;
   logic                         below_q;
   logic                         floor_update_q;
+  logic                         floor_skip_q;
   logic                         floor_first_q;
 
   // Leading-one position
@@ -180,6 +182,7 @@ module mg_acq_power
       add_carry_q    <= 1'b0;
       below_q        <= 1'b0;
       floor_update_q <= 1'b0;
+      floor_skip_q   <= 1'b0;
       floor_first_q  <= 1'b0;
     end else if (restart_i) begin
       seq_q        <= '0;
@@ -217,9 +220,12 @@ module mg_acq_power
       end
 
       // Floor, in the search state only: P for the first block, the level
-      // when it is lower, else Nf + ((P - Nf) >> min(8, log2 n))
+      // when it is lower, else Nf + ((P - Nf) >> min(8, log2 n)). A block of
+      // a blanked input counts but leaves the floor, which would otherwise
+      // fall to the converter's own residue and flag plain noise later.
       if (seq_q[4]) begin
-        floor_update_q <= search_i;
+        floor_update_q <= search_i && !blank_i;
+        floor_skip_q <= search_i && blank_i;
         floor_first_q <= count_q == '0;
         {borrow_q, diff_lo_q} <= {1'b0, block_sum_q[LO_W-1:0]} - {1'b0, floor_q[LO_W-1:0]};
         below_borrow_q <= level_q[LO_W-1:0] < floor_q[LO_W-1:0];
@@ -239,6 +245,9 @@ module mg_acq_power
           floor_q[LO_W-1:0] <= add_low[LO_W-1:0];
           add_carry_q <= add_low[LO_W];
         end
+      end
+      if (seq_q[7] && floor_skip_q) begin
+        count_q <= count_next;
       end
       if (seq_q[7] && floor_update_q) begin
         count_q <= floor_first_q ? 9'd1 : count_next;
