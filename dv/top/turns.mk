@@ -34,10 +34,6 @@ top_large_turn_frames_short_TOP := tb_mg_top
 top_large_turn_frames_short_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LARGE_HAIL)
 
-# Bursts of 5 blocks stall in the large build on the deafening channel since
-# the acquisition change, see the known issues
-KNOWN_FAILING += top_large_turn_frames_short
-
 # PLCWs in half duplex: SEQ frames both ways with the PLCW timer at 1 us, so
 # the period in force is the floor of the transmit parameters (177 us in the
 # large build, 1,107 us in the small one at 4 Msym/s) and PLCWs fall due
