@@ -16,8 +16,6 @@ The random draws of the two-modem tests changed when the testbench gained the he
 
 * ``top_large_hail_bursts_detect`` (``make test``, seed 4): A hails at R = 1 in QPSK with the blind pull and the carried hand-off off, and 200 symbols after each hail burst a second transmitter sends a clean burst with a lead-in of six idle blocks (1,824 symbols). A reads the control block of bursts 1, 3 and 4 and misses burst 2. About 390 symbols before that burst a detection on noise had moved the acquisition state to track, and the state stayed in the track group through the burst. Marker lock came 358 symbols into the burst and tracking lock only 2,945 symbols into it, and the control block was uncorrectable with an Es/N0 code of 27 in ``STATUS`` (107 to 113 in the bursts read). The likely path is a wait that ends while its detection on noise is still up, so tracking starts on noise and later detections are not acted on until 2,048 symbols pass without lock, which is longer than the lead-in. In runs of eight bursts on seeds 1 to 13, 102 of 104 control blocks were read, and the other miss (seed 12, burst 8) followed a marker lock on noise before the burst.
 
-* ``top_small_turn_plcw`` (by name, seed 1): the session comes up after 5.2 M clocks and B delivers its three frames, but none of A's three frames reaches B within the test's 40 M clocks. The channel of this test blanks each side's converter input to exact zeros while it transmits. B's tracking unit stays locked through some of its own bursts on that zero input, so the acquisition unit stays in the track state and does not acquire A's next lead-in until the lock detector drops, about 2,000 symbols after B stops. B then loses the first blocks of A's burst, among them the start block of A's first frame, and A's later frames cannot be delivered ahead of it. Whether a lock detector should hold on an input of exact zeros, which a real receiver never sees, was not decided, and the tracking unit was not changed. ``top_small_turn_plcw_hearing`` runs the same test on a channel where each side hears while it transmits, and passes.
-
 Targets
 -------
 
@@ -98,5 +96,5 @@ Weaknesses of the checks
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.
 * ``make coverage-top`` does not yet give the coverage of the two-modem tests, because its session tests do not finish under the coverage simulator. It was run once (``make coverage-top BUILD=build/cov JOBS=2`` with ``T`` set to the 37 two-modem tests of ``make test``) on the shared machine at a load average of about 30. The large build's model was built in 974 s (557 s to verilate, 417 s to compile and link at ``-O0`` on two job slots). The small build's model did not build, because Verilator found no bound ``mg_tmr_upset`` from the method of the class in ``mg_top_tmr_probe`` that called it by a hierarchical name. The probe now finds each upset injector by its instance path, ``top_large_voted`` and ``top_small_voted`` pass under poppy with it, and the small build's model was then built in 1,105 s (692 s and 413 s) by ``make coverage-run-top_small_registers``. ``top_large_hail_reply`` reached its limit of 1,800 s after 13 minutes of processor time (poppy runs the whole test in 125 s), and ``top_large_session`` was stopped after 27 minutes. The remaining large-build tests were then not started, because at that rate none would finish within its limit, except ``top_large_fetch_error`` (passed in 535 s) and ``top_large_parity``, which were run by their ``coverage-run-NAME`` targets. ``top_small_session``, ``top_small_e2e_duplex``, ``top_small_irq`` and ``top_small_reset_ports`` were not run with the rebuilt model. Sixteen tests passed: the model tests, the self-tests, ``top_regs_header``, both ``registers`` tests and ``top_large_fetch_error``. ``make coverage-report`` over the 37 tests gives 52.0% of the RTL's lines (3,860 of 7,427) and 48.7% of its branches (1,309 of 2,690), with ``mg_modem``'s own 10 lines and 4 branches all hit. Of the test plan's 76 cover points, ``periphery_ring_cover.cause`` was hit in the coverage run, ``periphery_voted_cover.unit`` was read from the poppy logs of the two ``voted`` tests, none was missed and 74 were not run. The unit tests were not part of this run, so these figures are not merged with those of ``make coverage``.
 * ``top_large_parity`` fails under the coverage simulator and passes under poppy. Under Verilator A's upset of a live configuration bit is handled, and then B's parity upset of register 0x068 leaves ``PARITY`` unchanged, so the test stops. ``mg_top_cfg_probe`` deposits each upset by a force released in the same step, which Verilator may not keep. The cause was not traced.
-* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured up to 105 symbols of overlap in the large build at 25 Msym/s and up to 412 symbols in a small-build session and 1,020 symbols at the small build's hailing parameters at 4 Msym/s. On the deafening channel of the turn tests, ``top_small_turn_frames_short`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (by name, seed 1), and ``top_small_turn_plcw`` fails as listed above. ``top_small_turn_frames_short`` passes with little margin: each side sent its frame five times, and once the turn passed only by the turn timeout. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. ``top_large_turn_frames_short`` (``make test``, seed 1) passes on that channel since the acquisition unit waits in its search while the converter input is blanked, and each side sent each of its frames once. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
+* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured up to 105 symbols of overlap in the large build at 25 Msym/s and up to 412 symbols in a small-build session and 1,020 symbols at the small build's hailing parameters at 4 Msym/s. On the deafening channel of the turn tests, with the acquisition unit waiting in its search while the converter input is blanked, ``top_large_turn_frames_short`` (``make test``), ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``, ``top_small_turn_plcw`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (seed 1, all but the first by name). In ``top_large_turn_frames_short`` and ``top_small_turn_frames_short`` each side sent each of its frames once. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
 * The acquisition time at 1 MHz and 200 ppm has been measured in the large build only (``make phy-long``), and the silence that a receiver needs before a burst has been measured in neither build, so the lead-in paragraph of the link chapter gives no figure for them.

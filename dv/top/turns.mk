@@ -53,11 +53,6 @@ top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 
                             +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
                             $(TOP_SMALL_HAIL)
 
-# With a lead-in of 1,500 symbols the small build loses the first blocks of
-# some bursts on the deafening channel, and no frame from A reaches B, see
-# the known issues
-KNOWN_FAILING += top_small_turn_plcw
-
 # The same with a lead-in of 2,500 symbols. The taker's lead-in starts about
 # 1,020 symbols before the holder stops at the hailing parameters, and on
 # this channel the holder hears only the rest of it, which must still cover
