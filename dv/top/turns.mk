@@ -34,10 +34,6 @@ top_large_turn_frames_short_TOP := tb_mg_top
 top_large_turn_frames_short_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LARGE_HAIL)
 
-# Bursts of 5 blocks stall in the large build on the deafening channel since
-# the acquisition change, see the known issues
-KNOWN_FAILING += top_large_turn_frames_short
-
 # PLCWs in half duplex: SEQ frames both ways with the PLCW timer at 1 us, so
 # the period in force is the floor of the transmit parameters (177 us in the
 # large build, 1,107 us in the small one at 4 Msym/s) and PLCWs fall due
@@ -56,11 +52,6 @@ top_small_turn_plcw_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 +plcw_timer_us=1 \
                             +stall_limit=20000000 +phase_limit=40000000 +burst_blocks=5 $(TOP_CHANNEL) +div=1 \
                             $(TOP_SMALL_HAIL)
-
-# With a lead-in of 1,500 symbols the small build loses the first blocks of
-# some bursts on the deafening channel, and no frame from A reaches B, see
-# the known issues
-KNOWN_FAILING += top_small_turn_plcw
 
 # The same with a lead-in of 2,500 symbols. The taker's lead-in starts about
 # 1,020 symbols before the holder stops at the hailing parameters, and on
