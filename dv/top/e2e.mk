@@ -112,10 +112,24 @@ top_small_cycle_slip_ARGS := +test=e2e_cycle_slip +stall_limit=6000000 +plcw_tim
                              +exp_frames=1 +min_len=600 +max_len=700 +slips=2 +slip_attempts=5
 
 # Long forms, outside the per-landing set: make e2e-long
+#
+# In the uncoded phase at Es/N0 12 dB up to about 6% of the blocks carry a
+# bit error, so a frame of 2,040 bytes (17 blocks) fails its CRC on about
+# two sends in three. With the default retransmission limit of 8, about one
+# such frame in 55 is lost nine times in a row and ends the session with
+# cause 2, as a frame of 1,738 bytes did with seed 1. The limit is raised to
+# 24, which makes that about one in 70,000. Every phase runs QPSK at
+# 25 Msym/s, where the sender timeout in force is T = 2,000 + 2 x 709 =
+# 3,418 us. A stall with the peer present then ends only after 25 sender
+# timeouts and 24 resends of at most 12 maximum frames at rate 1/2, each
+# resend 12 x 709 us and a quarter more for control blocks, so the bound is
+# 25 x 3,418 + 24 x 10,635 = 340,690 us (163.5 M clocks). The stall limit is
+# set to that bound, ahead of the shared one, and the phase limit above it.
 LONG_TESTS += top_large_e2e_rates
 top_large_e2e_rates_TOP := tb_mg_top
 top_large_e2e_rates_FILES := $(E2E_LARGE)
-top_large_e2e_rates_ARGS := +test=e2e_duplex $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
+top_large_e2e_rates_ARGS := +test=e2e_duplex +retx_limit=24 +stall_limit=163531200 +phase_limit=300000000 \
+                            $(E2E_LARGE_FILL) $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
                             +div=1 +rates=15 +frames=12 +exp_frames=4 +drops=2 +drop_spacing=150000
 top_large_e2e_rates_SEEDS := 1 2
 

@@ -482,6 +482,22 @@ task automatic e2e_cycle_slip_test();
   e2e_finish(1'b1);
 endtask
 
+// Wait for the traffic of a phase. A session end leaves its frames waiting
+// for a session that the test never brings up, so stop there and name it
+// rather than wait for the stall limit.
+task automatic e2e_wait_idle(longint unsigned limit);
+  longint unsigned start = cycle;
+  while (!(host[0].idle() && host[1].idle())) begin
+    @(posedge clk);
+    if (host[0].session_ends + host[1].session_ends != ends_at_commit) begin
+      stall($sformatf("the session ended during the traffic (A cause %0d, B cause %0d)", host[0].end_cause,
+                      host[1].end_cause));
+    end
+    if (cycle - start > limit) stall($sformatf("traffic not done within %0d clocks", limit));
+  end
+  wait_idle(limit);
+endtask
+
 // One phase at a pinned code rate, traffic both ways unless told otherwise
 task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned exp_frames,
                          int unsigned drops, int unsigned sources = 3);
@@ -507,7 +523,7 @@ task automatic e2e_phase(int unsigned rate, int unsigned frames, int unsigned ex
       dropouts(drops, arg("drop_min", 1500), arg("drop_max", 4000), arg("drop_spacing", 150_000));
     end
   join_none
-  wait_idle(arg("phase_limit", 100_000_000));
+  e2e_wait_idle(arg("phase_limit", 100_000_000));
   traffic = 1'b0;
   check_code_rate(rate);
   for (int m = 0; m < 2; m++) if (sources[m]) check_exp_ahead(m);
