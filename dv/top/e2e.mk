@@ -13,7 +13,8 @@
 # the frames outstanding and wait a sender timeout. At 12 dB about a third
 # of the uncoded frames fail their CRC, and a 2 KB head frame lost again and
 # again held SEQ delivery from A for longer than the shared limit of 8.3 ms.
-# The small build's form takes its stall limit from that bound in full.
+# The rates forms of both builds take their stall limit from that bound in
+# full.
 E2E_LARGE := rtl/mg_large.f $(TOP_TB)
 E2E_SMALL := rtl/mg_small.f $(TOP_TB)
 E2E_DELAY_TIMERS := +switch_deadline_us=5000 +recovery_us=4000 +sender_timeout_us=2000 +watchdog_us=60000 \
@@ -408,4 +409,4 @@ scenario-image:
 	exit $$status
 
 # Long forms that fail on the current RTL, see the known issues
-KNOWN_FAILING += top_large_e2e_dbpsk top_large_e2e_rates
+KNOWN_FAILING += top_large_e2e_dbpsk
