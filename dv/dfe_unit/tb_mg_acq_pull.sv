@@ -1435,7 +1435,8 @@ module tb_mg_acq_pull;
   // A false detection in the block given, ahead of the lead-in timeout. The
   // floor has averaged 16 blocks by then, so it rises by a sixteenth of the
   // step and a step of 9 times its power is detected.
-  localparam int GAP_BLOCKS = 2;
+  // Power blocks in a row without detection that make a gap (the unit's rule)
+  localparam int GAP_BLOCKS = 3;
   localparam int SPIKE_AMPLITUDE = 3;
   localparam int SPIKE_BLOCKS = 8;
   localparam int FALSE_BLOCK = 20;
@@ -1443,10 +1444,16 @@ module tb_mg_acq_pull;
   localparam int WEAK_LEVEL = 4243;
   localparam int MARKER_OFFSET = 4;
 
-  // Feed the floor until the model's detection has gone, then GAP_BLOCKS more
-  task automatic feed_gap(input int level);
+  // Feed the floor until the model's detection has gone, so that the given
+  // number of blocks in a row are without detection
+  task automatic feed_quiet(input int level, input int blocks);
+    if (!model_detect) $fatal(1, "testbench: no detection before a gap");
     while (model_detect) feed_blocks(1, level, 0);
-    feed_blocks(GAP_BLOCKS, level, 0);
+    feed_blocks(blocks - 1, level, 0);
+  endtask
+
+  task automatic feed_gap(input int level);
+    feed_quiet(level, GAP_BLOCKS);
   endtask
 
   // After a floor of 64 blocks, which rises by 1/64 of a step, a tone of twice
@@ -1541,6 +1548,49 @@ module tb_mg_acq_pull;
     check_starts(name);
     check_freq_after(name, first_block + 2, entry + NCO_W'(TRACK_STEP));
     check_freq_after(name, burst_block, entry);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // As above, but the detection drops out for one block fewer than a gap, as
+  // it flickers within a burst at low Es/N0. Tracking is not started again,
+  // and FR keeps the adjustment of mg_trk.
+  task automatic track_flicker_case(input bit carried);
+    string                   name;
+    int                      first_block;
+    int                      burst_block;
+    logic signed [NCO_W-1:0] entry;
+
+    name = carried ? "carried start on noise, detection back before a gap" :
+        "start on noise at R 1, detection back before a gap";
+    first_block = FALSE_BLOCK + EARLY_BLOCKS;
+    begin_wait_path(name, carried, entry);
+    fork
+      begin
+        feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
+        feed_blocks(SPIKE_BLOCKS, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
+        feed_quiet(FLOOR_LEVEL, GAP_BLOCKS - 1);
+        burst_block = block_count + 1;
+        feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
+      end
+      begin
+        at_block(first_block + 2);
+        adjust(TRACK_STEP);
+      end
+    join
+    $display("%s: %0d blocks of %0d times the floor power from block %0d, detection back in block %0d",
+             name, SPIKE_BLOCKS, SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
+
+    check_detected_first(name, FALSE_BLOCK);
+    if (!detect_at[first_block] || !detect_at[burst_block] || detect_at[burst_block-1]
+        || !detect_at[burst_block-GAP_BLOCKS])
+      $fatal(1, "testbench: %s: the detection does not last the wait, or its drop-out is no shorter than a gap",
+             name);
+    expect_start(first_block, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    check_freq_after(name, first_block + 2, entry + NCO_W'(TRACK_STEP));
+    check_freq_after(name, burst_block + EARLY_BLOCKS, entry + NCO_W'(TRACK_STEP));
+    check_state_after(name, burst_block + EARLY_BLOCKS, CODE_TRACK);
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     acq_cfg.leadin_symbols = 16'd0;
   endtask
@@ -1707,6 +1757,7 @@ module tb_mg_acq_pull;
     marker_after_blind_case();
     wait_gap_case(1'b1);
     track_gap_case(1'b1);
+    track_flicker_case(1'b1);
     pull_gap_case();
     started_gap_case(1'b0, 1'b0);
     started_gap_case(1'b1, 1'b0);
@@ -1714,6 +1765,7 @@ module tb_mg_acq_pull;
     if (!IS_SMALL) begin
       wait_gap_case(1'b0);
       track_gap_case(1'b0);
+      track_flicker_case(1'b0);
     end
     blank_case();
 

@@ -75,6 +75,8 @@ module mg_acq
   // while deaf, the AGC takes about 38 blocks at its suggested step.
   localparam int unsigned EARLY_BLOCKS = 16;
   localparam int unsigned WAIT_BLOCKS = 64;
+  // Power blocks in a row without detection that make a gap before a new burst
+  localparam logic [1:0] GAP_BLOCKS = 2'd3;
   localparam int signed SETTLE_LOW = 6554;
   localparam int signed SETTLE_HIGH = 13107;
 
@@ -103,7 +105,8 @@ module mg_acq
   logic                         agc_ready;
   logic                         wait_over;
   logic                         run_detected_q;
-  logic                         gap_q;
+  logic        [           1:0] quiet_q;
+  logic                         gap;
   logic                         again;
   logic                         drop_run;
   logic        [    TIME_W-1:0] settle_time_q;
@@ -428,11 +431,13 @@ module mg_acq
   // Asking for it at the exact block delays the start at random.
   assign agc_ready = agc_settled_i || (|settled_recent_q);
 
-  // A detection that follows a power block without one, while neither lock is
-  // high, is taken as a new burst, and the hand-off begins again from it. The
-  // start before it may have been made on noise, or on a ramp with the AGC
-  // still settled on the noise before it.
-  assign again = power_block && detect && unlocked && gap_q;
+  // A detection that follows a gap of GAP_BLOCKS power blocks without one,
+  // while neither lock is high, is taken as a new burst, and the hand-off
+  // begins again from it. The start before it may have been made on noise, or
+  // on a ramp with the AGC still settled on the noise before it. A shorter
+  // gap is a detection that flickers within one burst at low Es/N0.
+  assign gap = quiet_q == GAP_BLOCKS;
+  assign again = power_block && detect && unlocked && gap;
 
   assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_ready)
                                   || wait_q == 6'(WAIT_BLOCKS - 1));
@@ -604,7 +609,7 @@ module mg_acq
       carrier_time_q <= '0;
       wait_q         <= '0;
       run_detected_q <= 1'b0;
-      gap_q          <= 1'b0;
+      quiet_q        <= '0;
       settle_time_q  <= '0;
       gear_q         <= '0;
       gear_count_q   <= '0;
@@ -674,12 +679,12 @@ module mg_acq
         run_detected_q <= 1'b0;
       end
 
-      // Note a power block without detection since the last start of the
-      // wait, of the FLL or of mg_trk
+      // Count power blocks in a row without detection since the last start of
+      // the wait, of the FLL or of mg_trk, and hold the count at a gap
       if (start_d || wait_load || fll_start || !(in_pull || in_track)) begin
-        gap_q <= 1'b0;
-      end else if (power_block && !detect) begin
-        gap_q <= 1'b1;
+        quiet_q <= '0;
+      end else if (power_block && !gap) begin
+        quiet_q <= detect ? '0 : quiet_q + 1'b1;
       end
 
       // Power blocks to the start after a hand-off without the FLL

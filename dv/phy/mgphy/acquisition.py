@@ -28,6 +28,8 @@ EARLY_LIMIT = 0.05
 # WAIT_LIMIT at most
 EARLY_WAIT = 16
 WAIT_LIMIT = 64
+# power blocks in a row without detection that make a gap before a new burst
+GAP_BLOCKS = 3
 
 
 def band_edge_decimation(build, ratio):
@@ -109,11 +111,11 @@ class Acquisition:
         self.start_request = False
         self.waiting = False
         self.wait_blocks = 0
-        self.gap = False
+        self.quiet = 0
 
     def start_fll(self, state):
         self.state = state
-        self.gap = False
+        self.quiet = 0
         self.began = True
         self.smoothed = 0.0
         self.gear = 0
@@ -137,7 +139,7 @@ class Acquisition:
 
     def request_start(self, sample):
         self.start_request = True
-        self.gap = False
+        self.quiet = 0
         self.began = True
         self.tracking = True
         self.run_detected = not (self.blind_handoff and not self.lock_seen)
@@ -263,20 +265,21 @@ class Acquisition:
         self.detect = self.floor_count >= 8 and self.level > self.floor * self.detect_ratio
 
     def transitions(self, sample, agc_ready):
-        # a detection after a power block without one, with neither lock, is a new burst,
-        # and the hand-off begins again from it
+        # a detection after a gap of GAP_BLOCKS power blocks without one, with neither
+        # lock, is a new burst, and the hand-off begins again from it
         unlocked = not self.lock_seen and not self.marker_lock
-        again = self.detect and self.gap and unlocked
+        gap = self.quiet == GAP_BLOCKS
+        again = self.detect and gap and unlocked
         state = self.state
         self.began = False
         self.hand_off(sample, agc_ready, again, unlocked)
 
-        # note a power block without detection since the last start of the wait, the FLL
-        # or tracking
+        # count power blocks in a row without detection since the last start of the
+        # wait, the FLL or tracking, and hold the count at a gap
         if self.state in (SEARCH, LOCATE):
-            self.gap = False
-        elif state in (PULL, BLIND, TRACK) and not self.began and not self.detect:
-            self.gap = True
+            self.quiet = 0
+        elif state in (PULL, BLIND, TRACK) and not self.began and not gap:
+            self.quiet = 0 if self.detect else self.quiet + 1
 
     def hand_off(self, sample, agc_ready, again, unlocked):
         if self.state == SEARCH:
@@ -346,7 +349,7 @@ class Acquisition:
         of the marker search. The start waits for the AGC to settle."""
         self.state = TRACK
         self.frequency = self.entry
-        self.gap = False
+        self.quiet = 0
         self.began = True
         self.blind_handoff = blind
         self.lock_seen = False
