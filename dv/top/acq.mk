@@ -43,6 +43,3 @@ top_large_hail_bursts_detect_ARGS := +test=hail_bursts +burst_dir=$(BUILD)/top_l
                                      +turn_10us=60 +trigger=2 +acq_cfo_hz=0 +acq_ppm_tenths=0 +acq1=00000096 \
                                      +trk1=0080006E +misses=0 +cycle_limit=3000000
 top_large_hail_bursts_detect_SEEDS := 4
-
-# A start on noise just before a burst loses it, see the known issues
-KNOWN_FAILING += top_large_hail_bursts_detect
