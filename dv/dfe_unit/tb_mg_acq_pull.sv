@@ -1511,23 +1511,27 @@ module tb_mg_acq_pull;
   endtask
 
   // A detection on noise lasts to the end of its wait, so mg_trk starts on
-  // noise. The burst detected after a gap begins the wait again with FR at E,
-  // and mg_trk starts again 16 blocks later.
-  task automatic track_gap_case(input bit carried);
+  // noise, and the detection then drops out for the given number of blocks.
+  // After a gap the burst begins the wait again with FR at E, and mg_trk
+  // starts again 16 blocks later. A shorter drop-out, as a detection flickers
+  // within a burst at low Es/N0, leaves tracking and the adjustment of FR.
+  task automatic track_gap_case(input bit carried, input int quiet);
     string                   name;
     int                      first_block;
     int                      burst_block;
     logic signed [NCO_W-1:0] entry;
+    bit                      gap;
 
-    name = carried ? "carried start on noise, burst after a gap" :
-        "start on noise at R 1, burst after a gap";
+    gap = quiet >= GAP_BLOCKS;
+    name = $sformatf("%s, detection back after %0d quiet blocks",
+                     carried ? "carried start on noise" : "start on noise at R 1", quiet);
     first_block = FALSE_BLOCK + EARLY_BLOCKS;
     begin_wait_path(name, carried, entry);
     fork
       begin
         feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
         feed_blocks(SPIKE_BLOCKS, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
-        feed_gap(FLOOR_LEVEL);
+        feed_quiet(FLOOR_LEVEL, quiet);
         burst_block = block_count + 1;
         feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
       end
@@ -1540,56 +1544,15 @@ module tb_mg_acq_pull;
              name, SPIKE_BLOCKS, SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
 
     check_detected_first(name, FALSE_BLOCK);
-    if (!detect_at[first_block] || !detect_at[burst_block] || detect_at[burst_block-1])
-      $fatal(1, "testbench: %s: the detection does not last the wait, or no gap before the burst",
-             name);
+    if (!detect_at[first_block] || !detect_at[burst_block] || !detect_at[burst_block-quiet-1]
+        || detect_at[burst_block-1])
+      $fatal(1, "testbench: %s: the detection does not last the wait, or its drop-out is not %0d blocks",
+             name, quiet);
     expect_start(first_block, CODE_TRACK, 1'b1, entry);
-    expect_start(burst_block + EARLY_BLOCKS, CODE_TRACK, 1'b1, entry);
+    if (gap) expect_start(burst_block + EARLY_BLOCKS, CODE_TRACK, 1'b1, entry);
     check_starts(name);
     check_freq_after(name, first_block + 2, entry + NCO_W'(TRACK_STEP));
-    check_freq_after(name, burst_block, entry);
-    rx_phy.rate_div = RATE_DIV_W'(RATE);
-    acq_cfg.leadin_symbols = 16'd0;
-  endtask
-
-  // As above, but the detection drops out for one block fewer than a gap, as
-  // it flickers within a burst at low Es/N0. Tracking is not started again,
-  // and FR keeps the adjustment of mg_trk.
-  task automatic track_flicker_case(input bit carried);
-    string                   name;
-    int                      first_block;
-    int                      burst_block;
-    logic signed [NCO_W-1:0] entry;
-
-    name = carried ? "carried start on noise, detection back before a gap" :
-        "start on noise at R 1, detection back before a gap";
-    first_block = FALSE_BLOCK + EARLY_BLOCKS;
-    begin_wait_path(name, carried, entry);
-    fork
-      begin
-        feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
-        feed_blocks(SPIKE_BLOCKS, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
-        feed_quiet(FLOOR_LEVEL, GAP_BLOCKS - 1);
-        burst_block = block_count + 1;
-        feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
-      end
-      begin
-        at_block(first_block + 2);
-        adjust(TRACK_STEP);
-      end
-    join
-    $display("%s: %0d blocks of %0d times the floor power from block %0d, detection back in block %0d",
-             name, SPIKE_BLOCKS, SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
-
-    check_detected_first(name, FALSE_BLOCK);
-    if (!detect_at[first_block] || !detect_at[burst_block] || detect_at[burst_block-1]
-        || !detect_at[burst_block-GAP_BLOCKS])
-      $fatal(1, "testbench: %s: the detection does not last the wait, or its drop-out is no shorter than a gap",
-             name);
-    expect_start(first_block, CODE_TRACK, 1'b1, entry);
-    check_starts(name);
-    check_freq_after(name, first_block + 2, entry + NCO_W'(TRACK_STEP));
-    check_freq_after(name, burst_block + EARLY_BLOCKS, entry + NCO_W'(TRACK_STEP));
+    check_freq_after(name, burst_block, gap ? entry : entry + NCO_W'(TRACK_STEP));
     check_state_after(name, burst_block + EARLY_BLOCKS, CODE_TRACK);
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     acq_cfg.leadin_symbols = 16'd0;
@@ -1756,16 +1719,16 @@ module tb_mg_acq_pull;
     marker_after_detected_case(1'b1);
     marker_after_blind_case();
     wait_gap_case(1'b1);
-    track_gap_case(1'b1);
-    track_flicker_case(1'b1);
+    track_gap_case(1'b1, GAP_BLOCKS);
+    track_gap_case(1'b1, GAP_BLOCKS - 1);
     pull_gap_case();
     started_gap_case(1'b0, 1'b0);
     started_gap_case(1'b1, 1'b0);
     started_gap_case(1'b0, 1'b1);
     if (!IS_SMALL) begin
       wait_gap_case(1'b0);
-      track_gap_case(1'b0);
-      track_flicker_case(1'b0);
+      track_gap_case(1'b0, GAP_BLOCKS);
+      track_gap_case(1'b0, GAP_BLOCKS - 1);
     end
     blank_case();
 
