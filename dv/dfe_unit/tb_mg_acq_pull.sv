@@ -1086,18 +1086,7 @@ module tb_mg_acq_pull;
     detect_block = QUIET_BLOCKS + 1;
     start_block = detect_block + EARLY_BLOCKS;
     $display("%s: burst in block %0d, loss in block %0d", name, detect_block, detect_block + 5);
-    if (carried) begin
-      begin_carried(name, RATE);
-      entry = last_good;
-    end else begin
-      rx_phy.rate_div = RATE_DIV_W'(1);
-      acq_cfg.leadin_symbols = 16'd0;
-      restart_from_reset();
-      check_state = 1'b0;
-      model_hold  = 1'b1;
-      clear_starts();
-      entry = '0;
-    end
+    begin_wait_path(name, carried, entry);
     fork
       begin
         feed_blocks(QUIET_BLOCKS, 0, 0);
@@ -1227,10 +1216,28 @@ module tb_mg_acq_pull;
     agc_settled <= value;
   endtask
 
-  // The wait starts mg_trk at the first power block from the 16th on that ends
-  // with agc_settled high, or at the 64th. A settled report before the 16th
-  // block does not end it. With settled_from 0 the report never comes.
-  task automatic settle_wait_case(input int path, input int settled_from);
+  // Power blocks, counted from the entry to the wait, whose report counts for
+  // the wait's end at a block: that block and the two before it
+  localparam int SETTLED_WINDOW = 3;
+
+  // The wait's last block: the first from the 16th on at which the AGC has
+  // reported a settled block within the window, or the 64th. The report is
+  // high from block settled_from up to settled_to (0 for never, and for no
+  // fall).
+  function automatic int wait_end(input int settled_from, input int settled_to);
+    if (settled_from == 0) return WAIT_BLOCKS;
+    for (int block = EARLY_BLOCKS; block < WAIT_BLOCKS; block++) begin
+      for (int back = 0; back < SETTLED_WINDOW; back++) begin
+        if (block - back >= settled_from && (settled_to == 0 || block - back < settled_to))
+          return block;
+      end
+    end
+    return WAIT_BLOCKS;
+  endfunction
+
+  // The wait starts mg_trk at its last block. A settled report before the
+  // 14th block does not end it.
+  task automatic settle_wait_case(input int path, input int settled_from, input int settled_to);
     string                   name;
     int                      entry_block;
     int                      start_block;
@@ -1240,27 +1247,17 @@ module tb_mg_acq_pull;
     else if (path == WAIT_CARRIED_BLIND) name = "carried blind wait";
     else name = "wait at R 1";
     if (settled_from == 0) name = {name, ", AGC never settled"};
-    else name = {name, $sformatf(", AGC settled from its block %0d", settled_from)};
+    else if (settled_to == 0) name = {name, $sformatf(", AGC settled from its block %0d", settled_from)};
+    else name = {name, $sformatf(", AGC settled in its blocks %0d to %0d", settled_from, settled_to - 1)};
     entry_block = (path == WAIT_CARRIED_BLIND) ? blocks_for(LEADIN) : QUIET_BLOCKS + 1;
-    start_block = entry_block + (settled_from == 0 ? WAIT_BLOCKS : settled_from);
+    start_block = entry_block + wait_end(settled_from, settled_to);
     $display(
         "%s: wait from block %0d, an early settled report in blocks %0d to %0d, start expected in block %0d",
         name, entry_block, entry_block + EARLY_SETTLED_FROM, entry_block + EARLY_SETTLED_TO - 1,
         start_block);
 
     agc_settled = 1'b0;
-    if (path == WAIT_EARLY) begin
-      rx_phy.rate_div = RATE_DIV_W'(1);
-      acq_cfg.leadin_symbols = 16'd0;
-      restart_from_reset();
-      check_state = 1'b0;
-      model_hold  = 1'b1;
-      clear_starts();
-      entry = '0;
-    end else begin
-      begin_carried(name, RATE);
-      entry = last_good;
-    end
+    begin_wait_path(name, path != WAIT_EARLY, entry);
     fork
       begin
         if (path == WAIT_CARRIED_BLIND) begin
@@ -1274,6 +1271,7 @@ module tb_mg_acq_pull;
         settle_at(entry_block + EARLY_SETTLED_FROM, 1'b1);
         settle_at(entry_block + EARLY_SETTLED_TO, 1'b0);
         if (settled_from != 0) settle_at(entry_block + settled_from, 1'b1);
+        if (settled_to != 0) settle_at(entry_block + settled_to, 1'b0);
       end
     join
     agc_settled = 1'b1;
@@ -1707,13 +1705,16 @@ module tb_mg_acq_pull;
       false_detect_case();
       wait_loss_case(1'b0);
     end
-    settle_wait_case(WAIT_CARRIED, LATE_SETTLED);
-    settle_wait_case(WAIT_CARRIED, 0);
-    settle_wait_case(WAIT_CARRIED_BLIND, LATE_SETTLED);
-    settle_wait_case(WAIT_CARRIED_BLIND, 0);
+    settle_wait_case(WAIT_CARRIED, LATE_SETTLED, 0);
+    settle_wait_case(WAIT_CARRIED, 0, 0);
+    settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 2, EARLY_BLOCKS);
+    settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 4, EARLY_BLOCKS - 2);
+    settle_wait_case(WAIT_CARRIED_BLIND, LATE_SETTLED, 0);
+    settle_wait_case(WAIT_CARRIED_BLIND, 0, 0);
     if (!IS_SMALL) begin
-      settle_wait_case(WAIT_EARLY, LATE_SETTLED);
-      settle_wait_case(WAIT_EARLY, 0);
+      settle_wait_case(WAIT_EARLY, LATE_SETTLED, 0);
+      settle_wait_case(WAIT_EARLY, 0, 0);
+      settle_wait_case(WAIT_EARLY, LATE_SETTLED + 1, LATE_SETTLED + 2);
     end
     marker_after_detected_case(1'b0);
     marker_after_detected_case(1'b1);
