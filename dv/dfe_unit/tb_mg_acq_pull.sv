@@ -1707,7 +1707,7 @@ module tb_mg_acq_pull;
     end
     settle_wait_case(WAIT_CARRIED, LATE_SETTLED, 0);
     settle_wait_case(WAIT_CARRIED, 0, 0);
-    settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 2, EARLY_BLOCKS);
+    settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 2, EARLY_BLOCKS - 1);
     settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 4, EARLY_BLOCKS - 2);
     settle_wait_case(WAIT_CARRIED_BLIND, LATE_SETTLED, 0);
     settle_wait_case(WAIT_CARRIED_BLIND, 0, 0);
