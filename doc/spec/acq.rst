@@ -8,8 +8,9 @@ by differential power: two band-edge filters at plus and minus
 (1 + roll-off) Rs/2 see equal power only when the spectrum is centered, and
 the normalized difference of their output powers steers the frequency
 register as a frequency-locked loop (FLL). When the discriminator has
-settled, ``mg_acq`` pulses ``trk_start_o`` and from then on folds the
-frequency corrections of ``mg_trk`` into the same register.
+settled, or where no FLL is needed once the AGC has settled, ``mg_acq``
+pulses ``trk_start_o``. In its track states it folds the frequency
+corrections of ``mg_trk`` into the same register.
 
 The frequency register ``FR`` drives ``freq_offset_o``, which ``mg_dfe`` adds
 to the channel frequency. It is in the units of the NCO word (Fs/2^32 at the
@@ -48,6 +49,9 @@ Ports
    * - ``marker_lock_i``
      - in
      - marker lock of ``mg_dmp``, level
+   * - ``dmp_found_i``
+     - in
+     - pulse from ``mg_dmp``: its search found a marker
    * - ``trk_freq_valid_i``, ``trk_freq_adj_i``
      - in
      - frequency correction of ``mg_trk``, added to ``FR`` while tracking
@@ -84,11 +88,12 @@ Configuration
      - 9830 (0.15)
    * - ``settle_symbols``
      - symbols
-     - time the discriminator must stay settled before hand-off
+     - time the discriminator must stay settled before ``trk_start_o``
      - 150
    * - ``leadin_symbols``
      - symbols
-     - time without detection before a blind pull, 0 turns it off
+     - time without detection before a blind hand-off, 0 turns it and the
+       carried hand-off off
      - 1500
 
 Rates and constants
@@ -234,13 +239,14 @@ current acquisition. The gear lowers the gain as the loop settles:
 
 * If ``|rs| < 6554`` (0.2), the block counts as settled: the settled time
   grows by 32D CIC samples, and every sixth settled block in a row raises
-  the gear by one, up to 4.
+  the gear by one, up to 4 before ``trk_start_o`` and up to 5 after it.
 * Otherwise the settled time and the count of settled blocks return to 0,
   and if ``|rs| >= 13107`` (0.4) the gear returns to 0.
 
-When the settled time reaches ``settle_symbols`` (at the end of a block),
-``mg_acq`` pulses ``trk_start_o`` and enters the tracking state. Starting the
-FLL clears rs, the gear, the settled time and the current FLL block.
+When the settled time first reaches ``settle_symbols`` (at the end of a
+block), ``mg_acq`` pulses ``trk_start_o`` and the FLL keeps running until
+``mg_dmp`` finds a marker (see `States`_). Starting the FLL clears rs, the
+gear, the settled time and the current FLL block.
 
 At Es/N0 of 3 dB with 1 MHz offset at 1 Msym/s and the suggested settings,
 the hand-off comes 250 to 500 symbols after the start of the burst. The
@@ -287,29 +293,78 @@ the current one, which is what the host reads.
      - off
      - a candidate step around the detection
 
-A state named "started" is entered when ``trk_start_o`` pulses during the
-pull, and the FLL keeps running in it (see `Acquisition at low Es/N0`_). The
-wait states count at least 16 power blocks before ``trk_start_o`` pulses,
-and then go on until ``agc_settled_i`` has been high at that power block or
-one of the two before it, for 64 blocks at most, so that tracking starts on a
-settled AGC even after silence or a blanked input, when the gain starts from
-its top. One AGC block is two power blocks in both builds. At Es/N0 3 dB a
-settled AGC reports a single unsettled block now and then, and the two earlier
-power blocks keep such a block from holding the start back. The blind
-states follow the lead-in timeout, or a wait whose detection has gone by its
-end, until ``trk_lock_i`` is seen or a detection ends them. The stepped
-search and the locate state below the hailing rate run in ``mg_acq_step``,
-which the main machine starts and whose result it takes.
+At or above the hailing rate (R at most ``HAIL_RATE_DIV``) the search stays
+on E and waits for ``detect_o``. A detection at the end of a power block
+starts the hand-off. If ``leadin_symbols`` is not 0 and no burst has been
+detected for that long since the search began, a blind hand-off starts
+instead. This covers a signal that was already on when the search began,
+which leaves the floor at the signal level. The lead-in time counts only
+power blocks that end with ``blank_i`` low, so no blind hand-off starts on a
+blanked input.
+
+The hand-off then takes one of two paths:
+
+* With the FLL, the state becomes pull (after a detection) or blind (after
+  the lead-in). When the settled time first reaches ``settle_symbols``,
+  ``trk_start_o`` pulses and the state becomes pull started or blind
+  started. The FLL keeps running there until the first ``dmp_found_i``
+  pulse, which moves the state to track with FR held, and no further start
+  is sent.
+* Without the FLL, the state becomes wait (after a detection) or blind wait
+  (after the lead-in), and FR takes E. The wait ends at the 16th power block
+  after it began if ``agc_settled_i`` is high at that block or at one of the
+  two before it, and otherwise at the first later block where this holds, or
+  at the 64th block at most. ``trk_start_o`` then pulses. The state becomes
+  track when ``trk_lock_i`` is high or when the wait (not the blind wait)
+  still detects the burst at that block, and blind track otherwise.
+
+The hand-off runs without the FLL in two cases. At R = 1 in the large build
+the widest raw offset is within the tolerance of the marker search, which
+the unit takes as ``20 SPAN <= STEP``. And once ``trk_lock_i`` has been high
+in the track group since reset, the last good frequency G is valid, and
+the search at or above the hailing rate hands off without the FLL from E,
+which is G after a restart or a loss of lock. The carrier offset between
+two fixed modems changes little from burst to burst, so G is usually closer
+than a new FLL estimate. G lags the carrier loop, though, because ``mg_trk``
+moves its frequency to the NCO by one quantum per 16 symbols at most. A
+``leadin_symbols`` of 0 turns the carried hand-off off.
+
+The wait lets the AGC settle on the burst before ``mg_trk`` starts, even
+after silence or a blanked input, when the gain starts from its top. The 16
+power blocks are about 107 symbols in the large build and 64 in the small
+build. One AGC block is two power blocks in both builds. At Es/N0 3 dB a
+settled AGC reports a single unsettled block now and then, and the two
+earlier power blocks keep such a block from holding the start back.
 
 A start can be made on noise, or on the ramp of a burst while the AGC is
-still settled on the noise before it. A detection in a blind state, and a new
-detection in any other pull, wait or track state, therefore starts the
-hand-off again while neither ``marker_lock_i`` nor ``trk_lock_i`` is high,
-and ``mg_trk`` is started again at its end. A new detection is one that
-follows a power block without detection, counted from the last start of the
-wait, of the FLL or of ``mg_trk``. When the hand-off starts again from a
-pull started or a track state, the run of ``mg_trk`` begun there no longer
-counts as a start on a detected burst.
+still settled on the noise before it, so a later detection can start the
+hand-off again. The unit counts the power blocks in a row without detection
+in the pull, blind, wait and track states, from the last start of the FLL,
+of a wait or of ``mg_trk``. The count holds once it reaches three
+(``GAP_BLOCKS``). A detection at any later power block while neither
+``marker_lock_i`` nor ``trk_lock_i`` is high is a new detection. A shorter drop-out is taken as a
+detection that flickers within one burst at low Es/N0, and it changes
+nothing. A new detection starts the FLL again in the pull state or, without
+the FLL, the wait again with FR at E, and ``mg_trk`` is started again at the
+end. In the blind started, blind wait and blind track states every
+detection does the same while neither lock is high, and in the blind state
+every detection does, because a blind hand-off may have run on noise. A lock
+holds this off, because the framer or the carrier loop then already follows
+a burst. A burst that follows a detection on noise therefore gets a start of
+its own, with the AGC settled on it where the hand-off waits, unless the
+detection on noise runs into the burst without a gap of three power blocks.
+
+Markers found before the start of the current pull count when ``mg_trk``
+still runs from an earlier start on a detected burst (for example before a
+dropout), and pull or blind then move to track at once. They are ignored
+when that start was blind (into blind started or blind track), or when a new
+detection began the hand-off again from pull started or a track state,
+because the loops then adapted to noise.
+
+In the pull and pull started states, eight power blocks in a row without
+detection end the pull: FR returns to the frequency of the current search
+step, the state returns to search and the next hand-off starts ``mg_trk``
+again.
 
 The exits of each state are listed below in their order of priority. A
 restart, a loss of lock in a track state, and a blanked input in any state
@@ -323,12 +378,10 @@ the state.
      - Event
      - Next state, action
    * - search, at or above the hailing rate, at a power block
-     - G valid, ``leadin_symbols`` not 0, and a detection or the lead-in over
-     - wait (detection) or blind wait, FR stays E
-   * -
-     - a detection, or the lead-in over with ``leadin_symbols`` not 0
-     - without the FLL: wait (detection) or blind wait. Otherwise the FLL
-       starts in pull (detection) or blind.
+     - a detection, or the lead-in over (``leadin_symbols`` not 0,
+       ``blank_i`` low)
+     - without the FLL: wait (detection) or blind wait, FR takes E.
+       Otherwise pull (detection) or blind, the FLL starts.
    * - search, below the hailing rate, at a power block
      - a detection
      - locate
@@ -354,7 +407,7 @@ the state.
      - a detection with ``marker_lock_i`` or ``trk_lock_i``
      - pull started
    * - pull, pull started, at a power block
-     - a new detection without ``marker_lock_i`` or ``trk_lock_i``
+     - a new detection
      - pull, the FLL starts again
    * -
      - the eighth block in a row without detection
@@ -363,22 +416,21 @@ the state.
      - the settled time reaches ``settle_symbols``
      - pull started or blind started, ``trk_start_o`` pulses
    * - wait, blind wait, at a power block
-     - a detection (blind wait) or a new detection (wait), without
-       ``marker_lock_i`` or ``trk_lock_i``
+     - a new detection (wait), or a detection without ``marker_lock_i`` or
+       ``trk_lock_i`` (blind wait)
      - wait, the count of blocks starts again, FR takes E
-   * - wait, blind wait
-     - a power block from the 16th on with ``agc_settled_i`` at it or one of
-       the two before it, or the 64th
+   * -
+     - the 16th block or later with ``agc_settled_i`` at it or at one of the
+       two before it, or the 64th block
      - ``trk_start_o`` pulses. Track with ``trk_lock_i``, or in the wait with
        a detection at that block, otherwise blind track.
-   * -
-     - ``trk_lock_i`` in the blind wait
+   * - blind wait
+     - ``trk_lock_i``
      - wait
    * - track, blind track, at a power block
-     - a detection (blind track) or a new detection (track), without
-       ``marker_lock_i`` or ``trk_lock_i``
-     - without the FLL (R = 1 in the large build, or G valid): wait, FR takes
-       E. Otherwise pull, the FLL starts.
+     - a new detection (track), or a detection without ``marker_lock_i`` or
+       ``trk_lock_i`` (blind track)
+     - without the FLL: wait, FR takes E. Otherwise pull, the FLL starts.
    * -
      - 2,048 symbols without ``trk_lock_i`` or ``marker_lock_i``
      - pull with the FLL when the burst is detected, otherwise search with
@@ -391,43 +443,14 @@ the state.
      - ``trk_lock_i``
      - track
 
-The lead-in time counts from the entry to the search state, in power blocks
-that end with ``blank_i`` low, so no blind pull starts on a blanked input.
-Both hand-off bounds count from the entry to a track state, from the last
-``trk_start_o`` and from the last ``trk_lock_i``, and the bound of 2,048
-symbols also from the last ``marker_lock_i``. All three are counted in power blocks of 32 CIC
+The lead-in time counts from the entry to the search state. Both hand-off
+bounds count from the entry to a track state, from the last ``trk_start_o``
+and from the last ``trk_lock_i``, and the bound of 2,048 symbols also from
+the last ``marker_lock_i``. All three are counted in power blocks of 32 CIC
 samples and compared at the end of each block, so a bound ends at the first
 power block by which its time has passed.
 
-In the search state ``mg_acq`` waits for ``detect_o``. When it is set at the
-end of a power block, the FLL starts and the state becomes pull. In the pull
-state, eight power blocks in a row without detection end the pull: FR
-returns to the frequency of the current search step and the state returns
-to search. The hand-off moves pull or blind to track.
-
-At or above the hailing rate (R at most ``HAIL_RATE_DIV``) the search stays
-on E. If ``leadin_symbols`` is not 0 and no burst has been detected for that
-long since the search began, the FLL starts anyway in the blind state. This
-covers a signal that was already on when the search began, which leaves the
-floor at the signal level. A detection in the blind state moves it to pull
-without touching FR. In the track state after a blind hand-off, as long as
-``trk_lock_i`` has not been seen, a detection restarts the FLL in the pull
-state, because the blind pull may have locked onto noise. It does not while
-``marker_lock_i`` is high, because the framer then already follows the
-burst and the lock detector is only slower to confirm it.
-
-Once ``trk_lock_i`` has been seen in the track state since reset, the last
-good frequency G is valid, and at or above the hailing rate the search hands
-off without the FLL. A detection then moves search to the wait, and the
-blind timeout to the blind wait, with FR at E (which is G after a restart or
-a loss of lock), and ``trk_start_o`` pulses at the end of the wait, when the
-AGC has settled on the burst. The carrier offset between two fixed
-modems changes little from burst to burst, so G is usually closer than a new
-FLL estimate. G lags the carrier loop, though, because ``mg_trk`` moves its
-frequency to the NCO by one quantum per 16 symbols at most. A
-``leadin_symbols`` of 0 turns the carried hand-off off.
-
-Two bounds keep a hand-off to noise, or a loop that never locks, from
+The two bounds keep a hand-off to noise, or a loop that never locks, from
 holding the receiver in the track state for good. If neither ``trk_lock_i``
 nor ``marker_lock_i`` has been high for 2,048 symbols (two windows of the
 default lock detector), the FLL starts in the pull state when the burst is
@@ -435,20 +458,22 @@ detected at the end of a power block, and otherwise the search starts again
 at E. Marker lock holds this bound off, because the framer may follow the
 burst before the lock detector confirms it. It holds it off for four
 windows at most. If ``trk_lock_i`` has not been high for 4,096 symbols
-(four windows of the default lock detector), tracking starts again from G even while ``marker_lock_i``
-is high: FR takes G and ``trk_start_o`` pulses, which resets the loops of
-``mg_trk`` and returns the framer to its search, so marker lock drops with
-it. The bound counts again from that start. Without a valid G the hand-off
-ends as at 2,048 symbols instead, because G is then the channel frequency
-and the hand-off itself was the best estimate there was. Such a hand-off is
-seen when the carrier loop is loaded far off the carrier while the marker
-search, whose frequency bins reach further, still finds markers now and
-then (``make test T=phy_rx_carrier_bound``, 2.2 MHz at 25 Msym/s).
+(four windows of the default lock detector), tracking starts again from G
+even while ``marker_lock_i`` is high: FR takes G and ``trk_start_o`` pulses,
+which resets the loops of ``mg_trk`` and returns the framer to its search,
+so marker lock drops with it. The bound counts again from that start.
+Without a valid G the hand-off ends as at 2,048 symbols instead, because G
+is then the channel frequency and the hand-off itself was the best estimate
+there was. Such a hand-off is seen when the carrier loop is loaded far off
+the carrier while the marker search, whose frequency bins reach further,
+still finds markers now and then (``make test T=phy_rx_carrier_bound``,
+2.2 MHz at 25 Msym/s).
 
 Below the hailing rate the FLL cannot pull in 1 MHz, so the search steps FR
 through ``E``, ``E + STEP``, ``E - STEP``, ``E + 2 STEP``, ``E - 2 STEP``
 and so on, while the step stays within ``SPAN``, and then starts again at
-E. FR moves to the next step after 12 power blocks without detection.
+E. FR moves to the next step after 12 power blocks without detection. No
+blind hand-off is made there.
 
 A detection there does not start the FLL at once. The power detector sees
 the whole CIC band, which reaches 2.4 Rs (large build) or 4 Rs (small build)
@@ -465,9 +490,9 @@ when no score is above 0), and the FLL starts in the pull state. The
 band-edge power is high only while the carrier is within about 1 Rs of the
 NCO, so the FLL starts within its pull-in range.
 
-While tracking, FR follows the corrections of ``mg_trk``, saturating at the
-32-bit range, and every clock with ``trk_lock_i`` high copies FR into the
-last good frequency G.
+In the track group FR follows the corrections of ``mg_trk``, saturating at
+the 32-bit range, and every clock with ``trk_lock_i`` high copies FR into
+the last good frequency G.
 
 Re-entry
 --------
@@ -478,8 +503,11 @@ Re-entry
    * - Event
      - Action
    * - ``trk_loss_i`` in the track or blind track state
-     - E and FR take G, the search starts again at step 0. The power blocks,
-       level and floor continue.
+     - E and FR take G. While the burst is still detected at or above the
+       hailing rate, the state becomes track and ``trk_start_o`` pulses at
+       once, so the carrier loop is loaded again from the next marker.
+       Otherwise the search starts again at step 0. The power blocks, level
+       and floor continue.
    * - ``restart_i``, or a change of ``rate_div`` or ``rolloff``
      - E and FR take G, the search starts again at step 0. The power
        blocks, level, floor, band-edge delay line and sample counts start
@@ -492,19 +520,19 @@ Re-entry
 
 ``trk_loss_i`` in any other state is ignored, the wait states included,
 because a wait ends in a start anyway. Outside the track group the
-corrections of ``mg_trk`` are ignored too. The rate and roll-off in the first clock after
-reset are taken without a restart.
+corrections of ``mg_trk`` are ignored too. The rate and roll-off in the
+first clock after reset are taken without a restart.
 
-A blanked input ends every hand-off and every track state, because the lock
-detector of ``mg_trk`` counts the zeros and the DC residue of a blanked input
-as good symbols and stays high. Held in the track state, the receiver would
-ignore the detection of the peer's next lead-in until the detector dropped,
-two to three windows of the default detector after the blank. In search the blanked blocks leave the floor
-and the lead-in time as they are, so the peer's next burst is detected
-against the floor of the noise before the blank and hands off as after
-silence, once the AGC has settled on it. The level takes some blocks to fall
-at the start of a blank, and a detection in that time can still move search
-to a wait, which the next blanked block ends, so no start comes of it.
+A blanked input ends every state but the search, because the lock detector
+of ``mg_trk`` counts the zeros and the DC residue of a blanked input as good
+symbols and stays high. Held in the track state, the receiver would ignore
+the detection of the peer's next lead-in until the detector dropped, two to
+three windows of the default detector after the blank. In the search the
+blanked blocks leave the floor and the lead-in time as they are, so the
+peer's next burst is detected against the floor of the noise before the
+blank. Below the hailing rate the search steps go on. The level takes some
+blocks to fall at the start of a blank, and a detection in that time can
+still start a hand-off, which the next blanked block ends before any start.
 
 Structure
 ---------
@@ -527,12 +555,14 @@ act once per block of 32 samples or outputs.
 
 FR is never written from a sum formed in the same clock. The bounds of an
 FLL step (E plus and minus the limit) and the room between them and FR are
-formed in halves a clock ahead. The FLL marks its step ready a clock before
-its block is done, and FR plus the step and the comparisons of the step with
-that room are registered then. The high half of that sum is formed for both
-carries of the low half, which picks one. A search step reaches FR two
-clocks after the dwell ends, and the locate state waits one clock after each
-move of its candidate before it reads the sums formed from it.
+formed in halves a clock ahead. The FLL is done 17 clocks after the
+band-edge unit completes an FLL block, and FR takes the step in the next
+clock. The FLL marks its step ready a clock before it is done, and FR plus
+the step and the comparisons of the step with that room are registered
+then. The high half of that sum is formed for both carries of the low half,
+which picks one. A search step reaches FR two clocks after the dwell ends,
+and the locate state waits one clock after each move of its candidate before
+it reads the sums formed from it.
 
 ``mg_acq_step`` holds the search step, the dwell count and the candidates of
 the locate state, with a state for each of these steps: dwell, step wait and
@@ -547,62 +577,20 @@ Acquisition at low Es/N0
 At Es/N0 3 dB the band-edge FLL gives a coarse estimate only. Its residual
 must stay within the tolerance of the marker search of ``mg_dmp`` (about 0.06
 Rs), and the fine frequency and phase come from data-aided estimates in
-``mg_dmp`` and ``mg_trk``. This section sets out what ``mg_acq`` does
-differently for that, and where it differs from the sections above, it
-applies.
+``mg_dmp`` and ``mg_trk``. The hand-off is built around that.
 
-Tracking starts without the FLL at the highest rate. When the widest raw
-offset is within the search tolerance, which the unit takes as 20 SPAN <=
-STEP(R) (only R = 1 in the large build, where 1 MHz is 0.04 Rs), a detection
-in the search state moves to the track state without starting the FLL, so FR
-stays at E, and ``trk_start_o`` pulses at the end of the wait (at least 107
-symbols), when the AGC has settled on the burst. Started at once, the
-equalizer of ``mg_trk`` can converge by CMA to a mixture of I and Q in BPSK
-while the AGC still ramps. The blind pull at ``leadin_symbols`` does the same
-through the blind wait state, and a detection during that wait begins the
-wait again. A detection on noise that has gone by the end of the wait leads
-to a blind start. A burst that is detected after a detection on noise has
-gone, during the wait or after its start, is a new detection and begins the
-wait again, so ``mg_trk`` starts on the burst with the AGC settled on it.
-Only a detection on noise that lasts without a gap into the burst keeps the
-start made before it.
+Where the FLL runs, ``mg_trk`` starts once the FLL has settled, and the FLL
+keeps running until the first marker, so markers found during the pull
+count. After the start the gear goes up to 5 instead of 4, which halves the
+last steps. A step of the FLL within the 32 symbols of a marker moves the
+carrier under the data-aided estimate of ``mg_dmp``. At gear 5 that estimate
+spreads 0.0035 Rs at 1 Msym/s, against 0.0019 Rs at 25 Msym/s where no FLL
+runs, and the FLL still closes in after the start.
 
-At every other rate the FLL pulls as before, and ``trk_start_o`` pulses when
-the settled time first reaches ``settle_symbols``. The state stays pull (or
-blind), and the FLL keeps running, so markers found during the pull count.
-From then on every sixth settled block raises the gear up to 5 instead of 4,
-which halves the last steps. A step of the FLL within the 32 symbols of a
-marker moves the carrier under the data-aided estimate of ``mg_dmp``. At gear
-5 that estimate spreads 0.0035 Rs at 1 Msym/s, against 0.0019 Rs at 25 Msym/s
-where no FLL runs, and the FLL still closes in after the start. The first
-``dmp_found_i`` pulse (a marker found by the search of ``mg_dmp``) after the
-start ends the FLL: FR holds, the state becomes track and no further start is
-sent. Before the start, ``mg_trk`` still runs from an earlier start. Its
-markers count when that start was made on a detected burst (for example
-before a dropout). They are ignored when it was a blind start (into blind
-started or blind track), or a start in the pull or track state that a new
-detection then began again, because the loops then adapted to noise. The end
-of a pull by eight power blocks without detection returns to search as
-before, and the next hand-off starts ``mg_trk`` again.
-
-The carried hand-off from G above comes first, in both builds and at every
-rate at or above the hailing rate. A detection in the blind started state
-without ``marker_lock_i`` or ``trk_lock_i`` starts the FLL again in the pull
-state, because the blind pull before it ran on noise, and ``mg_trk`` starts
-again at the next hand-off. With either lock high the state becomes pull
-started and the FLL and its start are kept.
-
-Re-entry on ``trk_loss_i`` in the track state sets E and FR to G, as before.
-When ``detect_o`` is still high and R is at most ``HAIL_RATE_DIV``, the state
-becomes track and ``trk_start_o`` pulses at once, without the FLL, so the
-carrier loop is loaded again from the next marker. Otherwise the search starts
-again.
-
-=====================  ====  ==================================================================
-Port                   Dir   Description
-=====================  ====  ==================================================================
-``dmp_found_i``        in    pulse from ``mg_dmp``: its search found a marker
-=====================  ====  ==================================================================
+At R = 1 in the large build, 1 MHz is 0.04 Rs, so no FLL is needed. Tracking
+then waits for the AGC instead, because the equalizer of ``mg_trk``, started
+while the AGC still ramps, can converge by CMA to a mixture of I and Q in
+BPSK.
 
 For Es/N0 3 dB you program two fields differently from the suggested values
 above. ``settle_symbols`` is 300, so that the FLL averages longer before
@@ -611,13 +599,18 @@ dB burst over a floor that has averaged only a few hundred symbols of noise
 crosses the threshold late or not at all, and many bursts then wait for the
 blind pull. The price is a higher rate of false detections on noise alone
 (10.4% of power blocks in the model). Where the FLL runs, each of them starts
-a pull that ends after eight blocks without detection. Where it does not,
-each leads to a wait and a start, which the next new detection ends.
+a pull, which ends at the first eight power blocks in a row without
+detection. Where it does not, each leads to a wait and a start. A start on
+noise whose detection has gone by the end of the wait is blind, and the next
+detection without a lock begins the wait again. A start whose detection
+lasted to the end of the wait is ended by the next new detection, or else by
+the bound of 2,048 symbols.
 
 The idle-block payload (see the on-air format) keeps the discriminator
 unbiased on a lead-in. Measured with the model (``make phy-model``), 200
 bursts at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, the carrier error when the FLL
-ends is:
+ends is as follows. These figures were measured with the model before a gap
+took three power blocks.
 
 .. list-table::
    :header-rows: 1

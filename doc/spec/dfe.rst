@@ -73,7 +73,7 @@ Ports
      - the last AGC block was within half an octave of the target, see `AGC`_
    * - ``blank_o``
      - out
-     - the converter input is blanked, see `Blanked input`_
+     - the converter input is blanked, level, see `Blanked input`_
 
 A sample output is valid only in the clock of its pulse. The pulses of
 ``cic_valid_o`` are at least 4 clocks apart in the large build and 15 in
@@ -319,11 +319,15 @@ Blanked input
 
 A half-duplex radio may blank the converter input to exact zeros while its
 own transmitter is on. ``blank_o`` is set once 32 converter samples in a row
-have been zero on both rails, and it clears with the first sample accepted
-that is not. Noise of even one LSB RMS never gives such a run. The DC stage
-still sends its rounded estimate through the chain while the input is
-blanked, so the stages after it do not see zeros, and ``mg_acq`` takes the
-flag from here instead. A flush keeps the count, and ``rst_ni`` clears it.
+have been zero on both rails, and it clears with the first accepted sample
+that is not. It changes two clocks after the ``adc_valid_i`` of the sample
+that sets or clears it. Noise of one LSB RMS or more practically never gives
+such a run. The DC stage still sends its rounded estimate through the chain
+while the input is blanked, so the stages after it do not see zeros, and
+``mg_acq`` takes the flag from here instead. ``mg_acq`` ends every state but
+its search at a power block with the flag high, and in the search it holds
+its detection floor and lead-in time (see the acquisition chapter). A flush
+keeps the count, and ``rst_ni`` clears it.
 
 Restart
 -------

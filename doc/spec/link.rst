@@ -750,30 +750,41 @@ it is lost. At 1 MHz and 200 ppm and Es/N0 3 dB, with the acquisition
 settings for 3 dB, the large build locked at most 1,260 symbols into a burst
 with QPSK at 1 Msym/s, 1,292 symbols with BPSK at the hailing parameters and
 1,568 symbols with QPSK at 25 Msym/s, where 2 of 200 bursts never locked
-(``make phy-long``). These bursts follow noise, so the AGC starts near the
-burst's level. After silence, or on a channel that blanks a side while it
-transmits, the gain starts from its top, and tracking starts only once the
-AGC has settled, about 19 AGC blocks after the detection at the suggested
-AGC step (about 250 symbols in the large build and 150 in the small build,
-see the acquisition and front-end chapters), which the lead-in must cover as
-well. No acquisition time at Es/N0 3 dB has been measured for the small
-build, nor the silence that must precede a burst in either build, and a
-lead-in or silence that is too short may lose the first blocks of a burst.
-A radio that blanks its converter input to zeros while it transmits leaves
-the lock detector of the tracking unit high, so ``mg_dfe`` reports the blank
-and ``mg_acq`` waits in its search until the peer's next lead-in (see the
-acquisition chapter).
+(``make phy-long``). These figures come from the RTL of commit ``c8cf99c``,
+before the wait and the new-detection rule of the acquisition unit took
+their present form. The bursts of these runs follow noise, so the AGC starts
+near the burst's level. No acquisition time at Es/N0 3 dB has been measured
+for the small build, nor the silence that must precede a burst in either
+build, and a lead-in or silence that is too short may lose the first blocks
+of a burst.
+
+After silence, or after a blanked converter input, the gain starts from its
+top. Where the acquisition unit hands off without its FLL (at R = 1 in the
+large build, and at or above the hailing rate once tracking has locked since
+reset), tracking then starts at the 16th power block after the detection or
+later, once the AGC reports that it has settled, and at the 64th block at
+most. From its top gain the AGC takes about 19 AGC blocks at the suggested
+AGC step, about 250 symbols in the large build and 150 in the small build,
+which the lead-in must cover as well (see the acquisition and front-end
+chapters).
+
+A radio may blank its converter input to zeros while it transmits. The lock
+detector of the tracking unit stays high on such an input, so ``mg_dfe``
+reports the blank, and ``mg_acq`` ends any hand-off or tracking and waits in
+its search, with its detection floor held, until the peer's next lead-in.
 
 A side takes the turn as soon as it reads the turn word, while the holder
-still sends the two blocks after it, so the two transmitters overlap. On a
-channel where a side cannot hear while it transmits, the holder misses the
-start of the taker's lead-in, and the lead-in must then cover the
-acquisition time and this overlap. In the turn tests the taker's
-``tx_on_o`` rose at most 105 of the holder's symbols before the holder's
-fell in the large build at 25 Msym/s (``make test
-T=top_large_turn_frames``), and at most 412 symbols in a small-build session
-at 4 Msym/s and 1,018 symbols at the small build's hailing parameters
-(``make test T=top_small_turn_plcw_hearing``).
+still sends the two blocks after it, so the two transmitters overlap for
+most of those two blocks. On a channel where a side cannot hear while it
+transmits, the holder misses the start of the taker's lead-in, and the
+lead-in must then cover the acquisition time and this overlap. In the turn
+tests the taker's ``tx_on_o`` rose 531 to 536 of the holder's symbols before
+the holder's fell in the large build in a session at 25 Msym/s, and 1,145
+symbols before at the tests' hailing parameters, BPSK at 25 Msym/s (``make
+test T=top_large_turn_frames``). In the small build it rose 573 to 575
+symbols before in a session at 4 Msym/s, and 1,183 to 1,184 symbols before
+at the tests' hailing parameters, BPSK at 4 Msym/s (``make test
+T=top_small_turn_plcw``).
 
 After a switch the caller hears nothing until the responder has
 acquired the caller's lead-in and sent its own, so the recovery time must
