@@ -131,29 +131,29 @@ module mg_dmp_front
   end
 
   // Half the max-log differences, one per bit. Every difference that a
-  // maximum can pick is formed beside the comparisons, so that no subtraction
-  // waits for a comparison.
-  logic signed [W-1:0] diff0;
-  logic signed [W-1:0] diff1;
-  logic signed [W-1:0] d01;
-  logic signed [W-1:0] d02;
-  logic signed [W-1:0] d03;
-  logic signed [W-1:0] d12;
-  logic signed [W-1:0] d13;
-  logic signed [W-1:0] d31;
-  logic signed [W-1:0] d32;
-  logic                m0_over_m1;
-  logic                m2_over_m3;
-  logic                m0_over_m3;
-  logic                m1_over_m2;
+  // maximum can pick is formed and saturated beside the comparisons, so that
+  // neither a subtraction nor a saturation waits for a comparison.
+  logic signed [15:0] half01;
+  logic signed [15:0] half02;
+  logic signed [15:0] half03;
+  logic signed [15:0] half12;
+  logic signed [15:0] half13;
+  logic signed [15:0] half31;
+  logic signed [15:0] half32;
+  logic signed [15:0] diff0;
+  logic signed [15:0] diff1;
+  logic               m0_over_m1;
+  logic               m2_over_m3;
+  logic               m0_over_m3;
+  logic               m1_over_m2;
 
-  assign d01 = m0_q - m1_q;
-  assign d02 = m0_q - m2_q;
-  assign d03 = m0_q - m3_q;
-  assign d12 = m1_q - m2_q;
-  assign d13 = m1_q - m3_q;
-  assign d31 = m3_q - m1_q;
-  assign d32 = m3_q - m2_q;
+  assign half01 = sat16((m0_q - m1_q) >>> 1);
+  assign half02 = sat16((m0_q - m2_q) >>> 1);
+  assign half03 = sat16((m0_q - m3_q) >>> 1);
+  assign half12 = sat16((m1_q - m2_q) >>> 1);
+  assign half13 = sat16((m1_q - m3_q) >>> 1);
+  assign half31 = sat16((m3_q - m1_q) >>> 1);
+  assign half32 = sat16((m3_q - m2_q) >>> 1);
   assign m0_over_m1 = m0_q > m1_q;
   assign m2_over_m3 = m2_q > m3_q;
   assign m0_over_m3 = m0_q > m3_q;
@@ -162,17 +162,17 @@ module mg_dmp_front
   always_comb begin
     if (qpsk_i) begin
       if (m0_over_m1) begin
-        diff0 = (m2_over_m3 ? d02 : d03) >>> 1;
+        diff0 = m2_over_m3 ? half02 : half03;
       end else begin
-        diff0 = (m2_over_m3 ? d12 : d13) >>> 1;
+        diff0 = m2_over_m3 ? half12 : half13;
       end
       if (m0_over_m3) begin
-        diff1 = (m1_over_m2 ? d01 : d02) >>> 1;
+        diff1 = m1_over_m2 ? half01 : half02;
       end else begin
-        diff1 = (m1_over_m2 ? d31 : d32) >>> 1;
+        diff1 = m1_over_m2 ? half31 : half32;
       end
     end else begin
-      diff0 = d02 >>> 1;
+      diff0 = half02;
       diff1 = '0;
     end
   end
@@ -180,8 +180,8 @@ module mg_dmp_front
   // Register the outputs, so that the header and the LLR paths start from flops
   always_ff @(posedge clk_i) begin
     if (metric_valid_q) begin
-      diff0_o   <= sat16(diff0);
-      diff1_o   <= sat16(diff1);
+      diff0_o   <= diff0;
+      diff1_o   <= diff1;
       comp_re_o <= comp_re_q;
       comp_im_o <= comp_im_q;
     end
