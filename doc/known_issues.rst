@@ -10,11 +10,7 @@ reports it without failing.
 Failing tests
 -------------
 
-The random draws of the two-modem tests changed when the testbench gained the header monitor of ``dv/top/tb_mg_top_acq.svh``, and the tests below fail with the current draws or on the current RTL.
-
-* ``top_large_e2e_rates`` (long form, by name, seed 1) stalls on the RTL of commit ``c8cf99c``: no completion or delivery for 12 M clocks, at 27.0 M clocks. The stall has not been traced to its cause. Of the other forms of ``make e2e-long`` only ``top_small_e2e_bpsk``, ``top_large_e2e_bpsk`` and ``top_large_e2e_dbpsk`` have run on that RTL, and pass. The large BPSK and DBPSK forms aim one dropout at a SEQ frame in each direction and phase, because the one random dropout of a phase can meet an EXP frame or a control block and force no go-back, and with the aim they pass on seeds 1 and 2. ``top_small_e2e_hail`` stops only after the link chapter's bound without progress, and passes.
-
-* ``top_large_hail_bursts_detect`` (``make test``, seed 4): A hails at R = 1 in QPSK with the blind pull and the carried hand-off off, and 200 symbols after each hail burst a second transmitter sends a clean burst with a lead-in of six idle blocks (1,824 symbols). A reads the control block of bursts 1, 3 and 4 and misses burst 2. About 390 symbols before that burst a detection on noise had moved the acquisition state to track, and the state stayed in the track group through the burst. Marker lock came 358 symbols into the burst and tracking lock only 2,945 symbols into it, and the control block was uncorrectable with an Es/N0 code of 27 in ``STATUS`` (107 to 113 in the bursts read). The likely path is a wait that ends while its detection on noise is still up, so tracking starts on noise and later detections are not acted on until 2,048 symbols pass without lock, which is longer than the lead-in. In runs of eight bursts on seeds 1 to 13, 102 of 104 control blocks were read, and the other miss (seed 12, burst 8) followed a marker lock on noise before the burst.
+No test is listed in ``KNOWN_FAILING`` now.
 
 Targets
 -------
@@ -59,6 +55,8 @@ Weaknesses of the checks
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * Marker lock holds the hand-off bound of ``mg_acq`` off for four lock windows at most. Tracking that has not locked within 4,096 symbols starts again from the last good frequency, or without one ends as at the bound of 2,048 symbols. This was first seen in ``top_large_e2e_max_frame``, before a carried hand-off at R = 1 waited for the gain to settle, when the tracking unit was loaded far off the carrier and failed four lock windows while the framer held marker lock. ``phy_rx_carrier_bound`` reaches the rule only without a last good frequency, at 25 Msym/s in the large build, where a hand-off 2.2 MHz off the carrier ended after 4,100 symbols and the FLL then pulled the carrier in (``make test T=phy_rx_carrier_bound``). The start again from the last good frequency is reached only in the unit testbench (``make test T=acq_pull_large``, both paths at R = 1 in the large build), and neither path has been run in the small build or below the hailing rate.
+* The hail-bursts tests (``top_*_hail_bursts``, ``top_large_hail_bursts_detect``) count a burst as read when ``BLK_OK`` steps during it and fail it when ``CTRL_BAD`` steps. They do not compare the control block's words with the ones sent, so a stray block read in a burst whose control block was lost would count as read. In the small build ``BLK_OK`` steps twice in some bursts (seeds 3 and 4), or once with ``BLK_UNCORRECTABLE`` once (seed 1), although the second transmitter sends one control block among idle blocks, and ``HDR_BAD`` steps in many bursts of both builds that are read. Where the second count comes from was not traced.
+* The floating-point model of acquisition (``dv/phy/mgphy/acquisition.py``) has no blanked input and no hand-off bounds of 2,048 and 4,096 symbols. It notes tracking lock only in its track state, and in the blind started state it starts the FLL again on a detection whatever the locks, where ``mg_acq`` keeps the pull under marker lock. Its acquisition figures (``make phy-model``) therefore say nothing of those paths.
 * ``mg_acq`` synthesized alone on the RTL of commit ``2ca20c1`` (the synthesis step of ``make pnr PNR_TOPS=mg_acq``) misses the clock by 21 ps by the layout estimate, on the path from ``trk_freq_adj_i`` to ``tracked_q``. It had met it by 2 ps on earlier RTL. Its routed layout meets setup at ``WC`` with 28 ps.
 * The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved too. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions (``make test T="formal_arq_progress formal_arq_props"``). They passed before the sender held a second EXP frame back while the first one's completion waits, so their traffic never met the case that ``lost_exp`` found.
 * The frame store's ownership proofs run in the small build only. In the large build the induction of ``core_large`` ended undecided after 221 s at depth 2 and after 176 s at depth 3, and with range checks on the free-list entries added it had no answer within 600 s at depth 2. ``ownership_large`` had no answer within 600 s (``formal/mg_buf.sby``, outside ``make formal``).
@@ -97,5 +95,5 @@ Weaknesses of the checks
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.
 * ``make coverage-top`` does not yet give the coverage of the two-modem tests, because its session tests do not finish under the coverage simulator. It was run once (``make coverage-top BUILD=build/cov JOBS=2`` with ``T`` set to the 37 two-modem tests of ``make test``) on the shared machine at a load average of about 30. The large build's model was built in 974 s (557 s to verilate, 417 s to compile and link at ``-O0`` on two job slots). The small build's model did not build, because Verilator found no bound ``mg_tmr_upset`` from the method of the class in ``mg_top_tmr_probe`` that called it by a hierarchical name. The probe now finds each upset injector by its instance path, ``top_large_voted`` and ``top_small_voted`` pass under poppy with it, and the small build's model was then built in 1,105 s (692 s and 413 s) by ``make coverage-run-top_small_registers``. ``top_large_hail_reply`` reached its limit of 1,800 s after 13 minutes of processor time (poppy runs the whole test in 125 s), and ``top_large_session`` was stopped after 27 minutes. The remaining large-build tests were then not started, because at that rate none would finish within its limit, except ``top_large_fetch_error`` (passed in 535 s) and ``top_large_parity``, which were run by their ``coverage-run-NAME`` targets. ``top_small_session``, ``top_small_e2e_duplex``, ``top_small_irq`` and ``top_small_reset_ports`` were not run with the rebuilt model. Sixteen tests passed: the model tests, the self-tests, ``top_regs_header``, both ``registers`` tests and ``top_large_fetch_error``. ``make coverage-report`` over the 37 tests gives 52.0% of the RTL's lines (3,860 of 7,427) and 48.7% of its branches (1,309 of 2,690), with ``mg_modem``'s own 10 lines and 4 branches all hit. Of the test plan's 76 cover points, ``periphery_ring_cover.cause`` was hit in the coverage run, ``periphery_voted_cover.unit`` was read from the poppy logs of the two ``voted`` tests, none was missed and 74 were not run. The unit tests were not part of this run, so these figures are not merged with those of ``make coverage``.
 * ``top_large_parity`` fails under the coverage simulator and passes under poppy. Under Verilator A's upset of a live configuration bit is handled, and then B's parity upset of register 0x068 leaves ``PARITY`` unchanged, so the test stops. ``mg_top_cfg_probe`` deposits each upset by a force released in the same step, which Verilator may not keep. The cause was not traced.
-* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured up to 105 symbols of overlap in the large build at 25 Msym/s and up to 412 symbols in a small-build session and 1,020 symbols at the small build's hailing parameters at 4 Msym/s. On the deafening channel of the turn tests, with the acquisition unit waiting in its search while the converter input is blanked, ``top_large_turn_frames_short`` (``make test``), ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``, ``top_small_turn_plcw`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (seed 1, all but the first by name). In ``top_large_turn_frames_short`` and ``top_small_turn_frames_short`` each side sent each of its frames once. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
+* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured an overlap of up to 536 symbols in a large-build session at 25 Msym/s and 1,145 symbols at its hailing parameters (``top_large_turn_frames``), and up to 575 symbols in a small-build session at 4 Msym/s and 1,184 symbols at its hailing parameters (``top_small_turn_plcw``). On the deafening channel of the turn tests, with the acquisition unit leaving every state but its search while the converter input is blanked, ``top_large_turn_frames_short`` (``make test``), ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``, ``top_small_turn_plcw`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (seed 1, all but the first by name). In ``top_large_turn_frames_short`` and ``top_small_turn_frames_short`` each side sent each of its frames once. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
 * The acquisition time at 1 MHz and 200 ppm has been measured in the large build only (``make phy-long``), and the silence that a receiver needs before a burst has been measured in neither build, so the lead-in paragraph of the link chapter gives no figure for them.

@@ -54,7 +54,7 @@ top_small_turn_plcw_ARGS := +test=turn_plcw +frames=3 +min_len=100 +max_len=240 
                             $(TOP_SMALL_HAIL)
 
 # The same with a lead-in of 2,500 symbols. The taker's lead-in starts about
-# 1,020 symbols before the holder stops at the hailing parameters, and on
+# 1,180 symbols before the holder stops at the hailing parameters, and on
 # this channel the holder hears only the rest of it, which must still cover
 # the acquisition time of about 1,240 symbols. After a switch the caller
 # confirms only once it has heard the responder, who waits to hear the
