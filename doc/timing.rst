@@ -19,18 +19,24 @@ both (see Reset release below).
 Results
 -------
 
-The figures below are from ``make synth`` on five commits: ``2ca20c1``, just
-before the bound multiplier of the marker search took four clocks,
+The figures below are from ``make synth`` on seven commits: ``2ca20c1``,
+just before the bound multiplier of the marker search took four clocks,
 ``caf8dbd``, with that change and the constraints that time the reset
-release, ``96425c6``, ``c8cf99c``, and ``9c42884``, whose RTL is the current
-one. The run of
-``2ca20c1`` gave the same figures as the run before it on the same RTL, so
-synthesis repeats itself on unchanged sources. Between ``caf8dbd`` and
-``96425c6`` the RTL of ``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the top
-changed in function, and from ``96425c6`` to ``c8cf99c`` that of ``mg_acq``,
-``mg_dfe`` and the top. No path was changed for timing in either step. From
-``c8cf99c`` to ``9c42884`` only ``mg_dmp`` changed, for timing alone. The run
-of ``9c42884`` was made twice and gave the same figures.
+release, ``96425c6``, ``c8cf99c``, ``9c42884``, whose RTL is that of main
+(``d3f8fd7``), ``7334807``, and ``619485b``, whose RTL is the current one.
+The run of ``2ca20c1`` gave the same figures as the run before it on the same
+RTL, so synthesis repeats itself on unchanged sources. Between ``caf8dbd``
+and ``96425c6`` the RTL of ``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the
+top changed in function, and from ``96425c6`` to ``c8cf99c`` that of
+``mg_acq``, ``mg_dfe`` and the top. No path was changed for timing in either
+step. From ``c8cf99c`` to ``9c42884`` only ``mg_dmp`` changed, for timing
+alone. The run of ``9c42884`` was made twice and gave the same figures, and
+the large build of ``d3f8fd7`` gave them again. From ``9c42884`` to
+``7334807`` the RTL of ``mg_acq``, ``mg_dfe`` and the top changed in
+function, and from ``7334807`` to ``619485b`` only the front end of
+``mg_dmp``, for timing alone. The rows of ``619485b`` come from the synthesis
+step that ``make synth`` runs for each build, run for one build at a time
+(``make synth-run-small.mg_modem`` for the small build).
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +83,20 @@ of ``9c42884`` was made twice and gave the same figures.
      - 769,134
      - 162,023
      - 45
+   * - large
+     - ``7334807``
+     - -145 ps
+     - -235 ps
+     - 768,656
+     - 162,085
+     - 45
+   * - large
+     - ``619485b``
+     - -103 ps
+     - -371 ps
+     - 769,402
+     - 162,085
+     - 45
    * - small
      - ``2ca20c1``
      - -125 ps
@@ -112,24 +132,60 @@ of ``9c42884`` was made twice and gave the same figures.
      - 663,016
      - 147,769
      - 10
+   * - small
+     - ``7334807``
+     - -49 ps
+     - -350 ps
+     - 664,764
+     - 147,831
+     - 10
+   * - small
+     - ``619485b``
+     - -5 ps
+     - -163 ps
+     - 664,080
+     - 147,831
+     - 10
 
-On the current RTL both builds meet the clock by the layout estimate, the
-large build with 51 ps and the small build with 10 ps. The large build's
-latest path runs from ``u_dmp.u_carrier.fine_o[0]`` into
-``u_dmp.load_phase_q[31]``, the phase that the carrier estimate over the
-marker loads into the carrier loop, and the next three paths between
-registers lie in ``mg_trk`` and between ``mg_trk`` and ``mg_dmp``, at 59 ps to
-70 ps. The small build's latest path is still the NCO frequency register of
-``mg_acq`` (``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``), followed by the
-phase accumulator of the carrier loop in ``mg_trk`` at 13 ps and 17 ps, and
-a border row into ``u_dfe.freq_q[31]`` lists 9 ps (see below for border
-rows). In the routed ``mg_acq`` of ``c8cf99c``, whose RTL is the current
-one, the latest path to ``freq_q[31]`` also starts at ``freq_q[0]``, and it
-meets the clock with 272 ps in the small build and 255 ps in the large one,
-timed with ``syn/endpoints.tcl`` on the layouts of ``make pnr PNR_TOPS=mg_acq``
-and ``make pnr PNR_BUILD=small PNR_TOPS=mg_acq``. The full design has not
-been laid out. On ``c8cf99c`` the large build missed by 19 ps in the final
-sum of a squaring multiplier of the marker search
+On the current RTL neither build meets the clock by the layout estimate, so
+``make synth`` fails. The large build misses by 103 ps on a path from the
+output beat of the decoder into the receive CRC of ``mg_cs``
+(``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]``), which
+synthesis names from a timing of the whole design. Neither unit on that path
+differs from main, and the large build of main meets the clock with 51 ps on
+the same tools (``9c42884`` and ``d3f8fd7``). The RTL between the two differs
+only in ``mg_acq``, ``mg_dfe``, the front end of ``mg_dmp`` and the wiring of
+the top, far from the path, so the estimate of the whole moved by 154 ps
+with changes elsewhere. The path crosses from ``mg_ldd`` into ``mg_cs``, so
+the layout of either unit times only its own part of it, from or to a port
+with the unit budget of 417 ps. It has not been timed as one routed path,
+because the full design has not been laid out.
+
+The small build misses by 5 ps in the reference phase of the carrier loop of
+``mg_trk`` (``u_trk.u_carrier.ref_q[0]`` to ``u_trk.u_carrier.ref_q[31]``),
+the same path on which it missed by 49 ps on ``7334807``. ``mg_trk`` has the
+RTL of main, whose small build met the clock with 10 ps. This path has not
+been timed in the routed small-build ``mg_trk``.
+
+On ``7334807`` the large build missed by 145 ps from
+``u_dmp.u_front.m1_q[2]`` to ``u_dmp.u_front.diff1_o[14]``, where the
+saturation of a difference of two pair metrics waited for the comparison that
+picked it. ``619485b`` saturates every candidate difference beside the
+comparisons (see the fixes below), and in the routed ``mg_dmp`` of that
+commit the outputs ``u_front.diff0_o`` and ``u_front.diff1_o`` meet the clock
+with 464 ps or more, timed with ``syn/endpoints.tcl`` on the layout of
+``make pnr PNR_TOPS=mg_dmp``.
+
+On the RTL of main (``9c42884``) both builds met the clock, the large build
+with 51 ps and the small build with 10 ps. The large build's latest path ran
+from ``u_dmp.u_carrier.fine_o[0]`` into ``u_dmp.load_phase_q[31]``, the phase
+that the carrier estimate over the marker loads into the carrier loop, and
+the small build's from ``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``, the NCO
+frequency register of ``mg_acq``. In the routed ``mg_acq`` of ``c8cf99c``,
+whose RTL is that of main, the latest path to ``freq_q[31]`` also started at
+``freq_q[0]`` and met the clock with 272 ps in the small build and 255 ps in
+the large one (``syn/endpoints.tcl``). On ``c8cf99c`` the large build missed
+by 19 ps in the final sum of a squaring multiplier of the marker search
 (``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to ``p_o[48]``), and the
 small build by 75 ps on the path of ``mg_acq`` above.
 
@@ -152,12 +208,12 @@ frequency register, the bound multiplier and the carrier frequency register
 of ``mg_trk``.
 
 Note that the list of latest paths in ``report.txt`` does not always agree
-with the row ``worst slack, estimate``. In the current run it lists no
-negative slack in either build, the closest path at 44 ps (large) and 32 ps
-(small), and in the run of ``2ca20c1`` it did not list the bound multiplier
-at all. Read the row and the path that it names.
+with the row ``worst slack, estimate``. In the run of ``619485b`` it lists
+no negative slack in either build, the closest path at 77 ps (large) and
+43 ps (small), and in the run of ``2ca20c1`` it did not list the bound
+multiplier at all. Read the row and the path that it names.
 
-The fixes that brought the design to these figures were:
+The paths below were shortened in the RTL after earlier misses:
 
 * The marker search squares its three bin metrics with a squarer of the
   unsigned 24-bit metric (``mg_dmp_square``) in three clocks, with its final
@@ -178,9 +234,13 @@ The fixes that brought the design to these figures were:
   build). The power is complete at step 5 of a search and the bound now at
   step 9, still ahead of the compare at step 12, so no other operand was
   delayed and the search finds the same markers at the same symbols. In the
-  routed ``mg_dmp`` the two new stages meet the clock with 576 ps or more.
+  routed ``mg_dmp`` the two new stages meet the clock with 599 ps or more.
   The test ``trk_mult`` checks the four-clock multiplier against the exact
   product at the widths of the bound and at an odd width.
+* The front end of ``mg_dmp`` halves and saturates each of the seven
+  candidate differences of the pair metrics beside the comparisons, which
+  then pick one, so no saturation waits for a comparison (the large build
+  had missed by 145 ps on ``7334807``). The values are unchanged.
 * The carrier phase of ``mg_trk`` adds both refine estimates before choosing
   between them, so the late flag no longer leads the carry chain (it had
   missed by 38 ps).
@@ -199,18 +259,20 @@ two-modem tests needed more than the default limit of 1,800 s of wall time
 (``TEST_TIMEOUT=2700``), with 439 s and 706 s of processor time.
 
 Synthesis spends the time it has to spare on area, so most paths end close to
-zero slack, and a small slack shows no margin by itself. The latest path moves
-between units by up to about 100 ps when the RTL changes elsewhere, so read the
-estimate of every run and not only the named path.
+zero slack, and a small slack shows no margin by itself. The estimate of the
+whole moves by up to about 150 ps, and its latest path between units, when
+the RTL changes elsewhere, so read the estimate of every run and not only the
+named path.
 
 Reset release
 -------------
 
 ``mg_rst_sync`` in ``mg_modem`` asserts the reset at once and releases it two
-clock edges after ``rst_ni`` rises. In the synthesized netlist its second
-flip-flop drives, through one inverter, the asynchronous clears of 41,769
-flip-flops and the presets of 646 in the large build (28,989 and 642 in the
-small build), and the three ready outputs of the register port. The release
+clock edges after ``rst_ni`` rises. In the synthesized netlist of
+``619485b`` its second flip-flop drives, through one inverter, the
+asynchronous clears of 41,882 flip-flops and the presets of 646 in the large
+build (29,102 and 642 in the small build), and the three ready outputs of
+the register port. The release
 must reach each clear after the removal time that follows one clock edge and
 before the recovery time that precedes the next.
 
@@ -219,9 +281,10 @@ unbuffered, so the router's repair first gives every net buffers for load and
 slew, with no cell placed and wires from the wire load model. The worst
 recovery path is then timed with the slow-corner cells (``WC``) and the worst
 removal path with the fast-corner cells (``BC``), both with an ideal clock.
-The figures below are from ``make synth`` on commit ``9c42884``.
+The figures below are from the synthesis runs of commit ``619485b`` in the
+results above.
 
-.. list-table:: Reset release, ``make synth`` on commit ``9c42884``
+.. list-table:: Reset release, ``make synth`` on commit ``619485b``
    :header-rows: 1
 
    * - Build
@@ -231,17 +294,17 @@ The figures below are from ``make synth`` on commit ``9c42884``.
      - Earliest clear
      - Cells added by the repair
    * - large
-     - 1,769 ps
-     - ``u_arq.u_edge.g_copy[0].u_copy.value_q[122]`` (preset)
-     - 93 ps
-     - ``tick_count_q[1]``
-     - 4,413
+     - 1,772 ps
+     - ``u_cs.u_tx.u_ctrl_crc.state_q[0]`` (preset)
+     - 100 ps
+     - ``u_arq.u_tx.u_seq_table.g_copy[0].u_copy.value_q[1744]``
+     - 4,341
    * - small
      - 1,780 ps
-     - ``u_host.u_cfg.g_reg[11].shadow_q[8]`` (preset)
-     - 96 ps
+     - ``u_host.u_cfg.g_reg[16].shadow_q[8]`` (preset)
+     - 98 ps
      - ``tick_count_q[0]``
-     - 3,561
+     - 3,763
 
 Both builds meet both checks. In the run of ``c8cf99c`` the large build's latest release passed
 the inverter and four buffers and arrived 296 ps after the clock edge, so
@@ -267,16 +330,19 @@ below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
 19 and 20 ps in the large build, and bits 44, 45, 46 and 51 of
 ``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
 The output rows started at 426 ps (large) and 405 ps (small), and the input
-rows at 1,195 ps. On the current RTL the register rows are paths inside
-the units but one. In the large build two run from
-``u_trk.u_engine.z_im_q[0]`` into ``u_trk.u_engine.sector_q`` (44 and 52 ps),
-one ends in ``u_ldd.u_back.iter_ok_q`` behind a read of the Q FIFO (48 ps),
-and one is a border row from a copy of ``u_mac.u_state`` to
-``u_dfe.freq_q[31]`` (48 ps). In the small build they end in
-``u_ldd.u_back.iter_ok_q`` (32 ps), in the CRC register of ``u_cs.u_rx``
-behind ``u_ldd.u_output.beat_q[2]`` (35 and 42 ps) and in
-``u_trk.u_engine.sector_q[13]`` (37 ps). The output rows start at 460 ps
-(large) and 537 ps (small), and the input rows at 1,208 ps and 1,198 ps.
+rows at 1,195 ps. On the current RTL (``619485b``) no register row is a
+border row. In the large build they end in the CRC register of ``u_cs.u_tx``
+behind ``u_cs.u_tx.pf_head_q[0]`` (77 ps), in
+``u_dmp.u_carrier.half_span_q[31]`` behind
+``u_trk.u_refine.modulation_q[0]`` (79 ps, the one row that crosses units),
+and in the step search of ``mg_acq``, into
+``u_acq.u_step.next_magnitude_q[31]`` (91 ps) and
+``u_acq.u_step.step_freq_q[30]`` (92 ps). In the small build two end in the
+decoder front end's ``u_ldd.u_front.pass_mag_o`` (43 and 69 ps), one in a
+refine multiplier of ``mg_trk``
+(``u_trk.u_refine.u_three_eighths_mult.low_q[24]``, 57 ps) and one in
+``u_trk.u_engine.sector_q[13]`` (68 ps). The output rows start at 448 ps
+(large) and 536 ps (small), and the input rows at 1,192 ps and 1,205 ps.
 
 Worst netlist endpoints
 -----------------------
@@ -634,30 +700,26 @@ small build of ``caf8dbd`` the step register of the marker search
 cross into ``mg_cs``, so a unit layout times them from its input port with
 the unit budget of 417 ps, not as one path.
 
-The worst endpoints of the current netlists (commit ``9c42884``) lie at
--338 ps to -161 ps in the large build. Seven of them are bits of the power
-multiplier of the AGC (``u_dfe.u_agc.u_power_mult``) behind the AGC's step
-register, two are in a multiplier of the angle engine of ``mg_trk``
-(``u_trk.u_engine.u_mul_a``) and one in the offset multiplier of the carrier
-estimate of ``mg_dmp`` (``u_dmp.u_carrier.u_offset``). In the small build they
-lie at -268 ps to -144 ps, four in the half-band multipliers of ``mg_dfe``
-(``u_dfe.u_halfband``), two in the credit counter of the decoder sequencer
-(``u_ldd.u_ctrl.credit_q``), two in ``u_dmp.u_carrier.u_offset`` and two in
-multipliers of ``mg_trk``. On ``c8cf99c`` the ``mg_dfe`` endpoints of the
-small build and ``u_dfe.u_mixer.sin_q[14]`` of the large build met the clock
-with 268 ps or more in the routed ``mg_dfe`` (``syn/endpoints.tcl``). The
-endpoints of the current netlists have not been timed in routed units, and
+The worst endpoints of the current netlists (commit ``619485b``) lie at
+-371 ps to -319 ps in the large build, and all ten are bits of the receive
+CRC register of ``mg_cs`` (``u_cs.u_rx.u_crc.state_q``) behind
+``u_ldd.u_output.beat_q[0]``, the path of the large build's miss above. In
+the small build they lie at -163 ps to -106 ps, two in the credit counter of
+the decoder sequencer (``u_ldd.u_ctrl.credit_q``), five in the multipliers
+of the angle engine of ``mg_trk`` (``u_trk.u_engine.u_mul_a`` and
+``u_mul_b``) and three in a multiplier of the lag correlator of
+``u_trk.u_refine``. These endpoints have not been timed in routed units, and
 ``make timing-endpoints`` was not run.
 
-The front end of the decoder (``u_ldd.u_front.pass_mag_o``), which filled
-five of the ten small-build rows in the run of commit ``0c5a609``, is in
-neither list, and it has not been pipelined. It remains deep logic of 39
-cells that the estimate put at 65 ps in that run, and it still has no routed
-figure, because the small-build ``mg_ldd`` does not route without violations
-(``doc/known_issues.rst``). In that run the ten large-build endpoints were
-``u_ldd.u_ctrl.credit_q``, ``rd_ptr_q`` and ``wb_left_q`` of ``mg_ldd``,
-behind one unbuffered net with a fan-out of 27, and they met the clock with
-617 ps or more in the routed large-build ``mg_ldd``.
+The front end of the decoder (``u_ldd.u_front.pass_mag_o``) filled five of
+the ten small-build rows in the run of commit ``0c5a609``, where the ten
+large-build endpoints were ``u_ldd.u_ctrl.credit_q``, ``rd_ptr_q`` and
+``wb_left_q`` of ``mg_ldd``, behind one unbuffered net with a fan-out of 27.
+Those ten met the clock with 617 ps or more in the routed large-build
+``mg_ldd``. The front end is in neither list of ``619485b``, and it has not
+been pipelined. It remains deep logic of 39 cells, which the estimate put at
+65 ps in the run of ``0c5a609`` and at 43 ps in that of ``619485b``, and it
+has not been timed in the routed small-build ``mg_ldd``.
 
 Paths between voted copies
 --------------------------
@@ -805,9 +867,9 @@ and removal path at each corner.
      - Removal ``BC``
    * - large
      - ``mg_acq``
-     - 1,144 ps
-     - 80 ps
-     - 1,435 ps
+     - 1,163 ps
+     - 74 ps
+     - 1,431 ps
      - 33 ps
    * - large
      - ``mg_arq``
@@ -829,16 +891,16 @@ and removal path at each corner.
      - 29 ps
    * - large
      - ``mg_dfe``
-     - 1,082 ps
-     - 174 ps
-     - 1,400 ps
-     - 78 ps
+     - 952 ps
+     - 177 ps
+     - 1,328 ps
+     - 83 ps
    * - large
      - ``mg_dmp``
-     - 841 ps
-     - 251 ps
-     - 1,284 ps
-     - 111 ps
+     - 732 ps
+     - 283 ps
+     - 1,226 ps
+     - 129 ps
    * - large
      - ``mg_host``
      - 790 ps
@@ -871,10 +933,10 @@ and removal path at each corner.
      - 89 ps
    * - small
      - ``mg_acq``
-     - 1,138 ps
-     - 103 ps
-     - 1,430 ps
-     - 42 ps
+     - 1,243 ps
+     - 83 ps
+     - 1,478 ps
+     - 39 ps
    * - small
      - ``mg_arq``
      - 1,007 ps
@@ -889,10 +951,10 @@ and removal path at each corner.
      - 85 ps
    * - small
      - ``mg_dfe``
-     - 1,180 ps
-     - 95 ps
-     - 1,450 ps
-     - 40 ps
+     - 1,014 ps
+     - 139 ps
+     - 1,367 ps
+     - 65 ps
    * - small
      - ``mg_host``
      - 927 ps
@@ -927,8 +989,9 @@ and removal path at each corner.
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
 removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
 commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32``,
-``mg_acq`` and ``mg_dfe`` of ``c8cf99c``, ``mg_dmp`` of ``c4fdd74`` and the other units of ``e0b9cfc``,
-laid out as ``syn/README.rst`` gives.
+``mg_acq`` and ``mg_dfe`` of ``7334807`` (the RTL of ``619485b``), ``mg_dmp``
+of ``619485b`` and the other units of ``e0b9cfc``, laid out as
+``syn/README.rst`` gives.
 
 What has not been run
 ---------------------
@@ -936,11 +999,13 @@ What has not been run
 The full design has not been placed and routed as one block. Of the units,
 every unit of both builds is laid out on its own (``syn/README.rst``). The
 voter paths were timed in the routed ``mg_arq`` and ``mg_mac`` of both builds
-(``make timing-voted``). The latest paths of the current estimate have not
-been timed in the routed units with ``syn/endpoints.tcl``. The worst netlist endpoints of the
-current RTL outside ``mg_dfe`` have not been timed in the routed units, and
-the front end of the decoder has not been pipelined, because none of its
-paths is among the worst endpoints.
+(``make timing-voted``). The latest paths of the current estimate, from
+``mg_ldd`` into ``mg_cs`` in the large build and the reference phase of
+``mg_trk`` in the small build, have not been timed in routed units, and no
+change to the RTL or to the synthesis effort has been made for them. The
+worst netlist endpoints of the current RTL have not been timed in the routed
+units, and the front end of the decoder has not been pipelined, because none
+of its paths is among the worst endpoints.
 
 Keeping paths short
 -------------------
@@ -1010,8 +1075,8 @@ Paths fixed in the RTL
    * - ``mg_dmp``
      - pair metrics through the maxima into the differential outputs,
        queue read into the LLR scaling multiplier
-     - candidate differences formed beside the comparisons, queued value
-       registered with the LLR pipe one stage longer
+     - candidate differences formed and saturated beside the comparisons,
+       queued value registered with the LLR pipe one stage longer
    * - ``mg_tx``
      - upconverter token into the shared multiplier, transmit NCO phase
      - operands loaded a clock ahead, phase advanced in two halves with the
