@@ -10,7 +10,7 @@ reports it without failing.
 Failing tests
 -------------
 
-No test is listed in ``KNOWN_FAILING`` now.
+* ``phy_rx_leadin_cut_tracking_long`` (``make phy-long``, 20 bursts with a dropout of 600 symbols from symbol 800 of the lead-in) loses one of 120 blocks, against none allowed. In burst 6 (stream seed 207) marker lock is lost at symbol 667 while tracking runs, the detection drops out with the signal and returns at symbol 1,411 with neither lock held. That is a new detection after a gap, so ``mg_acq`` starts the FLL again and ignores the marker found a symbol before its new start of ``mg_trk`` at symbol 1,564. The framer then slips at the marker, loses lock from symbol 3,516 to 4,059, and block 2 is lost. In 16 of the 20 bursts the hand-off begins again the same way without a loss. Before the rule that begins the hand-off again after a gap (RTL of commit ``d3f8fd7``) the same burst passes (``make test T=phy_rx_leadin_cut_tracking PHY_CUT_TRACKING="--rates 0,1 --blocks 8 --dropout 600:800 --seed 207"``). A start whose run has reached marker or tracking lock follows a burst, so keeping that run through a later gap would likely mend this, but it has not been built or tested.
 
 Targets
 -------
