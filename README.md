@@ -153,31 +153,31 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
-| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.05 dB, RTL 2 of 2,000 blocks lost at 3.55 dB, 8 of 8 bursts locked | `make phy-long` (`phy_rx_implementation_loss`) |
+| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB, RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-long` (`phy_rx_implementation_loss`) |
 | Uncoded QPSK blocks of 1,024 bits at Es/N0 12 dB, 100 kHz, 50 ppm, at 25 Msym/s (large) and 4 Msym/s (small) | none in the requirements; the tests fail above FER 0.0838, the ideal receiver's at 11.5 dB | large 24 of 400 lost (0.060, the ideal receiver's rate at 11.7 dB), small 19 of 400 (0.0475, at 11.8 dB), ideal 0.0345 | `make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"` |
-| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 194 of 200 (97.0%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
-| The same at 1 Msym/s | the same | 199 of 200 (one header misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
+| Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
+| The same at 1 Msym/s | the same | 198 of 200 (two headers misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
-| Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
-| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 3 of 4 (seed 4, RTL of commits `c8cf99c` and `4e6ad7f`), not met | `make test T=top_large_hail_bursts_detect` |
-| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` |
-| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 567 of 568 (99.8%); 25 Msym/s: 752 of 798 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
+| Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4); with seeds 1, 2, 3 and 5, large 32 of 32 and small 16 of 16 (four bursts each) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
+| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 4 of 4 (seed 4); with eight bursts on seeds 1, 2, 3 and 5 to 9, 64 of 64 (RTL of commit `7334807`) | `make test T=top_large_hail_bursts_detect` |
+| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` (which fails on the model's survey at 25 Msym/s, 789 of 794) |
+| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 566 of 568 (99.6%); 25 Msym/s: 747 of 795 (94.0%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 2,569 s of wall time on a loaded machine (commit `fc690cf`) | `make scenario` (in `make ci`) |
 | Reference scenario as above, the whole image in one session per code rate, two parallel jobs | SEQ delivers every frame exactly once and in order, EXP frames go ahead of SEQ frames | rate 4/5: passed, 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent, one SEQ frame ahead of the last EXP frame each way, transfer 18.2 M clocks (37.8 ms); uncoded: passed, 39 of 39 SEQ frames each way (167 and 136 resent), 18 and 16 of 39 EXP frames, at most one SEQ frame ahead of the last EXP frame, transfer 55.7 M clocks (116.1 ms); 6,530 s of wall time on a loaded machine | `make scenario-image` (commit `e31332b`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 583 and 642 SEQ frames delivered, longest SEQ gap 19.5 ms against 57.6 ms (seed 1, RTL of commit `38baa32`) | `make test T=top_large_reneg_64` |
-| Long forms of the two-modem tests, both builds | pass | on the RTL of commit `c8cf99c`, seed 1: `make e2e-hail` 2 of 2 (the small form with the link chapter's stall bound); of `make reneg-long` `top_large_reneg_both` and `top_large_reneg_hold0` pass; of `make e2e-long` `top_small_e2e_bpsk`, and `top_large_e2e_bpsk` and `top_large_e2e_dbpsk` (each aiming a dropout at a SEQ frame, seeds 1 and 2) pass and `top_large_e2e_rates` fails, the rest not run; `top_small_turn_plcw_leadin` and `top_small_turn_frames_short` pass and `top_small_turn_plcw` fails, and all three and `top_large_turn_frames_short_leadin` pass on the later RTL that holds acquisition in its search while the input is blanked; `make periphery` not run (see `doc/known_issues.rst`) | `make e2e-long`, `make e2e-hail`, `make reneg-long`, `make test T=...` |
+| Long forms of the two-modem tests, both builds | pass | on the RTL of commit `7334807`, seed 1: `top_large_e2e_rates`, `top_large_e2e_bpsk`, `top_large_e2e_dbpsk`, `top_large_reneg_both`, `top_large_reneg_hold0`, 18 of the 32 tests of `make periphery` and the turn tests run by name pass; none failed; the rest of `make e2e-long`, `make reneg-long` and `make periphery` was stopped unfinished or not started (see `doc/known_issues.rst`) | `make e2e-long`, `make reneg-long`, `make periphery`, `make test T=...` |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.9% of lines, 96.3% of branches, 55 test-plan cover points hit, none missed, 21 not run (see `doc/known_issues.rst`) | `make coverage` (in `make ci`, commit `95d1f77`) |
 | Line and branch coverage of the RTL by the two-modem tests of `make test` | 90% of lines and of branches (with the unit tests) | 52.0% of lines (3,860 of 7,427) and 48.7% of branches (1,309 of 2,690) from the 16 tests that passed, of which `top_large_registers`, `top_small_registers` and `top_large_fetch_error` run the RTL; `mg_modem` 10 of 10 lines and 4 of 4 branches; of the test plan's 76 cover points 2 hit, none missed, 74 not run. Of the 21 tests that did not pass, 3 failed (two on the time limit) and 18 were not run (see `doc/known_issues.rst`) | `make coverage-top BUILD=build/cov JOBS=2` with `T` set to the two-modem tests of `make test` (commit 14bbaea), then the small build's model and two tests again by their `coverage-run-NAME` targets and `make coverage-report` (commit 4c67fd6) |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +51 ps (carrier estimate of `mg_dmp`), small +10 ps (NCO frequency register of `mg_acq`), see `doc/timing.rst` | `make synth` (commit `9c42884`, the current RTL) |
-| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,769 ps, small +1,780 ps; removal: large +93 ps, small +96 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `9c42884`) |
-| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `c4fdd74` for `mg_dmp`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +17 ps (`mg_dfe`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
-| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `c8cf99c` for `mg_acq` and `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +16 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large -103 ps (decoder output word into the receive CRC of `mg_cs`, not met), small -5 ps (reference phase of the carrier loop in `mg_trk`, not met), see `doc/timing.rst` | `make synth` (commit `619485b`, the current RTL) |
+| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,772 ps, small +1,780 ps; removal: large +100 ps, small +98 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `619485b`) |
+| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `7334807` for `mg_acq` and `mg_dfe`, `619485b` for `mg_dmp`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +29 ps (`mg_acq`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
+| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `7334807` for `mg_acq` and `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +20 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,646 ps or more with the enables inverted, from the peer copies as laid out +485 ps or more; small: +1,602 ps and +433 ps or more; every copy bit reached by a voter path in both builds (the layouts of the two rows above) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
@@ -203,13 +203,13 @@ one session per code rate, from reset, so they include the bring-up.
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
-never locks count as lost. Every part of `make phy-long` ran on the RTL of
-commit `c8cf99c` with the current model: the model steps and the
-model's FER point, then the 61 simulator parts as parallel jobs by name and the
-joins of `make phy-join`. All 61 parts passed, and the join of the marker
-survey at 25 Msym/s fails on its target as the table shows. The later timing
-changes of `mg_dmp` keep every decision of its marker search, but `make
-phy-long` has not been run on them.
+never locks count as lost. `make phy-long` ran on the RTL of commit
+`7334807`, which differs from the current RTL only in the saturation of the
+demapper's front end, whose values are the same, with the current model. It
+fails on three counts: the model's survey at 25 Msym/s (789 of 794, against
+99.5%), the receive chain's survey at 25 Msym/s as the table shows, and
+`phy_rx_leadin_cut_tracking_long`, which loses one of 120 blocks and is in
+`KNOWN_FAILING` (`doc/known_issues.rst`). Every other part passed.
 
 ## Status
 
@@ -229,20 +229,21 @@ back up in both builds, and a switch that fails because one direction is
 silent reverts both sides to the committed parameters
 (`top_large_reneg_revert`). The reference scenario runs in CI.
 
-A receiver now acquires a burst that begins after its tracking was started
-on noise (`top_*_hail_bursts`), but can still lose a burst that follows a
-wait begun on noise (`top_large_hail_bursts_detect`, which fails). The
-testbench change that came with it moved the random draws of the two-modem
-tests. With the new draws the long form `top_large_e2e_rates` stalls
-(`doc/known_issues.rst`). A receiver whose converter input is blanked while
-its side transmits now waits in its acquisition search for the peer's next
-lead-in, and the turn tests on such a channel pass in both builds.
+A receiver acquires a burst that begins after its tracking was started on
+noise or after a wait begun on noise (`top_*_hail_bursts`,
+`top_large_hail_bursts_detect`), because a detection after a gap of three
+power blocks begins the hand-off again. The same rule begins it again after
+a dropout in which lock was lost, which makes recovery slower and loses a
+block in `phy_rx_leadin_cut_tracking_long`. A receiver whose converter input
+is blanked while its side transmits leaves tracking for its acquisition
+search and waits there for the peer's next lead-in, and the turn tests on
+such a channel pass in both builds.
 
 The receive chain meets the acquisition and implementation-loss targets on
-the receive-chain testbench, but finds only 93.7% of markers at 25 Msym/s
-against the 99.5% of the acquisition chapter. Both builds meet the clock in
-synthesis by the layout estimate, the large build with 51 ps and the small
-build with 10 ps.
+the receive-chain testbench, but finds only 94.0% of markers at 25 Msym/s
+against the 99.5% of the acquisition chapter. By the layout estimate of the
+whole design the large build misses the clock by 103 ps and the small build
+by 5 ps (`doc/timing.rst`).
 Every unit of both builds is laid out alone and meets setup, hold and the
 recovery and removal of its reset release at both corners, each with its
 routed netlist proved equal to its RTL (`syn/README.rst`). The synthesized
