@@ -231,6 +231,9 @@ loses or misreads a block fails.
    * - With the last good frequency valid, a detection waits past the 16th power block until the AGC reports a settled block, and a report before the 16th block does not end the wait
      - ``acq_pull_large``, ``acq_pull_small``
      - none
+   * - With the last good frequency valid, a settled report of the AGC at the 14th power block of the wait alone ends the wait at its 16th block, and one at the 12th and 13th blocks alone does not
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
    * - With the last good frequency valid, a detection whose AGC never reports a settled block starts tracking at the 64th power block
      - ``acq_pull_large``, ``acq_pull_small``
      - none
@@ -261,6 +264,9 @@ loses or misreads a block fails.
    * - With the last good frequency valid, a detection on noise lasts to the end of its wait, and a burst detected after a gap returns to the wait with FR at E and starts tracking again
      - ``acq_pull_large``, ``acq_pull_small``
      - none
+   * - A detection on noise lasts to the end of its wait and then drops out for two power blocks, one fewer than a gap, and tracking keeps its start and the adjustment of FR (with the last good frequency valid, and at R = 1 in the large build)
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
    * - Large build at R = 1: a detection on noise opens the wait and has gone before a burst is detected within it, and the wait begins again from the burst
      - ``acq_pull_large``
      - none
@@ -282,7 +288,7 @@ loses or misreads a block fails.
    * - A burst that begins after tracking was started on noise is acquired. A caller hailing at R = 1 in QPSK with nobody answering must read the control block behind the five-block lead-in of a second transmitter (0.5 to 1 MHz and 100 to 200 ppm off, drawn once per run), sent after each hail burst either when the turn word has gone out or 200 symbols after the burst, in all but one burst in eight
      - ``top_large_hail_bursts``, ``top_small_hail_bursts``
      - none
-   * - A burst that begins after tracking was started on noise is acquired by its detection alone. A caller hailing at R = 1 in QPSK with nobody answering, with the acquisition lead-in 0 (no blind pull and no carried hand-off), settle 150 symbols and a lock window of 128 symbols with a threshold of 110, must read the control block behind the six-block lead-in of a second transmitter with no carrier or clock offset, sent 200 symbols after each hail burst, in every burst
+   * - A burst that follows a wait begun on noise is acquired by its detection alone. A caller hailing at R = 1 in QPSK with nobody answering, with the acquisition lead-in 0 (no blind pull and no carried hand-off), settle 150 symbols and a lock window of 128 symbols with a threshold of 110, must read the control block behind the six-block lead-in of a second transmitter with no carrier or clock offset, sent 200 symbols after each hail burst, in every burst
      - ``top_large_hail_bursts_detect``
      - none
    * - Marker search, header decoding and loss of the marker
