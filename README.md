@@ -112,13 +112,15 @@ machine (load average up to 25): 214 tests passed and 2 failed
 `doc/known_issues.rst`, and `top_small_session`, which now aims a dropout at
 a SEQ frame and passes on seeds 1 and 2), 10 proofs, 4 of 4 deliberate
 faults caught, 25 mutants killed and 5 equivalent, coverage as in the
-results below, and the six scenario slices passed. A `.ci/run` of commit
-`4e6ad7f` on a machine at a load average of 21 to 29 was stopped unfinished
-after an hour, with 45 tests passed and three failed:
-`top_large_hail_bursts_detect` and `top_large_turn_frames_short`, both in
-`KNOWN_FAILING`, and `top_small_refuse_step0`, on its wall-clock limit of
-1,800 s while still making progress (its session had committed). That test
-now has an hour per seed.
+results below, and the six scenario slices passed. A `.ci/run` from a
+clean clone of commit `619485b`, whose code is the current one (later
+commits change documents and the known-failing list of a long test only),
+with an empty HOME and `TEST_TIMEOUT=5400`, ran for 1 hour 45 minutes on 8
+cores shared with layouts, syntheses and long runs (load average 18 to 50)
+and was stopped unfinished: 59 jobs passed and `top_small_refuse_step0`
+failed on its wall-clock limit of an hour after 819 s of processor time.
+The remaining jobs, the proofs, the mutants and coverage did not run to
+the end.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
