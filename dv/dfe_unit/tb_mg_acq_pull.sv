@@ -24,7 +24,7 @@ module tb_mg_acq_pull;
   localparam int SETTLE_HIGH = 13107;
   localparam int FLOOR_BLOCKS = 300;
   localparam real PI = 3.14159265358979;
-  localparam longint WATCHDOG = 64'd16_000_000;
+  localparam longint WATCHDOG = 64'd40_000_000;
 
   // A tone at this frequency (cycles per CIC sample) gives a discriminator
   // near +0.1, which stays settled at every gear
@@ -53,6 +53,7 @@ module tb_mg_acq_pull;
   longint                  cycles;
 
   logic                    agc_settled = 1'b1;
+  logic                    blank = 1'b0;
 
   mg_acq u_acq (
       .clk_i           (clk),
@@ -63,6 +64,7 @@ module tb_mg_acq_pull;
       .cic_valid_i     (cic_valid),
       .cic_sample_i    (cic_sample),
       .agc_settled_i   (agc_settled),
+      .blank_i         (blank),
       .trk_lock_i      (trk_lock),
       .trk_loss_i      (trk_loss),
       .marker_lock_i   (marker_lock),
@@ -143,7 +145,9 @@ module tb_mg_acq_pull;
 
     if (block_count == 0) level = sum;
     else level = level + ((sum - level) >>> 3);
-    if (model_state == SEARCH) begin
+    if (model_state == SEARCH && blank) begin
+      floor_count = (floor_count + 1 > 256) ? 256 : floor_count + 1;
+    end else if (model_state == SEARCH) begin
       if (floor_count == 0) begin
         noise_floor = sum;
         floor_count = 1;
@@ -167,8 +171,12 @@ module tb_mg_acq_pull;
     detect_at[block_count] = model_detect;
 
     // Leave the search on a detection or at the lead-in, and with model_hold
-    // set stay out of it, as the wait and track states do
-    if (model_state == SEARCH) begin
+    // set stay out of it, as the wait and track states do. A blanked input
+    // returns to it.
+    if (blank && model_state != SEARCH) begin
+      model_state = SEARCH;
+      lost_count  = 0;
+    end else if (model_state == SEARCH) begin
       if (model_detect || (model_leadin > 0 && block_count >= model_leadin)) begin
         model_state = PULL;
         lost_count  = 0;
@@ -658,6 +666,7 @@ module tb_mg_acq_pull;
   localparam int FALSE_FLOOR_BLOCKS = 64;
   localparam int GOOD_STEP = 5000;
   localparam int TRACK_STEP = 3000;
+  localparam int CODE_SEARCH = 0;
   localparam int CODE_PULL = 1;
   localparam int CODE_BLIND = 2;
   localparam int CODE_TRACK = 3;
@@ -1077,18 +1086,7 @@ module tb_mg_acq_pull;
     detect_block = QUIET_BLOCKS + 1;
     start_block = detect_block + EARLY_BLOCKS;
     $display("%s: burst in block %0d, loss in block %0d", name, detect_block, detect_block + 5);
-    if (carried) begin
-      begin_carried(name, RATE);
-      entry = last_good;
-    end else begin
-      rx_phy.rate_div = RATE_DIV_W'(1);
-      acq_cfg.leadin_symbols = 16'd0;
-      restart_from_reset();
-      check_state = 1'b0;
-      model_hold  = 1'b1;
-      clear_starts();
-      entry = '0;
-    end
+    begin_wait_path(name, carried, entry);
     fork
       begin
         feed_blocks(QUIET_BLOCKS, 0, 0);
@@ -1145,6 +1143,58 @@ module tb_mg_acq_pull;
     rx_phy.rate_div = RATE_DIV_W'(RATE);
   endtask
 
+  // A blanked input under a held lock returns to the search, where the lead-in
+  // does not run, and the next burst starts tracking again after its wait
+  localparam int BLANK_FLOOR_BLOCKS = 20;
+  localparam int BLANK_BLOCKS = 80;
+
+  task automatic blank_case();
+    string name;
+    int    detect_block;
+    int    start_block;
+    int    lock_block;
+    int    blank_block;
+    int    last_blank;
+    int    second_block;
+    int    second_start;
+
+    name = "blank under lock";
+    detect_block = BLANK_FLOOR_BLOCKS + 1;
+    start_block = detect_block + EARLY_BLOCKS;
+    lock_block = start_block + 8;
+    blank_block = lock_block + 1;
+    last_blank = blank_block + BLANK_BLOCKS - 1;
+    second_block = last_blank + 1;
+    second_start = second_block + EARLY_BLOCKS;
+    $display("%s: burst in block %0d, blank from block %0d to %0d, burst again in block %0d", name,
+             detect_block, blank_block, last_blank, second_block);
+    begin_carried(name, RATE);
+    model_leadin = 0;
+    if (BLANK_FLOOR_BLOCKS >= blocks_for(LEADIN))
+      $fatal(1, "testbench: %s: the floor blocks reach the lead-in", name);
+
+    feed_blocks(BLANK_FLOOR_BLOCKS, FLOOR_LEVEL, 0);
+    feed_tone(lock_block - BLANK_FLOOR_BLOCKS, QUIET_LEVEL);
+    trk_lock <= 1'b1;
+    blank <= 1'b1;
+    feed_blocks(BLANK_BLOCKS, 0, 0);
+    blank <= 1'b0;
+    feed_tone(second_start + 4 - last_blank, QUIET_LEVEL);
+    trk_lock <= 1'b0;
+
+    check_detected_first(name, detect_block);
+    if (detect_at[last_blank] || !detect_at[second_block])
+      $fatal(1, "testbench: %s: the blank is still detected or the second burst is not", name);
+    expect_start(start_block, CODE_TRACK, 1'b1, last_good);
+    expect_start(second_start, CODE_TRACK, 1'b1, last_good);
+    check_starts(name);
+    check_state_after(name, lock_block, CODE_TRACK);
+    check_state_after(name, blank_block, CODE_SEARCH);
+    check_state_after(name, last_blank, CODE_SEARCH);
+    check_freq_after(name, last_blank, last_good);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Waits that end once the AGC has settled
   // ---------------------------------------------------------------------------
@@ -1166,10 +1216,28 @@ module tb_mg_acq_pull;
     agc_settled <= value;
   endtask
 
-  // The wait starts mg_trk at the first power block from the 16th on that ends
-  // with agc_settled high, or at the 64th. A settled report before the 16th
-  // block does not end it. With settled_from 0 the report never comes.
-  task automatic settle_wait_case(input int path, input int settled_from);
+  // Power blocks, counted from the entry to the wait, whose report counts for
+  // the wait's end at a block: that block and the two before it
+  localparam int SETTLED_WINDOW = 3;
+
+  // The wait's last block: the first from the 16th on at which the AGC has
+  // reported a settled block within the window, or the 64th. The report is
+  // high from block settled_from up to settled_to (0 for never, and for no
+  // fall).
+  function automatic int wait_end(input int settled_from, input int settled_to);
+    if (settled_from == 0) return WAIT_BLOCKS;
+    for (int block = EARLY_BLOCKS; block < WAIT_BLOCKS; block++) begin
+      for (int back = 0; back < SETTLED_WINDOW; back++) begin
+        if (block - back >= settled_from && (settled_to == 0 || block - back < settled_to))
+          return block;
+      end
+    end
+    return WAIT_BLOCKS;
+  endfunction
+
+  // The wait starts mg_trk at its last block. A settled report before the
+  // 14th block does not end it.
+  task automatic settle_wait_case(input int path, input int settled_from, input int settled_to);
     string                   name;
     int                      entry_block;
     int                      start_block;
@@ -1179,27 +1247,17 @@ module tb_mg_acq_pull;
     else if (path == WAIT_CARRIED_BLIND) name = "carried blind wait";
     else name = "wait at R 1";
     if (settled_from == 0) name = {name, ", AGC never settled"};
-    else name = {name, $sformatf(", AGC settled from its block %0d", settled_from)};
+    else if (settled_to == 0) name = {name, $sformatf(", AGC settled from its block %0d", settled_from)};
+    else name = {name, $sformatf(", AGC settled in its blocks %0d to %0d", settled_from, settled_to - 1)};
     entry_block = (path == WAIT_CARRIED_BLIND) ? blocks_for(LEADIN) : QUIET_BLOCKS + 1;
-    start_block = entry_block + (settled_from == 0 ? WAIT_BLOCKS : settled_from);
+    start_block = entry_block + wait_end(settled_from, settled_to);
     $display(
         "%s: wait from block %0d, an early settled report in blocks %0d to %0d, start expected in block %0d",
         name, entry_block, entry_block + EARLY_SETTLED_FROM, entry_block + EARLY_SETTLED_TO - 1,
         start_block);
 
     agc_settled = 1'b0;
-    if (path == WAIT_EARLY) begin
-      rx_phy.rate_div = RATE_DIV_W'(1);
-      acq_cfg.leadin_symbols = 16'd0;
-      restart_from_reset();
-      check_state = 1'b0;
-      model_hold  = 1'b1;
-      clear_starts();
-      entry = '0;
-    end else begin
-      begin_carried(name, RATE);
-      entry = last_good;
-    end
+    begin_wait_path(name, path != WAIT_EARLY, entry);
     fork
       begin
         if (path == WAIT_CARRIED_BLIND) begin
@@ -1213,6 +1271,7 @@ module tb_mg_acq_pull;
         settle_at(entry_block + EARLY_SETTLED_FROM, 1'b1);
         settle_at(entry_block + EARLY_SETTLED_TO, 1'b0);
         if (settled_from != 0) settle_at(entry_block + settled_from, 1'b1);
+        if (settled_to != 0) settle_at(entry_block + settled_to, 1'b0);
       end
     join
     agc_settled = 1'b1;
@@ -1367,6 +1426,242 @@ module tb_mg_acq_pull;
     acq_cfg.leadin_symbols = 16'd0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Detections after a gap, which begin the hand-off again
+  // ---------------------------------------------------------------------------
+
+  // A false detection in the block given, ahead of the lead-in timeout. The
+  // floor has averaged 16 blocks by then, so it rises by a sixteenth of the
+  // step and a step of 9 times its power is detected.
+  // Power blocks in a row without detection that make a gap (the unit's rule)
+  localparam int GAP_BLOCKS = 3;
+  localparam int SPIKE_AMPLITUDE = 3;
+  localparam int SPIKE_BLOCKS = 8;
+  localparam int FALSE_BLOCK = 20;
+  // Twice the power of FLOOR_DC
+  localparam int WEAK_LEVEL = 4243;
+  localparam int MARKER_OFFSET = 4;
+
+  // Feed the floor until the model's detection has gone, so that the given
+  // number of blocks in a row are without detection
+  task automatic feed_quiet(input int level, input int blocks);
+    if (!model_detect) $fatal(1, "testbench: no detection before a gap");
+    while (model_detect) feed_blocks(1, level, 0);
+    feed_blocks(blocks - 1, level, 0);
+  endtask
+
+  task automatic feed_gap(input int level);
+    feed_quiet(level, GAP_BLOCKS);
+  endtask
+
+  // After a floor of 64 blocks, which rises by 1/64 of a step, a tone of twice
+  // its power is detected in its third block and lost in the fourth block of
+  // silence, ahead of the end of a pull
+  task automatic feed_weak_tone(input string name);
+    feed_blocks(FALSE_FLOOR_BLOCKS, FLOOR_DC, 0);
+    for (int k = 0; k < 8 && !model_detect; k++) feed_tone(1, WEAK_LEVEL);
+    if (!model_detect) $fatal(1, "testbench: %s: the weak tone is not detected", name);
+  endtask
+
+  // Enter the wait without the FLL: at R = 1 in the large build, or carried from G
+  task automatic begin_wait_path(input string name, input bit carried,
+                                 output logic signed [NCO_W-1:0] entry);
+    if (carried) begin
+      begin_carried(name, RATE);
+      entry = last_good;
+    end else begin
+      rx_phy.rate_div = RATE_DIV_W'(1);
+      acq_cfg.leadin_symbols = 16'd0;
+      restart_from_reset();
+      check_state = 1'b0;
+      model_hold  = 1'b1;
+      clear_starts();
+      entry = '0;
+    end
+  endtask
+
+  // A detection on noise opens the wait and has gone before the burst, which
+  // is detected before the wait ends. The wait begins again from the burst,
+  // so mg_trk starts 16 blocks into it and not on its first blocks.
+  task automatic wait_gap_case(input bit carried);
+    string                   name;
+    int                      burst_block;
+    logic signed [NCO_W-1:0] entry;
+
+    name = carried ? "carried wait, burst after a gap" : "wait at R 1, burst after a gap";
+    begin_wait_path(name, carried, entry);
+    feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
+    feed_blocks(1, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
+    feed_gap(FLOOR_LEVEL);
+    burst_block = block_count + 1;
+    $display("%s: one block of %0d times the floor power in block %0d, burst in block %0d", name,
+             SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
+    feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
+
+    check_detected_first(name, FALSE_BLOCK);
+    if (!detect_at[burst_block] || detect_at[burst_block-1] || burst_block >= FALSE_BLOCK + EARLY_BLOCKS)
+      $fatal(1, "testbench: %s: the burst is not detected after a gap within the wait", name);
+    expect_start(burst_block + EARLY_BLOCKS, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    check_state_after(name, burst_block, CODE_TRACK);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // A detection on noise lasts to the end of its wait, so mg_trk starts on
+  // noise, and the detection then drops out for the given number of blocks.
+  // After a gap the burst begins the wait again with FR at E, and mg_trk
+  // starts again 16 blocks later. A shorter drop-out, as a detection flickers
+  // within a burst at low Es/N0, leaves tracking and the adjustment of FR.
+  task automatic track_gap_case(input bit carried, input int quiet);
+    string                   name;
+    int                      first_block;
+    int                      burst_block;
+    logic signed [NCO_W-1:0] entry;
+    bit                      gap;
+
+    gap = quiet >= GAP_BLOCKS;
+    name = $sformatf("%s, detection back after %0d quiet blocks",
+                     carried ? "carried start on noise" : "start on noise at R 1", quiet);
+    first_block = FALSE_BLOCK + EARLY_BLOCKS;
+    begin_wait_path(name, carried, entry);
+    fork
+      begin
+        feed_blocks(FALSE_BLOCK - 1, FLOOR_LEVEL, 0);
+        feed_blocks(SPIKE_BLOCKS, SPIKE_AMPLITUDE * FLOOR_LEVEL, 0);
+        feed_quiet(FLOOR_LEVEL, quiet);
+        burst_block = block_count + 1;
+        feed_blocks(EARLY_BLOCKS + 4, 2 * FLOOR_LEVEL, 0);
+      end
+      begin
+        at_block(first_block + 2);
+        adjust(TRACK_STEP);
+      end
+    join
+    $display("%s: %0d blocks of %0d times the floor power from block %0d, burst in block %0d",
+             name, SPIKE_BLOCKS, SPIKE_AMPLITUDE * SPIKE_AMPLITUDE, FALSE_BLOCK, burst_block);
+
+    check_detected_first(name, FALSE_BLOCK);
+    if (!detect_at[first_block] || !detect_at[burst_block] || !detect_at[burst_block-quiet-1]
+        || detect_at[burst_block-1])
+      $fatal(1, "testbench: %s: the detection does not last the wait, or its drop-out is not %0d blocks",
+             name, quiet);
+    expect_start(first_block, CODE_TRACK, 1'b1, entry);
+    if (gap) expect_start(burst_block + EARLY_BLOCKS, CODE_TRACK, 1'b1, entry);
+    check_starts(name);
+    check_freq_after(name, first_block + 2, entry + NCO_W'(TRACK_STEP));
+    check_freq_after(name, burst_block, gap ? entry : entry + NCO_W'(TRACK_STEP));
+    check_state_after(name, burst_block + EARLY_BLOCKS, CODE_TRACK);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+  endtask
+
+  // The FLL pulls on a weak tone, and the tone drops out for fewer than eight
+  // blocks before a stronger one is detected. Before the start the FLL starts
+  // again from the detection, so the settled time counts from it.
+  task automatic pull_gap_case();
+    string name;
+    int    handoff;
+    int    pull_block;
+    int    burst_block;
+
+    name = "pull, burst after a gap before the start";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+    restart_from_reset();
+    check_state = 1'b1;
+    model_hold  = 1'b0;
+    clear_starts();
+    feed_weak_tone(name);
+    pull_block = block_count;
+    feed_tone(handoff / 2, WEAK_LEVEL);
+    feed_gap(0);
+    burst_block = block_count + 1;
+    $display("%s: weak tone detected in block %0d, strong tone in block %0d", name, pull_block,
+             burst_block);
+    model_hold = 1'b1;
+    feed_tone(handoff + 4, LOUD_LEVEL);
+
+    if (!detect_at[burst_block] || detect_at[burst_block-1] || model_state != PULL || pull_ends != 0)
+      $fatal(1, "testbench: %s: the strong tone is not detected after a gap within the pull", name);
+    expect_handoff(burst_block + handoff, CODE_PULL);
+    check_starts(name);
+    check_state_after(name, burst_block, CODE_PULL);
+  endtask
+
+  // The FLL hands off on a weak tone, which then drops out for fewer than
+  // eight blocks before a stronger one is detected. Without lock the FLL
+  // starts again in the pull state, a marker before its new start is ignored,
+  // and mg_trk starts again at its hand-off. Under marker lock the first start
+  // is kept. With tracked set, a marker ends the first FLL before the gap, so
+  // the detection comes in the track state.
+  task automatic started_gap_case(input bit locked, input bit tracked);
+    string name;
+    int    handoff;
+    int    pull_block;
+    int    first_block;
+    int    burst_block;
+    int    ignored_block;
+    int    found_block;
+
+    name = tracked ? "track after the FLL, burst after a gap" : locked ?
+        "pull started under marker lock, burst after a gap" : "pull started, burst after a gap";
+    handoff = blocks_for(SETTLE_SYMBOLS);
+    rx_phy.rate_div = RATE_DIV_W'(RATE);
+    acq_cfg.leadin_symbols = 16'd0;
+    restart_from_reset();
+    check_state = 1'b0;
+    model_hold  = 1'b0;
+    clear_starts();
+    burst_block = 0;
+    fork
+      begin
+        feed_weak_tone(name);
+        pull_block  = block_count;
+        first_block = pull_block + handoff;
+        feed_tone(handoff + 3, WEAK_LEVEL);
+        feed_gap(0);
+        model_hold  = 1'b1;
+        burst_block = block_count + 1;
+        feed_tone(handoff + 8, LOUD_LEVEL);
+      end
+      begin
+        wait (first_block != 0);
+        if (tracked) begin
+          at_block(first_block + 2);
+          pulse_found();
+        end
+        if (locked) begin
+          at_block(first_block + 3);
+          marker_lock <= 1'b1;
+        end
+        wait (burst_block != 0);
+        ignored_block = burst_block + MARKER_OFFSET;
+        found_block   = locked ? ignored_block : burst_block + handoff + 2;
+        at_block(ignored_block);
+        pulse_found();
+        if (!locked) begin
+          at_block(found_block);
+          pulse_found();
+        end
+      end
+    join
+    marker_lock <= 1'b0;
+    $display("%s: weak tone detected in block %0d, strong tone in block %0d", name, pull_block,
+             burst_block);
+
+    if (!detect_at[burst_block] || detect_at[burst_block-1] || pull_ends != 0)
+      $fatal(1, "testbench: %s: the strong tone is not detected after a gap", name);
+    expect_handoff(first_block, CODE_PULL);
+    if (!locked) expect_handoff(burst_block + handoff, CODE_PULL);
+    check_starts(name);
+    if (tracked) check_state_after(name, first_block + 2, CODE_TRACK);
+    check_state_after(name, burst_block, CODE_PULL);
+    check_state_after(name, ignored_block, locked ? CODE_TRACK : CODE_PULL);
+    check_state_after(name, found_block, CODE_TRACK);
+  endtask
+
   initial begin
     cycles = 0;
     errors = 0;
@@ -1410,17 +1705,33 @@ module tb_mg_acq_pull;
       false_detect_case();
       wait_loss_case(1'b0);
     end
-    settle_wait_case(WAIT_CARRIED, LATE_SETTLED);
-    settle_wait_case(WAIT_CARRIED, 0);
-    settle_wait_case(WAIT_CARRIED_BLIND, LATE_SETTLED);
-    settle_wait_case(WAIT_CARRIED_BLIND, 0);
+    settle_wait_case(WAIT_CARRIED, LATE_SETTLED, 0);
+    settle_wait_case(WAIT_CARRIED, 0, 0);
+    settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 2, EARLY_BLOCKS - 1);
+    settle_wait_case(WAIT_CARRIED, EARLY_BLOCKS - 4, EARLY_BLOCKS - 2);
+    settle_wait_case(WAIT_CARRIED_BLIND, LATE_SETTLED, 0);
+    settle_wait_case(WAIT_CARRIED_BLIND, 0, 0);
     if (!IS_SMALL) begin
-      settle_wait_case(WAIT_EARLY, LATE_SETTLED);
-      settle_wait_case(WAIT_EARLY, 0);
+      settle_wait_case(WAIT_EARLY, LATE_SETTLED, 0);
+      settle_wait_case(WAIT_EARLY, 0, 0);
+      settle_wait_case(WAIT_EARLY, LATE_SETTLED + 1, LATE_SETTLED + 2);
     end
     marker_after_detected_case(1'b0);
     marker_after_detected_case(1'b1);
     marker_after_blind_case();
+    wait_gap_case(1'b1);
+    track_gap_case(1'b1, GAP_BLOCKS);
+    track_gap_case(1'b1, GAP_BLOCKS - 1);
+    pull_gap_case();
+    started_gap_case(1'b0, 1'b0);
+    started_gap_case(1'b1, 1'b0);
+    started_gap_case(1'b0, 1'b1);
+    if (!IS_SMALL) begin
+      wait_gap_case(1'b0);
+      track_gap_case(1'b0, GAP_BLOCKS);
+      track_gap_case(1'b0, GAP_BLOCKS - 1);
+    end
+    blank_case();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");

@@ -24,9 +24,12 @@ LOCATE_SCORED = 2
 # widest raw offset, in symbol rates, at which tracking starts at detection
 EARLY_LIMIT = 0.05
 # power blocks of the wait before a start without the FLL: at least EARLY_WAIT, then until
-# the AGC reports a settled block, WAIT_LIMIT at most
+# the AGC has reported a settled block at that power block or one of the two before it,
+# WAIT_LIMIT at most
 EARLY_WAIT = 16
 WAIT_LIMIT = 64
+# power blocks in a row without detection that make a gap before a new burst
+GAP_BLOCKS = 3
 
 
 def band_edge_decimation(build, ratio):
@@ -78,6 +81,8 @@ class Acquisition:
 
         self.good = 0.0
         self.run_detected = False
+        self.marker_lock = False
+        self.settled_recent = [False, False]
         self.events = []
         self.restart()
 
@@ -106,9 +111,12 @@ class Acquisition:
         self.start_request = False
         self.waiting = False
         self.wait_blocks = 0
+        self.quiet = 0
 
     def start_fll(self, state):
         self.state = state
+        self.quiet = 0
+        self.began = True
         self.smoothed = 0.0
         self.gear = 0
         self.settled_samples = 0
@@ -123,12 +131,16 @@ class Acquisition:
         tracking must (re)start."""
         self.band_edge(cic, sample)
         self.power(cic)
-        self.transitions(sample, agc_settled)
+        agc_ready = agc_settled or any(self.settled_recent)
+        self.settled_recent = [agc_settled, self.settled_recent[0]]
+        self.transitions(sample, agc_ready)
         start, self.start_request = self.start_request, False
         return start
 
     def request_start(self, sample):
         self.start_request = True
+        self.quiet = 0
+        self.began = True
         self.tracking = True
         self.run_detected = not (self.blind_handoff and not self.lock_seen)
         self.events.append(("start", sample, self.frequency))
@@ -252,7 +264,24 @@ class Acquisition:
                     self.floor += (total - self.floor) / 2 ** shift
         self.detect = self.floor_count >= 8 and self.level > self.floor * self.detect_ratio
 
-    def transitions(self, sample, agc_settled):
+    def transitions(self, sample, agc_ready):
+        # a detection after a gap of GAP_BLOCKS power blocks without one, with neither
+        # lock, is a new burst, and the hand-off begins again from it
+        unlocked = not self.lock_seen and not self.marker_lock
+        gap = self.quiet == GAP_BLOCKS
+        again = self.detect and gap and unlocked
+        state = self.state
+        self.began = False
+        self.hand_off(sample, agc_ready, again, unlocked)
+
+        # count power blocks in a row without detection since the last start of the
+        # wait, the FLL or tracking, and hold the count at a gap
+        if self.state in (SEARCH, LOCATE):
+            self.quiet = 0
+        elif state in (PULL, BLIND, TRACK) and not self.began and not gap:
+            self.quiet = 0 if self.detect else self.quiet + 1
+
+    def hand_off(self, sample, agc_ready, again, unlocked):
         if self.state == SEARCH:
             self.search_samples += POWER_BLOCK
             if self.detect:
@@ -275,6 +304,13 @@ class Acquisition:
                     self.start_early(sample, blind=True)
                 else:
                     self.start_fll(BLIND)
+        elif self.state == PULL and again:
+            # the pull, or the start made in it, may have run on noise
+            self.events.append(("detect", sample, self.frequency))
+            if self.tracking:
+                self.run_detected = False
+            self.start_fll(PULL)
+            self.tracking = False
         elif self.state == PULL:
             self.misses = 0 if self.detect else self.misses + 1
             if self.misses >= PULL_MISSES:
@@ -290,16 +326,17 @@ class Acquisition:
                 self.start_fll(PULL)
                 self.tracking = False
         elif self.state == TRACK:
-            if self.blind_handoff and not self.lock_seen and self.detect:
+            if self.blind_handoff and unlocked and self.detect or again:
                 self.events.append(("detect", sample, self.frequency))
                 if self.early:
                     self.start_early(sample, blind=False)
                 else:
                     self.start_fll(PULL)
                     self.tracking = False
+                    self.run_detected = False
             elif self.waiting:
                 self.wait_blocks += 1
-                if (self.wait_blocks >= EARLY_WAIT and agc_settled
+                if (self.wait_blocks >= EARLY_WAIT and agc_ready
                         or self.wait_blocks >= WAIT_LIMIT):
                     self.waiting = False
                     # start blind where the detection has gone by the end of the wait
@@ -312,6 +349,8 @@ class Acquisition:
         of the marker search. The start waits for the AGC to settle."""
         self.state = TRACK
         self.frequency = self.entry
+        self.quiet = 0
+        self.began = True
         self.blind_handoff = blind
         self.lock_seen = False
         self.waiting = True
