@@ -119,7 +119,8 @@ with an empty HOME and `TEST_TIMEOUT=5400`, ran for 1 hour 45 minutes on 8
 cores shared with layouts, syntheses and long runs (load average 18 to 50)
 and was stopped unfinished: 59 jobs passed and `top_small_refuse_step0`
 failed on its wall-clock limit of an hour after 819 s of processor time.
-The remaining jobs, the proofs, the mutants and coverage did not run to
+Run alone on the same code it passed (1,099 s of processor time, 2,090 s of
+wall time). The remaining jobs, the proofs, the mutants and coverage did not run to
 the end.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
