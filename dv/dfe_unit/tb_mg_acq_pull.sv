@@ -1594,9 +1594,11 @@ module tb_mg_acq_pull;
   // eight blocks before a stronger one is detected. Without lock the FLL
   // starts again in the pull state, a marker before its new start is ignored,
   // and mg_trk starts again at its hand-off. Under marker lock the first start
-  // is kept. With tracked set, a marker ends the first FLL before the gap, so
-  // the detection comes in the track state.
-  task automatic started_gap_case(input bit locked, input bit tracked);
+  // is kept, and so it is with dropped set, where the marker lock falls before
+  // the gap: a run of mg_trk that has locked since its start is left to the
+  // loss of lock. With tracked set, a marker ends the first FLL before the gap,
+  // so the detection comes in the track state.
+  task automatic started_gap_case(input bit locked, input bit tracked, input bit dropped);
     string name;
     int    handoff;
     int    pull_block;
@@ -1605,8 +1607,8 @@ module tb_mg_acq_pull;
     int    ignored_block;
     int    found_block;
 
-    name = tracked ? "track after the FLL, burst after a gap" : locked ?
-        "pull started under marker lock, burst after a gap" : "pull started, burst after a gap";
+    name = $sformatf("%s%s, burst after a gap", tracked ? "track after the FLL" : "pull started",
+                     !locked ? "" : dropped ? ", marker lock seen and lost" : " under marker lock");
     handoff = blocks_for(SETTLE_SYMBOLS);
     rx_phy.rate_div = RATE_DIV_W'(RATE);
     acq_cfg.leadin_symbols = 16'd0;
@@ -1635,6 +1637,10 @@ module tb_mg_acq_pull;
         if (locked) begin
           at_block(first_block + 3);
           marker_lock <= 1'b1;
+          if (dropped) begin
+            at_block(first_block + 4);
+            marker_lock <= 1'b0;
+          end
         end
         wait (burst_block != 0);
         ignored_block = burst_block + MARKER_OFFSET;
@@ -1657,7 +1663,7 @@ module tb_mg_acq_pull;
     if (!locked) expect_handoff(burst_block + handoff, CODE_PULL);
     check_starts(name);
     if (tracked) check_state_after(name, first_block + 2, CODE_TRACK);
-    check_state_after(name, burst_block, CODE_PULL);
+    check_state_after(name, burst_block, tracked && locked ? CODE_TRACK : CODE_PULL);
     check_state_after(name, ignored_block, locked ? CODE_TRACK : CODE_PULL);
     check_state_after(name, found_block, CODE_TRACK);
   endtask
@@ -1723,9 +1729,11 @@ module tb_mg_acq_pull;
     track_gap_case(1'b1, GAP_BLOCKS);
     track_gap_case(1'b1, GAP_BLOCKS - 1);
     pull_gap_case();
-    started_gap_case(1'b0, 1'b0);
-    started_gap_case(1'b1, 1'b0);
-    started_gap_case(1'b0, 1'b1);
+    started_gap_case(1'b0, 1'b0, 1'b0);
+    started_gap_case(1'b1, 1'b0, 1'b0);
+    started_gap_case(1'b0, 1'b1, 1'b0);
+    started_gap_case(1'b1, 1'b0, 1'b1);
+    started_gap_case(1'b1, 1'b1, 1'b1);
     if (!IS_SMALL) begin
       wait_gap_case(1'b0);
       track_gap_case(1'b0, GAP_BLOCKS);

@@ -108,6 +108,8 @@ module mg_acq
   logic        [           1:0] quiet_q;
   logic                         gap;
   logic                         again;
+  logic                         running;
+  logic                         run_locked_q;
   logic                         drop_run;
   logic        [    TIME_W-1:0] settle_time_q;
   logic        [           2:0] gear_q;
@@ -436,8 +438,12 @@ module mg_acq
   // begins again from it. The start before it may have been made on noise, or
   // on a ramp with the AGC still settled on the noise before it. A shorter
   // gap is a detection that flickers within one burst at low Es/N0.
+  // A run of mg_trk that has locked since its start ran on a burst, so a loss
+  // of that burst is left to the loss of lock and does not begin the hand-off
+  // again. The waits, which have no run of their own, keep the rule.
   assign gap = quiet_q == GAP_BLOCKS;
-  assign again = power_block && detect && unlocked && gap;
+  assign again = power_block && detect && unlocked && gap && !run_locked_q;
+  assign running = started || state_q == ACQ_TRACK || state_q == ACQ_TRACK_BLIND;
 
   assign wait_over = power_block && ((wait_q >= 6'(EARLY_BLOCKS - 1) && agc_ready)
                                   || wait_q == 6'(WAIT_BLOCKS - 1));
@@ -610,6 +616,7 @@ module mg_acq
       wait_q         <= '0;
       run_detected_q <= 1'b0;
       quiet_q        <= '0;
+      run_locked_q   <= 1'b0;
       settle_time_q  <= '0;
       gear_q         <= '0;
       gear_count_q   <= '0;
@@ -685,6 +692,13 @@ module mg_acq
         quiet_q <= '0;
       end else if (power_block && !gap) begin
         quiet_q <= detect ? '0 : quiet_q + 1'b1;
+      end
+
+      // Note a marker or tracking lock since the last start of mg_trk
+      if (start_d || wait_load || fll_start || !running) begin
+        run_locked_q <= 1'b0;
+      end else if (trk_lock_i || marker_lock_i) begin
+        run_locked_q <= 1'b1;
       end
 
       // Power blocks to the start after a hand-off without the FLL

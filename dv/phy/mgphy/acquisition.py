@@ -112,10 +112,12 @@ class Acquisition:
         self.waiting = False
         self.wait_blocks = 0
         self.quiet = 0
+        self.run_locked = False
 
     def start_fll(self, state):
         self.state = state
         self.quiet = 0
+        self.run_locked = False
         self.began = True
         self.smoothed = 0.0
         self.gear = 0
@@ -140,6 +142,7 @@ class Acquisition:
     def request_start(self, sample):
         self.start_request = True
         self.quiet = 0
+        self.run_locked = False
         self.began = True
         self.tracking = True
         self.run_detected = not (self.blind_handoff and not self.lock_seen)
@@ -266,10 +269,13 @@ class Acquisition:
 
     def transitions(self, sample, agc_ready):
         # a detection after a gap of GAP_BLOCKS power blocks without one, with neither
-        # lock, is a new burst, and the hand-off begins again from it
+        # lock, is a new burst, and the hand-off begins again from it, unless the run
+        # of tracking has locked since its start (the waits have no run of their own)
         unlocked = not self.lock_seen and not self.marker_lock
         gap = self.quiet == GAP_BLOCKS
-        again = self.detect and gap and unlocked
+        again = self.detect and gap and unlocked and not self.run_locked
+        if self.running() and (self.lock_seen or self.marker_lock):
+            self.run_locked = True
         state = self.state
         self.began = False
         self.hand_off(sample, agc_ready, again, unlocked)
@@ -278,8 +284,15 @@ class Acquisition:
         # wait, the FLL or tracking, and hold the count at a gap
         if self.state in (SEARCH, LOCATE):
             self.quiet = 0
+        if not self.running():
+            self.run_locked = False
         elif state in (PULL, BLIND, TRACK) and not self.began and not gap:
             self.quiet = 0 if self.detect else self.quiet + 1
+
+    def running(self):
+        """Tracking runs from a start of this hand-off (not in a wait)."""
+        return (self.state == TRACK and not self.waiting
+                or self.state in (PULL, BLIND) and self.tracking)
 
     def hand_off(self, sample, agc_ready, again, unlocked):
         if self.state == SEARCH:
@@ -350,6 +363,7 @@ class Acquisition:
         self.state = TRACK
         self.frequency = self.entry
         self.quiet = 0
+        self.run_locked = False
         self.began = True
         self.blind_handoff = blind
         self.lock_seen = False
