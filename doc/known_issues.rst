@@ -10,20 +10,20 @@ reports it without failing.
 Failing tests
 -------------
 
-* ``phy_rx_leadin_cut_tracking_long`` (``make phy-long``, 20 bursts with a dropout of 600 symbols from symbol 800 of the lead-in) loses one of 120 blocks, against none allowed. In burst 6 (stream seed 207) marker lock is lost at symbol 667 while tracking runs, the detection drops out with the signal and returns at symbol 1,411 with neither lock held. That is a new detection after a gap, so ``mg_acq`` starts the FLL again and ignores the marker found a symbol before its new start of ``mg_trk`` at symbol 1,564. The framer then slips at the marker, loses lock from symbol 3,516 to 4,059, and block 2 is lost. In 16 of the 20 bursts the hand-off begins again the same way without a loss. Before the rule that begins the hand-off again after a gap (RTL of commit ``d3f8fd7``) the same burst passes (``make test T=phy_rx_leadin_cut_tracking PHY_CUT_TRACKING="--rates 0,1 --blocks 8 --dropout 600:800 --seed 207"``). A start whose run has reached marker or tracking lock follows a burst, so keeping that run through a later gap would likely mend this, but it has not been built or tested.
+* None known. ``phy_rx_leadin_cut_tracking_long``, the last one listed, passes on the current RTL (commit ``b06b312``, ``make test T=phy_rx_leadin_cut_tracking_long``). The long runs that have not run on the current RTL are listed below.
 
 Targets
 -------
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 198 of 200 at 1 Msym/s (99.0%, ``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the RTL of commit ``7334807``, which differs from the current RTL only in the saturation of the demapper's front end, whose values are the same. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The two misses at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
-* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (566 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 747 of 795 markers are found (94.0%, ``phy_rx_marker_survey_25m``, RTL of commit ``7334807``), so ``make phy-long`` fails on that target. That is also below the 752 of 798 (94.2%) of the RTL before the rule that begins the hand-off again after a gap. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 166 of 195, 188 of 200, 195 of 200 and 198 of 200, and 143 of 200 of those near symbol 335, before the counted window. In 29 of the 33 bursts with a miss the missed markers are the first ones counted. The survey testbench holds neither marker lock nor carrier lock, so a gap of three power blocks in the detection inside a burst begins the hand-off again, which happened in bursts 154 and 158 (new starts at symbols 952 and 925) and lost the marker near 943. The model finds 789 of 794 in the same window (99.4%, ``make phy-model``, which now fails that target), and its 5 misses fall in 4 of the 17 bursts in which it starts tracking more than once. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
+* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (566 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 749 of 795 markers are found (94.2%, ``phy_rx_marker_survey_25m``, current RTL, commit ``b06b312``), so ``make phy-long`` fails on that target. That is a hair below the 752 of 798 (94.24% against 94.21%) of the RTL before the rule that begins the hand-off again after a gap, and above the 747 of 795 of the RTL of commit ``7334807``. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 166 of 195, 188 of 200, 195 of 200 and 198 of 200, and 143 of 200 of those near symbol 335, before the counted window. In 29 of the 33 bursts with a miss the missed markers are the first ones counted. The survey testbench holds neither marker lock nor carrier lock, so a gap of three power blocks in the detection inside a burst begins the hand-off again, which happened in bursts 154 and 158 (new starts at symbols 952 and 925) and lost the marker near 943. The model finds 785 of 794 in the same window (98.9%, ``make phy-model``, which fails that target; 789 before the model kept a run of tracking that has locked), and on the RTL of ``7334807`` its misses fell in bursts in which it starts tracking more than once; the misses of the current model were not traced. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
 * A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``, ``make phy-long`` on commit ``7334807``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.56 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: not met in the large build by the layout estimate. ``make synth`` on commit ``619485b`` (the current RTL) misses the 2,083 ps clock by 103 ps in the large build, on a path from the decoder's output word into the CRC of the receive side (``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]``), and by 5 ps in the small build, on the reference phase of the carrier loop (``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``). Neither ``mg_ldd``, ``mg_cs`` nor ``mg_trk`` changed. The same tools give 51 ps in the large build on the RTL of commit ``d3f8fd7``, and -145 ps before the change of the demapper's front end (commit ``7334807``), where the latest path ran into ``u_dmp.u_front.diff1_o``. Both misses of the large build are figures of the timing of the whole design that the estimate takes where it is lower, so the estimate moves by up to 200 ps with changes far from the path it names. A change that registers each whole word ahead of the CRC sum (``mg_crc32``), tried on a side branch and passing the six CRC and control-sublayer loop tests, gave -4 ps in the large build, on ``u_trk.u_carrier.ref_q[0]`` to ``ref_q[30]``. It is not part of the current RTL, because the two-modem tests have not run on it. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,663 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 473 ps or more, and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,772 ps (large) and 1,780 ps (small) and removal at the fast corner with 100 ps and 98 ps (``make synth`` on commit ``619485b``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -371 ps (large) and -163 ps (small), and ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
-* Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``7334807`` for ``mg_acq`` and ``mg_dfe``, ``619485b`` for ``mg_dmp``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
+* Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``b06b312`` for ``mg_acq``, ``7334807`` for ``mg_dfe``, ``619485b`` for ``mg_dmp``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
 * The synthesized large-build netlist (769,082 cells, from the RTL of commit ``2ca20c1``) leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter, and a copy with unreset DMA read flip-flops fails the check as it must. On commit ``7fe3200`` the simulation took 189 s of wall time (70 s of processor time) and the synthesis before it about 25 minutes on the shared machine. The small-build netlist (662,197 cells) passes the same check with noise at its own converter rate (``make netlist-xstart NETLIST_BUILD=small``, 70 s), and its planted copy fails as it must.
 * The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist (of the RTL of commit ``2ca20c1``) as modem A and the RTL as modem B, both started from X. On commit ``0618623`` it passed in 885,638 clocks and 4,758 s of wall time (3,672 s of processor time, 4.7 GB) at a load average of 12 to 30 on 8 cores, with every frame delivered once each way. A first run was stopped after 100,000 clocks because the machine was short of memory. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it. The netlist carries no change made after commit ``2ca20c1`` (the four-clock bound multiplier of the marker search).
 * With a netlist as modem A, the testbench leaves out the session, periphery and renegotiation test groups (define ``MG_TOP_NETLIST_A``), because they read signals inside each modem (MAC state, restarts, marker lock, PLCWs, the counter port and the scrub reads). The probes bound into ``mg_host``, ``mg_tmr_reg`` and ``mg_tmr_copy`` find no such module in modem A, so the configuration parity and voted-register upset tests cannot run on it. The macro backdoor still binds to the macro models of the netlist. The end-to-end test uses none of these, and its scoreboard and link checks run in full on both modems. The netlist is placed by a generate branch in a wrapper (``dv/top/tb_mg_top_netlist.sv``), because a SystemVerilog configuration that bound the one instance to it made the simulator grow past 16 GB while elaborating.
@@ -79,7 +79,7 @@ Weaknesses of the checks
 * ``top_large_reneg_revert`` passes (``make test T=top_large_reneg_revert``, seed 1, 6.5 M clocks). The forward channel falls from 16 dB to 8 dB, and when A enters its switch its signal is cut for its switch deadline of 1,000 us and 208 us more. B, which had switched about 44 us earlier, and A each reverted to the committed parameters about 1,000 us after its own switch, as far as ``STATUS`` and ``PHY_IN_USE`` polled every 1,000 clocks show, and both showed the committed QPSK parameters when the cut ended. The next two renegotiations took the forward direction down to BPSK with R = 2 and committed, the session did not end, and the scoreboard found every SEQ frame delivered once and in order (65 from A, 26 from B). Seven of 25 EXP frames from A never arrived, which the EXP service allows. The test covers a switch that fails because one direction is silent. A switch that fails because the confirms are lost while both sides hear lead-ins, and a revert in the small build, are not tested at the top level. Until this test, the session cover took any switch that ended with the transmit parameters it had switched to for a commit, so a revert by a side whose transmit parameters the renegotiation left alone counted as a commit. It now compares both directions.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
-* ``make phy-long`` ran in 135 minutes with three simulator jobs (``make phy-long JOBS=3``) on a machine shared with other work, at a load average of 25 to 66: about 4 minutes for ``make phy-model``, 39 for ``make phy-fer-model`` with three processes, and 92 for the 64 parts, the three 20-burst dropout tests and the two uncoded tests. The parts took 3,188 s of processor time together and 139 s at most each. It fails on the per-marker target at 25 Msym/s, on the model's survey and on ``phy_rx_leadin_cut_tracking_long`` (see above). ``phy_rx_lock_loss_long`` passes, but its first good block now starts 1,188 symbols after the dropout in every burst, against 170 on average before the hand-off began again after a gap, because the detection that returns after a dropout without lock is taken as a new burst.
+* ``make phy-long`` has not run whole on the current RTL (commit ``b06b312``). Its 64 parts, the three 20-burst dropout tests, the two uncoded tests, ``make phy-model`` and the joins of acquisition and survey ran by name (``make test T=...`` with ``JOBS=3`` and ``JOBS=4``, then ``make phy-join-acquisition phy-join-survey``); ``make phy-fer-model`` (39 minutes with three processes on an earlier run) did not, and the implementation-loss parts ran at the model's point of Es/N0 3.06 dB taken by it on commit ``83750d6``, whose model differs from the current one only in the rule for a gap after lock. The survey parts took 14 to 94 s each. ``phy_rx_lock_loss_long`` passes, but its first good block starts 1,188 symbols after the dropout, the same on commit ``83750d6`` and now. In its trace the carrier lock is lost during the dropout, ``mg_acq`` leaves tracking for its search, and the returning detection begins a carried wait of 16 power blocks whose start of ``mg_trk`` (symbol 10,271) clears the marker lock found at 10,059; marker lock returns at 11,131. That recovery time was given as 170 symbols on earlier RTL, which was not run again here. Its 20 bursts give the same figures to the tenth of a symbol, so they are likely one burst sent 20 times; this was not looked into.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 
   An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 stalled in the later held-frame phase, for two reasons. The frame that met the double error was requested again at once after each abort, and its new send set the sending flag a few clocks after the last one ended, so the transfer of the buffer to ``OWN_REFETCH`` was refused 13,258 times over 252,000 clocks. The frame store now refuses ``BUF_OP_SEND_BEGIN`` for a buffer that has reported a double error under its present owner (see the frame store chapter). Then the fetched frame went out five times in 4 M clocks without being delivered, and the stall limit of 4 M clocks ended the test. That trace did not take B's CRCs per send. A trace of the design with the new rule (a monitor bound to ``mg_cs_tx`` and ``mg_cs_rx`` in a copy of the testbench, not kept) shows such losses to be bit errors of the uncoded channel at Es/N0 12 dB, and not a corrupted frame. The held frame of 2,032 bytes aborted at its double error, 75 sends were refused in the 377 clocks of the fetch, and four whole sends followed, one sender timeout apart, each with the same payload. B received the right CRC field in all four, computed a different CRC in each of the first three, and accepted the fourth. In that trace, frames of 500 to 1,000 bytes were lost at B in 6 of 14 receptions. With the new rule seed 1 passes (``make test T=top_large_errors``, 16.6 M clocks in 1,119 s). The run and the trace took the same course. The double flip was made at clock 11,364,442 in word 177 of buffer 35, the next whole send began 381 clocks after the abort, and the held-frame phase ended with the frame delivered once 2.6 M clocks after the flip. Channel losses leave this test with little margin. With seed 1 the receive phase needed four of its five attempts before three frames arrived without loss.

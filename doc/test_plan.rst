@@ -282,6 +282,9 @@ loses or misreads a block fails.
    * - A detection after a gap in the pull started state under marker lock keeps the FLL and its start
      - ``acq_pull_large``, ``acq_pull_small``
      - none
+   * - A detection after a gap in the pull started state, or in the track state reached by a marker in the pull, after a marker lock that rose and fell again before the gap, keeps the run of tracking
+     - ``acq_pull_large``, ``acq_pull_small``
+     - none
    * - A detection after a gap in the track state reached by a marker in the pull starts the FLL again, a marker before its new start is ignored, and tracking starts again at its hand-off
      - ``acq_pull_large``, ``acq_pull_small``
      - none

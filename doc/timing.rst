@@ -19,11 +19,11 @@ both (see Reset release below).
 Results
 -------
 
-The figures below are from ``make synth`` on seven commits: ``2ca20c1``,
+The figures below are from ``make synth`` on eight commits: ``2ca20c1``,
 just before the bound multiplier of the marker search took four clocks,
 ``caf8dbd``, with that change and the constraints that time the reset
 release, ``96425c6``, ``c8cf99c``, ``9c42884``, whose RTL is that of main
-(``d3f8fd7``), ``7334807``, and ``619485b``, whose RTL is the current one.
+(``d3f8fd7``), ``7334807``, ``619485b`` and ``b06b312``, the current RTL.
 The run of ``2ca20c1`` gave the same figures as the run before it on the same
 RTL, so synthesis repeats itself on unchanged sources. Between ``caf8dbd``
 and ``96425c6`` the RTL of ``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the
@@ -36,7 +36,10 @@ the large build of ``d3f8fd7`` gave them again. From ``9c42884`` to
 function, and from ``7334807`` to ``619485b`` only the front end of
 ``mg_dmp``, for timing alone. The rows of ``619485b`` come from the synthesis
 step that ``make synth`` runs for each build, run for one build at a time
-(``make synth-run-small.mg_modem`` for the small build).
+(``make synth-run-small.mg_modem`` for the small build). From ``619485b`` to
+``b06b312`` only ``mg_acq`` changed, by one register that keeps a run of
+tracking that has locked, and both builds of ``b06b312`` ran in one ``make
+synth SYNTH_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -97,6 +100,13 @@ step that ``make synth`` runs for each build, run for one build at a time
      - 769,402
      - 162,085
      - 45
+   * - large
+     - ``b06b312``
+     - -72 ps
+     - -207 ps
+     - 765,987
+     - 162,087
+     - 45
    * - small
      - ``2ca20c1``
      - -125 ps
@@ -146,26 +156,36 @@ step that ``make synth`` runs for each build, run for one build at a time
      - 664,080
      - 147,831
      - 10
+   * - small
+     - ``b06b312``
+     - -87 ps
+     - -256 ps
+     - 664,129
+     - 147,833
+     - 10
 
-On the current RTL neither build meets the clock by the layout estimate, so
-``make synth`` fails. The large build misses by 103 ps on a path from the
-output beat of the decoder into the receive CRC of ``mg_cs``
-(``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]``), which
-synthesis names from a timing of the whole design. Neither unit on that path
-differs from main, and the large build of main meets the clock with 51 ps on
-the same tools (``9c42884`` and ``d3f8fd7``). The RTL between the two differs
-only in ``mg_acq``, ``mg_dfe``, the front end of ``mg_dmp`` and the wiring of
-the top, far from the path, so the estimate of the whole moved by 154 ps
-with changes elsewhere. The path crosses from ``mg_ldd`` into ``mg_cs``, so
-the layout of either unit times only its own part of it, from or to a port
-with the unit budget of 417 ps. It has not been timed as one routed path,
-because the full design has not been laid out.
-
-The small build misses by 5 ps in the reference phase of the carrier loop of
-``mg_trk`` (``u_trk.u_carrier.ref_q[0]`` to ``u_trk.u_carrier.ref_q[31]``),
-the same path on which it missed by 49 ps on ``7334807``. ``mg_trk`` has the
-RTL of main, whose small build met the clock with 10 ps. This path has not
-been timed in the routed small-build ``mg_trk``.
+On the current RTL (``b06b312``) neither build meets the clock by the layout
+estimate, so ``make synth`` fails. The large build misses by 72 ps from
+``u_trk.u_carrier.waiting_q`` to ``u_trk.u_carrier.freq_q[31]``, the carrier
+frequency register of ``mg_trk``, and the small build by 87 ps from
+``u_cs.u_tx.pf_head_q[0]`` into the transmit CRC of ``mg_cs``
+(``u_cs.u_tx.u_crc.state_q[19]``). Neither ``mg_trk`` nor ``mg_cs`` changed
+from ``619485b``, which differs from ``b06b312`` only by one register and a
+few gates of ``mg_acq``, and there the large build missed by 103 ps on a path
+from the decoder's output beat into the receive CRC of ``mg_cs``
+(``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]``) and the
+small build by 5 ps on the reference phase of the carrier loop
+(``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``). These are figures of a
+timing of the whole design, which moves by up to 200 ps with changes far from
+the path it names: the large build of main met the clock with 51 ps on the
+same tools (``9c42884`` and ``d3f8fd7``). A change that registers each whole
+word ahead of the CRC sum in ``mg_crc32``, tried on a side branch and passing
+the six CRC and control-sublayer loop tests, gave -4 ps in the large build on
+``u_trk.u_carrier.ref_q[0]`` to ``ref_q[30]``. It is not part of the current
+RTL, because the two-modem tests and the layout of ``mg_cs`` have not run on
+it. None of the paths above has been timed as one routed path, because the
+full design has not been laid out; the units' own layouts time each part from
+or to a port with the unit budget of 417 ps.
 
 On ``7334807`` the large build missed by 145 ps from
 ``u_dmp.u_front.m1_q[2]`` to ``u_dmp.u_front.diff1_o[14]``, where the
@@ -208,7 +228,7 @@ frequency register, the bound multiplier and the carrier frequency register
 of ``mg_trk``.
 
 Note that the list of latest paths in ``report.txt`` does not always agree
-with the row ``worst slack, estimate``. In the run of ``619485b`` it lists
+with the row ``worst slack, estimate``. In the runs of ``619485b`` and ``b06b312`` it lists
 no negative slack in either build, the closest path at 77 ps (large) and
 43 ps (small), and in the run of ``2ca20c1`` it did not list the bound
 multiplier at all. Read the row and the path that it names.
@@ -867,10 +887,10 @@ and removal path at each corner.
      - Removal ``BC``
    * - large
      - ``mg_acq``
-     - 1,163 ps
-     - 74 ps
-     - 1,431 ps
-     - 33 ps
+     - 1,204 ps
+     - 87 ps
+     - 1,458 ps
+     - 42 ps
    * - large
      - ``mg_arq``
      - 606 ps
@@ -933,10 +953,10 @@ and removal path at each corner.
      - 89 ps
    * - small
      - ``mg_acq``
-     - 1,243 ps
-     - 83 ps
-     - 1,478 ps
-     - 39 ps
+     - 1,246 ps
+     - 87 ps
+     - 1,470 ps
+     - 37 ps
    * - small
      - ``mg_arq``
      - 1,007 ps
@@ -989,8 +1009,8 @@ and removal path at each corner.
 The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
 removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
 commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32``,
-``mg_acq`` and ``mg_dfe`` of ``7334807`` (the RTL of ``619485b``), ``mg_dmp``
-of ``619485b`` and the other units of ``e0b9cfc``, laid out as
+``mg_dfe`` of ``7334807`` (the RTL of ``619485b``), ``mg_dmp``
+of ``619485b``, ``mg_acq`` of ``b06b312`` and the other units of ``e0b9cfc``, laid out as
 ``syn/README.rst`` gives.
 
 What has not been run

@@ -342,7 +342,11 @@ hand-off again. The unit counts the power blocks in a row without detection
 in the pull, blind, wait and track states, from the last start of the FLL,
 of a wait or of ``mg_trk``. The count holds once it reaches three
 (``GAP_BLOCKS``). A detection at any later power block while neither
-``marker_lock_i`` nor ``trk_lock_i`` is high is a new detection. A shorter drop-out is taken as a
+``marker_lock_i`` nor ``trk_lock_i`` is high is a new detection, unless the
+run of ``mg_trk`` begun at the last start (in the pull started, blind
+started, track and blind track states) has seen either lock since that
+start. Such a run follows a burst, and a loss of that burst is left to the
+loss of lock below; the waits have no run of their own and keep the rule. A shorter drop-out is taken as a
 detection that flickers within one burst at low Es/N0, and it changes
 nothing. A new detection starts the FLL again in the pull state or, without
 the FLL, the wait again with FR at E, and ``mg_trk`` is started again at the

@@ -261,9 +261,6 @@ phy_rx_lock_loss_long_PRE := $(PHY_EVENT_STREAM) $(PHY_LOCK_LOSS) --bursts 20 --
 phy_rx_lock_loss_long_ARGS := +stream=$(BUILD)/phy_rx_lock_loss_long/stream $(PHY_LOCK_LOSS_ARGS)
 
 LONG_TESTS += phy_rx_leadin_cut_tracking_long
-# A detection that returns after the cut, with neither lock held, begins the
-# hand-off again and loses a block in one burst, see the known issues
-KNOWN_FAILING += phy_rx_leadin_cut_tracking_long
 phy_rx_leadin_cut_tracking_long_TOP := tb_mg_rxchain
 phy_rx_leadin_cut_tracking_long_FILES := dv/phy/rxchain_large.f
 phy_rx_leadin_cut_tracking_long_PRE := $(PHY_EVENT_STREAM) $(PHY_CUT_TRACKING) --bursts 20 --seed 201 --out $(BUILD)/phy_rx_leadin_cut_tracking_long/stream

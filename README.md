@@ -112,16 +112,10 @@ machine (load average up to 25): 214 tests passed and 2 failed
 `doc/known_issues.rst`, and `top_small_session`, which now aims a dropout at
 a SEQ frame and passes on seeds 1 and 2), 10 proofs, 4 of 4 deliberate
 faults caught, 25 mutants killed and 5 equivalent, coverage as in the
-results below, and the six scenario slices passed. A `.ci/run` from a
-clean clone of commit `619485b`, whose code is the current one (later
-commits change documents and the known-failing list of a long test only),
-with an empty HOME and `TEST_TIMEOUT=5400`, ran for 1 hour 45 minutes on 8
-cores shared with layouts, syntheses and long runs (load average 18 to 50)
-and was stopped unfinished: 59 jobs passed and `top_small_refuse_step0`
-failed on its wall-clock limit of an hour after 819 s of processor time.
-Run alone on the same code it passed (1,099 s of processor time, 2,090 s of
-wall time). The remaining jobs, the proofs, the mutants and coverage did not run to
-the end.
+results below, and the six scenario slices passed. The continuous-integration run of commit
+`3d38b9e` (the code of `619485b`) passed in 5,875 s (98 minutes) on 8
+cores. No `.ci/run` had run on the current RTL (`b06b312`) when it was
+merged; its tests named in this file ran by name.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
@@ -161,10 +155,10 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 198 of 200 (two headers misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
-| Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4); with seeds 1, 2, 3 and 5, large 32 of 32 and small 16 of 16 (four bursts each) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
-| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 4 of 4 (seed 4); with eight bursts on seeds 1, 2, 3 and 5 to 9, 64 of 64 (RTL of commit `7334807`) | `make test T=top_large_hail_bursts_detect` |
-| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` (which fails on the model's survey at 25 Msym/s, 789 of 794) |
-| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 566 of 568 (99.6%); 25 Msym/s: 747 of 795 (94.0%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
+| Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4, large on the current RTL, commit `b06b312`); with seeds 1, 2, 3 and 5, large 32 of 32 and small 16 of 16 (four bursts each, RTL of commit `7334807`) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
+| Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 4 of 4 (seed 4, commit `b06b312`); with eight bursts on seeds 1, 2, 3 and 5 to 9, 64 of 64 (RTL of commit `7334807`) | `make test T=top_large_hail_bursts_detect` |
+| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` (which fails on the model's survey at 25 Msym/s, 785 of 794) |
+| Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 566 of 568 (99.6%); 25 Msym/s: 749 of 795 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
 | The same, small build | the same | 2,380.6 us, 0.26 sender timeouts of 9,056 us (seed 1) | `make test T=top_small_recovery` |
@@ -177,10 +171,10 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large -103 ps (decoder output word into the receive CRC of `mg_cs`, not met), small -5 ps (reference phase of the carrier loop in `mg_trk`, not met), see `doc/timing.rst` | `make synth` (commit `619485b`, the current RTL) |
-| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,772 ps, small +1,780 ps; removal: large +100 ps, small +98 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `619485b`) |
-| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `7334807` for `mg_acq` and `mg_dfe`, `619485b` for `mg_dmp`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +29 ps (`mg_acq`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
-| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `7334807` for `mg_acq` and `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +20 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large -72 ps (carrier frequency register of `mg_trk`, not met), small -87 ps (transmit CRC of `mg_cs`, not met), see `doc/timing.rst` | `make synth` (commit `b06b312`, the current RTL) |
+| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,768 ps, small +1,777 ps; removal: large +92 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `b06b312`) |
+| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `b06b312` for `mg_acq`, `7334807` for `mg_dfe`, `619485b` for `mg_dmp`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +28 ps (`mg_acq`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
+| Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `b06b312` for `mg_acq`, `7334807` for `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +20 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,646 ps or more with the enables inverted, from the peer copies as laid out +485 ps or more; small: +1,602 ps and +433 ps or more; every copy bit reached by a voter path in both builds (the layouts of the two rows above) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
 | Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
 | The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
@@ -206,13 +200,12 @@ one session per code rate, from reset, so they include the bring-up.
 The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
-never locks count as lost. `make phy-long` ran on the RTL of commit
-`7334807`, which differs from the current RTL only in the saturation of the
-demapper's front end, whose values are the same, with the current model. It
-fails on three counts: the model's survey at 25 Msym/s (789 of 794, against
-99.5%), the receive chain's survey at 25 Msym/s as the table shows, and
-`phy_rx_leadin_cut_tracking_long`, which loses one of 120 blocks and is in
-`KNOWN_FAILING` (`doc/known_issues.rst`). Every other part passed.
+never locks count as lost. The figures of `make phy-long` in the table are
+from the current RTL (commit `b06b312`): its parts, dropout tests and uncoded
+tests ran by name, and `make phy-model` and the joins of acquisition and
+survey ran, but `make phy-fer-model` did not (`doc/known_issues.rst`). They
+fail on two counts, the model's survey at 25 Msym/s (785 of 794, against
+99.5%) and the receive chain's survey at 25 Msym/s as the table shows.
 
 ## Status
 
@@ -235,9 +228,9 @@ silent reverts both sides to the committed parameters
 A receiver acquires a burst that begins after its tracking was started on
 noise or after a wait begun on noise (`top_*_hail_bursts`,
 `top_large_hail_bursts_detect`), because a detection after a gap of three
-power blocks begins the hand-off again. The same rule begins it again after
-a dropout in which lock was lost, which makes recovery slower and loses a
-block in `phy_rx_leadin_cut_tracking_long`. A receiver whose converter input
+power blocks begins the hand-off again, unless the run of tracking begun at
+the last start has locked since, which leaves a dropout within a burst to the
+loss of lock (`phy_rx_leadin_cut_tracking_long`). A receiver whose converter input
 is blanked while its side transmits leaves tracking for its acquisition
 search and waits there for the peer's next lead-in, and the turn tests on
 such a channel pass in both builds.
