@@ -301,10 +301,10 @@ unbuffered, so the router's repair first gives every net buffers for load and
 slew, with no cell placed and wires from the wire load model. The worst
 recovery path is then timed with the slow-corner cells (``WC``) and the worst
 removal path with the fast-corner cells (``BC``), both with an ideal clock.
-The figures below are from the synthesis runs of commit ``619485b`` in the
+The figures below are from the synthesis runs of commit ``b06b312`` in the
 results above.
 
-.. list-table:: Reset release, ``make synth`` on commit ``619485b``
+.. list-table:: Reset release, ``make synth`` on commit ``b06b312``
    :header-rows: 1
 
    * - Build
@@ -314,17 +314,17 @@ results above.
      - Earliest clear
      - Cells added by the repair
    * - large
-     - 1,772 ps
-     - ``u_cs.u_tx.u_ctrl_crc.state_q[0]`` (preset)
-     - 100 ps
-     - ``u_arq.u_tx.u_seq_table.g_copy[0].u_copy.value_q[1744]``
-     - 4,341
+     - 1,768 ps
+     - ``u_host.u_cfg.g_reg[12].live_par_q`` (preset)
+     - 92 ps
+     - ``tick_count_q[1]``
+     - 4,283
    * - small
-     - 1,780 ps
-     - ``u_host.u_cfg.g_reg[16].shadow_q[8]`` (preset)
-     - 98 ps
-     - ``tick_count_q[0]``
-     - 3,763
+     - 1,777 ps
+     - ``u_host.u_cfg.g_reg[17].shadow_par_q`` (preset)
+     - 99 ps
+     - ``u_arq.u_edge.g_copy[2].u_copy.value_q[10]``
+     - 3,721
 
 Both builds meet both checks. In the run of ``c8cf99c`` the large build's latest release passed
 the inverter and four buffers and arrived 296 ps after the clock edge, so
