@@ -15,9 +15,9 @@ Failing tests
 Targets
 -------
 
-* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 198 of 200 at 1 Msym/s (99.0%, ``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the RTL of commit ``7334807``, which differs from the current RTL only in the saturation of the demapper's front end, whose values are the same. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The two misses at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
+* Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 198 of 200 at 1 Msym/s (99.0%, ``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the current RTL (commit ``b06b312``), with the same counts as on the RTL of commit ``7334807``. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The two misses at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
 * Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (566 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 749 of 795 markers are found (94.2%, ``phy_rx_marker_survey_25m``, current RTL, commit ``b06b312``), so ``make phy-long`` fails on that target. That is a hair below the 752 of 798 (94.24% against 94.21%) of the RTL before the rule that begins the hand-off again after a gap, and above the 747 of 795 of the RTL of commit ``7334807``. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 166 of 195, 188 of 200, 195 of 200 and 198 of 200, and 143 of 200 of those near symbol 335, before the counted window. In 29 of the 33 bursts with a miss the missed markers are the first ones counted. The survey testbench holds neither marker lock nor carrier lock, so a gap of three power blocks in the detection inside a burst begins the hand-off again, which happened in bursts 154 and 158 (new starts at symbols 952 and 925) and lost the marker near 943. The model finds 785 of 794 in the same window (98.9%, ``make phy-model``, which fails that target; 789 before the model kept a run of tracking that has locked), and on the RTL of ``7334807`` its misses fell in bursts in which it starts tracking more than once; the misses of the current model were not traced. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
-* A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``, ``make phy-long`` on commit ``7334807``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
+* A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``, the parts of ``make phy-long`` on commit ``b06b312``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.56 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
