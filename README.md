@@ -150,12 +150,12 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
-| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB, RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-long` (`phy_rx_implementation_loss`) |
+| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB (commit `83750d6`), RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-fer-model` (model), `make phy-long` (`phy_rx_implementation_loss`) |
 | Uncoded QPSK blocks of 1,024 bits at Es/N0 12 dB, 100 kHz, 50 ppm, at 25 Msym/s (large) and 4 Msym/s (small) | none in the requirements; the tests fail above FER 0.0838, the ideal receiver's at 11.5 dB | large 24 of 400 lost (0.060, the ideal receiver's rate at 11.7 dB), small 19 of 400 (0.0475, at 11.8 dB), ideal 0.0345 | `make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"` |
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 198 of 200 (two headers misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
-| Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4, large on the current RTL, commit `b06b312`); with seeds 1, 2, 3 and 5, large 32 of 32 and small 16 of 16 (four bursts each, RTL of commit `7334807`) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
+| Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4, current RTL, commit `b06b312`); with seeds 1, 2, 3 and 5, large 32 of 32 and small 16 of 16 (four bursts each, RTL of commit `7334807`) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
 | Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 4 of 4 (seed 4, commit `b06b312`); with eight bursts on seeds 1, 2, 3 and 5 to 9, 64 of 64 (RTL of commit `7334807`) | `make test T=top_large_hail_bursts_detect` |
 | Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` (which fails on the model's survey at 25 Msym/s, 785 of 794) |
 | Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 566 of 568 (99.6%); 25 Msym/s: 749 of 795 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
@@ -235,17 +235,21 @@ is blanked while its side transmits leaves tracking for its acquisition
 search and waits there for the peer's next lead-in, and the turn tests on
 such a channel pass in both builds.
 
-The receive chain meets the acquisition and implementation-loss targets on
-the receive-chain testbench, but finds only 94.0% of markers at 25 Msym/s
-against the 99.5% of the acquisition chapter. By the layout estimate of the
-whole design the large build misses the clock by 103 ps and the small build
-by 5 ps (`doc/timing.rst`).
+The receive chain meets the acquisition, false-lock and implementation-loss
+targets on the receive-chain testbench, but its search that never stops finds
+only 749 of 795 markers (94.2%) at 25 Msym/s against the 99.5% of the
+acquisition chapter (`make phy-long`), and the floating-point model finds 785
+of 794 (98.9%, `make phy-model`). By the layout estimate of the whole design
+the large build misses the clock by 72 ps and the small build by 87 ps
+(`make synth`, see `doc/timing.rst`).
+
 Every unit of both builds is laid out alone and meets setup, hold and the
 recovery and removal of its reset release at both corners, each with its
-routed netlist proved equal to its RTL (`syn/README.rst`). The synthesized
-large-build netlist leaves reset from X with every control output known, and
-as modem A of a two-modem test it carries SEQ and EXP frames both ways with
-the RTL as modem B (`make netlist-top`).
+routed netlist proved equal to its RTL (`make pnr`, see `syn/README.rst`).
+The synthesized large-build netlist of the RTL of commit `2ca20c1` leaves
+reset from X with every control output known (`make netlist-xstart`), and as
+modem A of a two-modem test it carries SEQ and EXP frames both ways with the
+RTL as modem B (`make netlist-top`).
 
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
