@@ -228,9 +228,10 @@ frequency register, the bound multiplier and the carrier frequency register
 of ``mg_trk``.
 
 Note that the list of latest paths in ``report.txt`` does not always agree
-with the row ``worst slack, estimate``. In the runs of ``619485b`` and ``b06b312`` it lists
+with the row ``worst slack, estimate``. In the run of ``619485b`` it listed
 no negative slack in either build, the closest path at 77 ps (large) and
-43 ps (small), and in the run of ``2ca20c1`` it did not list the bound
+43 ps (small), in the run of ``b06b312`` the closest path is at 29 ps (large)
+and 23 ps (small), and in the run of ``2ca20c1`` it did not list the bound
 multiplier at all. Read the row and the path that it names.
 
 The paths below were shortened in the RTL after earlier misses:
@@ -280,7 +281,7 @@ two-modem tests needed more than the default limit of 1,800 s of wall time
 
 Synthesis spends the time it has to spare on area, so most paths end close to
 zero slack, and a small slack shows no margin by itself. The estimate of the
-whole moves by up to about 150 ps, and its latest path between units, when
+whole moves by up to about 200 ps, and its latest path between units, when
 the RTL changes elsewhere, so read the estimate of every run and not only the
 named path.
 
@@ -350,18 +351,32 @@ below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
 19 and 20 ps in the large build, and bits 44, 45, 46 and 51 of
 ``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
 The output rows started at 426 ps (large) and 405 ps (small), and the input
-rows at 1,195 ps. On the current RTL (``619485b``) no register row is a
-border row. In the large build they end in the CRC register of ``u_cs.u_tx``
+rows at 1,195 ps.
+
+On the current RTL (``b06b312``) no register row is a border row. In the
+large build they end in the reference phase of the carrier loop
+(``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``, 29 ps), in
+``u_ldd.u_back.iter_ok_q`` behind a read of the register-file FIFO of the
+decoder's back end (``u_ldd.u_back.u_fifo``, 29 ps), in ``u_dmp.u_carrier.half_span_q[31]`` behind
+``u_trk.u_refine.modulation_q[0]`` (34 ps, the one row that crosses units)
+and in ``u_trk.u_engine.sector_q[13]`` (34 ps). In the small build the same
+row from ``u_trk.u_refine.modulation_q[0]`` comes first (23 ps), and the
+other three end in the decoder front end's ``u_ldd.u_front.pass_mag_o``
+(30 ps to 31 ps). The output rows start at 442 ps (large) and 472 ps
+(small), and the input rows at 963 ps and 1,194 ps.
+
+In the run of ``619485b`` no register row was a border row either. In the
+large build they ended in the CRC register of ``u_cs.u_tx``
 behind ``u_cs.u_tx.pf_head_q[0]`` (77 ps), in
 ``u_dmp.u_carrier.half_span_q[31]`` behind
 ``u_trk.u_refine.modulation_q[0]`` (79 ps, the one row that crosses units),
 and in the step search of ``mg_acq``, into
 ``u_acq.u_step.next_magnitude_q[31]`` (91 ps) and
-``u_acq.u_step.step_freq_q[30]`` (92 ps). In the small build two end in the
+``u_acq.u_step.step_freq_q[30]`` (92 ps). In the small build two ended in the
 decoder front end's ``u_ldd.u_front.pass_mag_o`` (43 and 69 ps), one in a
 refine multiplier of ``mg_trk``
 (``u_trk.u_refine.u_three_eighths_mult.low_q[24]``, 57 ps) and one in
-``u_trk.u_engine.sector_q[13]`` (68 ps). The output rows start at 448 ps
+``u_trk.u_engine.sector_q[13]`` (68 ps). The output rows started at 448 ps
 (large) and 536 ps (small), and the input rows at 1,192 ps and 1,205 ps.
 
 Worst netlist endpoints
@@ -720,26 +735,35 @@ small build of ``caf8dbd`` the step register of the marker search
 cross into ``mg_cs``, so a unit layout times them from its input port with
 the unit budget of 417 ps, not as one path.
 
-The worst endpoints of the current netlists (commit ``619485b``) lie at
--371 ps to -319 ps in the large build, and all ten are bits of the receive
-CRC register of ``mg_cs`` (``u_cs.u_rx.u_crc.state_q``) behind
-``u_ldd.u_output.beat_q[0]``, the path of the large build's miss above. In
-the small build they lie at -163 ps to -106 ps, two in the credit counter of
-the decoder sequencer (``u_ldd.u_ctrl.credit_q``), five in the multipliers
-of the angle engine of ``mg_trk`` (``u_trk.u_engine.u_mul_a`` and
-``u_mul_b``) and three in a multiplier of the lag correlator of
-``u_trk.u_refine``. These endpoints have not been timed in routed units, and
-``make timing-endpoints`` was not run.
+The worst endpoints of the current netlists (commit ``b06b312``) lie at
+-207 ps to -170 ps in the large build: six in the multipliers of the matched
+filter of ``mg_dfe`` (``u_dfe.u_matched.g_rail[*].g_slot[0].u_mult``), two
+in a refine multiplier of ``mg_trk``
+(``u_trk.u_refine.u_three_eighths_mult``) behind the angle of the lag
+correlator, one in a band-edge multiplier of ``mg_acq`` and one in the
+power level of ``mg_acq`` (``u_acq.u_power.level_q[18]``). In the small
+build they lie at -256 ps to -171 ps: four in the credit counter of the
+decoder sequencer (``u_ldd.u_ctrl.credit_q``), two in the halfband
+multipliers and one each in the matched filter and the AGC power multiplier
+of ``mg_dfe``, one in a multiplier of the lag correlator of ``u_trk.u_refine``
+and one in the interpolation multiplier of the transmit upconverter
+(``u_tx.u_upconv.u_mul_interp``). In the run of ``619485b`` all ten
+large-build endpoints were bits of the receive CRC register of ``mg_cs``
+behind ``u_ldd.u_output.beat_q[0]`` (-371 ps to -319 ps). None of these
+endpoints has been timed in routed units, and ``make timing-endpoints`` was
+not run.
 
 The front end of the decoder (``u_ldd.u_front.pass_mag_o``) filled five of
 the ten small-build rows in the run of commit ``0c5a609``, where the ten
 large-build endpoints were ``u_ldd.u_ctrl.credit_q``, ``rd_ptr_q`` and
 ``wb_left_q`` of ``mg_ldd``, behind one unbuffered net with a fan-out of 27.
 Those ten met the clock with 617 ps or more in the routed large-build
-``mg_ldd``. The front end is in neither list of ``619485b``, and it has not
-been pipelined. It remains deep logic of 39 cells, which the estimate put at
-65 ps in the run of ``0c5a609`` and at 43 ps in that of ``619485b``, and it
-has not been timed in the routed small-build ``mg_ldd``.
+``mg_ldd``. The front end is in neither list of ``619485b`` or ``b06b312``,
+and it has not been pipelined. It remains deep logic of 39 cells, which the
+estimate put at 65 ps in the run of ``0c5a609``, at 43 ps in that of
+``619485b`` and at 30 ps in that of ``b06b312``. It meets the clock in the
+routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps
+(``syn/README.rst``).
 
 Paths between voted copies
 --------------------------
@@ -816,40 +840,57 @@ value.
 Layout of the voted units
 -------------------------
 
-``mg_arq`` and ``mg_mac`` hold every voted register of the design. Each was
-synthesized alone and placed and routed at both corners with ``make pnr``
-(large build) on the RTL of commit ``2ca20c1``. Both meet setup and hold at
-both corners with no DRC violation, and each routed netlist was proved equal
-to its RTL. The layout times the flat netlist, with no guessed borders between
-the copies.
+``mg_arq`` and ``mg_mac`` hold every voted register of the design. Each is
+synthesized alone and placed and routed at both corners with ``make pnr``,
+and the layout times the flat netlist, with no guessed borders between the
+copies. The figures below are those of the results table of
+``syn/README.rst``, where ``mg_arq`` is of the RTL of commit ``e0b9cfc`` and
+``mg_mac`` of ``38baa32``. Both units meet setup and hold at both corners in
+both builds with no DRC violation, and each routed netlist was proved equal
+to its RTL.
 
-.. list-table::
+.. list-table:: Routed voted units, ``make pnr`` and ``make pnr PNR_BUILD=small``
    :header-rows: 1
 
-   * - Unit
+   * - Build
+     - Unit
      - Cells after layout
      - Setup slack WC
      - Hold slack WC
      - Setup slack BC
      - Hold slack BC
-     - Make target
-   * - ``mg_arq``
-     - 135,710
-     - 533 ps
-     - 143 ps
-     - 956 ps
-     - 65 ps
-     - ``make pnr PNR_TOPS=mg_arq``
-   * - ``mg_mac``
-     - 50,058
-     - 478 ps
-     - 90 ps
-     - 1,120 ps
-     - 34 ps
-     - ``make pnr PNR_TOPS=mg_mac``
+   * - large
+     - ``mg_arq``
+     - 135,631
+     - 519 ps
+     - 138 ps
+     - 942 ps
+     - 60 ps
+   * - large
+     - ``mg_mac``
+     - 50,038
+     - 452 ps
+     - 80 ps
+     - 1,040 ps
+     - 23 ps
+   * - small
+     - ``mg_arq``
+     - 35,826
+     - 599 ps
+     - 104 ps
+     - 1,067 ps
+     - 36 ps
+   * - small
+     - ``mg_mac``
+     - 50,101
+     - 409 ps
+     - 87 ps
+     - 1,050 ps
+     - 33 ps
 
-Before layout, the same runs gave 198 ps (``mg_arq``, 105,669 cells) and
-136 ps (``mg_mac``, 37,489 cells) by the layout estimate.
+An earlier large-build layout of both units on the RTL of commit ``2ca20c1``
+gave 198 ps (``mg_arq``, 105,669 cells) and 136 ps (``mg_mac``, 37,489
+cells) by the layout estimate before layout.
 
 Reset release in the unit layouts
 ---------------------------------
@@ -1019,13 +1060,15 @@ What has not been run
 The full design has not been placed and routed as one block. Of the units,
 every unit of both builds is laid out on its own (``syn/README.rst``). The
 voter paths were timed in the routed ``mg_arq`` and ``mg_mac`` of both builds
-(``make timing-voted``). The latest paths of the current estimate, from
-``mg_ldd`` into ``mg_cs`` in the large build and the reference phase of
-``mg_trk`` in the small build, have not been timed in routed units, and no
-change to the RTL or to the synthesis effort has been made for them. The
-worst netlist endpoints of the current RTL have not been timed in the routed
-units, and the front end of the decoder has not been pipelined, because none
-of its paths is among the worst endpoints.
+(``make timing-voted``). The latest paths of the current estimate, into
+the carrier frequency register of ``mg_trk`` in the large build and into the
+transmit CRC of ``mg_cs`` in the small build, each lie inside one unit. The
+routed large-build ``mg_trk`` and the routed ``mg_cs`` meet setup at ``WC``
+with 199 ps and 142 ps over all their paths, but they come from synthesis
+runs of the unit alone, and neither path has been timed on its own in them.
+No change to the RTL or to the synthesis effort has been made for these
+paths. The worst netlist endpoints of the current RTL have not been timed in
+the routed units, and the front end of the decoder has not been pipelined.
 
 Keeping paths short
 -------------------
@@ -1033,8 +1076,8 @@ Keeping paths short
 At the slow corner a 32-bit adder that synthesis builds as a ripple chain
 takes about 2 ns, which is the whole period. A path that puts a comparison, a
 table read or a multiplexer ahead of or behind such an adder misses the clock
-in the estimate, although the netlist timing alone may pass. The rules below
-kept the full design within the clock, and you should follow them in new RTL.
+in the estimate, although the netlist timing alone may pass. The fixes below
+follow these rules, and you should follow them in new RTL.
 
 * Start every multiplier from flops. Pick the operands a clock ahead, or
   register the value that a queue or a multiplexer gives before it enters the
