@@ -42,8 +42,8 @@ Every target below is run from the top of the repository.
      - The session and receive-pipeline protocol models, outside CI.
 
 ``.ci/run`` runs ``make ci``, which runs the jobs of ``make lint``, ``make test``,
-``make elab``, ``make formal``, ``make mutants``, ``make coverage`` and
-``make scenario`` as one pool on every core, longest first, and then reports
+``make elab``, ``make formal``, ``make formal-faults``, ``make mutants``,
+``make coverage`` and ``make scenario`` as one pool on every core, longest first, and then reports
 each of them as its own target does. The long runs (``make phy-long``,
 ``make e2e-long``, ``make e2e-hail``, ``make reneg-long``, ``make periphery``)
 are run by name.
@@ -413,10 +413,6 @@ bins of several tests are merged. Its two-modem session tests do not yet
 finish within their time limits there (``doc/known_issues.rst``), so
 ``make coverage-top`` reports their cover points as not run, and only
 ``make coverage`` reads them, from the logs of ``make test``.
-
-The acquisition row names ``tb_mg_rxchain.marker_lock_within_limit``, a
-cover point that the receive-chain testbench is to declare at the first
-marker lock within 1,500 symbols of a burst's start.
 
 The report (``build/cov/coverage/coverage.txt``) gives each cover point of the
 table one of these states:
