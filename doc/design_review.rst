@@ -23,7 +23,7 @@ First review
      - One lost SEQ frame with about 30 frames in flight makes every later frame a gap. Each gap sends a flagged PLCW, the sender goes back about 30 times and the retransmission limit ends the session.
      - serious
      - Retransmit flag set once per gap episode and repeated only on the PLCW timer. The sender acts once per resume point, and one go-back is one retransmission.
-     - ``make model`` (session model); ``arq_unit`` and ``link_arq``, one lost frame with many in flight; ``top_large_e2e_one_loss`` at the top level (known failing until a session comes up)
+     - ``make model`` (session model); ``arq_unit`` and ``link_arq``, one lost frame with many in flight; ``top_large_e2e_one_loss`` at the top level (``make e2e-long``)
    * - DR-2
      - Without a lead-in the first block of every burst is lost while the receiver acquires, so a one-block hail reply or turn pass is never heard.
      - serious
