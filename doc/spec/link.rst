@@ -750,7 +750,7 @@ it is lost. At 1 MHz and 200 ppm and Es/N0 3 dB, with the acquisition
 settings for 3 dB, the large build locked at most 1,260 symbols into a burst
 with QPSK at 1 Msym/s, 1,292 symbols with BPSK at the hailing parameters and
 1,568 symbols with QPSK at 25 Msym/s, where 2 of 200 bursts never locked
-(``make phy-long``, RTL of commit ``7334807``). The bursts of these runs follow noise, so the AGC starts
+(``make phy-long``, RTL of commit ``b06b312``). The bursts of these runs follow noise, so the AGC starts
 near the burst's level. No acquisition time at Es/N0 3 dB has been measured
 for the small build, nor the silence that must precede a burst in either
 build, and a lead-in or silence that is too short may lose the first blocks
