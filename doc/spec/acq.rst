@@ -611,10 +611,9 @@ lasted to the end of the wait is ended by the next new detection, or else by
 the bound of 2,048 symbols.
 
 The idle-block payload (see the on-air format) keeps the discriminator
-unbiased on a lead-in. Measured with the model (``make phy-model``), 200
-bursts at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, the carrier error when the FLL
-ends is as follows. These figures were measured with the model before a gap
-took three power blocks.
+unbiased on a lead-in. Measured with the model of the current RTL (commit
+``b06b312``, ``make phy-model``), 200 bursts at Es/N0 3 dB, QPSK, 1 MHz and
+200 ppm, the carrier error at the hand-off is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -623,8 +622,8 @@ took three power blocks.
      - Mean
      - Standard deviation
      - Within ±0.05 Rs
-   * - 1 Msym/s (R = 25), at the first marker
-     - +0.0037 Rs
+   * - 1 Msym/s (R = 25), when the FLL ends
+     - +0.0038 Rs
      - 0.0169 Rs
      - 200 of 200
    * - 25 Msym/s (R = 1), no FLL

@@ -240,7 +240,11 @@ Figures
 ~~~~~~~
 
 Measured with the model at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, large build,
-200 bursts each.
+200 bursts each (``make phy-model``). The figures at 25 Msym/s and the first
+locks at 1 Msym/s are those of the model of the current RTL (commit
+``b06b312``). ``make phy-model`` fails on the survey at 25 Msym/s and stops
+before its survey at 1 Msym/s, so the survey figures at 1 Msym/s are those of
+the model of commit ``0fe5247``.
 
 .. list-table::
    :header-rows: 1
@@ -249,17 +253,17 @@ Measured with the model at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, large build,
      - 25 Msym/s (R = 1)
      - 1 Msym/s (R = 25)
    * - Markers found by a search that never stops, from 400 symbols after ``mg_trk`` starts
-     - 793 of 794
-     - 552 of 553
+     - 785 of 794 (98.9%)
+     - 552 of 553 (``0fe5247``)
    * - False alarms of that search per lead-in
      - 0 of 200 lead-ins
-     - 0 of 200 lead-ins
+     - 0 of 200 lead-ins (``0fe5247``)
    * - First lock at a wrong position or with a wrong header
      - 0 of 200 bursts
-     - 1 of 200 (header misread)
+     - 1 of 200 bursts
 
-On noise alone at the matched-filter level, 12 of 1,000 runs of 1,600
-symbols find a marker, and 6 of them (0.6%) read a header, which is a false
+On noise alone at the matched-filter level (model of commit ``0fe5247``),
+12 of 1,000 runs of 1,600 symbols find a marker, and 6 of them (0.6%) read a header, which is a false
 marker lock. These symbol-level runs leave out the front end and the timing
 loop. At 1 Msym/s the first marker after ``mg_trk`` starts is found in 143 of
 178 cases (``phy_acq.py --ratio 25 --survey --settle 100``), because the FLL

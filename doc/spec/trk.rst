@@ -343,7 +343,8 @@ symbol either, the loop becomes directed without it (assertion
 ``refine_missing``).
 
 In the model at Es/N0 3 dB (QPSK, ``make phy-model``), the second estimate
-leaves a standard deviation of 9e-5 Rs and at most 3.2e-4 Rs in 400 bursts,
+leaves a standard deviation of 9e-5 Rs and at most 3.2e-4 Rs in the 396 of
+400 bursts that gave one,
 well inside the loop's pull-in of about 0.005 Rs. The marker estimate alone,
 which is all there is when no idle block follows, leaves 0.0019 Rs at
 25 Msym/s and 0.0035 Rs at 1 Msym/s.
