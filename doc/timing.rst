@@ -183,9 +183,11 @@ word ahead of the CRC sum in ``mg_crc32``, tried on a side branch and passing
 the six CRC and control-sublayer loop tests, gave -4 ps in the large build on
 ``u_trk.u_carrier.ref_q[0]`` to ``ref_q[30]``. It is not part of the current
 RTL, because the two-modem tests and the layout of ``mg_cs`` have not run on
-it. None of the paths above has been timed as one routed path, because the
-full design has not been laid out; the units' own layouts time each part from
-or to a port with the unit budget of 417 ps.
+it. Both paths of the current RTL lie inside one unit. A path that crosses
+units, such as that of ``619485b`` from ``mg_ldd`` into ``mg_cs``, has not
+been timed as one routed path, because the full design has not been laid
+out. The units' own layouts time each part of it from or to a port with the
+unit budget of 417 ps.
 
 On ``7334807`` the large build missed by 145 ps from
 ``u_dmp.u_front.m1_q[2]`` to ``u_dmp.u_front.diff1_o[14]``, where the
