@@ -163,8 +163,8 @@ Review of the revised acquisition
 
 The section on acquisition at low Es/N0 was reviewed again after the first
 design missed its target. The reviewer worked the cases with small numerical
-models of its own. The receive-chain RTL follows the revised rules only where
-the known-issues list says so.
+models of its own. The receive-chain RTL follows the revised rules, and the
+known-issues list gives the targets that it meets and misses.
 
 .. list-table::
    :header-rows: 1
