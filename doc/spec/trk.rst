@@ -426,15 +426,33 @@ tables.
 Measured performance
 --------------------
 
-============================================  ===================================
-Case (unit tests, large build unless noted)   Result
-============================================  ===================================
-QPSK, Es/N0 10 dB, 200 ppm, 0.002 cycles/sym  lock after 1,024 symbols, EVM -10.4 dB
-QPSK, Es/N0 3 dB, 200 ppm                      lock after 1,024 symbols, SER 0.15 (theory 0.15)
-Echo of 0.3 at T/2, Es/N0 15 dB                EVM -16.6 dB
-Input level 0.55 of nominal                   EVM -15.2 dB at Es/N0 15 dB
-Small build, QPSK, 10 dB, 200 ppm              EVM -10.6 dB
-============================================  ===================================
+Each row names its unit test (``make test T=<test>``), in the large build
+unless noted. The first row is from the RTL of commit ``619485b``, whose
+``mg_trk`` is the current one. The other rows were measured on the first
+version of the unit (commit ``8cd8784``) and have not been read again since.
+The tests check these figures only against the limits in their arguments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Test
+   * - QPSK, Es/N0 10 dB, 200 ppm, 0.002 cycles/sym
+     - lock after 1,024 symbols, EVM -10.5 dB
+     - ``trk_qpsk_track``
+   * - QPSK, Es/N0 3 dB, 200 ppm
+     - lock after 1,024 symbols, SER 0.15 (theory 0.15)
+     - ``trk_low_snr``
+   * - Echo of 0.3 at T/2, Es/N0 15 dB
+     - EVM -16.6 dB
+     - ``trk_equalizer_isi``
+   * - Input level 0.55 of nominal
+     - EVM -15.2 dB at Es/N0 15 dB
+     - ``trk_equalizer_gain``
+   * - Small build, QPSK, 10 dB, 200 ppm
+     - EVM -10.6 dB
+     - ``trk_small_qpsk``
 
 The second estimate was measured on idle blocks with a load that leaves the
 frequency off by the spread of the marker estimate (``make test`` with the
