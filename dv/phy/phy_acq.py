@@ -7,7 +7,7 @@ from multiprocessing import Pool
 import numpy as np
 
 from mgphy import onair
-from mgphy.acquisition import POWER_BLOCK, SEARCH, Acquisition
+from mgphy.acquisition import BLIND, LOCATE, POWER_BLOCK, PULL, SEARCH, TRACK, Acquisition
 from mgphy.demapper import Demapper
 from mgphy.scenario import Scenario
 
@@ -16,12 +16,12 @@ FOUND_TARGET = 0.995
 FALSE_TARGET = 0.01
 
 
-def scenario_for(seed, args):
+def scenario_for(seed, args, trace=False):
     return Scenario(args.build, args.ratio, args.modulation, args.rolloff, args.rate,
                     data_blocks=0, seed=seed, esn0_db=args.esn0, cfo_hz=args.cfo,
                     ppm=args.ppm, pre_symbols=args.pre, lead_symbols=args.lead,
-                    receiver={"demapper": {"survey": args.survey},
-                              "acquisition": dict(args.acquisition)})
+                    receiver={"demapper": {"survey": args.survey, "trace": trace},
+                              "acquisition": dict(args.acquisition, trace=trace)})
 
 
 def burst(job):
@@ -36,6 +36,8 @@ def burst(job):
                       if e[0] == "start"), None)
         result["hits"] = hits
         result["start"] = start
+        result["starts"] = [scenario.symbols_from_start(e[1]) for e in scenario.events
+                            if e[0] == "start"]
         return result
     result["marker_error"], result["refined_error"] = scenario.estimate_errors()
     lock = scenario.first_lock()
@@ -49,6 +51,8 @@ def survey(results, args):
     """Per-marker detection and false alarms, from searches that never stop."""
     markers = found = false = alarmed = 0
     by_age = {}
+    misses = []
+    restarts = []
     qm = onair.bits_per_symbol(args.modulation)
     per_block = onair.block_symbols(args.modulation, onair.UNCODED, 0)
     for result in results:
@@ -67,17 +71,151 @@ def survey(results, args):
                 by_age.setdefault(late, [0, 0])
                 by_age[late][0] += 1
                 by_age[late][1] += hit
+                if not hit:
+                    misses.append((result["seed"], float(end)))
+                restarts.append((since_restart(result["starts"], end, qm), hit))
         wrong = sum(1 for h in result["hits"] if h >= settled and
                     not any(abs(h - end - 12.5) <= 2.5 for end in ends))
         false += wrong
         alarmed += wrong > 0
     print("  found by blocks since tracking started: " + ", ".join(
         f"{age}: {hits} of {count}" for age, (count, hits) in sorted(by_age.items())))
+    if args.trace:
+        print_restarts(restarts)
     rate = found / max(markers, 1)
     alarm_rate = alarmed / max(len(results), 1)
     print(f"marker search, never stopping: {found} of {markers} markers found ({rate:.4f}), "
           f"{false} false alarms, in {alarmed} of {len(results)} lead-ins ({alarm_rate:.4f})")
-    return rate, alarm_rate
+    return rate, alarm_rate, misses
+
+
+def since_restart(starts, end, qm):
+    """Symbols from the last start of tracking after the first to the marker's first symbol,
+    -1 for a start within the marker or its search, None without a later start."""
+    first = end - 64 // qm + 1
+    if any(first < t <= end + 15 for t in starts[1:]):
+        return -1
+    later = [t for t in starts[1:] if t <= first]
+    return first - later[-1] if later else None
+
+
+def print_restarts(restarts):
+    """Counted markers found, split by the start of tracking that they follow."""
+    groups = [("no later start", lambda s: s is None),
+              ("a start within the marker", lambda s: s == -1)]
+    groups += [(f"{low} to {high - 1} symbols after a later start",
+                lambda s, low=low, high=high: s is not None and low <= s < high)
+               for low, high in ((0, 100), (100, 200), (200, 400))]
+    groups.append(("400 or more symbols after a later start", lambda s: s is not None and s >= 400))
+    parts = []
+    for name, test in groups:
+        hits = [hit for since, hit in restarts if test(since)]
+        if hits:
+            parts.append(f"{name}: {sum(hits)} of {len(hits)}")
+    print("  found by the start of tracking before them: " + ", ".join(parts))
+
+
+STATE_NAMES = {SEARCH: "search", PULL: "pull", BLIND: "blind", TRACK: "track", LOCATE: "locate"}
+
+
+def start_causes(scenario, records):
+    """Starts of tracking in symbols from burst start, each with the rule that began its
+    hand-off and whether the start was blind."""
+    by_sample = {r["sample"]: r for r in records}
+    causes = []
+    cause = "?"
+    for name, sample, *_ in scenario.receiver.acquisition.events:
+        record = by_sample.get(sample)
+        if name == "loss":
+            cause = "loss of lock"
+        elif name == "blind":
+            cause = "lead-in over"
+        elif name == "detect" and record is not None:
+            if record["again"] and record["blind_again"]:
+                cause = "gap rule and detection after a blind start"
+            elif record["again"]:
+                cause = "gap rule"
+            elif record["blind_again"]:
+                cause = "detection after a blind start"
+            elif record["before"] == BLIND:
+                cause = "detection in blind"
+            else:
+                cause = "detection in " + STATE_NAMES[record["before"]]
+        elif name == "start":
+            blind = record is not None and record["blind"]
+            causes.append((scenario.symbols_from_start(sample),
+                           cause + (", blind start" if blind else "")))
+    return causes
+
+
+def trace_miss(job):
+    """The model's state around one missed marker, as lines of text."""
+    seed, end, args = job
+    scenario = scenario_for(seed, args, trace=True)
+    scenario.receive(scenario.transmit())
+    receiver = scenario.receiver
+    acquisition = receiver.acquisition
+    records = acquisition.trace
+    symbols = scenario.symbols_from_start
+    expected = end + 12.5
+    first = end - 64 // onair.bits_per_symbol(args.modulation) + 1
+    lines = [f"burst {seed}: marker at symbols {first:.0f} to {end:.0f}, searched near "
+             f"{expected:.1f}"]
+
+    # starts of tracking and the rule behind each
+    starts = start_causes(scenario, records)
+    lines.append("  starts of tracking: " + ", ".join(f"{t:.0f} ({c})" for t, c in starts))
+    before = [t for t, _ in starts if t <= first]
+    inside = [t for t, _ in starts if first < t <= expected + 2.5]
+    if before:
+        lines.append(f"  tracking running since symbol {before[-1]:.0f}, "
+                     f"{first - before[-1]:.0f} symbols before the marker")
+    else:
+        lines.append("  tracking not running at the start of the marker")
+    if inside:
+        lines.append("  tracking started again within the marker or its search window at "
+                     + ", ".join(f"{t:.0f}" for t in inside))
+
+    # acquisition state and locks over the power blocks of the marker
+    near = [r for r in records if first - 40 <= symbols(r["sample"]) <= expected + 10]
+    if not near:
+        lines.append("  no power block traced near the marker")
+        return "\n".join(lines)
+    pattern = "".join("D" if r["detect"] else "." for r in near)
+    lines.append(f"  detection per power block from symbol {symbols(near[0]['sample']):.0f}: "
+                 f"{pattern}")
+    at = min(records, key=lambda r: abs(symbols(r["sample"]) - expected))
+    states = sorted({STATE_NAMES[r["state"]] + (" wait" if r["waiting"] else "") for r in near})
+    lines.append(f"  state {', '.join(states)}; marker lock {any(r['marker_lock'] for r in near)}, "
+                 f"carrier lock seen {any(r['lock_seen'] for r in near)}, run locked "
+                 f"{any(r['run_locked'] for r in near)}, gap count at the search "
+                 f"{at['quiet']}")
+    locks = [e for e in receiver.events if e[0] in ("lock", "loss") and e[1] <= at["sample"]]
+    carrier = bool(locks) and locks[-1][0] == "lock"
+    true = scenario.channel.cfo_hz / scenario.fs * 2 ** 32
+    errors = [(true - r["frequency"]) / acquisition.symbol_rate for r in records
+              if first <= symbols(r["sample"]) <= expected]
+    error = (true - at["frequency"]) / acquisition.symbol_rate
+    lines.append(f"  carrier loop locked {carrier}, carrier error after FR {error:+.4f} Rs at the "
+                 f"search, {min(errors, default=error):+.4f} to {max(errors, default=error):+.4f} "
+                 f"Rs over the marker")
+
+    # segment metric near the expected place against the threshold
+    threshold = receiver.demapper.marker_threshold / 64
+    window = [(symbols(t), m, b, held) for _, t, m, b, held in receiver.demapper.trace
+              if abs(symbols(t) - expected) <= 2.5]
+    if window:
+        best = max(window, key=lambda w: w[1])
+        lines.append(f"  best segment metric within 2.5 symbols {best[1]:.3f} at "
+                     f"{best[0]:.1f} (bin {best[2]}), threshold {threshold:.3f}, "
+                     f"carrier loop held {best[3]}")
+    else:
+        lines.append("  no search within 2.5 symbols of the marker")
+    hits = [symbols(t) for _, t, _ in receiver.demapper.hits]
+    if hits:
+        nearest = min(hits, key=lambda h: abs(h - expected))
+        lines.append(f"  nearest find at {nearest:.1f} ({nearest - expected:+.1f} symbols)")
+    return "\n".join(lines)
 
 
 def detector_on_noise(args, blocks=20000):
@@ -141,6 +279,8 @@ def main():
     parser.add_argument("--settle", type=float, default=400.0,
                         help="symbols after tracking starts before markers count (survey)")
     parser.add_argument("--noise", action="store_true", help="also search on noise alone")
+    parser.add_argument("--trace", action="store_true",
+                        help="print the model's state around each missed marker (survey)")
     parser.add_argument("--acquisition", nargs="*", default=[], type=setting,
                         help="acquisition settings as name=value")
     args = parser.parse_args()
@@ -161,7 +301,11 @@ def main():
               f"{np.percentile(np.abs(errors), 99):.4f} Rs, within 0.05 Rs in "
               f"{np.mean(np.abs(errors) <= 0.05):.3f}")
     if args.survey:
-        rate, alarm_rate = survey(results, args)
+        rate, alarm_rate, misses = survey(results, args)
+        if args.trace and misses:
+            with Pool(PROCESSES) as pool:
+                for text in pool.imap(trace_miss, [(seed, end, args) for seed, end in misses]):
+                    print(text, flush=True)
         passed = rate >= FOUND_TARGET and alarm_rate <= FALSE_TARGET
         if args.noise:
             passed &= noise_search(args) <= FALSE_TARGET

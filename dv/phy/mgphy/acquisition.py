@@ -52,7 +52,7 @@ def band_edge_taps(rolloff, taps, sps):
 class Acquisition:
     def __init__(self, build="large", ratio=1, rolloff=0.35, detect_ratio=4710 / 4096,
                  fll_gain=0.15, settle_symbols=300, leadin_symbols=1500,
-                 tracking_gear=GEAR_TRACKING):
+                 tracking_gear=GEAR_TRACKING, trace=False):
         constants = BUILD_CONSTANTS[build]
         self.ratio = ratio
         self.sps = constants["sps"]
@@ -84,6 +84,7 @@ class Acquisition:
         self.marker_lock = False
         self.settled_recent = [False, False]
         self.events = []
+        self.trace = [] if trace else None
         self.restart()
 
     def restart(self):
@@ -277,6 +278,7 @@ class Acquisition:
         if self.running() and (self.lock_seen or self.marker_lock):
             self.run_locked = True
         state = self.state
+        blind_again = self.state == TRACK and self.blind_handoff and unlocked and self.detect
         self.began = False
         self.hand_off(sample, agc_ready, again, unlocked)
 
@@ -288,6 +290,17 @@ class Acquisition:
             self.run_locked = False
         elif state in (PULL, BLIND, TRACK) and not self.began and not gap:
             self.quiet = 0 if self.detect else self.quiet + 1
+
+        # keep the state of every power block and the rule that began a hand-off again
+        if self.trace is not None:
+            self.trace.append({
+                "sample": sample, "before": state, "state": self.state, "waiting": self.waiting,
+                "tracking": self.tracking, "detect": self.detect, "level": self.level,
+                "floor": self.floor, "quiet": self.quiet,
+                "gap": gap, "again": again and state in (PULL, TRACK),
+                "blind_again": blind_again, "blind": self.blind_handoff,
+                "lock_seen": self.lock_seen, "marker_lock": self.marker_lock,
+                "run_locked": self.run_locked, "frequency": self.frequency})
 
     def running(self):
         """Tracking runs from a start of this hand-off (not in a wait)."""

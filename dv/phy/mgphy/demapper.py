@@ -109,7 +109,7 @@ def magnitude(x):
 
 class Demapper:
     def __init__(self, modulation, marker_threshold=32, flywheel_misses=4, segment=SEGMENT,
-                 marker_lags=None, survey=False):
+                 marker_lags=None, survey=False, trace=False):
         self.modulation = modulation
         self.qm = onair.bits_per_symbol(modulation)
         self.differential = modulation in ("dbpsk", "dqpsk")
@@ -125,6 +125,7 @@ class Demapper:
         k = np.arange(self.marker_symbols)
         self.bin_rotors = [np.exp(-2j * np.pi * b * k) for b in BINS]
         self.survey = survey
+        self.trace = [] if trace else None
         self.hits = []
         self.blocks = []
         self.events = []
@@ -230,6 +231,8 @@ class Demapper:
                 self.previous = z
                 return
             found, b, coherent, metric = self.correlate()
+            if self.trace is not None:
+                self.trace.append((self.index, time, metric, b, self.open_loop))
             if found and self.survey:
                 self.hits.append((self.index, time, metric))
                 found = False
