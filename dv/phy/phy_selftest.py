@@ -4,7 +4,10 @@ import itertools
 import sys
 from multiprocessing import Pool
 
+import numpy as np
+
 from mgphy import onair
+from mgphy.acquisition import POWER_BLOCK, Acquisition
 from mgphy.scenario import Scenario
 
 RATES = [onair.UNCODED, onair.RATE_1_2, onair.RATE_2_3, onair.RATE_4_5]
@@ -64,8 +67,29 @@ def dropout_cases():
                     expect_loss=loss))
 
 
+def wait_gap_case():
+    """A detection after a gap of three power blocks inside the wait begins the wait again.
+    A spike is detected at block 40 and decays, eight quiet blocks follow, and the burst
+    is first detected at block 55, so the hand-off must begin again there."""
+    acquisition = Acquisition("large", 1, leadin_symbols=0)
+    levels = [1.0] * 40 + [3.0] + [1.0] * 14 + [2.0] * 80
+    rng = np.random.default_rng(1)
+    for block, level in enumerate(levels):
+        acquisition.block(level * np.exp(2j * np.pi * rng.random(POWER_BLOCK)), block, False)
+    handoffs = [event[1] for event in acquisition.events if event[0] == "handoff"]
+    return "detection after a gap in the wait", handoffs == [40, 55], handoffs
+
+
 def main():
     passed = failed = 0
+
+    # hand-off rule of the acquisition model alone
+    name, good, handoffs = wait_gap_case()
+    print(f"{'pass' if good else 'FAIL'}: {name}: hand-offs at blocks {handoffs}, expected [40, 55]",
+          flush=True)
+    passed += good
+    failed += not good
+
     print(f"model self-test: loopbacks at Es/N0 {ESN0:.0f} dB, dropouts at 6 dB", flush=True)
     with Pool(3) as pool:
         for name, good, result in pool.imap(run, list(cases()) + list(dropout_cases())):

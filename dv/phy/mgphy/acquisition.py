@@ -286,10 +286,10 @@ class Acquisition:
         # wait, the FLL or tracking, and hold the count at a gap
         if self.state in (SEARCH, LOCATE):
             self.quiet = 0
-        if not self.running():
-            self.run_locked = False
         elif state in (PULL, BLIND, TRACK) and not self.began and not gap:
             self.quiet = 0 if self.detect else self.quiet + 1
+        if not self.running():
+            self.run_locked = False
 
         # keep the state of every power block and the rule that began a hand-off again
         if self.trace is not None:
