@@ -12,6 +12,12 @@ from mgphy.scenario import LOCK_DELAY, POSITION_TOLERANCE, Scenario
 MODULATION_CODES = {"bpsk": 0, "qpsk": 1, "dbpsk": 2, "dqpsk": 3}
 ROLLOFF_CODES = {0.25: 0, 0.35: 1, 0.5: 2}
 
+# Noise ahead of each burst in symbols, before a timing delay of up to one symbol. The
+# start phase and delay take a seed sequence of their own, apart from the payload and
+# noise generators.
+PRE_SYMBOLS = 256
+START_DRAW = 2
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -61,10 +67,17 @@ def main():
     # write each burst with its expected blocks
     for burst in range(args.bursts):
         seed = args.seed + burst
+
+        # draw the carrier phase and symbol timing of the burst from its seed
+        start = np.random.default_rng([seed, START_DRAW])
+        phase = start.uniform(0.0, 2.0 * np.pi)
+        delay = start.uniform(0.0, 1.0)
         scenario = Scenario(args.build, args.ratio, args.modulation, args.rolloff, rates,
                             data_blocks=args.blocks, lead_symbols=args.lead, seed=seed,
                             esn0_db=esn0, cfo_hz=args.cfo, ppm=args.ppm,
+                            pre_symbols=PRE_SYMBOLS + delay,
                             acquire_esn0_db=args.acquire_esn0, acquire_symbols=args.acquire_symbols)
+        scenario.channel.phase_jumps.append((0, phase))
         events = place_events(scenario, args.phase_jump, args.dropout)
         samples = scenario.transmit()
         stem = os.path.join(args.out, f"burst{burst}")
@@ -79,7 +92,8 @@ def main():
             out.write(f"{scenario.pre} {int(round(scenario.sps * 1000))} {len(scenario.data)} "
                       f"{len(samples)} {scenario.step_sample or 0}\n")
         print(f"burst {burst}: {len(samples)} samples, {len(scenario.data)} data blocks, "
-              f"seed {seed}")
+              f"seed {seed}, carrier phase {np.degrees(phase):.1f} degrees, "
+              f"start {scenario.pre} samples")
     with open(os.path.join(args.out, "config.txt"), "w") as out:
         out.write(f"{args.bursts} {args.ratio} {MODULATION_CODES[args.modulation]} "
                   f"{ROLLOFF_CODES[args.rolloff]}\n")
