@@ -8,7 +8,11 @@
 # must read the control block in all but one burst in eight. Both run on
 # seed 4, because with the offsets of seeds 1 and 2 the large build misses
 # too few bursts for the rule to catch a receiver that misses one in five.
-ACQ_BURST := PYTHONPATH=dv/phy python3 dv/top/gen_acq_burst.py
+#
+# ACQ_BURST_OPTIONS="--replace-control idle" (or frame) on the make command
+# line sends each burst without its control block. The tests must then fail.
+ACQ_BURST_OPTIONS ?=
+ACQ_BURST := PYTHONPATH=dv/phy python3 dv/top/gen_acq_burst.py $(ACQ_BURST_OPTIONS)
 
 TESTS += top_large_hail_bursts
 top_large_hail_bursts_TOP := tb_mg_top

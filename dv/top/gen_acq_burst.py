@@ -29,18 +29,21 @@ def read_burst(path):
 
 # Check the file with the model receiver, after a short quiet lead and with 2 LSB of noise. The
 # lead is kept short, because the model receiver in the large build also loses some bursts that
-# follow 400 to 800 symbols of noise.
-def check_burst(path, build, ratio, rolloff, info):
+# follow 400 to 800 symbols of noise. Idle blocks do not leave the model receiver, so it must
+# give exactly the other blocks of the burst.
+def check_burst(path, build, ratio, rolloff, sent):
     rng = np.random.default_rng(1)
     samples = np.concatenate([np.zeros(500), read_burst(path), np.zeros(4000)])
     samples += np.round(2.0 * (rng.standard_normal(len(samples)) + 1j * rng.standard_normal(len(samples))))
     receiver = Receiver(build, ratio, "qpsk", rolloff=rolloff)
     blocks = decode_blocks(receiver.run(samples), "qpsk")
-    good = [b for b in blocks if b["type"] == onair.CONTROL and b["rate"] == onair.RATE_1_2
-            and not b["uncorrectable"] and np.array_equal(b["bits"], info)]
-    print(f"model receiver: {len(blocks)} blocks decoded, {len(good)} of them the control block as sent")
-    if len(blocks) != 1 or len(good) != 1:
-        raise SystemExit("the model receiver did not decode the control block alone")
+    expected = [block for block in sent if block.block_type != onair.IDLE]
+    good = [b for b, block in zip(blocks, expected)
+            if b["type"] == block.block_type and b["rate"] == block.rate and not b["uncorrectable"]
+            and np.array_equal(b["bits"], block.info)]
+    print(f"model receiver: {len(blocks)} blocks decoded, {len(good)} of {len(expected)} as sent")
+    if len(blocks) != len(expected) or len(good) != len(expected):
+        raise SystemExit("the model receiver did not decode the blocks sent")
 
 
 def main():
@@ -52,13 +55,22 @@ def main():
     parser.add_argument("--leadin-blocks", type=int, default=5)
     parser.add_argument("--gain", type=int, default=0x0B50, help="transmit gain, CFG_TX1 [11:0]")
     parser.add_argument("--ramp", type=int, default=16, help="ramp symbols, CFG_TX0 [23:16]")
+    parser.add_argument("--replace-control", choices=("idle", "frame"),
+                        help="send an idle block, or a frame continuation of the same length and "
+                             "contents, where the control block belongs")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
     # Lead-in, a control block of null words at rate 1/2, then one idle block
     info, crc = control_info([])
+    control = onair.Block(onair.RATE_1_2, onair.CONTROL, 0, info)
     blocks = [onair.idle_block() for _ in range(args.leadin_blocks)]
-    blocks.append(onair.Block(onair.RATE_1_2, onair.CONTROL, 0, info))
+    if args.replace_control == "idle":
+        blocks.append(onair.idle_block())
+    elif args.replace_control == "frame":
+        blocks.append(onair.Block(onair.RATE_1_2, onair.FRAME_CONT, 0, info))
+    else:
+        blocks.append(control)
     blocks.append(onair.idle_block())
     burst = onair.Burst(blocks, "qpsk")
 
@@ -89,13 +101,25 @@ def main():
     with open(os.path.join(args.out, "burst_info.txt"), "w") as out:
         out.write(f"{len(wave)} {control_start} {control_end} {len(burst.symbols)} {power:.1f}\n")
 
-    check_burst(os.path.join(args.out, "burst.hex"), args.build, args.ratio, rolloff, info)
+    # Write the control block as the decoder must give it, header word then eight beats
+    with open(os.path.join(args.out, "control_block.hex"), "w") as out:
+        out.write(f"{control.word:016x}\n")
+        for beat in range(8):
+            out.write(f"{sum(int(bit) << k for k, bit in enumerate(info[64 * beat:64 * beat + 64])):016x}\n")
+
+    check_burst(os.path.join(args.out, "burst.hex"), args.build, args.ratio, rolloff, blocks)
 
     peak = max(np.max(np.abs(np.real(wave))), np.max(np.abs(np.imag(wave))))
     print(f"{args.build} build, R = {args.ratio}, QPSK, roll-off {rolloff}, ramp {args.ramp} symbols")
-    print(f"blocks: {args.leadin_blocks} idle, control (rate 1/2, null words, CRC {crc:08x}), idle")
+    if args.replace_control == "idle":
+        middle = "idle in place of the control block"
+    elif args.replace_control == "frame":
+        middle = "frame continuation (rate 1/2, the control block's bits) in place of the control block"
+    else:
+        middle = f"control (rate 1/2, null words, CRC {crc:08x})"
+    print(f"blocks: {args.leadin_blocks} idle, {middle}, idle")
     print(f"{len(burst.symbols)} symbols, {len(wave)} samples at {modulator.sps} per symbol")
-    print(f"control block in samples {control_start} to {control_end}")
+    print(f"control block {'window ' if args.replace_control else ''}in samples {control_start} to {control_end}")
     print(f"mean power {power:.0f} ({np.sqrt(power):.0f} rms), largest rail {peak:.0f}")
 
 
