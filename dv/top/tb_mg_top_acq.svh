@@ -18,6 +18,9 @@ mg_conv_t acq_samples[$];
 int unsigned acq_control_start;
 int unsigned acq_control_end;
 
+// Header word and eight beats of the control block as A's decoder must give them
+logic [63:0] acq_control[9];
+
 task automatic acq_load(string directory);
   logic [23:0] words[];
   int unsigned count, symbols;
@@ -38,9 +41,79 @@ task automatic acq_load(string directory);
     sample.im = words[i][11:0];
     acq_samples.push_back(sample);
   end
+
+  // Take the control block that A must decode
+  acq_control[8] = 'x;
+  $readmemh({directory, "/control_block.hex"}, acq_control);
+  if ($isunknown(acq_control[8])) $fatal(1, "cannot read %s/control_block.hex", directory);
   note($sformatf("burst of %0d symbols in %0d samples, control block in samples %0d to %0d, mean power %0.0f",
                  symbols, count, acq_control_start, acq_control_end, power));
+  note($sformatf("control block: header 0x%02h, beats %h %h %h %h %h %h %h %h", acq_control[0][5:0],
+                 acq_control[1], acq_control[2], acq_control[3], acq_control[4], acq_control[5], acq_control[6],
+                 acq_control[7], acq_control[8]));
 endtask
+
+// Blocks leaving A's decoder, and control blocks that A's framing layer
+// takes, by clock. Both are probed because no register names the control
+// block. BLK_OK steps for every block decoded that is not idle, and null
+// words never leave the framing layer.
+typedef struct {
+  longint unsigned cycle;
+  mg_pkg::mg_dec_info_t info;
+  bit as_sent;
+} acq_block_t;
+
+bit acq_follow = 1'b0;
+acq_block_t acq_blocks[$];
+longint unsigned acq_control_taken[$];
+logic [63:0] acq_beats[$];
+logic acq_beat_now;
+mg_pkg::mg_dec_beat_t acq_beat_value;
+logic acq_control_taken_now;
+
+always_comb begin
+  acq_beat_now = g_modem[0].u_modem.u_ldd.dec_valid_o && g_modem[0].u_modem.u_ldd.dec_ready_i;
+  acq_beat_value = g_modem[0].u_modem.u_ldd.dec_o;
+  acq_control_taken_now = g_modem[0].u_modem.cs_evt.rx_ctrl_ok;
+end
+
+function automatic bit acq_as_sent(mg_pkg::mg_dec_info_t info, logic [63:0] beats[$]);
+  if (info.hdr !== acq_control[0][5:0] || info.uncorrectable !== 1'b0 || info.mem_error !== 1'b0) return 1'b0;
+  if (beats.size() != 8) return 1'b0;
+  foreach (beats[i]) if (beats[i] !== acq_control[i+1]) return 1'b0;
+  return 1'b1;
+endfunction
+
+always @(posedge clk) begin
+  if (acq_follow && rst_n[0] === 1'b1) begin
+    if (acq_control_taken_now === 1'b1) acq_control_taken.push_back(cycle);
+    if (acq_beat_now === 1'b1) begin
+      acq_beats.push_back(acq_beat_value.data);
+      if (acq_beat_value.last === 1'b1) begin
+        acq_block_t block;
+        block.cycle = cycle;
+        block.info = acq_beat_value.info;
+        block.as_sent = acq_as_sent(acq_beat_value.info, acq_beats);
+        acq_blocks.push_back(block);
+        acq_beats.delete();
+      end
+    end
+  end else begin
+    acq_beats.delete();
+  end
+end
+
+function automatic string acq_block_text(acq_block_t block, longint unsigned start, real clocks_per_symbol);
+  string types[4] = '{"frame start", "continuation", "control", "idle"};
+  string rates[4] = '{"uncoded", "1/2", "2/3", "4/5"};
+  string sizes[4] = '{"512", "768", "1024", "size 3"};
+  string text = $sformatf("%s %s %s", types[block.info.hdr.btype], rates[block.info.hdr.rate],
+                          sizes[block.info.hdr.size]);
+  if (block.as_sent) text = {text, " as sent"};
+  if (block.info.uncorrectable) text = {text, " uncorrectable"};
+  if (block.info.mem_error) text = {text, " memory error"};
+  return {text, $sformatf(" @%0d", longint'(real'(block.cycle - start) / clocks_per_symbol))};
+endfunction
 
 // Counters of A read before and after each burst
 localparam int unsigned ACQ_COUNTERS = 4;
@@ -99,7 +172,8 @@ endtask
 // words and an idle block into A's converter input, with a carrier and clock
 // offset drawn once per run. The burst starts when A's block with the turn
 // word has gone out, or 200 symbols after tx_on_o falls. A reads the burst
-// when BLK_OK steps, and at most one burst in eight may be missed unless
+// when its decoder gives the control block with the bits sent, after the
+// whole block has reached A. At most one burst in eight may be missed unless
 // +misses sets the number allowed.
 task automatic acq_hail_bursts_test();
   int unsigned bursts = arg("bursts", 8);
@@ -122,6 +196,7 @@ task automatic acq_hail_bursts_test();
 
   if (!$value$plusargs("burst_dir=%s", directory)) $fatal(1, "no +burst_dir");
   acq_load(directory);
+  acq_follow = 1'b1;
   cycle_limit = arg("cycle_limit", 20_000_000);
 
   // Draw the offsets of the second transmitter once per run
@@ -180,9 +255,11 @@ task automatic acq_hail_bursts_test();
   for (int k = 1; k <= bursts; k++) begin
     bit turn_start = trigger == 1 || (trigger == 0 && k % 2 == 1);
     longint unsigned start = cycle;
-    longint unsigned play_start, control_output, end_output;
+    longint unsigned play_start, control_output, control_end_output, end_output, control_heard;
     logic [31:0] first[ACQ_COUNTERS], last[ACQ_COUNTERS], steps[ACQ_COUNTERS], at_control;
     int unsigned sent_before;
+    int unsigned decoded = 0, early = 0, taken;
+    string decoded_list = "";
     bit read;
 
     // Wait for A's hail burst
@@ -216,6 +293,7 @@ task automatic acq_hail_bursts_test();
     sent_before = replayed[1];
     foreach (acq_samples[i]) replay[1].push_back(acq_samples[i]);
     control_output = channel[1].output_of(acq_control_start + 1);
+    control_end_output = channel[1].output_of(acq_control_end + 1);
     end_output = channel[1].output_of(acq_samples.size());
 
     // Read the counters once the burst is queued, so that blocks framed on the
@@ -232,6 +310,11 @@ task automatic acq_hail_bursts_test();
       if (cycle - play_start > play_limit) stall($sformatf("burst %0d did not reach A", k));
     end
     regs[0].rd(STATUS, at_control);
+    while (channel[1].outputs < control_end_output) begin
+      @(posedge clk);
+      if (cycle - play_start > play_limit) stall($sformatf("burst %0d did not reach A", k));
+    end
+    control_heard = cycle;
     while (channel[1].outputs < end_output) begin
       @(posedge clk);
       if (cycle - play_start > play_limit) stall($sformatf("burst %0d was not sent whole", k));
@@ -246,10 +329,30 @@ task automatic acq_hail_bursts_test();
     while (acq_watch_busy) @(posedge clk);
     acq_read_counters(last);
     foreach (steps[i]) steps[i] = last[i] - first[i];
-    read = steps[0] != 0;
+
+    // Find the control block among the blocks decoded since the burst started
+    foreach (acq_blocks[i]) begin
+      if (acq_blocks[i].cycle < play_start) continue;
+      decoded_list = {decoded_list, decoded_list.len() == 0 ? "" : ", ",
+                      acq_block_text(acq_blocks[i], play_start, clocks_per_symbol)};
+      if (!acq_blocks[i].as_sent) continue;
+      if (acq_blocks[i].cycle < control_heard) early++;
+      else decoded++;
+    end
+    acq_blocks.delete();
+    taken = acq_count(acq_control_taken, play_start, cycle);
+    read = decoded != 0;
+
+    // Check that a decoded control block had arrived whole, and was taken and counted
+    if (early != 0) fail($sformatf("burst %0d: the control block left the decoder before it had reached A", k));
+    if (taken != decoded + early) begin
+      fail($sformatf("burst %0d: %0d control blocks decoded as sent, %0d taken by the framing layer", k,
+                     decoded + early, taken));
+    end
+    if (read && steps[0] == 0) fail($sformatf("burst %0d: the control block was decoded, BLK_OK did not step", k));
 
     // The control block is the burst's only coded block
-    if (read && steps[3] != 0) fail($sformatf("burst %0d: BLK_OK and CTRL_BAD both stepped", k));
+    if (read && steps[3] != 0) fail($sformatf("burst %0d: the control block was read and CTRL_BAD stepped", k));
 
     heard.push_back(read);
     if (read) read_count++;
@@ -264,6 +367,8 @@ task automatic acq_hail_bursts_test();
                        acq_count(rx_restarts[0], play_start, cycle), acq_state_text(at_control),
                        at_control[31:24], acq_state_text(acq_last_status), acq_last_status[31:24]));
     note($sformatf("  STATUS of A, symbols from the burst start: %s", acq_trace));
+    note($sformatf("  blocks decoded by A, symbols from the burst start: %s",
+                   decoded_list.len() == 0 ? "none" : decoded_list));
   end
 
   // Count the bursts read
