@@ -1,12 +1,5 @@
 // Bursts heard after a hail
 
-// Readable headers of A, by clock
-longint unsigned acq_headers[$];
-
-always @(posedge clk) begin
-  if (started && rst_n[0] === 1'b1 && header_now[0] === 1'b1) acq_headers.push_back(cycle);
-end
-
 function automatic int unsigned acq_count(longint unsigned list[$], longint unsigned from, longint unsigned to);
   int unsigned count = 0;
   foreach (list[i]) if (list[i] >= from && list[i] < to) count++;
@@ -53,29 +46,22 @@ task automatic acq_load(string directory);
                  acq_control[7], acq_control[8]));
 endtask
 
-// Blocks leaving A's decoder, and control blocks that A's framing layer
-// takes, by clock. Both are probed because no register names the control
-// block. BLK_OK steps for every block decoded that is not idle, and null
-// words never leave the framing layer.
+// Readable headers of A, blocks leaving A's decoder, and control blocks that
+// A's framing layer takes, by clock. The decoder output and the framing
+// event are probed because no register names the control block. BLK_OK
+// steps for every block decoded that is not idle, and null words never leave
+// the framing layer.
 typedef struct {
   longint unsigned cycle;
   mg_pkg::mg_dec_info_t info;
   bit as_sent;
 } acq_block_t;
 
+longint unsigned acq_headers[$];
 bit acq_follow = 1'b0;
 acq_block_t acq_blocks[$];
 longint unsigned acq_control_taken[$];
 logic [63:0] acq_beats[$];
-logic acq_beat_now;
-mg_pkg::mg_dec_beat_t acq_beat_value;
-logic acq_control_taken_now;
-
-always_comb begin
-  acq_beat_now = g_modem[0].u_modem.u_ldd.dec_valid_o && g_modem[0].u_modem.u_ldd.dec_ready_i;
-  acq_beat_value = g_modem[0].u_modem.u_ldd.dec_o;
-  acq_control_taken_now = g_modem[0].u_modem.cs_evt.rx_ctrl_ok;
-end
 
 function automatic bit acq_as_sent(mg_pkg::mg_dec_info_t info, logic [63:0] beats[$]);
   if (info.hdr !== acq_control[0][5:0] || info.uncorrectable !== 1'b0 || info.mem_error !== 1'b0) return 1'b0;
@@ -84,16 +70,23 @@ function automatic bit acq_as_sent(mg_pkg::mg_dec_info_t info, logic [63:0] beat
   return 1'b1;
 endfunction
 
+// Keep every probe in this one block. Another process here would shift the
+// random streams of the processes declared after it, and with them the
+// offsets and noise that each seed gives.
 always @(posedge clk) begin
+  if (started && rst_n[0] === 1'b1 && header_now[0] === 1'b1) acq_headers.push_back(cycle);
+
   if (acq_follow && rst_n[0] === 1'b1) begin
-    if (acq_control_taken_now === 1'b1) acq_control_taken.push_back(cycle);
-    if (acq_beat_now === 1'b1) begin
-      acq_beats.push_back(acq_beat_value.data);
-      if (acq_beat_value.last === 1'b1) begin
+    mg_pkg::mg_dec_beat_t beat;
+    beat = g_modem[0].u_modem.u_ldd.dec_o;
+    if (g_modem[0].u_modem.cs_evt.rx_ctrl_ok === 1'b1) acq_control_taken.push_back(cycle);
+    if (g_modem[0].u_modem.u_ldd.dec_valid_o === 1'b1 && g_modem[0].u_modem.u_ldd.dec_ready_i === 1'b1) begin
+      acq_beats.push_back(beat.data);
+      if (beat.last === 1'b1) begin
         acq_block_t block;
         block.cycle = cycle;
-        block.info = acq_beat_value.info;
-        block.as_sent = acq_as_sent(acq_beat_value.info, acq_beats);
+        block.info = beat.info;
+        block.as_sent = acq_as_sent(beat.info, acq_beats);
         acq_blocks.push_back(block);
         acq_beats.delete();
       end
