@@ -10,17 +10,17 @@ reports it without failing.
 Failing tests
 -------------
 
-* None known. ``phy_rx_leadin_cut_tracking_long``, the last one listed, passes on the current RTL (commit ``b06b312``, ``make test T=phy_rx_leadin_cut_tracking_long``). The long runs that have not run on the current RTL are listed below.
+* ``phy_rx_leadin_cut_tracking_long`` (``make phy-long``) loses block 3 of burst 2 (stream seed 203), 1 of 120 blocks that count, on the current RTL (commit ``b06b312``). Each burst of a generated stream now starts at a carrier phase and a symbol timing drawn from its seed, and this burst (phase 150.8 degrees) passed at phase 0. Marker lock holds through the dropout, drops at symbol 1,851 and returns with a slip at the marker, drops again at 2,444 and returns at 3,500. Carrier lock follows only at 4,544, and at 4,597 ``mg_trk`` is started again, which drops both locks over block 3. The start at 4,597 fits the bound of 4,096 symbols without carrier lock counted from the entry to tracking at about symbol 347, but the cause of the late carrier lock has not been traced. The same burst alone fails the same way (``make test T=phy_rx_leadin_cut_tracking PHY_CUT_TRACKING="--rates 0,1 --blocks 8 --dropout 600:800 --seed 203"``). The test is in ``KNOWN_FAILING``.
 
 Targets
 -------
 
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 198 of 200 at 1 Msym/s (99.0%, ``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the current RTL (commit ``b06b312``), with the same counts as on the RTL of commit ``7334807``. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The two misses at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
-* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (566 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 749 of 795 markers are found (94.2%, ``phy_rx_marker_survey_25m``, current RTL, commit ``b06b312``), so ``make phy-long`` fails on that target. That is a hair below the 752 of 798 (94.24% against 94.21%) of the RTL before the rule that begins the hand-off again after a gap, and above the 747 of 795 of the RTL of commit ``7334807``. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 166 of 195, 188 of 200, 195 of 200 and 198 of 200, and 143 of 200 of those near symbol 335, before the counted window. In 29 of the 33 bursts with a miss the missed markers are the first ones counted. The survey testbench holds neither marker lock nor carrier lock, so a gap of three power blocks in the detection inside a burst begins the hand-off again, which happened in bursts 154 and 158 (new starts at symbols 952 and 925) and lost the marker near 943. The model finds 785 of 794 in the same window (98.9%, ``make phy-model``, which fails that target; 789 before the model kept a run of tracking that has locked), and on the RTL of ``7334807`` its misses fell in bursts in which it starts tracking more than once; the misses of the current model were not traced. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
+* Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (566 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 749 of 795 markers are found (94.2%, ``phy_rx_marker_survey_25m``, current RTL, commit ``b06b312``), so ``make phy-long`` fails on that target. That is a hair below the 752 of 798 (94.24% against 94.21%) of the RTL before the rule that begins the hand-off again after a gap, and above the 747 of 795 of the RTL of commit ``7334807``. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 166 of 195, 188 of 200, 195 of 200 and 198 of 200, and 143 of 200 of those near symbol 335, before the counted window. In 29 of the 33 bursts with a miss the missed markers are the first ones counted. The survey testbench holds neither marker lock nor carrier lock, so a gap of three power blocks in the detection inside a burst begins the hand-off again, which happened in bursts 154 and 158 (new starts at symbols 952 and 925) and lost the marker near 943. The model finds 789 of 794 in the same window (99.4%, ``make phy-model``, which fails that target). Each of its five misses follows a start of tracking made in mid-burst by the rule for a detection after a gap or after a blind start (``phy_acq.py --ratio 1 --survey --trace``). The survey holds neither lock, so such a detection begins the hand-off again, and the start at its end resets the timing loop of ``mg_trk``. One missed marker was cut by such a start, and the other four fell 34 to 338 symbols after one, while the timing loop was still pulling in. Every one of the 755 counted markers with no later start before them is found, because the survey counts from 400 symbols after the first start but not after later ones. The RTL's misses fall on the first counted markers, which the model does not reproduce, so they need a trace of their own. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
 * A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``, the parts of ``make phy-long`` on commit ``b06b312``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
 * Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.56 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
-* Uncoded block error rate of the two builds: no requirement names one, and the small build is not worse than the large one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 24 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 19 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB, and it loses 0.060 and 0.0475 at 11.7 dB and 11.8 dB, so the builds sit 0.3 dB and 0.2 dB from it. With 400 blocks the 95% intervals of these points span 11.5 to 11.9 dB (large) and 11.6 to 12.1 dB (small). Almost every lost block has one wrong bit.
+* Uncoded block error rate of the two builds: no requirement names one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 11 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 26 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name on commit ``b06b312`` with a carrier phase and timing drawn for each burst). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB. With 400 blocks the 95% interval of a count of 11 spans 0.014 to 0.049 and that of 26 spans 0.043 to 0.094, so neither build is shown to differ from the ideal receiver. Before each burst drew its own phase the same tests lost 24 and 19 of 400. Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: not met in either build by the layout estimate. ``make synth`` on commit ``b06b312`` (the current RTL) misses the 2,083 ps clock by 72 ps in the large build, from ``u_trk.u_carrier.waiting_q`` into the carrier frequency register ``u_trk.u_carrier.freq_q[31]``, and by 87 ps in the small build, from ``u_cs.u_tx.pf_head_q[0]`` into the transmit CRC ``u_cs.u_tx.u_crc.state_q[19]``. The target is 0 ps or more in both builds, and both miss it. The best figures on RTL near the current one are -4 ps (large, the CRC change below) and -5 ps (small, ``619485b``). Two attempts to bring the large build back to the clock were made: saturating the candidate differences of the demapper's front end beside the comparisons (landed, -145 ps to -103 ps) and registering each whole word ahead of the CRC sum in ``mg_crc32`` (side branch, -4 ps, not landed because the two-modem tests and the layout of ``mg_cs`` have not run on it). Neither ``mg_trk`` nor ``mg_cs`` changed from ``619485b``, which differs from ``b06b312`` only in one register of ``mg_acq``, and there the large build missed by 103 ps on ``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]`` and the small build by 5 ps on ``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``. The same tools give 51 ps in the large build on the RTL of commit ``d3f8fd7``. These misses are figures of the timing of the whole design that the estimate takes where it is lower, so the estimate moves by up to 200 ps with changes far from the path it names. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,646 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 485 ps or more (large) and 433 ps or more (small), and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,768 ps (large) and 1,777 ps (small) and removal at the fast corner with 92 ps and 99 ps (``make synth`` on commit ``b06b312``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -207 ps (large) and -256 ps (small), and ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
 * Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``b06b312`` for ``mg_acq``, ``7334807`` for ``mg_dfe``, ``619485b`` for ``mg_dmp``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
@@ -55,7 +55,7 @@ Weaknesses of the checks
 * The counters tests aim their dropouts at the first block of a SEQ frame, which the testbench finds by taking the frame requests of ``mg_arq`` in order at each frame's first block on air. A frame request that ended before its first block went on air would move the aim to the next frame. The counters tests abort no frame.
 * The bound that ends a hand-off which neither tracking nor the framer locks within 2,048 symbols covers every hand-off of ``mg_acq``. Its directed test (``phy_rx_handoff_bound``) reaches it only through carried hand-offs at 25 Msym/s in the large build, and not after a pull or in the small build.
 * Marker lock holds the hand-off bound of ``mg_acq`` off for four lock windows at most. Tracking that has not locked within 4,096 symbols starts again from the last good frequency, or without one ends as at the bound of 2,048 symbols. This was first seen in ``top_large_e2e_max_frame``, before a carried hand-off at R = 1 waited for the gain to settle, when the tracking unit was loaded far off the carrier and failed four lock windows while the framer held marker lock. ``phy_rx_carrier_bound`` reaches the rule only without a last good frequency, at 25 Msym/s in the large build, where a hand-off 2.2 MHz off the carrier ended after 4,100 symbols and the FLL then pulled the carrier in (``make test T=phy_rx_carrier_bound``). The start again from the last good frequency is reached only in the unit testbench (``make test T=acq_pull_large``, both paths at R = 1 in the large build), and neither path has been run in the small build or below the hailing rate.
-* The hail-bursts tests (``top_*_hail_bursts``, ``top_large_hail_bursts_detect``) count a burst as read when ``BLK_OK`` steps during it and fail it when ``CTRL_BAD`` steps. They do not compare the control block's words with the ones sent, so a stray block read in a burst whose control block was lost would count as read. In the small build ``BLK_OK`` steps twice in some bursts (seeds 3 and 4), or once with ``BLK_UNCORRECTABLE`` once (seed 1), although the second transmitter sends one control block among idle blocks, and ``HDR_BAD`` steps in many bursts of both builds that are read. Where the second count comes from was not traced.
+* The hail-bursts tests (``top_*_hail_bursts``, ``top_large_hail_bursts_detect``) count a burst as read when the decoder of the receiving modem delivers a control block at rate 1/2 whose words equal the sent ones, after the sent block has reached it, and fail when such a block comes early, when ``BLK_OK`` does not step for it or ``CTRL_BAD`` steps, or when their count differs from the framer's good control blocks. With an idle or a frame block in place of the control block (``ACQ_BURST_OPTIONS=--replace-control idle`` or ``frame``), ``top_large_hail_bursts_detect`` reads 0 of 4 bursts and fails, where the earlier check by ``BLK_OK`` alone passed with the frame block. In the small build ``BLK_OK`` steps twice in some bursts (seed 4, burst 3), the second time for an uncoded frame continuation block one block length after the burst's last idle block, so the receiver reads a block on the noise after a burst. Uncoded blocks have no syndrome, so such a block always counts in ``BLK_OK``. ``HDR_BAD`` steps in many bursts of both builds that are read.
 * The floating-point model of acquisition (``dv/phy/mgphy/acquisition.py``) has no blanked input and no hand-off bounds of 2,048 and 4,096 symbols. It notes tracking lock only in its track state, and in the blind started state it starts the FLL again on a detection whatever the locks, where ``mg_acq`` keeps the pull under marker lock. Its acquisition figures (``make phy-model``) therefore say nothing of those paths.
 * ``mg_acq`` synthesized alone on the RTL of commit ``2ca20c1`` (the synthesis step of ``make pnr PNR_TOPS=mg_acq``) misses the clock by 21 ps by the layout estimate, on the path from ``trk_freq_adj_i`` to ``tracked_q``. It had met it by 2 ps on earlier RTL. Its routed layout meets setup at ``WC`` with 28 ps.
 * The buffer checks of ``mg_arq`` (``ack_only_sent``, ``free_only_held``, ``deliver_once``, ``buffer_not_doubled``, ``completion_once``, ``free_after_completion``, ``free_after_answer``) are proved unbounded at 3-bit sequence numbers and a window of 4 in the small build (``make formal``, task ``buffers``). ``buffer_not_lost`` is proved too. These are safety properties, so they show that a held buffer always has a place from which the unit frees it, not that the unit gets there. The simulations that bind the property module run the same checks as concurrent assertions (``make test T="formal_arq_progress formal_arq_props"``). They passed before the sender held a second EXP frame back while the first one's completion waits, so their traffic never met the case that ``lost_exp`` found.

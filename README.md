@@ -151,7 +151,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
 | Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB (commit `83750d6`), RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-fer-model` (model), `make phy-long` (`phy_rx_implementation_loss`) |
-| Uncoded QPSK blocks of 1,024 bits at Es/N0 12 dB, 100 kHz, 50 ppm, at 25 Msym/s (large) and 4 Msym/s (small) | none in the requirements; the tests fail above FER 0.0838, the ideal receiver's at 11.5 dB | large 24 of 400 lost (0.060, the ideal receiver's rate at 11.7 dB), small 19 of 400 (0.0475, at 11.8 dB), ideal 0.0345 | `make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"` |
+| Uncoded QPSK blocks of 1,024 bits at Es/N0 12 dB, 100 kHz, 50 ppm, at 25 Msym/s (large) and 4 Msym/s (small) | none in the requirements; the tests fail above FER 0.0838, the ideal receiver's at 11.5 dB | large 11 of 400 lost (0.0275), small 26 of 400 (0.065), ideal 0.0345 (current RTL, commit `b06b312`) | `make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"` |
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 198 of 200 (two headers misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
