@@ -18,7 +18,7 @@ Targets
 * Acquisition within 1,500 symbols in 95% of 200 bursts at Es/N0 3 dB with 1 MHz and 200 ppm: met. A burst counts only when its first marker lock is at a sent marker and the header read behind it is the sent one. QPSK locks so in 195 of 200 bursts at 25 Msym/s (97.5%, ``phy_rx_acquisition_25m``) and in 198 of 200 at 1 Msym/s (99.0%, ``phy_rx_acquisition``). BPSK at the hailing parameters (1 Msym/s, large build) locks so in 197 of 200 bursts (98.5%, ``phy_rx_acquisition_hail``). All three are part of ``make phy-long`` and ran on the current RTL (commit ``b06b312``), with the same counts as on the RTL of commit ``7334807``. At 25 Msym/s two bursts never locked and three locked later than 1,500 symbols (worst 1,568). The two misses at 1 Msym/s and the three with BPSK are first locks at the right marker with a misread header (see the weaknesses below).
 * Markers found by a search that never stops in at least 99.5% of cases at Es/N0 3 dB: met at 1 Msym/s (566 of 568, ``phy_rx_marker_survey``) and not met at 25 Msym/s, where 749 of 795 markers are found (94.2%, ``phy_rx_marker_survey_25m``, current RTL, commit ``b06b312``), so ``make phy-long`` fails on that target. That is a hair below the 752 of 798 (94.24% against 94.21%) of the RTL before the rule that begins the hand-off again after a gap, and above the 747 of 795 of the RTL of commit ``7334807``. The misses fall early in the burst. Of the markers that end near symbols 639, 943, 1,247 and 1,551, the search finds 166 of 195, 188 of 200, 195 of 200 and 198 of 200, and 143 of 200 of those near symbol 335, before the counted window. In 29 of the 33 bursts with a miss the missed markers are the first ones counted. The survey testbench holds neither marker lock nor carrier lock, so a gap of three power blocks in the detection inside a burst begins the hand-off again, which happened in bursts 154 and 158 (new starts at symbols 952 and 925) and lost the marker near 943. The model finds 789 of 794 in the same window (99.4%, ``make phy-model``, which fails that target). Each of its five misses follows a start of tracking made in mid-burst by the rule for a detection after a gap or after a blind start (``phy_acq.py --ratio 1 --survey --trace``). The survey holds neither lock, so such a detection begins the hand-off again, and the start at its end resets the timing loop of ``mg_trk``. One missed marker was cut by such a start, and the other four fell 34 to 338 symbols after one, while the timing loop was still pulling in. Every one of the 755 counted markers with no later start before them is found, because the survey counts from 400 symbols after the first start but not after later ones. The RTL's misses fall on the first counted markers, which the model does not reproduce, so they need a trace of their own. The acquisition target is still met because a later marker is found. Neither survey found a marker at a place where none was sent (0 of 200 lead-ins at each rate, against at most 1%).
 * A false marker lock on noise alone in at most 1% of lead-ins: met, 0 of 200 runs at 1 Msym/s (``phy_rx_noise_lock``) and 0 of 200 at 25 Msym/s (``phy_rx_noise_lock_25m``, the parts of ``make phy-long`` on commit ``b06b312``). With 200 runs a rate of 1% is seen as 0 to 5 locks, so these runs show only that the rate is not far above 1%.
-* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both now acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model``, no burst failed to lock at any point). At 3.56 dB the receive chain loses 2 of 2,000 blocks (FER 1e-3), every one of its 8 bursts locked, and both lost blocks were flagged uncorrectable (``phy_rx_implementation_loss``, part of ``make phy-long``).
+* Implementation loss within 0.5 dB of the floating-point model at FER 1e-2: met. Both acquire at the test level on a lead-in of 4,000 symbols, with the settings for Es/N0 3 dB, and count every sent block. The model's FER 1e-2 point is Es/N0 3.06 dB (``make phy-fer-model`` on the current model, no burst failed to lock at any point). At 3.56 dB the receive chain loses 5 of 2,000 blocks (FER 2.5e-3), and every one of its 8 bursts locked (``phy_rx_implementation_loss``, the parts of ``make phy-long`` and ``make phy-join-loss``, run by name on commit ``b06b312`` with a carrier phase and timing drawn for each burst, where the same run at phase 0 lost 2).
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 11 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 26 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name on commit ``b06b312`` with a carrier phase and timing drawn for each burst). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB. With 400 blocks the 95% interval of a count of 11 spans 0.014 to 0.049 and that of 26 spans 0.043 to 0.094, so neither build is shown to differ from the ideal receiver. Before each burst drew its own phase the same tests lost 24 and 19 of 400. Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
@@ -79,7 +79,7 @@ Weaknesses of the checks
 * ``top_large_reneg_revert`` passes (``make test T=top_large_reneg_revert``, seed 1, 6.5 M clocks). The forward channel falls from 16 dB to 8 dB, and when A enters its switch its signal is cut for its switch deadline of 1,000 us and 208 us more. B, which had switched about 44 us earlier, and A each reverted to the committed parameters about 1,000 us after its own switch, as far as ``STATUS`` and ``PHY_IN_USE`` polled every 1,000 clocks show, and both showed the committed QPSK parameters when the cut ended. The next two renegotiations took the forward direction down to BPSK with R = 2 and committed, the session did not end, and the scoreboard found every SEQ frame delivered once and in order (65 from A, 26 from B). Seven of 25 EXP frames from A never arrived, which the EXP service allows. The test covers a switch that fails because one direction is silent. A switch that fails because the confirms are lost while both sides hear lead-ins, and a revert in the small build, are not tested at the top level. Until this test, the session cover took any switch that ended with the transmit parameters it had switched to for a commit, so a revert by a side whose transmit parameters the renegotiation left alone counted as a commit. It now compares both directions.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
 * The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
-* ``make phy-long`` has not run whole on the current RTL (commit ``b06b312``). Its 64 parts, the three 20-burst dropout tests, the two uncoded tests, ``make phy-model`` and the joins of acquisition and survey ran by name (``make test T=...`` with ``JOBS=3`` and ``JOBS=4``, then ``make phy-join-acquisition phy-join-survey``); ``make phy-fer-model`` (39 minutes with three processes on an earlier run) did not, and the implementation-loss parts ran at the model's point of Es/N0 3.06 dB taken by it on commit ``83750d6``, whose model differs from the current one only in the rule for a gap after lock. The survey parts took 14 to 94 s each. ``phy_rx_lock_loss_long`` passes, but its first good block starts 1,188 symbols after the dropout, the same on commit ``83750d6`` and now. In its trace the carrier lock is lost during the dropout, ``mg_acq`` leaves tracking for its search, and the returning detection begins a carried wait of 16 power blocks whose start of ``mg_trk`` (symbol 10,271) clears the marker lock found at 10,059; marker lock returns at 11,131. That recovery time was given as 170 symbols on earlier RTL, which was not run again here. Its 20 bursts give the same figures to the tenth of a symbol, so they are likely one burst sent 20 times; this was not looked into.
+* ``make phy-long`` has not run whole on the current RTL (commit ``b06b312``). Its parts, the three 20-burst dropout tests, the two uncoded tests, ``make phy-model``, ``make phy-fer-model`` and the joins ran by name. The acquisition, survey and noise-lock parts ran before the stimulus generator drew a carrier phase and timing for each burst, which they do not use. The implementation-loss parts, the dropout tests and the uncoded tests ran after it. ``make phy-model`` stops at its first failing step, the survey at 25 Msym/s, so its survey at 1 Msym/s ran alone (``phy_acq.py --ratio 25 --survey --noise``: 552 of 553 markers, 6 false marker locks in 1,000 runs on noise, passed). ``phy_rx_lock_loss_long`` passes, but its first good block starts 1,188 symbols after the dropout in every burst. Block 7 begins about 116 symbols after the dropout and is lost in each, because the carried wait of 16 power blocks that follows the loss of carrier lock starts ``mg_trk`` over it and clears the marker lock found on it, so the figure moves only by whole blocks. That recovery time was given as 170 symbols on earlier RTL, which was not run again here.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 
   An earlier run with seed 4 was reported to have B's scrub read a buffer not written since the test's mark 606 times in 137,000 clocks of an idle link. That count came from the macro access log, which does not tell scrub reads from DMA and transmit reads, and the run was not kept. By the frame store chapter the scrub visits every buffer that is queued, held or awaiting delivery, however long ago it was written, and starts it again at word 0 on each pass of the walk, so repeated reads of such a buffer are expected. The test now takes the scrub reads of B from the frame store's own grant in each receive attempt, prints them by buffer with the owner and whether the buffer was written since the mark, and fails on a read of a buffer that was not queued, held or awaiting delivery at its step, a word past ceil(len/8), a read out of order, or a buffer started again before the walk could have passed every other buffer. These checks have not been run against a planted fault. With seed 4 on the current design (``make test T=top_large_errors top_large_errors_SEEDS=4``) the scrub made 2,028 reads in the 302,127 clocks of the clean attempt and the wait for the double error, all in the three buffers written since the mark and awaiting delivery (1,251, 665 and 112 reads in 14, 5 and 1 passes), and none broke a rule. With seeds 1 and 2 the scrub made 1,278 and 1,452 reads (seed 1) and 1,788 and 1,059 reads (seed 2) in the two receive attempts, again all in buffers written since the mark, with no rule broken. The reported case was not reproduced. That run also showed that the fixed wait of 300,000 clocks in each attempt was shorter than three frames of up to 1,500 bytes with their control blocks (about 390,000 clocks), so two attempts ended with two of three frames accepted and nothing lost, and all five attempts failed. Each attempt now waits until three frames are accepted or a loss is counted, for up to 600,000 clocks. With that change seed 1 stalled in the later held-frame phase, for two reasons. The frame that met the double error was requested again at once after each abort, and its new send set the sending flag a few clocks after the last one ended, so the transfer of the buffer to ``OWN_REFETCH`` was refused 13,258 times over 252,000 clocks. The frame store now refuses ``BUF_OP_SEND_BEGIN`` for a buffer that has reported a double error under its present owner (see the frame store chapter). Then the fetched frame went out five times in 4 M clocks without being delivered, and the stall limit of 4 M clocks ended the test. That trace did not take B's CRCs per send. A trace of the design with the new rule (a monitor bound to ``mg_cs_tx`` and ``mg_cs_rx`` in a copy of the testbench, not kept) shows such losses to be bit errors of the uncoded channel at Es/N0 12 dB, and not a corrupted frame. The held frame of 2,032 bytes aborted at its double error, 75 sends were refused in the 377 clocks of the fetch, and four whole sends followed, one sender timeout apart, each with the same payload. B received the right CRC field in all four, computed a different CRC in each of the first three, and accepted the fourth. In that trace, frames of 500 to 1,000 bytes were lost at B in 6 of 14 receptions. With the new rule seed 1 passes (``make test T=top_large_errors``, 16.6 M clocks in 1,119 s). The run and the trace took the same course. The double flip was made at clock 11,364,442 in word 177 of buffer 35, the next whole send began 381 clocks after the abort, and the held-frame phase ended with the frame delivered once 2.6 M clocks after the flip. Channel losses leave this test with little margin. With seed 1 the receive phase needed four of its five attempts before three frames arrived without loss.

@@ -240,11 +240,10 @@ Figures
 ~~~~~~~
 
 Measured with the model at Es/N0 3 dB, QPSK, 1 MHz and 200 ppm, large build,
-200 bursts each (``make phy-model``). The figures at 25 Msym/s and the first
-locks at 1 Msym/s are those of the model of the current RTL (commit
-``b06b312``). ``make phy-model`` fails on the survey at 25 Msym/s and stops
-before its survey at 1 Msym/s, so the survey figures at 1 Msym/s are those of
-the model of commit ``0fe5247``.
+200 bursts each (``make phy-model``), with the model of the current RTL
+(commit ``b06b312``). ``make phy-model`` fails on the survey at 25 Msym/s and
+stops before its survey at 1 Msym/s, which was run alone
+(``phy_acq.py --ratio 25 --survey --noise``).
 
 .. list-table::
    :header-rows: 1
@@ -253,16 +252,16 @@ the model of commit ``0fe5247``.
      - 25 Msym/s (R = 1)
      - 1 Msym/s (R = 25)
    * - Markers found by a search that never stops, from 400 symbols after ``mg_trk`` starts
-     - 785 of 794 (98.9%)
-     - 552 of 553 (``0fe5247``)
+     - 789 of 794 (99.4%)
+     - 552 of 553
    * - False alarms of that search per lead-in
      - 0 of 200 lead-ins
-     - 0 of 200 lead-ins (``0fe5247``)
+     - 0 of 200 lead-ins
    * - First lock at a wrong position or with a wrong header
      - 0 of 200 bursts
      - 1 of 200 bursts
 
-In the model of commit ``0fe5247``, on noise alone at the matched-filter
+On noise alone at the matched-filter
 level, 12 of 1,000 runs of 1,600 symbols find a marker, and 6 of them (0.6%) read a header, which is a false
 marker lock. These symbol-level runs leave out the front end and the timing
 loop. At 1 Msym/s that model finds the first marker after ``mg_trk`` starts

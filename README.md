@@ -150,14 +150,14 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Decoder, worst block at 30 iterations, large build | at most 6,759 clocks | 5,431 clocks (rate 4/5, K' = 1024) | `make test T=ldd_unit_cycles` |
 | Decoder, worst block at 30 iterations, small build | at most 42,243 clocks | 20,447 clocks (rate 1/2, K' = 1024) | `make test T=ldd_unit_cycles_small` |
 | Rate 1/2 K' = 1024 at 30 iterations then uncoded K' = 512 at 25 Msym/s | no block dropped | none dropped | `make test T=ldd_unit_budget` |
-| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB (commit `83750d6`), RTL 2 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked | `make phy-fer-model` (model), `make phy-long` (`phy_rx_implementation_loss`) |
+| Implementation loss, QPSK rate 1/2, 25 Msym/s, 1 MHz, 200 ppm, acquired at the test level | RTL FER at most 1e-2 at the model's 1e-2 point plus 0.5 dB | model FER 1e-2 at 3.06 dB, RTL 5 of 2,000 blocks lost at 3.56 dB, 8 of 8 bursts locked (current RTL, commit `b06b312`) | `make phy-fer-model` (model), `make phy-long` (`phy_rx_implementation_loss`) |
 | Uncoded QPSK blocks of 1,024 bits at Es/N0 12 dB, 100 kHz, 50 ppm, at 25 Msym/s (large) and 4 Msym/s (small) | none in the requirements; the tests fail above FER 0.0838, the ideal receiver's at 11.5 dB | large 11 of 400 lost (0.0275), small 26 of 400 (0.065), ideal 0.0345 (current RTL, commit `b06b312`) | `make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"` |
 | Acquisition at Es/N0 3 dB, 1 MHz, 200 ppm, QPSK, 25 Msym/s, first lock at a sent marker with its header | marker lock within 1,500 symbols in 95% of 200 bursts | 195 of 200 (97.5%), worst 1,568 symbols | `make phy-long` (`phy_rx_acquisition_25m`) |
 | The same at 1 Msym/s | the same | 198 of 200 (two headers misread), worst 1,260 symbols | `make phy-long` (`phy_rx_acquisition`) |
 | The same, BPSK at the hailing parameters (1 Msym/s, rate 1/2) | the same | 197 of 200 (98.5%, three headers misread), worst 1,292 symbols | `make phy-long` (`phy_rx_acquisition_hail`) |
 | Bursts heard after tracking was started on noise: a caller hailing at R = 1, QPSK, nobody answering, and after each hail a clean burst of a 1,520-symbol lead-in and a control block at 0.5 to 1 MHz and 100 to 200 ppm, receive settings at reset | the block after the lead-in read in every burst but at most one in eight | large 8 of 8, small 8 of 8 (seed 4, current RTL, commit `b06b312`); with seeds 1, 2, 3 and 5, large 32 of 32 and small 16 of 16 (four bursts each, RTL of commit `7334807`) | `make test T="top_large_hail_bursts top_small_hail_bursts"` |
 | Bursts after a wait begun on noise: the same caller with the blind pull and the carried hand-off off (`CFG_ACQ1` 0x96), `CFG_TRK1` 0x0080006E, and a clean burst with a 1,824-symbol lead-in and no offset 200 symbols after each hail, large build | every block read | 4 of 4 (seed 4, commit `b06b312`); with eight bursts on seeds 1, 2, 3 and 5 to 9, 64 of 64 (RTL of commit `7334807`) | `make test T=top_large_hail_bursts_detect` |
-| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` (which fails on the model's survey at 25 Msym/s, 785 of 794) |
+| Acquisition of the floating-point model, QPSK | at least 97% | 200 of 200 at 25 Msym/s, 199 of 200 at 1 Msym/s | `make phy-model` (which fails on the model's survey at 25 Msym/s, 789 of 794) |
 | Markers found by a search that never stops, QPSK, Es/N0 3 dB | at least 99.5%, a false find in at most 1% of lead-ins | 1 Msym/s: 566 of 568 (99.6%); 25 Msym/s: 749 of 795 (94.2%, not met); no false find in 200 lead-ins at either rate | `make phy-long` (`phy_rx_marker_survey`, `phy_rx_marker_survey_25m`) |
 | False marker lock on noise alone | at most 1% of lead-ins | 0 of 200 at each rate | `make phy-long` (`phy_rx_noise_lock`, `phy_rx_noise_lock_25m`) |
 | Recovery after a forced loss of lock in mid-transfer, large build | SEQ delivery within four sender timeouts of reacquisition | 2,727.5, 332.5 and 320.3 us, 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (seeds 1, 2 and 3) | `make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"` |
@@ -201,11 +201,12 @@ The decoder cycle table for every rate and size class is in
 `doc/spec/ldd.rst`. In the implementation-loss run every burst acquires at the
 test level, for the model and the RTL alike, and the blocks of a burst that
 never locks count as lost. The figures of `make phy-long` in the table are
-from the current RTL (commit `b06b312`): its parts, dropout tests and uncoded
-tests ran by name, and `make phy-model` and the joins of acquisition and
-survey ran, but `make phy-fer-model` did not (`doc/known_issues.rst`). They
-fail on two counts, the model's survey at 25 Msym/s (785 of 794, against
-99.5%) and the receive chain's survey at 25 Msym/s as the table shows.
+from the current RTL (commit `b06b312`): its parts, dropout tests, uncoded
+tests, `make phy-model`, `make phy-fer-model` and the joins ran by name
+(`doc/known_issues.rst`). They fail on three counts: the model's survey at
+25 Msym/s (789 of 794, against 99.5%), the receive chain's survey at
+25 Msym/s as the table shows, and one lost block in
+`phy_rx_leadin_cut_tracking_long`, which is known failing.
 
 ## Status
 
@@ -238,8 +239,8 @@ such a channel pass in both builds.
 The receive chain meets the acquisition, false-lock and implementation-loss
 targets on the receive-chain testbench, but its search that never stops finds
 only 749 of 795 markers (94.2%) at 25 Msym/s against the 99.5% of the
-acquisition chapter (`make phy-long`), and the floating-point model finds 785
-of 794 (98.9%, `make phy-model`). By the layout estimate of the whole design
+acquisition chapter (`make phy-long`), and the floating-point model finds 789
+of 794 (99.4%, `make phy-model`). By the layout estimate of the whole design
 the large build misses the clock by 72 ps and the small build by 87 ps
 (`make synth`, see `doc/timing.rst`).
 
