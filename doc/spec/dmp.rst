@@ -264,7 +264,7 @@ stops before its survey at 1 Msym/s, which was run alone
 On noise alone at the matched-filter
 level, 12 of 1,000 runs of 1,600 symbols find a marker, and 6 of them (0.6%) read a header, which is a false
 marker lock. These symbol-level runs leave out the front end and the timing
-loop. At 1 Msym/s that model finds the first marker after ``mg_trk`` starts
+loop. At 1 Msym/s the model of commit ``0fe5247`` finds the first marker after ``mg_trk`` starts
 in 143 of 178 cases (``phy_acq.py --ratio 25 --survey --settle 100``), because the FLL
 is still closing in.
 
