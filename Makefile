@@ -81,6 +81,7 @@ TMR_EXCUSED := *u_tmr_gather.mismatch_q*
 # gives the reason for each. Every other failing test fails the target,
 # long forms included, so each known failure is listed by its own name.
 TESTS :=
+TOP_TESTS :=
 KNOWN_FAILING :=
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
@@ -183,7 +184,7 @@ COVERAGE_RESULTS ?= build
 EMPTY :=
 SPACE := $(EMPTY) $(EMPTY)
 coverage_key = $(subst $(SPACE),+,$(strip $($(1)_TOP) $($(1)_FILES)))
-$(foreach test,$(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS),$(if $(COVERAGE_FIRST_$(call coverage_key,$(test))),,\
+$(foreach test,$(TESTS) $(TOP_TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS),$(if $(COVERAGE_FIRST_$(call coverage_key,$(test))),,\
   $(eval COVERAGE_FIRST_$(call coverage_key,$(test)) := $(test))))
 coverage_model = $(COVERAGE_FIRST_$(call coverage_key,$(1)))
 COVERAGE_MODELS = $(sort $(foreach test,$(COVERAGE_TESTS),$(call coverage_model,$(test))))
@@ -210,12 +211,12 @@ COVERAGE_TOP_CONTROL := dv/coverage/testbench.vlt
 COVERAGE_TOP_COMPILE := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 coverage-top:
 	@$(MAKE) --no-print-directory coverage \
-	  COVERAGE_TESTS='$(or $(T),$(filter-out $(COVERAGE_SKIPPED),$(TESTS)) $(COVERAGE_LONG))' \
+	  COVERAGE_TESTS='$(or $(T),$(filter-out $(COVERAGE_SKIPPED),$(TESTS)) $(TOP_TESTS) $(COVERAGE_LONG))' \
 	  COVERAGE_CONTROL='$(COVERAGE_TOP_CONTROL)' COVERAGE_COMPILE='$(COVERAGE_TOP_COMPILE)'
 
 # Report again from the last run, after a change of the exclusions
 coverage-report:
-	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
+	@$(call coverage_report,$(COVERAGE_DIR),$(BUILD),$(COVERAGE_EXCLUSIONS),$(COVERAGE_GOAL),$(COVERAGE_TESTS),$(KNOWN_FAILING),$(COVERAGE_PLAN),$(COVERAGE_RESULTS),$(sort $(TESTS) $(TOP_TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS)))
 
 coverage-design-%:
 	@$(call coverage_design,$(COVERAGE_DIR),$*,$(FLIST_$*),$(TOP))
@@ -514,7 +515,7 @@ ci-mutants: $(MUTANT_TESTS:%=test-run-%)
 # Write the expected seconds of the jobs of the last run to JOB_SECONDS,
 # keeping the entries of jobs that did not run or did not pass, and dropping
 # those of jobs that no longer exist
-JOB_TESTS = $(sort $(TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS))
+JOB_TESTS = $(sort $(TESTS) $(TOP_TESTS) $(LONG_TESTS) $(PERIPHERY_TESTS))
 JOB_NAMES = $(JOB_TESTS:%=test-run-%) $(JOB_TESTS:%=coverage-run-%) $(JOB_TESTS:%=coverage-model-%) \
   $(FORMAL_PROOFS:%=formal-run-%) ci-mutants ci-coverage ci-formal-faults
 job-seconds:

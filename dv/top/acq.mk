@@ -10,7 +10,7 @@
 # too few bursts for the rule to catch a receiver that misses one in five.
 ACQ_BURST := PYTHONPATH=dv/phy python3 dv/top/gen_acq_burst.py
 
-TESTS += top_large_hail_bursts
+TOP_TESTS += top_large_hail_bursts
 top_large_hail_bursts_TOP := tb_mg_top
 top_large_hail_bursts_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_hail_bursts_PRE := $(ACQ_BURST) --build large --out $(BUILD)/top_large_hail_bursts
@@ -18,7 +18,7 @@ top_large_hail_bursts_ARGS := +test=hail_bursts +burst_dir=$(BUILD)/top_large_ha
                               +cycle_limit=6000000
 top_large_hail_bursts_SEEDS := 4
 
-TESTS += top_small_hail_bursts
+TOP_TESTS += top_small_hail_bursts
 top_small_hail_bursts_TOP := tb_mg_top
 top_small_hail_bursts_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_hail_bursts_PRE := $(ACQ_BURST) --build small --out $(BUILD)/top_small_hail_bursts
@@ -34,7 +34,7 @@ top_small_hail_bursts_SEEDS := 4
 # block, because at this Es/N0 a clean burst behind a long lead-in must not
 # be lost to a start on the noise before it. Seed 4 runs four bursts, and
 # its noise is detected about 390 symbols ahead of the second.
-TESTS += top_large_hail_bursts_detect
+TOP_TESTS += top_large_hail_bursts_detect
 top_large_hail_bursts_detect_TOP := tb_mg_top
 top_large_hail_bursts_detect_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_hail_bursts_detect_PRE := $(ACQ_BURST) --build large --leadin-blocks 6 \

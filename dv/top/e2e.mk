@@ -65,14 +65,14 @@ $(foreach fault,$(E2E_FAULTS),$(eval top_model_e2e_fault_$(fault)_ARGS := +test=
 # at 12 dB uncoded frames of 2 KB are lost often enough that sender timeouts
 # of 1.6 ms each take most of the run; the long forms keep 12 dB. The window
 # fills in the PLCW loss test; the long forms fill it over a delayed channel.
-TESTS += top_large_e2e_duplex
+TOP_TESTS += top_large_e2e_duplex
 top_large_e2e_duplex_TOP := tb_mg_top
 top_large_e2e_duplex_FILES := $(E2E_LARGE)
 top_large_e2e_duplex_ARGS := +test=e2e_duplex +esn0_tenths=150 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) \
                              +div=1 +window=64 +rates=9 +frames=6 +exp_frames=1 +aimed=2 +drops=2 +drop_spacing=60000 \
                              +fill=0
 
-TESTS += top_small_e2e_duplex
+TOP_TESTS += top_small_e2e_duplex
 top_small_e2e_duplex_TOP := tb_mg_top
 top_small_e2e_duplex_FILES := $(E2E_SMALL)
 top_small_e2e_duplex_ARGS := +test=e2e_duplex +stall_limit=6000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL) $(E2E_PROGRESS) \
@@ -82,7 +82,7 @@ top_small_e2e_duplex_ARGS := +test=e2e_duplex +stall_limit=6000000 $(TOP_CHANNEL
 # PLCWs lost until the window is full, then restored. The recovery time is
 # raised above the cut, and the caller also keeps silent for that time before
 # its first hail, so the session takes longer to come up.
-TESTS += top_large_e2e_plcw_loss
+TOP_TESTS += top_large_e2e_plcw_loss
 top_large_e2e_plcw_loss_TOP := tb_mg_top
 top_large_e2e_plcw_loss_FILES := $(E2E_LARGE)
 top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +recovery_us=4000 $(TOP_CHANNEL) \
@@ -98,7 +98,7 @@ top_large_e2e_plcw_loss_ARGS := +test=e2e_plcw_loss +session_limit=4000000 +reco
 # than the PLCW timer of 200 us, so nearly every other block would be a
 # control block. Its PLCW timer is raised to 1 ms, so fewer jumps meet
 # control blocks.
-TESTS += top_large_cycle_slip
+TOP_TESTS += top_large_cycle_slip
 top_large_cycle_slip_TOP := tb_mg_top
 top_large_cycle_slip_FILES := $(E2E_LARGE)
 top_large_cycle_slip_ARGS := +test=e2e_cycle_slip $(TOP_CHANNEL) $(TOP_LARGE_HAIL) $(E2E_PROGRESS) +div=1 \

@@ -8,13 +8,13 @@
 # small build's step 1 runs at 2 Msym/s, where an acquisition takes about
 # 1,250 symbols (625 us), so its recovery time and switch deadline are raised
 # to hold two of them and the lead-in.
-TESTS += top_large_refuse_step0
+TOP_TESTS += top_large_refuse_step0
 top_large_refuse_step0_TOP := tb_mg_top
 top_large_refuse_step0_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_refuse_step0_ARGS := +test=refuse_step0 +session_limit=3000000 +frames=4 +max_len=400 \
                                $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
-TESTS += top_small_refuse_step0
+TOP_TESTS += top_small_refuse_step0
 top_small_refuse_step0_TOP := tb_mg_top
 top_small_refuse_step0_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_refuse_step0_ARGS := +test=refuse_step0 +session_limit=10000000 +recovery_us=2500 \
@@ -29,25 +29,25 @@ top_small_refuse_step0_TIMEOUT := 3600
 # full-duplex session at rate 1/2. The ending side's first burst of the next
 # session must carry no block of that frame and no word of the ended session,
 # and the caller's must follow one recovery time of silence.
-TESTS += top_large_teardown_caller
+TOP_TESTS += top_large_teardown_caller
 top_large_teardown_caller_TOP := tb_mg_top
 top_large_teardown_caller_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_teardown_caller_ARGS := +test=teardown_mid_frame +ender=0 +min_len=900 +max_len=2000 \
                                   $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
-TESTS += top_large_teardown_responder
+TOP_TESTS += top_large_teardown_responder
 top_large_teardown_responder_TOP := tb_mg_top
 top_large_teardown_responder_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_teardown_responder_ARGS := +test=teardown_mid_frame +ender=1 +min_len=900 +max_len=2000 \
                                      $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
-TESTS += top_small_teardown_caller
+TOP_TESTS += top_small_teardown_caller
 top_small_teardown_caller_TOP := tb_mg_top
 top_small_teardown_caller_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_teardown_caller_ARGS := +test=teardown_mid_frame +ender=0 +min_len=900 +max_len=2000 +window=8 \
                                   +rehail_limit=10000000 $(TOP_CHANNEL) $(TOP_SMALL_HAIL)
 
-TESTS += top_small_teardown_responder
+TOP_TESTS += top_small_teardown_responder
 top_small_teardown_responder_TOP := tb_mg_top
 top_small_teardown_responder_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_teardown_responder_ARGS := +test=teardown_mid_frame +ender=1 +min_len=900 +max_len=2000 +window=8 \
@@ -60,13 +60,13 @@ top_small_teardown_responder_ARGS := +test=teardown_mid_frame +ender=1 +min_len=
 # teardown word of the ended session may go on air, and the next session's
 # first hail burst must be a hail burst of its own after one recovery time
 # of silence.
-TESTS += top_large_hail_end
+TOP_TESTS += top_large_hail_end
 top_large_hail_end_TOP := tb_mg_top
 top_large_hail_end_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_hail_end_ARGS := +test=hail_end +ends=5 +watchdog_us=700 +turn_10us=20 $(TOP_CHANNEL) \
                            $(TOP_LARGE_HAIL)
 
-TESTS += top_small_hail_end
+TOP_TESTS += top_small_hail_end
 top_small_hail_end_TOP := tb_mg_top
 top_small_hail_end_FILES := rtl/mg_small.f $(TOP_TB)
 top_small_hail_end_ARGS := +test=hail_end +ends=4 +watchdog_us=2000 +turn_10us=50 $(TOP_CHANNEL) \

@@ -6,7 +6,7 @@
 # the next session after one recovery time of silence. The large build's
 # watchdog is cut to 8 ms, above three switch deadlines and three recovery
 # times, so that a missing reject ends the session within the test's time.
-TESTS += top_large_lost_session
+TOP_TESTS += top_large_lost_session
 top_large_lost_session_TOP := tb_mg_top
 top_large_lost_session_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_lost_session_ARGS := +test=lost_session +watchdog_us=8000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)

@@ -47,7 +47,7 @@ top_large_reneg_both_ARGS := +test=reneg_ladder +require_full=0 +down_reverse_te
 
 # The same fall of the channel with CFG_MODE bit 4 set, and separately with a
 # hold of 0, gives no renegotiation
-TESTS += top_large_reneg_pinned
+TOP_TESTS += top_large_reneg_pinned
 top_large_reneg_pinned_TOP := tb_mg_top
 top_large_reneg_pinned_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_reneg_pinned_ARGS := +test=reneg_still +pin=1 $(RENEG_PLAN) +div=1 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) \
@@ -62,7 +62,7 @@ top_large_reneg_hold0_ARGS := +test=reneg_still +pin=0 +reneg_hold_ms=0 $(RENEG_
 # Frames flow as soon as both sides have committed, and not only when the
 # switch deadline has passed. The deadline is raised to 5 ms so the two
 # differ by more than the one sender timeout allowed.
-TESTS += top_large_commit_resume
+TOP_TESTS += top_large_commit_resume
 top_large_commit_resume_TOP := tb_mg_top
 top_large_commit_resume_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_commit_resume_ARGS := +test=reneg_resume +switch_deadline_us=5000 +div=1 +max_len=300 $(TOP_CHANNEL) \

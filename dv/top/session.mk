@@ -8,21 +8,21 @@ top_large_accept_heard_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_accept_heard_ARGS := +test=accept_heard $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
 # The caller is silent for a recovery time after connect and after a teardown
-TESTS += top_large_quiet_before_hail
+TOP_TESTS += top_large_quiet_before_hail
 top_large_quiet_before_hail_TOP := tb_mg_top
 top_large_quiet_before_hail_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_quiet_before_hail_ARGS := +test=quiet_before_hail $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 
 # A pinned rate, the enable and CFG_MODE bit 2 written in a session take
 # effect at the next report of the peer and at the end of the session
-TESTS += top_large_session_controls
+TOP_TESTS += top_large_session_controls
 top_large_session_controls_TOP := tb_mg_top
 top_large_session_controls_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_session_controls_ARGS := +test=session_controls +frames=4 +exp_frames=1 +max_len=200 $(TOP_CHANNEL) \
                                    $(TOP_LARGE_HAIL)
 
 # Hailing that nobody answers ends at the watchdog with cause 3
-TESTS += top_large_hail_watchdog
+TOP_TESTS += top_large_hail_watchdog
 top_large_hail_watchdog_TOP := tb_mg_top
 top_large_hail_watchdog_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_hail_watchdog_ARGS := +test=hail_watchdog +watchdog_us=1500 +turn_10us=20 $(TOP_CHANNEL) \
@@ -32,7 +32,7 @@ top_large_hail_watchdog_ARGS := +test=hail_watchdog +watchdog_us=1500 +turn_10us
 # and SEQ delivery resumes within four sender timeouts of reacquisition. The
 # recovery time is raised so the dropout and the reacquisition stay below it.
 # Plusargs take their first value, so the test's own settings come first.
-TESTS += top_large_recovery
+TOP_TESTS += top_large_recovery
 top_large_recovery_TOP := tb_mg_top
 top_large_recovery_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_recovery_ARGS := +test=recovery +recovery_us=1000 +frames=24 +max_len=400 +drop_samples=16000 \

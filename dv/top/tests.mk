@@ -100,7 +100,7 @@ top_large_hail_reply_ARGS := +test=hail_reply $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
 # After a responder reset the caller hears silence for a recovery time, is
 # rejected, keeps silent for another and hails again, so the new session needs
 # a longer limit (plusargs take their first value).
-TESTS += top_large_reset
+TOP_TESTS += top_large_reset
 top_large_reset_TOP := tb_mg_top
 top_large_reset_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_reset_ARGS := +test=reset +session_limit=3500000 $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=8 \
@@ -108,7 +108,7 @@ top_large_reset_ARGS := +test=reset +session_limit=3500000 $(TOP_CHANNEL) $(TOP_
 top_large_reset_SEEDS := 1 2
 
 # AXI read and write errors stop the rings, and enabling them again loses no frame
-TESTS += top_large_dma_error
+TOP_TESTS += top_large_dma_error
 top_large_dma_error_TOP := tb_mg_top
 top_large_dma_error_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_dma_error_ARGS := +test=dma_error $(TOP_CHANNEL) $(TOP_LARGE_HAIL) +frames=4 +max_len=300
@@ -124,6 +124,12 @@ top_large_random_init_RANDOM_INIT := mg_modem
 # Test groups of their own
 include dv/top/session.mk dv/top/e2e.mk dv/top/periphery.mk dv/top/reneg.mk dv/top/netlist.mk \
         dv/top/ends.mk dv/top/turns.mk dv/top/lost.mk dv/top/acq.mk
+
+# The two-modem tests outside CI. On a loaded machine some of them take more
+# than the default half hour of wall time, so each seed gets two hours.
+.PHONY: top
+top:
+	TEST_TIMEOUT=7200 $(MAKE) --no-print-directory test T="$(TOP_TESTS)"
 
 # Longer forms, run by name outside CI
 LONG_TESTS += top_large_session_long

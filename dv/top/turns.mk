@@ -3,7 +3,7 @@
 # A caller hailing in half duplex with nobody answering. Every hail burst is
 # its lead-in, the hail, an idle block, the turn word and two blocks more.
 # The turn timeout is cut so the hails repeat quickly.
-TESTS += top_large_turn_hail_bpsk top_large_turn_hail_qpsk top_small_turn_hail_bpsk top_small_turn_hail_qpsk
+TOP_TESTS += top_large_turn_hail_bpsk top_large_turn_hail_qpsk top_small_turn_hail_bpsk top_small_turn_hail_qpsk
 top_large_turn_hail_bpsk_TOP := tb_mg_top
 top_large_turn_hail_bpsk_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_hail_bpsk_ARGS := +test=turn_hail +hail_mod=0 +bursts=3 +turn_10us=20 $(TOP_CHANNEL) $(TOP_LARGE_HAIL)
@@ -26,7 +26,7 @@ top_small_turn_hail_qpsk_ARGS := +test=turn_hail +hail_mod=1 +bursts=2 +turn_10u
 # word. Bursts of the default 16 blocks, and of 5.
 TOP_TURN_FRAMES := +test=turn_frames +full_duplex=0 +frames=2 +stall_limit=3000000 +phase_limit=12000000 \
                    $(TOP_CHANNEL) +div=1
-TESTS += top_large_turn_frames top_large_turn_frames_short
+TOP_TESTS += top_large_turn_frames top_large_turn_frames_short
 top_large_turn_frames_TOP := tb_mg_top
 top_large_turn_frames_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_frames_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=16 $(TOP_LARGE_HAIL)
@@ -38,7 +38,7 @@ top_large_turn_frames_short_ARGS := $(TOP_TURN_FRAMES) +burst_blocks=5 $(TOP_LAR
 # the period in force is the floor of the transmit parameters (177 us in the
 # large build, 1,107 us in the small one at 4 Msym/s) and PLCWs fall due
 # while each side passes the turn. The test fails if none did on either side.
-TESTS += top_large_turn_plcw
+TOP_TESTS += top_large_turn_plcw
 top_large_turn_plcw_TOP := tb_mg_top
 top_large_turn_plcw_FILES := rtl/mg_large.f $(TOP_TB)
 top_large_turn_plcw_ARGS := +test=turn_plcw +frames=6 +min_len=400 +max_len=1000 +plcw_timer_us=1 \
