@@ -98,7 +98,7 @@ First review
      - Reset with AXI bursts outstanding leaves stale responses in the interconnect.
      - minor
      - ``rst_ni`` resets both AXI interfaces and the testbench resets its AXI models with it.
-     - ``host_reset`` (reset in mid-traffic, access in the first clock after); ``top_large_reset``
+     - ``host_reset`` (reset in mid-traffic, access in the first clock after); ``top_large_reset`` (``make top``)
    * - DR-17
      - The last frame before a full window is accepted while its DMA is in flight, the PLCW carries the old N(R) and the window stays shut until the PLCW timer.
      - minor
@@ -184,7 +184,7 @@ the known-issues list says so.
      - Without a lead-in (a loss of lock in mid-transfer, or a lead-in cut by a dropout) the decision-directed loop must pull in from the FLL's residual, which fails in 20% to 68% of attempts at 3 dB.
      - serious
      - The carrier loop is loaded from a data-aided estimate over each marker, and re-entry starts from the last good frequency without the FLL.
-     - ``phy_rx_lock_loss``, ``phy_rx_leadin_cut_tracking``, ``phy_rx_leadin_cut_pull``; ``top_large_recovery``
+     - ``phy_rx_lock_loss``, ``phy_rx_leadin_cut_tracking``, ``phy_rx_leadin_cut_pull``; ``top_large_recovery`` (``make top``)
    * - AQ-3
      - Differential marker correlation over 32 QPSK symbols finds about 89% of markers at 3 dB at a false-lock rate of 1% per lead-in, and a fixed threshold only about 26%.
      - serious

@@ -25,7 +25,9 @@ Every target below is run from the top of the repository.
    * - ``make lint``
      - Both builds with Verilator ``-Wall`` and slang, every waiver with its reason.
    * - ``make test``
-     - Every test declared in ``dv/*/tests.mk``, unit and two-modem, on its fixed seeds. A test in ``KNOWN_FAILING`` still runs, and its failure is reported without failing the target.
+     - Every unit test declared in ``dv/*/tests.mk`` and the shorter two-modem tests, on their fixed seeds (``TESTS``). A test in ``KNOWN_FAILING`` still runs, and its failure is reported without failing the target.
+   * - ``make top``
+     - The longer two-modem tests (``TOP_TESTS``), outside CI, with a wall-clock limit of two hours a seed.
    * - ``make elab``
      - Both builds as synthesis reads them, and the voted registers after synthesis.
    * - ``make formal``
@@ -35,18 +37,41 @@ Every target below is run from the top of the repository.
    * - ``make mutants``
      - The drawn one-line faults against the test that must catch each.
    * - ``make coverage BUILD=build/cov``
-     - Line and branch coverage of the RTL from the unit tests, and the cover points of the table below.
+     - Line and branch coverage of the RTL from the unit tests that ``dv/coverage/exclusions.txt`` does not leave out, and the cover points of the table below.
    * - ``make coverage-top BUILD=build/cov``
-     - The same with the two-modem tests of ``make test`` under the coverage simulator too, outside CI.
+     - The same with the two-modem tests of ``make test`` and ``make top`` under the coverage simulator too, outside CI.
    * - ``make model``
      - The session and receive-pipeline protocol models, outside CI.
 
 ``.ci/run`` runs ``make ci``, which runs the jobs of ``make lint``, ``make test``,
 ``make elab``, ``make formal``, ``make mutants``, ``make coverage`` and
 ``make scenario`` as one pool on every core, longest first, and then reports
-each of them as its own target does. The long runs (``make phy-long``,
-``make e2e-long``, ``make e2e-hail``, ``make reneg-long``, ``make periphery``)
-are run by name.
+each of them as its own target does. The long runs (``make top``,
+``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long``,
+``make periphery``) are run by name.
+
+The two-modem tests of ``make test`` are the register, header, self-test and
+model tests, ``top_large_session``, ``top_small_session``,
+``top_large_hail_reply``, ``top_large_accept_heard``,
+``top_large_random_init`` and the periphery tests ``top_large_scrub``,
+``top_large_parity``, ``top_large_fetch_error``, ``top_small_irq`` and
+``top_small_reset_ports``. Every other two-modem test named in this plan runs
+in ``make top`` or in one of the long runs, and each also runs alone with
+``make test T=NAME``. ``make top`` holds ``top_large_reset``,
+``top_large_dma_error``, ``top_large_quiet_before_hail``,
+``top_large_session_controls``, ``top_large_hail_watchdog``,
+``top_large_recovery``, ``top_large_e2e_duplex``, ``top_small_e2e_duplex``,
+``top_large_e2e_plcw_loss``, ``top_large_cycle_slip``,
+``top_large_reneg_pinned``, ``top_large_commit_resume``, the refusal,
+teardown and hail-end tests of both builds (``top_*_refuse_step0``,
+``top_*_teardown_caller``, ``top_*_teardown_responder``,
+``top_*_hail_end``), the turn tests ``top_large_turn_hail_bpsk``,
+``top_large_turn_hail_qpsk``, ``top_small_turn_hail_bpsk``,
+``top_small_turn_hail_qpsk``, ``top_large_turn_frames``,
+``top_large_turn_frames_short`` and ``top_large_turn_plcw``,
+``top_large_lost_session`` and the hail-bursts tests
+(``top_large_hail_bursts``, ``top_small_hail_bursts``,
+``top_large_hail_bursts_detect``).
 
 Reference scenario
 ------------------
@@ -394,12 +419,14 @@ and reads the hits from their coverage files. A covergroup's coverpoint is hit
 when every bin is hit in the merged runs, and a cover property is hit when any
 instance is.
 
-In ``make coverage`` the two-modem tests run only in ``make test``, and so
-do the unit tests that ``dv/coverage/exclusions.txt`` leaves out of the
-coverage run because they cannot run under the coverage simulator. Their testbenches print each cover
+In ``make coverage`` the two-modem tests run only in ``make test`` or
+``make top``, and so do the unit tests that ``dv/coverage/exclusions.txt``
+leaves out of the coverage run, because they cannot run under the coverage
+simulator or because the runs that stay hit what they hit. The two-modem,
+receive-chain, acquisition, framing and frame store testbenches print each cover
 point at the end of the run as ``cover point NAME PERCENT``, and
 ``make coverage`` reads these lines from the logs that the last ``make test``
-left in ``COVERAGE_RESULTS`` (``build`` unless you set it). A log counts only
+or ``make top`` left in ``COVERAGE_RESULTS`` (``build`` unless you set it). A log counts only
 when its test passed and it is newer than every file under ``rtl/`` and
 ``dv/``. Such a cover point is hit when one run reaches 100%, because the
 logs give no bins to merge. Each coverpoint of the two-modem testbench
