@@ -72,9 +72,9 @@ Weaknesses of the checks
 * The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds a count to ``TMR_UPSET`` without a corrected upset, or loses the count of an upset corrected in the same clock. No test upsets those flip-flops.
 * The points at which ``mg_mac`` takes its code rate controls in a session are checked through the renegotiation hold (``mac_unit`` case 25) and the pinned rate (``top_large_session_controls``). The thresholds and the hold of reports share that take in the RTL, but no test writes one of them and back between two reports, so a take of those fields alone that went wrong would not be seen. The two-modem test checks only the large build, and only a responder's enable and a caller's ``CFG_MODE`` bit 2.
 * The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``.
-* ``make coverage`` runs in CI. In the last ``.ci/run`` from a clean clone (commit ``7d9ba71``) it covered 96.1% of the RTL's lines (7,240 of 7,530) and 95.7% of its branches (2,624 of 2,742) from the unit tests, against a goal of 90% each, with 55 cover points of the test plan hit, none missed and 21 not run, because their tests run only outside ``make test``.
-* Four unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. Lines that only these tests reach count as missed. The cover points of the framing and frame store tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.
-* The cover points of the two-modem tests are read from the passing logs of ``make test`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (the periphery, session-end, corner-case and renegotiation points of the long runs), ``make coverage`` in CI reports it as not run. ``periphery_end_cover.cause`` (one end cause a test) and ``periphery_parity_cover.kind_by_pending`` (62.5% in ``top_large_parity_session``) cannot reach 100% in one run. ``session_cover.revert`` is reached by ``top_large_reneg_revert``, a long form of ``make reneg-long``, so CI reports it as not run, and ``reneg_cover.reverse_down_full`` is printed but not named in the plan, because no test fills the reverse window at a switch.
+* ``make coverage`` runs in CI on 60 of the 156 unit tests. Run alone on 2 job slots (``make coverage BUILD=build/cov JOBS=2``, commit ``ddd7293``) it covered 96.8% of the RTL's lines (7,383 of 7,629) and 96.0% of its branches (2,674 of 2,784), against a goal of 90% each, with 29 cover points of the test plan hit from the coverage files and none missed. That run had no logs of the simulator, so the points read from them were reported as not run. Over every unit test that runs under the coverage simulator, ``dv/coverage/pick_tests.py`` counts 96.9% of lines and 96.3% of branches from the same kind of files.
+* Ninety-six unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. Four cannot run under the coverage simulator. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. The other 92 were left out to save time. ``dv/coverage/pick_tests.py`` chose the 60 runs that stay by a greedy cover by processor seconds over the coverage files of a full run (commit ``619485b``, with the acquisition tests, ``link_arq``, ``formal_arq_props`` and the transmit tests run again on the current RTL), keeping every test that the test plan names for a covergroup or cover property of a unit testbench. Of those left out, 69 hit nothing that the runs that stay miss, and 23 add 15 lines and 10 branches together, most of them receive-chain tests that took 129 to 547 s each. Every test left out still runs under the simulator in ``make test``. The cover points of the framing, frame store, acquisition and receive-chain tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.
+* The cover points of the two-modem tests are read from the passing logs of ``make test`` or ``make top`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (the periphery, session-end, corner-case and renegotiation points of the long runs, and the points of the tests that run in ``make top``), ``make coverage`` in CI reports it as not run unless a test that ran hits it. ``recovery_cover.resumed`` is named for ``top_large_recovery`` alone, so CI now reports it as not run. How many of the 55 points that CI hit before are hit now was not known when this was written, because the 2-core run below had not ended. ``periphery_end_cover.cause`` (one end cause a test) and ``periphery_parity_cover.kind_by_pending`` (62.5% in ``top_large_parity_session``) cannot reach 100% in one run. ``session_cover.revert`` is reached by ``top_large_reneg_revert``, a long form of ``make reneg-long``, so CI reports it as not run, and ``reneg_cover.reverse_down_full`` is printed but not named in the plan, because no test fills the reverse window at a switch.
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and ``top_large_reneg_64`` reaches an 8 ms round trip by adding 4 ms of silence to both channels after the bring-up, which the receivers take as one dropout. It requires the full window of 64 frames at the first switch down only. At the second switch down A held 63, because B's last PLCW before its own switch freed a place that A had no time to fill, which the link chapter allows. It offers an EXP frame from A every 667 us, a third of what BPSK at R = 2 carries with a PLCW at every frame boundary, because a heavier EXP load holds SEQ frames back as the EXP priority allows. ``top_large_reneg_64`` passed on the design with the PLCW floor but at the lead-in of 5,000 symbols (``make test T=top_large_reneg_64``, seed 1, 77.6 M clocks). ``top_large_reneg_both`` and ``top_large_reneg_hold0`` passed before the floor, on the design that sends a frame block after every control block.
 * ``top_large_reneg_revert`` passes (``make test T=top_large_reneg_revert``, seed 1, 6.5 M clocks). The forward channel falls from 16 dB to 8 dB, and when A enters its switch its signal is cut for its switch deadline of 1,000 us and 208 us more. B, which had switched about 44 us earlier, and A each reverted to the committed parameters about 1,000 us after its own switch, as far as ``STATUS`` and ``PHY_IN_USE`` polled every 1,000 clocks show, and both showed the committed QPSK parameters when the cut ended. The next two renegotiations took the forward direction down to BPSK with R = 2 and committed, the session did not end, and the scoreboard found every SEQ frame delivered once and in order (65 from A, 26 from B). Seven of 25 EXP frames from A never arrived, which the EXP service allows. The test covers a switch that fails because one direction is silent. A switch that fails because the confirms are lost while both sides hear lead-ins, and a revert in the small build, are not tested at the top level. Until this test, the session cover took any switch that ended with the transmit parameters it had switched to for a commit, so a revert by a side whose transmit parameters the renegotiation left alone counted as a commit. It now compares both directions.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
@@ -87,9 +87,9 @@ Weaknesses of the checks
 * ``make scenario-image`` sends the whole image in one session per code rate, as two jobs outside CI. It ran once, at commit ``e31332b`` with ``SIM_THREADS=1``, on a machine shared with other simulations (load average 25 to 75). While both jobs ran, the simulator fell back to slower modes (``tools/README.rst``) and reached 1,000 to 6,000 clocks per second. The rate 4/5 job passed in 3,789 s of wall time (1,805 s of processor time, 19.1 M clocks), and the uncoded job passed in 6,528 s (4,155 s of processor time, 56.6 M clocks), at up to 17,000 clocks per second once it ran alone. The wall-clock limit of each job (25,527 s) assumes 6,100 clocks per second, the slowest speed seen for a passing slice, so the uncoded job can fail on time on a machine as busy as this one.
 * Each scenario job allows one SEQ frame from a modem to arrive ahead of that modem's last EXP frame (test plan). In ``make scenario-image`` the rate 4/5 job met this bound exactly in both directions, with one SEQ frame each way delivered within the first 1.1 M clocks of the transfer, and the uncoded job met it exactly from B to A. A second SEQ frame sent before the EXP frames, for example behind a first EXP fetch slower than a whole frame on air, would fail it. The six slices of ``make scenario`` carry the same check but have not been run with it.
 * No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.
-* ``make ci`` misses its time aims of 30 minutes on 8 cores and 80 minutes on 2 cores, and on a 2-core CI machine it would pass the two hours at which CI stops a run. Its jobs need about 320 processor minutes (README), so 2 cores need about 160 minutes and 8 cores at least 40. The last ``.ci/run`` (commit ``fc690cf``) passed in 3,572 s on 8 cores that it shared with a layout and a netlist simulation for its first 40 minutes. The two-modem tests and the six reference-scenario slices take about two thirds of it, and their processor time does not fall on a free core (the uncoded slices took 765 to 1,421 s each on 2 otherwise free cores). A 2-core run of commit 779d9b4 (``taskset -c 6,7 make ci JOBS=2``, from 12:03 on a machine whose other six cores were busy) was stopped after 98 minutes, so that the final ``.ci/run`` could have the machine. By then every coverage model and run had ended, but only 29 of the 196 test and scenario jobs, among them 6 of the 43 two-modem and scenario jobs, and no job had failed. The 37 two-modem and scenario jobs left need more than 8,000 s of processor time by the 8-core figures, so the run would have taken well over two hours. No test was shortened and nothing was moved out of CI. The savings made are in the coverage step: the models share one compiled runtime library through ``ccache`` (about 20 s of processor time a model), and the model code is compiled at ``-O1`` (40% less time for the decoder models, which run no slower). The second is not in the 2-core run.
+* ``make ci`` misses its time aims of 80 minutes on 2 cores (90 at most) and 30 minutes on 8 cores. CI now runs 25 two-modem tests (about 1,050 s of processor time by ``.ci/job_seconds.txt``) besides the scenario slices, the other 31 run with ``make top``, and the coverage step runs 60 unit tests on 24 models. A 2-core ``.ci/run`` of commit ``ddd7293`` from a fresh clone (``taskset -c 6,7 env HOME= .ci/run``, from 17:55 UTC, other simulations on the machine, some not pinned to their cores) had not ended after 86 minutes. By then the coverage step had ended (1,244 s of processor time for the models and 879 s for the runs, 2,565 s of wall time), with lint, elab, the TMR checks, 25 unit tests, 2 proofs and three scenario slices (1,541 s, 2,008 s and 2,046 s of processor time), and nothing had failed. At that rate the six slices need about 10,000 s of processor time, 83 minutes of 2 cores on their own, so the 2-core aims cannot be met while the slices run in CI as they are. The jobs not yet ended needed about 6,800 s more by ``.ci/job_seconds.txt``, which puts the run near 140 minutes on 2 cores, past the two hours at which CI stops a run (an estimate). The 8-core time was not measured. The log is ``ci.log`` in the clone.
 * A two-modem bring-up takes about 0.9 M clocks in the large build, of which the caller's silent recovery time before its first hail is 0.29 M, and 94 to 158 s on a free core, and every two-modem test and scenario slice has its own. In the three uncoded scenario slices that ended, the transfer itself took 9.5 to 19.8 M clocks, because about two frames in three are lost at 12 dB and go-back-n resends them. The coverage run of ``formal_arq_props`` takes 218 s of processor time under the coverage simulator against 9 s under the simulator of ``make test``.
-* ``make job-seconds`` records the processor seconds of each test and coverage model and run, the wall-clock seconds of each proof, of the deliberate faults and of the mutants, and drops the entries of jobs that no longer exist. ``.ci/job_seconds.txt`` was written from the 2-core run where its jobs had ended, and keeps the older entries of the rest.
+* ``make job-seconds`` records the processor seconds of each test and coverage model and run, the wall-clock seconds of each proof, of the deliberate faults and of the mutants, and drops the entries of jobs that no longer exist. ``.ci/job_seconds.txt`` was written from the unfinished 2-core run above where its jobs had ended, and keeps the older entries of the rest. Its coverage models took 0.9 to 10.6 times the processor time of the older entries, which appear to come from a run whose compile cache was already warm.
 * The simulator's threads burn no processor time on busy cores (``tools/README.rst``), so they were left at their default. A compile cache shared between tests would save a few processor minutes at most, so each test keeps its own. The yices engine of ``mg_arq.lead_rx_wrap`` was run beside bitwuzla and boolector on the shared machine. It passed in 502 s of wall time (179 s of processor time), close to the limit below, while the other two were behind it after five minutes and were stopped, so it stays.
 * Every formal proof has a wall-clock limit of 600 s. In ``make formal JOBS=4`` on the shared machine (load average about 24) ``mg_arq.lead_rx_wrap`` reached that limit, and ``mg_arq.lead_rx_bounded`` passed after 593 s, while the eleven proofs together took 448 s of processor time. On a busy or small CI machine a proof can therefore fail on time, not on a fault.
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.

@@ -61,6 +61,7 @@ ports and registers. `include/mg_regs.h` is the register header for software.
 make lint test elab     # the checks that run on every change
 make ci                 # every check of .ci/run as one pool of jobs, longest first
 make model              # protocol models (rumur)
+make top                # the two-modem tests that CI leaves out
 make periphery          # every top-level host periphery and error containment test
 make synth              # synthesis at the slow corner
 make formal             # the proofs of mg_arq and mg_buf
@@ -94,47 +95,36 @@ the pool, `make ci` reports each step as its own target does and fails if
 any of them fails. `make job-seconds` updates `.ci/job_seconds.txt` from the
 last run.
 
-`make ci` needs more processor time than the CI aims allow, and the two-modem
-tests and the reference scenario take most of it. The table gives the
-processor time of its jobs as `tools/run_test.sh`, the coverage script and the
-proof and mutant targets record them, from two runs of `make ci`. The 2-core
-run is `taskset -c 6,7 make ci JOBS=2` in a fresh clone of commit 779d9b4,
-while other work kept the machine's six other cores busy. It was stopped
-after 98 minutes with every coverage job ended but only 29 of the 196 test and
-scenario jobs (6 of the 43 two-modem and scenario jobs), and no failure. The 8-core figures are
-from one `.ci/run` from a clean clone of an earlier commit, which passed in
-2,886 s (48 minutes) while up to four other simulations and a synthesis ran
-on the machine (load average 10 to 16). The last complete `.ci/run`, from a clean
-clone of commit `95d1f77` with an empty HOME, ran in 4,314 s (72 minutes)
-on 8 cores, while layouts, other simulations and long runs shared the
-machine (load average up to 25): 214 tests passed and 2 failed
-(`top_large_turn_frames_short`, now in `KNOWN_FAILING`, see
-`doc/known_issues.rst`, and `top_small_session`, which now aims a dropout at
-a SEQ frame and passes on seeds 1 and 2), 10 proofs, 4 of 4 deliberate
-faults caught, 25 mutants killed and 5 equivalent, coverage as in the
-results below, and the six scenario slices passed. The continuous-integration run of commit
-`3d38b9e` (the code of `619485b`) passed in 5,875 s (98 minutes) on 8
-cores. No `.ci/run` had run on the current RTL (`b06b312`) when it was
-merged; its tests named in this file ran by name.
+CI runs the unit tests, the 25 shorter two-modem tests of `make test` and the
+six scenario slices. The other 31 two-modem tests run with `make top`, and
+each still runs alone with `make test T=NAME`. The coverage step runs the 60
+unit tests that `dv/coverage/exclusions.txt` does not leave out, on 24
+models.
+
+`make ci` still misses its aims of 80 minutes on 2 cores (90 at most) and 30
+minutes on 8. The 2-core run is `.ci/run` from a fresh clone of commit
+`ddd7293`, run as `taskset -c 6,7 env HOME= .ci/run` (so `nproc` gives 2) from
+17:55 UTC, while other simulations, some of them not pinned to their cores,
+kept the machine busy (load average 11 to 27). After 86 minutes it had not
+ended. By then the coverage step, lint, elab and the TMR checks, three of the
+six scenario slices, 25 of the 156 unit tests and 2 of the 10 proofs had
+passed, none had failed, and none of the two-modem tests of `make test` had
+started. The table gives the processor time of the jobs
+that had ended, as `tools/run_test.sh` and the coverage script record them.
+The 8-core time was not measured.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
-| Tests and the reference scenario | 196 | 12,671 s, of which the six scenario slices 5,544 s | 1,192 s | `make ci`, 8 cores |
-| Reference scenario, five of the six slices | 5 | 5,323 s | 1,421 s (`top_large_scenario_uncoded_30`) | `make ci JOBS=2` |
-| Coverage models | 43 | 1,888 s | 224 s (`phy_rx_qpsk_4m_small`) | `make ci JOBS=2` |
-| Coverage runs, the first 110 of 149 | 110 | 1,783 s | 309 s (`phy_rx_slip_rate12`) | `make ci JOBS=2` |
-| Formal, 10 proofs | 10 | 351 s of wall time | | `make ci`, 8 cores |
-| Formal faults | 4 | 48 s of wall time | | `make ci JOBS=2` |
-| Mutants | 30 | 99 s of wall time | | `make ci`, 8 cores |
-| Lint and elab | 5 | 75 s, in 129 s of wall time (earlier RTL) | | `taskset -c 0,1 make -j2 lint elab JOBS=2` |
+| Reference scenario, three of the six slices | 3 | 5,595 s | 2,046 s (`top_large_scenario_uncoded_10`) | `.ci/run`, 2 cores |
+| Coverage models | 24 | 1,244 s | 149 s (`acq_pull_large`) | `.ci/run`, 2 cores |
+| Coverage runs | 60 | 879 s | 292 s (`link_arq`) | `.ci/run`, 2 cores |
 
-Together the jobs need about 320 processor minutes, so `make ci` needs about
-160 minutes on 2 cores, past the two hours at which CI stops a run, and at
-least 40 minutes on 8 cores, against aims of 80 and 30 minutes
-(`doc/known_issues.rst`). A two-modem test takes as much processor time on a
-free core as on the loaded machine, or more (five scenario slices took
-765 to 1,421 s each on 2 cores), so these figures do not shrink on a quiet CI
-machine.
+The coverage job took 2,565 s of wall time in the pool. The six scenario
+slices alone need about 10,000 s of processor time at the rate of the three
+that ended, which is 83 minutes of 2 cores, so the 2-core aims cannot be met
+with the slices as they are. By `.ci/job_seconds.txt` the jobs not yet ended
+needed about 6,800 s more, which puts the whole run near 140 minutes on 2
+cores (an estimate, not a measurement).
 
 `doc/test_plan.rst` lists the features and corner cases with their tests and
 cover points. `tools/README.rst` names the tools behind each step and their
