@@ -24,8 +24,8 @@ Targets
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
 * Timing: not met in either build by the layout estimate. ``make synth`` on commit ``b06b312`` (the current RTL) misses the 2,083 ps clock by 72 ps in the large build, from ``u_trk.u_carrier.waiting_q`` into the carrier frequency register ``u_trk.u_carrier.freq_q[31]``, and by 87 ps in the small build, from ``u_cs.u_tx.pf_head_q[0]`` into the transmit CRC ``u_cs.u_tx.u_crc.state_q[19]``. The target is 0 ps or more in both builds, and both miss it. The best figures on RTL near the current one are -4 ps (large, the CRC change below) and -5 ps (small, ``619485b``). Two attempts to bring the large build back to the clock were made: saturating the candidate differences of the demapper's front end beside the comparisons (landed, -145 ps to -103 ps) and registering each whole word ahead of the CRC sum in ``mg_crc32`` (side branch, -4 ps, not landed because the two-modem tests and the layout of ``mg_cs`` have not run on it). Neither ``mg_trk`` nor ``mg_cs`` changed from ``619485b``, which differs from ``b06b312`` only in one register of ``mg_acq``, and there the large build missed by 103 ps on ``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]`` and the small build by 5 ps on ``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``. The same tools give 51 ps in the large build on the RTL of commit ``d3f8fd7``. These misses are figures of the timing of the whole design that the estimate takes where it is lower, so the estimate moves by up to 200 ps with changes far from the path it names. The synthesis effort was left at its default. The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. In the routed ``mg_arq`` and ``mg_mac`` every such path through the voter of the next copy meets the clock once the tied enables are inverted, with 1,646 ps or more in the large build and 1,602 ps or more in the small build, and every path from a peer copy as laid out with 485 ps or more (large) and 433 ps or more (small), and every copy bit of both builds is reached by a voter path (``make timing-voted``, ``make timing-voted PNR_BUILD=small``, ``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,768 ps (large) and 1,777 ps (small) and removal at the fast corner with 92 ps and 99 ps (``make synth`` on commit ``b06b312``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -207 ps (large) and -256 ps (small), and ``make timing-endpoints`` has not been run on that RTL. ``u_ldd.u_front.pass_mag_o`` stays deep logic (39 cells) that has not been pipelined, and it meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps.
 * Layout: ``make pnr`` passes for every unit of both builds, with setup, hold, recovery and removal met at both corners and each routed netlist proved equal to the RTL (``syn/README.rst``, RTL of commit ``b06b312`` for ``mg_acq``, ``7334807`` for ``mg_dfe``, ``619485b`` for ``mg_dmp``, ``dc3ecfc`` for ``mg_cs``, ``38baa32`` for ``mg_mac``, ``7d9ba71`` for ``mg_tx`` and ``e0b9cfc`` for the others). In the small build ``mg_cs`` and ``mg_dmp`` are the same netlists as in the large one, so their large-build layouts stand for them. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), after failures with the earlier 2 um halo (416 router violations around the register files of the small-build ``mg_ldd``) and with its lone register file left to the macro placer (247 violations at the pins of the one in the large-build ``mg_host``, whose second layout then passed). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement; every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
-* The synthesized large-build netlist (769,082 cells, from the RTL of commit ``2ca20c1``) leaves reset from X with every control output known for 10,000 clocks (``make netlist-xstart``), with the host and DMA inputs idle and noise at the converter, and a copy with unreset DMA read flip-flops fails the check as it must. On commit ``7fe3200`` the simulation took 189 s of wall time (70 s of processor time) and the synthesis before it about 25 minutes on the shared machine. The small-build netlist (662,197 cells) passes the same check with noise at its own converter rate (``make netlist-xstart NETLIST_BUILD=small``, 70 s), and its planted copy fails as it must.
-* The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist (of the RTL of commit ``2ca20c1``) as modem A and the RTL as modem B, both started from X. On commit ``0618623`` it passed in 885,638 clocks and 4,758 s of wall time (3,672 s of processor time, 4.7 GB) at a load average of 12 to 30 on 8 cores, with every frame delivered once each way. A first run was stopped after 100,000 clocks because the machine was short of memory. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it. The netlist carries no change made after commit ``2ca20c1`` (the four-clock bound multiplier of the marker search).
+* The synthesized netlists of the current RTL (commit ``b06b312``, 765,987 cells in the large build and 664,129 in the small one) leave reset from X with every control output known for 10,000 clocks (``make netlist-xstart`` and ``make netlist-xstart NETLIST_BUILD=small``, 99 s and 72 s of simulation), with the host and DMA inputs idle and noise at the converter at each build's rate, and in each build a copy with unreset DMA read flip-flops fails the check as it must.
+* The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist as modem A and the RTL as modem B, both started from X. With the netlist of the current RTL (commit ``b06b312``) it passed in 903,434 clocks and 7,656 s of wall time (3,748 s of processor time, 4.6 GB) at a load average of about 25 on 8 cores, with every frame delivered once each way. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it.
 * With a netlist as modem A, the testbench leaves out the session, periphery and renegotiation test groups (define ``MG_TOP_NETLIST_A``), because they read signals inside each modem (MAC state, restarts, marker lock, PLCWs, the counter port and the scrub reads). The probes bound into ``mg_host``, ``mg_tmr_reg`` and ``mg_tmr_copy`` find no such module in modem A, so the configuration parity and voted-register upset tests cannot run on it. The macro backdoor still binds to the macro models of the netlist. The end-to-end test uses none of these, and its scoreboard and link checks run in full on both modems. The netlist is placed by a generate branch in a wrapper (``dv/top/tb_mg_top_netlist.sv``), because a SystemVerilog configuration that bound the one instance to it made the simulator grow past 16 GB while elaborating.
 
 

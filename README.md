@@ -166,9 +166,9 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass (RTL of commit `b06b312` for `mg_acq`, `7334807` for `mg_dfe`, `619485b` for `mg_dmp`, `dc3ecfc` for `mg_cs`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +28 ps (`mg_acq`, slow corner), worst hold +15 ps (`mg_host`, fast corner), worst recovery +606 ps (`mg_arq`, slow corner), worst removal +26 ps (`mg_mac`, fast corner); `mg_ldd` 354,235 cells with 24 macros; `mg_host` passed at the second attempt, see `syn/README.rst` | `make pnr` |
 | Every unit placed and routed, small build (`mg_cs` and `mg_dmp` are the large build's netlists) | the same | all nine pass (RTL of commit `b06b312` for `mg_acq`, `7334807` for `mg_dfe`, `38baa32` for `mg_mac`, `7d9ba71` for `mg_tx`, `e0b9cfc` for the others), worst setup +20 ps (`mg_dfe`, slow corner), worst hold +11 ps (`mg_ldd`, fast corner), worst recovery +791 ps (`mg_ldd`, slow corner), worst removal +36 ps (`mg_host`, fast corner) | `make pnr PNR_BUILD=small` |
 | Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | large: through the voters +1,646 ps or more with the enables inverted, from the peer copies as laid out +485 ps or more; small: +1,602 ps and +433 ps or more; every copy bit reached by a voter path in both builds (the layouts of the two rows above) | `make timing-voted`, `make timing-voted PNR_BUILD=small` |
-| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 189 s of simulation (70 s of processor time); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` |
-| The same, small build | the same | all 14 known in every clock, 70 s of simulation; the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` |
-| Synthesized large-build netlist in one top-level test | passes | passed: 3 SEQ and 1 EXP frames delivered each way under the scoreboard and the link check, netlist as modem A and RTL as modem B, 885,638 clocks in 4,758 s (3,672 s of processor time, netlist of the RTL of commit `2ca20c1`) | `make netlist-top` (commit `0618623`) |
+| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 99 s of simulation (91 s of processor time), netlist of the current RTL (765,987 cells); a copy with unreset DMA read flip-flops fails | `make netlist-xstart` (commit `b06b312`) |
+| The same, small build | the same | all 14 known in every clock, 72 s of simulation, netlist of the current RTL (664,129 cells); the planted copy fails | `make netlist-xstart NETLIST_BUILD=small` (commit `b06b312`) |
+| Synthesized large-build netlist in one top-level test | passes | passed: 3 SEQ and 1 EXP frames delivered each way under the scoreboard and the link check, netlist of the current RTL as modem A and RTL as modem B, 903,434 clocks in 7,656 s (3,748 s of processor time) on a loaded machine | `make netlist-top` (commit `b06b312`) |
 
 The counter rows of `make scenario-image SIM_THREADS=1` (commit `e31332b`) are those of
 one session per code rate, from reset, so they include the bring-up.
@@ -237,10 +237,10 @@ the large build misses the clock by 72 ps and the small build by 87 ps
 Every unit of both builds is laid out alone and meets setup, hold and the
 recovery and removal of its reset release at both corners, each with its
 routed netlist proved equal to its RTL (`make pnr`, see `syn/README.rst`).
-The synthesized large-build netlist of the RTL of commit `2ca20c1` leaves
-reset from X with every control output known (`make netlist-xstart`), and as
-modem A of a two-modem test it carries SEQ and EXP frames both ways with the
-RTL as modem B (`make netlist-top`).
+The synthesized netlists of the current RTL leave reset from X with every
+control output known in both builds (`make netlist-xstart`), and the
+large-build netlist as modem A of a two-modem test carries SEQ and EXP frames
+both ways with the RTL as modem B (`make netlist-top`).
 
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
