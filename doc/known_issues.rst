@@ -46,7 +46,7 @@ Weaknesses of the checks
 * A marker event counts at a sent marker from 2.5 symbols before the model's delay of 12.5 symbols to 2.5 symbols plus 128 clocks after it. The 128 clocks allow for the pipeline, which the unit chapters give as 75 clocks without the equalizer. The first locks came 4.1 symbols late at 25 Msym/s (79 clocks) and within half a symbol at 1 Msym/s. A lock misplaced by less than the window is caught only by its header.
 * The survey of the receive chain restarts ``mg_dmp`` after every find, before the header. Unlike the model's survey, each find still pulses ``found_o``, which ends the FLL at 1 Msym/s, and the carrier loop is never loaded. Its per-marker figures therefore describe a receiver whose carrier loop stays held, and they are not compared with the model marker by marker.
 * Which markers the 25 Msym/s survey finds in a burst depends on the power block at which ``mg_trk`` starts. With every wait of the hand-off held at exactly 17 or 18 power blocks instead of 16 (a scratch change of ``mg_acq``, ``phy_rx_marker_survey_25m``), the counted finds change in 64 and 72 of the 200 bursts, and the total is 746 of 798 both times. A difference of a few markers between two versions of the RTL therefore shows no more than that some starts moved. At commit ``c8cf99c`` a single unsettled report of the AGC held the start back by one or two power blocks in 6 bursts, and 748 markers were found. Such a report no longer holds the start.
-* ``make test`` runs its two-modem tests on seed 1 only, except ``top_large_reset`` (seeds 1 and 2). The tests below were also run with seeds 2 and 3 by setting each test's ``_SEEDS`` on the command line, such as ``make test T=top_large_session top_large_session_SEEDS="2 3" JOBS=2``. The seven tests listed ahead of ``top_large_random_init``, and ``top_large_hail_reply``, ran on commit ``2ca20c1``, and the others on ``174752c``, whose testbench differs only in the random-start exemption of the next entry. Each passed with both seeds: ``top_large_registers``, ``top_small_registers``, ``top_large_parity``, ``top_small_irq``, ``top_small_reset_ports``, ``top_large_fetch_error``, ``top_large_scrub``, ``top_large_random_init`` (seeds 1 to 3 after the change below), ``top_large_accept_heard``, ``top_large_hail_reply``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_commit_resume``, ``top_large_dma_error``, ``top_large_reneg_pinned``, ``top_large_session`` and ``top_large_e2e_plcw_loss``. In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,793 symbols (seed 2) and 1,792 symbols (seed 3) into a burst, within the 1,824 symbols of the lead-in, as with seed 1. ``top_small_session``, ``top_large_cycle_slip``, ``top_large_e2e_duplex`` and ``top_small_e2e_duplex`` were not run with seeds 2 and 3, nor ``top_large_reset`` with seed 3, in the time available, so their margins against the channel draws are not known. ``top_large_recovery`` was run with seeds 2 and 3 before (see Targets), and ``top_large_errors`` with seed 4.
+* The two-modem tests of ``make test`` and ``make top`` run on seed 1 only, except ``top_large_reset`` (seeds 1 and 2). The tests below were also run with seeds 2 and 3 by setting each test's ``_SEEDS`` on the command line, such as ``make test T=top_large_session top_large_session_SEEDS="2 3" JOBS=2``. The seven tests listed ahead of ``top_large_random_init``, and ``top_large_hail_reply``, ran on commit ``2ca20c1``, and the others on ``174752c``, whose testbench differs only in the random-start exemption of the next entry. Each passed with both seeds: ``top_large_registers``, ``top_small_registers``, ``top_large_parity``, ``top_small_irq``, ``top_small_reset_ports``, ``top_large_fetch_error``, ``top_large_scrub``, ``top_large_random_init`` (seeds 1 to 3 after the change below), ``top_large_accept_heard``, ``top_large_hail_reply``, ``top_large_quiet_before_hail``, ``top_large_hail_watchdog``, ``top_large_commit_resume``, ``top_large_dma_error``, ``top_large_reneg_pinned``, ``top_large_session`` and ``top_large_e2e_plcw_loss``. In ``top_large_accept_heard`` the slowest marker lock at the hailing parameters came 1,793 symbols (seed 2) and 1,792 symbols (seed 3) into a burst, within the 1,824 symbols of the lead-in, as with seed 1. On the current RTL (commit ``b06b312``) ``top_large_reset`` passed with seeds 3 and 4, and ``top_large_e2e_duplex`` and ``top_large_cycle_slip`` with seeds 2 and 3, every SEQ frame delivered once each way. ``top_small_e2e_duplex`` failed with seed 2 on its stall limit of 6 M clocks, and seed 3 did not run. Both head frames were lost again after a go-back, so each sender held its window until its sender timeout of 9,056 us (4.35 M clocks), which came about 7.2 M clocks after the last delivery, and the run passes with the limit raised (6 of 6 SEQ frames each way). The link chapter allows that stall, so the limit of the test is too tight, as for the long forms of the small build below, and it has not been changed. ``top_small_session``, ``top_large_recovery`` (seeds 4 and 5), ``top_large_e2e_plcw_loss``, ``top_large_session``, ``top_large_session_controls``, ``top_large_commit_resume`` and ``top_large_random_init`` were not run with more seeds on the current RTL. ``top_large_recovery`` was run with seeds 2 and 3 before (see Targets), and ``top_large_errors`` with seed 4.
 * ``top_large_random_init`` failed with seed 3 on commit ``2ca20c1``. Modem B had its transmitter on and outputs of both AXI ports active at the first clock edge, although ``rst_ni`` had been low since a quarter period before it, and every output was quiet from the second edge on. From a random start an internal reset that begins asserted has no falling edge, so the registers behind it take reset at the first clock edge and not at once, as they would in hardware. A reset that falls between two clock edges in mid-traffic is checked at the next edge by ``top_small_reset_ports``. The interface checks of quiet outputs in reset therefore skip the first clock edge of a run started with ``+random_start``, which only this test sets, and it passes with seeds 1 to 3. The first clock edge after a random start is not checked.
 * Half-duplex sessions pass at the top level in both builds (``top_large_e2e_half_duplex``, ``top_small_e2e_half_duplex`` of ``make e2e-long``, seed 1). In the large build the session stays committed with one commit on each side, also with a recovery time of 300 us, so the earlier fall-backs to the hailing parameters were not seen again. Its sender timeout in force (1,618 us) is not much longer than a turn cycle of two bursts, so frames are resent across turns, which the receivers count as repeats and do not deliver. Each timeout was not traced.
 * A window of exact zeros, which the testbench's cut of a channel delivers, finds no marker and reads no header (``make test T="dmp_zeros_qpsk dmp_zeros_dbpsk"``). The teardown tests check from ``PHY_IN_USE`` that a side that hears nothing for its recovery time moves to the hailing parameters within its session, and that a side whose session ends sooner keeps its parameters. With both directions cut, A and B moved 581 us and 602 us after the cut (``make test T=top_large_teardown_watchdog``, recovery time 600 us) and 873 us and 1,011 us (``make test T=top_small_teardown_watchdog``, 1,000 us). In the other teardown tests the session ends inside the recovery time, so no session has been ended by the host or by a read error after the move.
