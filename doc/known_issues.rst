@@ -95,5 +95,5 @@ Weaknesses of the checks
 * The acquisition row of the test plan names ``tb_mg_rxchain.marker_lock_within_limit``, which the receive-chain testbench does not declare yet. Until it does, ``make coverage`` reports it missed and fails.
 * ``make coverage-top`` does not yet give the coverage of the two-modem tests, because its session tests do not finish under the coverage simulator. It was run once (``make coverage-top BUILD=build/cov JOBS=2`` with ``T`` set to the 37 two-modem tests of ``make test``) on the shared machine at a load average of about 30. The large build's model was built in 974 s (557 s to verilate, 417 s to compile and link at ``-O0`` on two job slots). The small build's model did not build, because Verilator found no bound ``mg_tmr_upset`` from the method of the class in ``mg_top_tmr_probe`` that called it by a hierarchical name. The probe now finds each upset injector by its instance path, ``top_large_voted`` and ``top_small_voted`` pass under poppy with it, and the small build's model was then built in 1,105 s (692 s and 413 s) by ``make coverage-run-top_small_registers``. ``top_large_hail_reply`` reached its limit of 1,800 s after 13 minutes of processor time (poppy runs the whole test in 125 s), and ``top_large_session`` was stopped after 27 minutes. The remaining large-build tests were then not started, because at that rate none would finish within its limit, except ``top_large_fetch_error`` (passed in 535 s) and ``top_large_parity``, which were run by their ``coverage-run-NAME`` targets. ``top_small_session``, ``top_small_e2e_duplex``, ``top_small_irq`` and ``top_small_reset_ports`` were not run with the rebuilt model. Sixteen tests passed: the model tests, the self-tests, ``top_regs_header``, both ``registers`` tests and ``top_large_fetch_error``. ``make coverage-report`` over the 37 tests gives 52.0% of the RTL's lines (3,860 of 7,427) and 48.7% of its branches (1,309 of 2,690), with ``mg_modem``'s own 10 lines and 4 branches all hit. Of the test plan's 76 cover points, ``periphery_ring_cover.cause`` was hit in the coverage run, ``periphery_voted_cover.unit`` was read from the poppy logs of the two ``voted`` tests, none was missed and 74 were not run. The unit tests were not part of this run, so these figures are not merged with those of ``make coverage``.
 * ``top_large_parity`` fails under the coverage simulator and passes under poppy. Under Verilator A's upset of a live configuration bit is handled, and then B's parity upset of register 0x068 leaves ``PARITY`` unchanged, so the test stops. ``mg_top_cfg_probe`` deposits each upset by a force released in the same step, which Verilator may not keep. The cause was not traced.
-* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured an overlap of up to 536 symbols in a large-build session at 25 Msym/s and 1,145 symbols at its hailing parameters (``top_large_turn_frames``), and up to 575 symbols in a small-build session at 4 Msym/s and 1,184 symbols at its hailing parameters (``top_small_turn_plcw``). On the deafening channel of the turn tests, with the acquisition unit leaving every state but its search while the converter input is blanked, ``top_large_turn_frames_short`` (``make test``), ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``, ``top_small_turn_plcw`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (seed 1, all but the first by name). In ``top_large_turn_frames_short`` and ``top_small_turn_frames_short`` each side sent each of its frames once. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
+* In half duplex a side takes the turn as soon as it reads the turn word and starts its lead-in, while the holder still sends the two blocks after the turn word. A radio that cannot hear while it transmits then misses that part of the peer's lead-in, so on such a channel the lead-in must cover the acquisition time plus this overlap, as the Bursts and turns section says. The turn tests measured an overlap of up to 536 symbols in a large-build session at 25 Msym/s and 1,145 symbols at its hailing parameters (``top_large_turn_frames``), and up to 575 symbols in a small-build session at 4 Msym/s and 1,184 symbols at its hailing parameters (``top_small_turn_plcw``). On the deafening channel of the turn tests, with the acquisition unit leaving every state but its search while the converter input is blanked, ``top_large_turn_frames_short`` (``make top``), ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``, ``top_small_turn_plcw`` (lead-in 1,500 symbols) and ``top_small_turn_plcw_leadin`` (lead-in 2,500 symbols) pass (seed 1, all but the first by name). In ``top_large_turn_frames_short`` and ``top_small_turn_frames_short`` each side sent each of its frames once. ``top_small_turn_plcw_leadin`` needs a switch deadline of 4,400 us instead of the 3,000 us of the other small-build tests, because after a switch the caller confirms only once it has heard the responder, who waits to hear the caller, so the deadline must hold three lead-ins and the blocks between them. The link chapter gives no rule for that exchange. A taker that waits two block times of the holder before its burst would remove the overlap. It was tried and left out, because it broke the timing assumptions of ``mac_unit`` and ``top_small_e2e_half_duplex``.
 * The acquisition time at 1 MHz and 200 ppm has been measured in the large build only (``make phy-long``), and the silence that a receiver needs before a burst has been measured in neither build, so the lead-in paragraph of the link chapter gives no figure for them.
