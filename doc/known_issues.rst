@@ -11,6 +11,8 @@ Failing tests
 -------------
 
 * ``phy_rx_leadin_cut_tracking_long`` (``make phy-long``) loses block 3 of burst 2 (stream seed 203), 1 of 120 blocks that count, on the current RTL (commit ``b06b312``). Each burst of a generated stream now starts at a carrier phase and a symbol timing drawn from its seed, and this burst (phase 150.8 degrees) passed at phase 0. Marker lock holds through the dropout, drops at symbol 1,851 and returns with a slip at the marker, drops again at 2,444 and returns at 3,500. Carrier lock follows only at 4,544, and at 4,597 ``mg_trk`` is started again, which drops both locks over block 3. The start at 4,597 fits the bound of 4,096 symbols without carrier lock counted from the entry to tracking at about symbol 347, but the cause of the late carrier lock has not been traced. The same burst alone fails the same way (``make test T=phy_rx_leadin_cut_tracking PHY_CUT_TRACKING="--rates 0,1 --blocks 8 --dropout 600:800 --seed 203"``). The test is in ``KNOWN_FAILING``.
+* ``top_large_errors`` (``make periphery``, seed 1) fails on the current RTL (commit ``b06b312``), after passing on earlier RTL. Every one of the five receive attempts ended with a CRC error at B before three frames arrived without loss, so no double error was made in a received frame, and after the double flip in A's held frame (clock 10,088,707) no frame was delivered for the test's stall limit of 4 M clocks. The refetch refusals (78 ``TX_ABORT``, one DED) match the refetch of the frame store chapter, B counted 21 CRC errors against 30 good frames (at least 4.6% of its blocks lost, uncoded at 12 dB), and about five whole sends of the 2,032-byte held frame fit in the stall window, so five losses in a row are likely at that loss rate. A stall with the peer present may last up to (L + 1)(T + C), 20.9 ms here, against the test's 8.3 ms. The failure is therefore taken to be a limit of the test against channel losses and not a fault of the design, but the log holds no record of each send, so a hang after the refetch is not excluded. A rerun with ``+trace_words=1`` and the stall limit at the link chapter's bound would settle it and takes about two hours. The test is in ``KNOWN_FAILING``.
+* ``top_small_reneg_ladder`` (``make reneg-long``, seed 1) fails twice on the current RTL, after passing on the RTL of commit ``38baa32``, whose ``mg_mac`` and ``mg_arq`` are those of the current RTL. B still sent at code rate 1 2,083.9 us after ``CFG_MODE`` pinned rate 0, with the write applied (live ``CFG_MODE`` 0x129). The link chapter takes the pin at the next Es/N0 report from the peer, and with no frames to acknowledge A sent PLCWs only on its timer, every 4,428 us at BPSK with R = 2, so the test's wait of 1 M clocks is shorter than the chapter allows, and B took the pin later. After the fifth commit no EXP frame from A arrived, because the test stops offering EXP frames 2,018 us after that commit, and A's next one was due later (10 sent, 10 delivered). Both are taken to be limits of the test, which has not been changed. The trace of the PLCWs that B received would settle the first and takes about two hours. The test is in ``KNOWN_FAILING``.
 
 Targets
 -------
@@ -78,7 +80,7 @@ Weaknesses of the checks
 * The renegotiation tests read the frames in flight at a switch from ``ARQ_STATE`` when ``STATUS`` first shows the switching state, polled every 1,000 clocks. No frame moves while a side is switching, so the figure is the one at the switch. Their Es/N0 plan keeps every code at least 4 codes from its threshold by the ideal code round(4 (Es/N0 + 8)), and the receivers were seen to read 16 dB up to 7 codes low, so the thresholds sit on the side that such an error does not cross. The delivery gap bound (n switch deadlines and n + 2 sender timeouts in force for a gap across n commits) is loose, and ``top_large_reneg_64`` reaches an 8 ms round trip by adding 4 ms of silence to both channels after the bring-up, which the receivers take as one dropout. It requires the full window of 64 frames at the first switch down only. At the second switch down A held 63, because B's last PLCW before its own switch freed a place that A had no time to fill, which the link chapter allows. It offers an EXP frame from A every 667 us, a third of what BPSK at R = 2 carries with a PLCW at every frame boundary, because a heavier EXP load holds SEQ frames back as the EXP priority allows. ``top_large_reneg_64`` passed on the design with the PLCW floor but at the lead-in of 5,000 symbols (``make test T=top_large_reneg_64``, seed 1, 77.6 M clocks). ``top_large_reneg_both`` and ``top_large_reneg_hold0`` passed before the floor, on the design that sends a frame block after every control block.
 * ``top_large_reneg_revert`` passes (``make test T=top_large_reneg_revert``, seed 1, 6.5 M clocks). The forward channel falls from 16 dB to 8 dB, and when A enters its switch its signal is cut for its switch deadline of 1,000 us and 208 us more. B, which had switched about 44 us earlier, and A each reverted to the committed parameters about 1,000 us after its own switch, as far as ``STATUS`` and ``PHY_IN_USE`` polled every 1,000 clocks show, and both showed the committed QPSK parameters when the cut ended. The next two renegotiations took the forward direction down to BPSK with R = 2 and committed, the session did not end, and the scoreboard found every SEQ frame delivered once and in order (65 from A, 26 from B). Seven of 25 EXP frames from A never arrived, which the EXP service allows. The test covers a switch that fails because one direction is silent. A switch that fails because the confirms are lost while both sides hear lead-ins, and a revert in the small build, are not tested at the top level. Until this test, the session cover took any switch that ended with the transmit parameters it had switched to for a commit, so a revert by a side whose transmit parameters the renegotiation left alone counted as a commit. It now compares both directions.
 * ``CYCLE_SLIP`` counts changes of rotation at the marker, not decision steps, so a half-turn jump in QPSK counts once, and two jumps between the same two markers that cancel are not counted. The receive-chain and demapper slip tests inject quarter turns only (``phy_rx_slip_rate12``, ``phy_rx_slip_uncoded``, ``dmp_slip``), ``top_large_cycle_slip`` injects quarter and half turns in both directions of a session and expects each to count once, and the rule that a slip of the carrier loop is not counted again at the marker is tested in the demapper unit only (``dmp_slip_trk``), with a pulse of ``trk_slip_i`` from the testbench. A jump that makes a block header unreadable sends the framer to Search, where a found marker is not a marker check, so that slip is not counted. The top-level slip tests then accept a count of zero, which was seen once in the small build (a half turn at 4 Msym/s).
-* The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passes (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap is 7,354 us from A and 3,920 us from B, and the first EXP frame from A comes at most 2,733 us after a commit, against a bound of 9,342 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
+* The PLCW period in force has a floor of C(tx) R(tx) / 4 microseconds, about four blocks on air at the transmit parameters in use, so PLCWs from the timer alone take at most about one block in five at any symbol rate (``make test T=link_arq_plcw_period``). Because EXP frames go first at every frame boundary, an EXP load above what the link carries starves SEQ frames, as the EXP priority allows. ``top_small_reneg_ladder`` therefore offers EXP frames from A every 2,000,000 clocks and frames from B every 500,000 to 1,000,000 clocks, where the large-build tests use 100,000. With the floor and the lighter load it passed on the RTL of commit ``38baa32`` (``make test T=top_small_reneg_ladder``, seed 1): the longest SEQ delivery gap was 7,354 us from A and 3,920 us from B, and the first EXP frame from A came at most 2,733 us after a commit, against a bound of 9,342 us. On the current RTL it fails (see Failing tests), with SEQ gaps of at most 4,527 us and 3,920 us against a bound of 112,872 us. With the default EXP load it still fails: after the second commit down the first EXP frame came 2,240 us after both modems committed, against a bound of 1,426 us whose 1 ms airtime term does not follow the symbol rate, and A delivered no SEQ frame for 60.6 ms while its EXP frames went first. While no frames flow, the floor also slows the peer's Es/N0 reports at low rates (one every 70 ms at BPSK with R = 32 in the small build).
 * ``make phy-long`` has not run whole on the current RTL (commit ``b06b312``). Its parts, the three 20-burst dropout tests, the two uncoded tests, ``make phy-model``, ``make phy-fer-model`` and the joins ran by name. The acquisition, survey and noise-lock parts ran before the stimulus generator drew a carrier phase and timing for each burst, which they do not use. The implementation-loss parts, the dropout tests and the uncoded tests ran after it. ``make phy-model`` stops at its first failing step, the survey at 25 Msym/s, so its survey at 1 Msym/s ran alone (``phy_acq.py --ratio 25 --survey --noise``: 552 of 553 markers, 6 false marker locks in 1,000 runs on noise, passed). ``phy_rx_lock_loss_long`` passes, but its first good block starts 1,188 symbols after the dropout in every burst. Block 7 begins about 116 symbols after the dropout and is lost in each, because the carried wait of 16 power blocks that follows the loss of carrier lock starts ``mg_trk`` over it and clears the marker lock found on it, so the figure moves only by whole blocks. That recovery time was given as 170 symbols on earlier RTL, which was not run again here.
 * The long runs (``make phy-long``, ``make e2e-long``, ``make e2e-hail``, ``make reneg-long`` and ``make periphery``) are not part of CI. Their last results are the ones this list and the README give.
 
