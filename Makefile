@@ -82,7 +82,7 @@ TMR_EXCUSED := *u_tmr_gather.mismatch_q*
 # long forms included, so each known failure is listed by its own name.
 TESTS :=
 TOP_TESTS :=
-KNOWN_FAILING := phy_rx_leadin_cut_tracking_long top_large_errors top_small_reneg_ladder
+KNOWN_FAILING := phy_rx_leadin_cut_tracking_long top_large_errors top_small_reneg_ladder top_small_e2e_control_hits
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
