@@ -13,7 +13,7 @@ Failing tests
 * ``phy_rx_leadin_cut_tracking_long`` (``make phy-long``) loses block 3 of burst 2 (stream seed 203), 1 of 120 blocks that count, on the current RTL (commit ``b06b312``). Each burst of a generated stream now starts at a carrier phase and a symbol timing drawn from its seed, and this burst (phase 150.8 degrees) passed at phase 0. Marker lock holds through the dropout, drops at symbol 1,851 and returns with a slip at the marker, drops again at 2,444 and returns at 3,500. Carrier lock follows only at 4,544, and at 4,597 ``mg_trk`` is started again, which drops both locks over block 3. The start at 4,597 fits the bound of 4,096 symbols without carrier lock counted from the entry to tracking at about symbol 347, but the cause of the late carrier lock has not been traced. The same burst alone fails the same way (``make test T=phy_rx_leadin_cut_tracking PHY_CUT_TRACKING="--rates 0,1 --blocks 8 --dropout 600:800 --seed 203"``). The test is in ``KNOWN_FAILING``.
 * ``top_large_errors`` (``make periphery``, seed 1) fails on the current RTL (commit ``b06b312``), after passing on earlier RTL. Every one of the five receive attempts ended with a CRC error at B before three frames arrived without loss, so no double error was made in a received frame, and after the double flip in A's held frame (clock 10,088,707) no frame was delivered for the test's stall limit of 4 M clocks. The refetch refusals (78 ``TX_ABORT``, one DED) match the refetch of the frame store chapter, B counted 21 CRC errors against 30 good frames (at least 4.6% of its blocks lost, uncoded at 12 dB), and about five whole sends of the 2,032-byte held frame fit in the stall window, so five losses in a row are likely at that loss rate. A stall with the peer present may last up to (L + 1)(T + C), 20.9 ms here, against the test's 8.3 ms. The failure is therefore taken to be a limit of the test against channel losses and not a fault of the design, but the log holds no record of each send, so a hang after the refetch is not excluded. A rerun with ``+trace_words=1`` and the stall limit at the link chapter's bound would settle it and takes about two hours. The test is in ``KNOWN_FAILING``.
 * ``top_small_reneg_ladder`` (``make reneg-long``, seed 1) fails twice on the current RTL, after passing on the RTL of commit ``38baa32``, whose ``mg_mac`` and ``mg_arq`` are those of the current RTL. B still sent at code rate 1 2,083.9 us after ``CFG_MODE`` pinned rate 0, with the write applied (live ``CFG_MODE`` 0x129). The link chapter takes the pin at the next Es/N0 report from the peer, and with no frames to acknowledge A sent PLCWs only on its timer, every 4,428 us at BPSK with R = 2, so the test's wait of 1 M clocks is shorter than the chapter allows, and B took the pin later. After the fifth commit no EXP frame from A arrived, because the test stops offering EXP frames 2,018 us after that commit, and A's next one was due later (10 sent, 10 delivered). Both are taken to be limits of the test, which has not been changed. The trace of the PLCWs that B received would settle the first and takes about two hours. The test is in ``KNOWN_FAILING``.
-* ``top_small_e2e_control_hits`` (``make e2e-long``, seed 1) fails on the current RTL, after passing on earlier RTL. Five control blocks failed under the hits and every frame was delivered once each way, but no hit forced a go-back or a sender timeout, so the test's own check that retransmission was exercised fails. The hits are aimed by the testbench at control blocks, and with the timing of the current receive chain none fell where a lost PLCW held a sender back. This is a miss of the stimulus, not of the design, and the test has not been changed. It is in ``KNOWN_FAILING``.
+* ``top_small_e2e_control_hits`` (``make e2e-long``, seed 1) fails on the current RTL. Five control blocks failed under the hits and every frame was delivered once each way, but no hit forced a go-back or a sender timeout, so the test's own check that retransmission was exercised fails. The hits are aimed by the testbench at control blocks, and with the timing of the current receive chain none fell where a lost PLCW held a sender back. This is a miss of the stimulus, not of the design, and the test has not been changed. It is in ``KNOWN_FAILING``.
 
 Targets
 -------
