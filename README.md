@@ -105,11 +105,12 @@ models.
 minutes on 8. The 2-core run is `.ci/run` from a fresh clone of commit
 `ddd7293`, run as `taskset -c 6,7 env HOME= .ci/run` (so `nproc` gives 2) from
 17:55 UTC, while other simulations, some of them not pinned to their cores,
-kept the machine busy (load average 11 to 27). After 86 minutes it had not
-ended. By then the coverage step, lint, elab and the TMR checks, three of the
-six scenario slices, 25 of the 156 unit tests and 2 of the 10 proofs had
-passed, none had failed, and none of the two-modem tests of `make test` had
-started. The table gives the processor time of the jobs
+kept the machine busy (load average 11 to 27). It was stopped after 100
+minutes, unfinished, when the shell that ran it ended. After 86 minutes the
+coverage step, lint, elab and the TMR checks, three of the six scenario
+slices, 25 of the 156 unit tests and 2 of the 10 proofs had passed, none had
+failed, and none of the two-modem tests of `make test` had started. A fourth
+slice (`top_large_scenario_rate45_0`, 1,755 s) passed before it was stopped. The table gives the processor time of the jobs
 that had ended, as `tools/run_test.sh` and the coverage script record them.
 The 8-core time was not measured.
 
