@@ -156,7 +156,7 @@ the ASAP7 slow corner at 2,083 ps (480 MHz).
 | Reference scenario, DQPSK uncoded and at rate 4/5, 12 dB, 500 kHz, 200 ppm, window 5, six parallel slices of the image | SEQ delivers every frame exactly once | uncoded: 39 of 39 SEQ frames each way (129 and 124 resent), 15 and 14 of 39 EXP frames; rate 4/5: 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent; the longest slice 2,569 s of wall time on a loaded machine (commit `fc690cf`) | `make scenario` (in `make ci`) |
 | Reference scenario as above, the whole image in one session per code rate, two parallel jobs | SEQ delivers every frame exactly once and in order, EXP frames go ahead of SEQ frames | rate 4/5: passed, 39 of 39 SEQ and 39 of 39 EXP frames each way, none resent, one SEQ frame ahead of the last EXP frame each way, transfer 18.2 M clocks (37.8 ms); uncoded: passed, 39 of 39 SEQ frames each way (167 and 136 resent), 18 and 16 of 39 EXP frames, at most one SEQ frame ahead of the last EXP frame, transfer 55.7 M clocks (116.1 ms); 6,530 s of wall time on a loaded machine | `make scenario-image` (commit `e31332b`) |
 | Renegotiation down two levels and back up with 64 frames outstanding, large build | every SEQ frame once and in order, no session end | 583 and 642 SEQ frames delivered, longest SEQ gap 19.5 ms against 57.6 ms (seed 1, RTL of commit `38baa32`) | `make test T=top_large_reneg_64` |
-| Long forms of the two-modem tests, both builds | pass | on the current RTL (commit `b06b312`), seed 1: 11 of the 14 periphery tests not run on `7334807`, `top_large_reneg_revert` and `top_large_e2e_dqpsk` pass, 4 stopped unfinished, none failed (`doc/known_issues.rst`); on the RTL of commit `7334807`, seed 1: `top_large_e2e_rates`, `top_large_e2e_bpsk`, `top_large_e2e_dbpsk`, `top_large_reneg_both`, `top_large_reneg_hold0`, 18 of the 32 tests of `make periphery` and the turn tests run by name pass; none failed; the rest of `make e2e-long`, `make reneg-long` and `make periphery` was stopped unfinished or not started (see `doc/known_issues.rst`) | `make e2e-long`, `make reneg-long`, `make periphery`, `make test T=...` |
+| Long forms of the two-modem tests, both builds | pass | on the current RTL (commit `b06b312`), seed 1: `make periphery` 31 of 32 pass (`top_large_errors` fails); `make reneg-long` 3 of 5 pass (`top_small_reneg_ladder` fails, `top_large_reneg_64` stopped unfinished); `make e2e-long` 16 of 21 pass (`top_small_e2e_control_hits` fails, four stopped unfinished); `make e2e-hail` not run. The failures are listed with their cases, and taken to be limits of the tests (`doc/known_issues.rst`) | `make periphery`, `make reneg-long`, `make e2e-long` (tests by name) |
 | Line and branch coverage of the RTL by the unit tests | 90% of lines and of branches | 96.9% of lines, 96.3% of branches, 55 test-plan cover points hit, none missed, 21 not run (see `doc/known_issues.rst`) | `make coverage` (in `make ci`, commit `95d1f77`) |
 | Line and branch coverage of the RTL by the two-modem tests of `make test` | 90% of lines and of branches (with the unit tests) | 52.0% of lines (3,860 of 7,427) and 48.7% of branches (1,309 of 2,690) from the 16 tests that passed, of which `top_large_registers`, `top_small_registers` and `top_large_fetch_error` run the RTL; `mg_modem` 10 of 10 lines and 4 of 4 branches; of the test plan's 76 cover points 2 hit, none missed, 74 not run. Of the 21 tests that did not pass, 3 failed (two on the time limit) and 18 were not run (see `doc/known_issues.rst`) | `make coverage-top BUILD=build/cov JOBS=2` with `T` set to the two-modem tests of `make test` (commit 14bbaea), then the small build's model and two tests again by their `coverage-run-NAME` targets and `make coverage-report` (commit 4c67fd6) |
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
@@ -209,9 +209,12 @@ runs with two modems: control words lost until the window fills
 (`top_large_e2e_plcw_loss`), a retransmission across sequence wrap
 (`top_*_e2e_seq_wrap`), a cycle slip in mid-codeword in coherent QPSK
 (`top_large_cycle_slip`), renegotiation to a lower rate with 64 frames
-outstanding (`top_large_reneg_64`), a maximum-length frame whose last block is
+outstanding (`top_large_reneg_64`, passed on earlier RTL and stopped
+unfinished on the current one), a maximum-length frame whose last block is
 shortened (`top_*_e2e_max_frame`) and a double error in a held frame
-(`top_large_double_error`, `top_large_errors`). The caller renegotiates
+(`top_large_double_error`, run on earlier RTL, and `top_large_errors`, which
+fails on the current RTL on what is taken to be a limit of the test, see
+`doc/known_issues.rst`). The caller renegotiates
 symbol rate and modulation within a committed session down the ladder and
 back up in both builds, and a switch that fails because one direction is
 silent reverts both sides to the committed parameters
