@@ -66,7 +66,7 @@ Weaknesses of the checks
 * The testbench does not decode the air, so the rule that an EXP frame is never sent twice is checked through the counters and through delivery at most once. The channel cannot aim at control blocks, so ``top_*_e2e_control_hits`` hits random blocks until a receiver counts a failed control block.
 * The aimed hits of ``top_*_e2e_duplex`` and ``top_*_cycle_slip`` find a SEQ frame on air from the sender's V(S) in ``ARQ_STATE`` and the block airtimes of the on-air format, not from the air itself. A hit aimed at continuation blocks falls where the transmitter's two codeword buffers and one control block ahead of the frame leave only the frame's own blocks, but a control block between two of them can still take it, and the decoder corrects a phase jump in the last part of a block. The cycle-slip tests then aim again at the next frame, up to three times, so the jump is in mid-codeword only in the blocks that were lost. The start block is aimed where it falls with the transmitter full, which is an estimate. The dropout cover counts a start block where a coded block failed its syndrome with no frame dropped and no bad control block, or where the aimed frame is missing at the settle time with no frame cut short. In the coded phase of ``top_large_e2e_duplex`` the start aim still lands on a continuation block or a control block, so the start bin is reached through the uncoded phase only. With seed 1 both ``top_*_e2e_duplex`` tests reach both bins.
 * The aimed dropouts count a partial drop at the receiver as a hit on the SEQ frame aimed at, but that counter also counts EXP frames. In ``top_small_e2e_bpsk`` a dropout aimed at a frame from B was reported as a hit while B made no go-back and lost an EXP frame.
-* The long runs ran in most part on the current RTL (commit ``b06b312``), seed 1, by name and in parallel on a shared machine. All 32 tests of ``make periphery`` ran: 31 passed and ``top_large_errors`` failed (see Failing tests). Of ``make reneg-long``, ``top_large_reneg_revert``, ``top_large_reneg_both`` and ``top_large_reneg_hold0`` passed, ``top_small_reneg_ladder`` failed (see Failing tests), and ``top_large_reneg_64`` was stopped after 1,693 s of wall time without an error, because its 77.6 M clocks need several hours of a free core. Of the 21 forms of ``make e2e-long``, 16 passed (``top_large_e2e_bpsk``, ``_dbpsk``, ``_dqpsk``, ``_half_duplex``, ``_control_hits``, ``_rx_wait``, ``_seq_wrap``, ``_max_frame`` and ``_one_loss``, and ``top_small_e2e_bpsk``, ``_dbpsk``, ``_dqpsk``, ``_half_duplex``, ``_plcw_loss``, ``_rx_wait`` and ``_seq_wrap``), ``top_small_e2e_control_hits`` failed (see Failing tests), and four were stopped unfinished without an error: ``top_large_e2e_rates`` and ``top_small_e2e_rates`` after 2,740 s, whose 26 M and 78 M clocks need more hours than the session had, and ``top_small_e2e_max_frame`` and ``top_small_cycle_slip`` at 33.3 ms and 27.3 ms of simulated time. ``make e2e-hail`` did not run. On earlier RTL ``top_large_reneg_64`` passed on commit ``38baa32`` at a lead-in of 5,000 symbols (77.6 M clocks), and ``top_large_e2e_rates`` (seeds 1 and 2) and ``top_small_e2e_rates`` (seed 1) on commit ``7334807``, every SEQ frame delivered and no session ended. The small rates form keeps the retransmission limit of 8, which an uncoded frame of about 2 KB at 12 dB can reach. The 31 two-modem tests of ``make top`` were part of ``make test`` in the continuous-integration run of the current RTL, which passed. The turn tests run by name (``top_small_turn_plcw``, ``top_small_turn_plcw_leadin``, ``top_small_turn_plcw_hearing``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``) last passed on the RTL of commit ``7334807``, and ``top_small_turn_plcw`` also on the current RTL. Every long form of the small build but ``top_small_e2e_hail`` and ``top_small_e2e_rates`` stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them.
+* The long runs ran in most part on the current RTL (commit ``b06b312``), seed 1, by name and in parallel on a shared machine. All 32 tests of ``make periphery`` ran: 31 passed and ``top_large_errors`` failed (see Failing tests). Of ``make reneg-long``, ``top_large_reneg_revert``, ``top_large_reneg_both`` and ``top_large_reneg_hold0`` passed, ``top_small_reneg_ladder`` failed (see Failing tests), and ``top_large_reneg_64`` was stopped after 1,693 s of wall time without an error, because its 77.6 M clocks need several hours of a free core. Of the 21 forms of ``make e2e-long``, 16 passed (``top_large_e2e_bpsk``, ``_dbpsk``, ``_dqpsk``, ``_half_duplex``, ``_control_hits``, ``_rx_wait``, ``_seq_wrap``, ``_max_frame`` and ``_one_loss``, and ``top_small_e2e_bpsk``, ``_dbpsk``, ``_dqpsk``, ``_half_duplex``, ``_plcw_loss``, ``_rx_wait`` and ``_seq_wrap``), ``top_small_e2e_control_hits`` failed (see Failing tests), and four were stopped unfinished without an error: ``top_large_e2e_rates`` and ``top_small_e2e_rates`` after 2,740 s, whose 26 M and 78 M clocks need more hours of a free core than were available, and ``top_small_e2e_max_frame`` and ``top_small_cycle_slip`` at 33.3 ms and 27.3 ms of simulated time. ``make e2e-hail`` did not run. On earlier RTL ``top_large_reneg_64`` passed on commit ``38baa32`` at a lead-in of 5,000 symbols (77.6 M clocks), and ``top_large_e2e_rates`` (seeds 1 and 2) and ``top_small_e2e_rates`` (seed 1) on commit ``7334807``, every SEQ frame delivered and no session ended. The small rates form keeps the retransmission limit of 8, which an uncoded frame of about 2 KB at 12 dB can reach. The 31 two-modem tests of ``make top`` were part of ``make test`` in the continuous-integration run of the current RTL, which passed. The turn tests run by name (``top_small_turn_plcw``, ``top_small_turn_plcw_leadin``, ``top_small_turn_plcw_hearing``, ``top_large_turn_frames_short_leadin``, ``top_small_turn_frames_short``) last passed on the RTL of commit ``7334807``, and ``top_small_turn_plcw`` also on the current RTL. Every long form of the small build but ``top_small_e2e_hail`` and ``top_small_e2e_rates`` stops on a stall shorter than the link chapter's bound (8.3 ms to 25 ms), so a stall that the link chapter allows can fail them.
 * The window and EXP-priority checks of the link model check have not been seen to fail, because the testbench's host-side model reports no go-back-n state and never holds an EXP frame back.
 * The encoder's codeword buffers are flip-flops that the transmit chapter names no path to, so the top-level tests upset only the frame store and the decoder's codeword buffers. The shared macro backdoor (``dv/link/mg_macro_backdoor.sv``) reads and writes 64 bits, so the periphery tests use a probe of their own for wider macros.
 * The snapshot is checked against the channel only for the frequency (within 0.1 Rs of the carrier offset in lock). The specification gives no bound for the AGC gain, the timing loop, the equalizer taps or the equalized symbols.
