@@ -83,6 +83,15 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc [dict get $options -sdc]
 
+# Aim at 95% of the period
+#
+# Synthesis spends every picosecond that its own estimate leaves on area, so
+# each path ends just fast enough by that estimate. The timing of the whole
+# design, with the longer wires of its die, then lost about 100 ps on paths
+# that the estimate had met. The aim keeps 104 ps of the period free for that
+# loss. The clock and the checks stay at the full period.
+set_layout_estimate -figures {aim 0.95}
+
 # Synthesize, keeping the inner stages that guide the equivalence check
 puts "synth: $top: synthesizing"
 synthesize -stages $out/stages
