@@ -318,48 +318,56 @@ synth-run-%:
 	  $(call build_defines,$(SYNTH_BUILD)),$(call top_sources,$(SYNTH_BUILD),$(SYNTH_TOP)),\
 	  $(SYNTH_THREADS),$(FAST_LIBS),$(LEFS),$(WIRE_RC)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
 
-# Lay out the units of one build, outside CI, each synthesized alone and laid
-# out from one configuration: make pnr PNR_TOPS=mg_cs, PNR_BUILD=small for the
-# small build. A unit passes when every net is routed with no DRC violation,
-# setup, hold, recovery and removal are met at both corners, and its routed
-# netlist is proved equal to its RTL. syn/pnr_result.py reads the reports and
-# fails on a missing one, and make pnr-table prints the table of every unit
-# laid out.
-PNR_BUILD ?= large
+# Lay out every unit of both builds, outside CI, each synthesized alone and
+# laid out from one configuration. PNR_BUILDS and PNR_TOPS narrow the run, as
+# in make pnr PNR_BUILDS=small PNR_TOPS=mg_cs. A unit passes when every net is
+# routed with no DRC violation, setup, hold, recovery and removal are met at
+# both corners, and its routed netlist is proved equal to its RTL.
+# syn/pnr_result.py reads the reports and fails on a missing one, and make
+# pnr-table prints the table of every unit laid out.
+PNR_BUILDS ?= $(BUILDS)
 PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
 EQUIV_WALL ?= 3600
 
 pnr:
-	@$(MAKE) --no-print-directory -k $(PNR_TOPS:%=pnr-run-%)
+	@$(MAKE) --no-print-directory -k $(foreach build,$(PNR_BUILDS),$(PNR_TOPS:%=pnr-run-$(build).%))
 
 pnr-table:
 	@python3 syn/pnr_result.py table $(BUILD)/pnr
 
-pnr-run-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$*
-pnr-run-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$*
+# One unit of one build, such as pnr-run-small.mg_cs
+pnr-run-%: PNR_BUILD = $(basename $*)
+pnr-run-%: PNR_TOP = $(patsubst .%,%,$(suffix $*))
+pnr-run-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$(PNR_TOP)
+pnr-run-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$(PNR_TOP)
 pnr-run-%:
-	@$(MAKE) --no-print-directory synth-run-$(PNR_BUILD).$*
-	@echo "pnr $(PNR_BUILD) $*"
+	@[ -n "$(filter $(PNR_BUILD),$(BUILDS))" ] && [ -n "$(PNR_TOP)" ] \
+	  || { echo "pnr: $* names no build and unit, use pnr-run-<build>.<top>"; exit 1; }
+	@$(MAKE) --no-print-directory synth-run-$*
+	@echo "pnr $(PNR_BUILD) $(PNR_TOP)"
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	@git rev-parse --short HEAD > $(PNR_DIR)/commit.txt
-	@git diff --quiet HEAD -- rtl syn || echo "with changes not committed" >> $(PNR_DIR)/commit.txt
-	@$(call pnr_flow,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/flow.log"; exit 1; }
+	@git diff --quiet HEAD -- rtl syn tools || echo "with changes not committed" >> $(PNR_DIR)/commit.txt
+	@$(call pnr_flow,$(PNR_DIR),$(PNR_TOP),$(PNR_SYNTH)/$(PNR_TOP).v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $(PNR_TOP), see $(PNR_DIR)/flow.log"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check-$*
 
-# Check a finished layout again, for example with another EQUIV_WALL. The
-# netlist that synthesis last wrote must be the one that was laid out.
-pnr-check-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$*
-pnr-check-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$*
-pnr-check-%: PNR_ROUTED = $(PNR_DIR)/results/asap7/$*/base/6_final.v
+# Check a finished layout again, for example with another EQUIV_WALL:
+# make pnr-check-large.mg_cs. The netlist that synthesis last wrote must be
+# the one that was laid out.
+pnr-check-%: PNR_BUILD = $(basename $*)
+pnr-check-%: PNR_TOP = $(patsubst .%,%,$(suffix $*))
+pnr-check-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$(PNR_TOP)
+pnr-check-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$(PNR_TOP)
+pnr-check-%: PNR_ROUTED = $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
 pnr-check-%:
-	@cmp -s $(PNR_SYNTH)/$*.v $(PNR_DIR)/results/asap7/$*/base/1_2_yosys.v \
-	  || { echo "FAIL pnr $(PNR_BUILD) $*: the layout is not of the last synthesized netlist"; exit 1; }
-	@$(call pnr_script,$(PNR_DIR),$*,$(PNR_SYNTH)/$*.v,syn/signoff.tcl) > $(PNR_DIR)/signoff.log 2>&1 \
-	  || { tail -n 20 $(PNR_DIR)/signoff.log; echo "FAIL pnr $(PNR_BUILD) $*, see $(PNR_DIR)/signoff.log"; exit 1; }
-	@$(call equiv_check,$(PNR_DIR)/equiv,$*,$(PNR_ROUTED),$(PNR_SYNTH)/stages,$(SLOW_LIBS),$(MACROS),\
-	  $(call build_defines,$(PNR_BUILD)),$(call top_sources,$(PNR_BUILD),$*),$(EQUIV_WALL)) || true
-	@python3 syn/pnr_result.py row $(PNR_DIR) $* || { echo "FAIL pnr $(PNR_BUILD) $*"; exit 1; }
+	@cmp -s $(PNR_SYNTH)/$(PNR_TOP).v $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/1_2_yosys.v \
+	  || { echo "FAIL pnr $(PNR_BUILD) $(PNR_TOP): the layout is not of the last synthesized netlist"; exit 1; }
+	@$(call pnr_script,$(PNR_DIR),$(PNR_TOP),$(PNR_SYNTH)/$(PNR_TOP).v,syn/signoff.tcl) > $(PNR_DIR)/signoff.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/signoff.log; echo "FAIL pnr $(PNR_BUILD) $(PNR_TOP), see $(PNR_DIR)/signoff.log"; exit 1; }
+	@$(call equiv_check,$(PNR_DIR)/equiv,$(PNR_TOP),$(PNR_ROUTED),$(PNR_SYNTH)/stages,$(SLOW_LIBS),$(MACROS),\
+	  $(call build_defines,$(PNR_BUILD)),$(call top_sources,$(PNR_BUILD),$(PNR_TOP)),$(EQUIV_WALL)) || true
+	@python3 syn/pnr_result.py row $(PNR_DIR) $(PNR_TOP) || { echo "FAIL pnr $(PNR_BUILD) $(PNR_TOP)"; exit 1; }
 
 # Time the ten worst endpoints of each top's netlist (make synth, ideal
 # clock) in the routed layout of their unit (make pnr) at the slow corner.
@@ -380,18 +388,21 @@ timing-endpoints:
 	[ $$failed -eq 0 ]
 
 # Time the paths between the copies of each voted register in the routed
-# layouts of the voted units at the slow corner (make pnr first). It fails
-# when a copy has no timed path from its peers or one misses the clock.
+# layouts of the voted units of each build at the slow corner (make pnr
+# first). It fails when a copy has no timed path from its peers or one misses
+# the clock.
 timing-voted:
 	@failed=0; \
-	for unit in $(TMR_UNITS:%=mg_%); do \
-	  folder=$(BUILD)/pnr/$(PNR_BUILD)/$$unit; \
-	  [ -f $$folder/reports/asap7/$$unit/base/signoff.txt ] \
-	    || { echo "voted paths: $$unit of the $(PNR_BUILD) build has no finished layout, run make pnr"; failed=1; continue; }; \
-	  echo "voted paths: timing $$unit"; \
-	  $(call pnr_script,$$folder,$$unit,$(BUILD)/synth/$(PNR_BUILD)/$$unit/$$unit.v,syn/voted_paths.tcl) \
-	    > $$folder/voted_paths.log 2>&1 || { echo "voted paths: $$unit failed to run, see $$folder/voted_paths.log"; failed=1; continue; }; \
-	  python3 syn/voted_paths.py $$folder $$unit || failed=1; \
+	for build in $(PNR_BUILDS); do \
+	  for unit in $(TMR_UNITS:%=mg_%); do \
+	    folder=$(BUILD)/pnr/$$build/$$unit; \
+	    [ -f $$folder/reports/asap7/$$unit/base/signoff.txt ] \
+	      || { echo "voted paths: $$unit of the $$build build has no finished layout, run make pnr"; failed=1; continue; }; \
+	    echo "voted paths: timing $$unit of the $$build build"; \
+	    $(call pnr_script,$$folder,$$unit,$(BUILD)/synth/$$build/$$unit/$$unit.v,syn/voted_paths.tcl) \
+	      > $$folder/voted_paths.log 2>&1 || { echo "voted paths: $$unit failed to run, see $$folder/voted_paths.log"; failed=1; continue; }; \
+	    python3 syn/voted_paths.py $$folder $$unit || failed=1; \
+	  done; \
 	done; \
 	[ $$failed -eq 0 ]
 
