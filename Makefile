@@ -89,7 +89,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 RUN_TESTS := $(or $(T),$(TESTS))
 MODELS := $(wildcard model/*.m)
 
-.PHONY: all lint test test-summary elab model formal formal-summary mutants format clean tmr-check synth-unit synth pnr \
+.PHONY: all lint test test-summary elab model formal formal-summary mutants format clean tmr-check synth-unit synth pnr pnr-units pnr-netlists \
         coverage coverage-top coverage-report ci ci-coverage ci-mutants ci-formal-faults job-seconds formal-faults \
         pnr-table timing-endpoints timing-voted
 
@@ -319,8 +319,8 @@ synth-run-%:
 	  $(SYNTH_THREADS),$(FAST_LIBS),$(LEFS),$(WIRE_RC)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
 
 # Lay out every unit of both builds, outside CI, each synthesized alone and
-# laid out from one configuration. PNR_BUILDS and PNR_TOPS narrow the run, as
-# in make pnr PNR_BUILDS=small PNR_TOPS=mg_cs. A unit passes when every net is
+# laid out from one configuration, one unit at a time. PNR_BUILDS and
+# PNR_TOPS narrow the run, as in make pnr PNR_BUILDS=small PNR_TOPS=mg_cs. A unit passes when every net is
 # routed with no DRC violation, setup, hold, recovery and removal are met at
 # both corners, and its routed netlist is proved equal to its RTL.
 # syn/pnr_result.py reads the reports and fails on a missing one, and make
@@ -330,7 +330,33 @@ PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
 EQUIV_WALL ?= 3600
 
 pnr:
+	@mkdir -p $(BUILD)/pnr; \
+	if [ -n "$(PNR_NETLISTS)" ]; then \
+	  echo "pnr: the netlist runs go on beside the layouts, see $(BUILD)/pnr/netlists.log"; \
+	  $(MAKE) --no-print-directory pnr-netlists > $(BUILD)/pnr/netlists.log 2>&1 & netlists=$$!; \
+	fi; \
+	status=0; \
+	$(MAKE) --no-print-directory -k pnr-units || status=1; \
+	if [ -n "$(PNR_NETLISTS)" ]; then \
+	  wait $$netlists || status=1; \
+	  grep -E '^(FAIL|netlist-|[0-9]+ passed)' $(BUILD)/pnr/netlists.log || true; \
+	fi; \
+	exit $$status
+
+pnr-units:
 	@$(MAKE) --no-print-directory -k $(foreach build,$(PNR_BUILDS),$(PNR_TOPS:%=pnr-run-$(build).%))
+
+# Plain make pnr also runs the full netlists of make synth beside the
+# layouts: both builds from X and the large build in its top-level test
+PNR_NETLISTS := $(if $(filter command line environment,$(origin PNR_TOPS) $(origin PNR_BUILDS)),,yes)
+
+pnr-netlists:
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory netlist-xstart NETLIST_BUILD=$$build || failed=1; \
+	done; \
+	$(MAKE) --no-print-directory netlist-top NETLIST_BUILD=large || failed=1; \
+	[ $$failed -eq 0 ]
 
 pnr-table:
 	@python3 syn/pnr_result.py table $(BUILD)/pnr
