@@ -339,7 +339,7 @@ pnr:
 	$(MAKE) --no-print-directory -k pnr-units || status=1; \
 	if [ -n "$(PNR_NETLISTS)" ]; then \
 	  wait $$netlists || status=1; \
-	  grep -E '^(FAIL|netlist-|[0-9]+ passed)' $(BUILD)/pnr/netlists.log || true; \
+	  grep -E '^(netlist-|FAIL netlist-|(PASS|FAIL) top_[a-z]+_netlist_(xstart|e2e):)' $(BUILD)/pnr/netlists.log || true; \
 	fi; \
 	exit $$status
 
