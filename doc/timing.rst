@@ -3,12 +3,14 @@ Timing
 
 The modem runs on one clock, ``clk_i``, at 480 MHz (2,083 ps). You synthesize
 both builds at the ASAP7 slow corner with ``make synth``, which writes each
-build to ``build/synth/<build>/mg_modem/`` (see ``syn/README.rst``). The figure
-that decides is the worst setup slack by the layout estimate, the row
-``worst slack, estimate`` of ``report.txt``. It times the netlist with the
-wires, buffers and clock tree that layout will add. The netlist slack beside
-it takes an ideal clock and unbuffered nets, so it is negative wherever a wide
-net still waits for its buffers.
+build to ``build/synth/<build>/mg_modem/`` (see ``syn/README.rst``).
+Synthesis builds every path for 95 % of the period (1,979 ps), and the
+constraints, the checks of ``make synth`` and the slacks that they read stay
+at the full 2,083 ps. The figure that decides is the worst setup slack by the
+layout estimate, the row ``worst slack, estimate`` of ``report.txt``. It
+times the netlist with the wires, buffers and clock tree that layout will
+add. The netlist slack beside it takes an ideal clock and unbuffered nets, so
+it is negative wherever a wide net still waits for its buffers.
 
 The constraints are those of ``syn/mg_modem.sdc``. The clock is not relaxed,
 and the only timing exception is the cut from the reset port to the two
@@ -19,40 +21,53 @@ both (see Reset release below).
 Results
 -------
 
-The figures below are from ``make synth`` on eight commits: ``2ca20c1``,
-just before the bound multiplier of the marker search took four clocks,
-``caf8dbd``, with that change and the constraints that time the reset
-release, ``96425c6``, ``c8cf99c``, ``9c42884``, whose RTL is that of main
-(``d3f8fd7``), ``7334807``, ``619485b`` and ``b06b312``, the current RTL.
-The run of ``2ca20c1`` gave the same figures as the run before it on the same
-RTL, so synthesis repeats itself on unchanged sources. Between ``caf8dbd``
-and ``96425c6`` the RTL of ``mg_acq``, ``mg_cs``, ``mg_mac``, ``mg_tx`` and the
-top changed in function, and from ``96425c6`` to ``c8cf99c`` that of
-``mg_acq``, ``mg_dfe`` and the top. No path was changed for timing in either
-step. From ``c8cf99c`` to ``9c42884`` only ``mg_dmp`` changed, for timing
-alone. The run of ``9c42884`` was made twice and gave the same figures, and
-the large build of ``d3f8fd7`` gave them again. From ``9c42884`` to
-``7334807`` the RTL of ``mg_acq``, ``mg_dfe`` and the top changed in
-function, and from ``7334807`` to ``619485b`` only the front end of
-``mg_dmp``, for timing alone. The rows of ``619485b`` come from the synthesis
-step that ``make synth`` runs for each build, run for one build at a time
-(``make synth-run-small.mg_modem`` for the small build). From ``619485b`` to
-``b06b312`` only ``mg_acq`` changed, by one register that keeps a run of
-tracking that has locked, and both builds of ``b06b312`` ran in one ``make
-synth SYNTH_JOBS=2``.
+Both builds of the current RTL (commit ``b06b312``) meet the clock by the
+layout estimate, and ``make synth`` passes. The large build has 86 ps to
+spare, on a path from ``u_cs.u_tx.ctrl_fed_q[0]`` into the CRC that the
+transmitter of ``mg_cs`` keeps for control blocks
+(``u_cs.u_tx.u_ctrl_crc.state_q[19]``). The small build has 69 ps to spare,
+on a path in the marker search of ``mg_dmp`` from the square of a symbol
+that leaves the window (``u_dmp.u_search.u_old_re_sq.p_o[2]``) into its
+energy (``u_dmp.u_search.energy_old_q[32]``). Each path lies inside one
+unit. The release of the reset meets recovery and removal in both builds
+(see Reset release below).
 
-.. list-table::
+The first two rows of the table are the current flow. The others are
+history, synthesized at the full period on the current and on earlier RTL,
+all by ``make synth`` except the rows of ``619485b``, which come from its
+synthesis step run one build at a time (``make synth-run-small.mg_modem`` for
+the small build).
+
+.. list-table:: Full design, ``make synth``
    :header-rows: 1
 
    * - Build
      - RTL
+     - Built for
      - Estimate slack
      - Netlist slack
      - Cells
      - Registers
      - Macros
    * - large
+     - ``b06b312``
+     - 1,979 ps
+     - 86 ps
+     - -148 ps
+     - 760,009
+     - 162,086
+     - 45
+   * - small
+     - ``b06b312``
+     - 1,979 ps
+     - 69 ps
+     - -147 ps
+     - 661,249
+     - 147,832
+     - 10
+   * - large
      - ``2ca20c1``
+     - 2,083 ps
      - 18 ps
      - -452 ps
      - 769,082
@@ -60,6 +75,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``caf8dbd``
+     - 2,083 ps
      - 35 ps
      - -358 ps
      - 768,546
@@ -67,6 +83,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``96425c6``
+     - 2,083 ps
      - 17 ps
      - -252 ps
      - 769,683
@@ -74,6 +91,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``c8cf99c``
+     - 2,083 ps
      - -19 ps
      - -242 ps
      - 771,236
@@ -81,6 +99,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``9c42884``
+     - 2,083 ps
      - 51 ps
      - -338 ps
      - 769,134
@@ -88,6 +107,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``7334807``
+     - 2,083 ps
      - -145 ps
      - -235 ps
      - 768,656
@@ -95,6 +115,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``619485b``
+     - 2,083 ps
      - -103 ps
      - -371 ps
      - 769,402
@@ -102,6 +123,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - large
      - ``b06b312``
+     - 2,083 ps
      - -72 ps
      - -207 ps
      - 765,987
@@ -109,6 +131,7 @@ synth SYNTH_JOBS=2``.
      - 45
    * - small
      - ``2ca20c1``
+     - 2,083 ps
      - -125 ps
      - -266 ps
      - 662,197
@@ -116,6 +139,7 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``caf8dbd``
+     - 2,083 ps
      - -73 ps
      - -356 ps
      - 663,239
@@ -123,6 +147,7 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``96425c6``
+     - 2,083 ps
      - -12 ps
      - -313 ps
      - 663,905
@@ -130,6 +155,7 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``c8cf99c``
+     - 2,083 ps
      - -75 ps
      - -186 ps
      - 664,016
@@ -137,6 +163,7 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``9c42884``
+     - 2,083 ps
      - 10 ps
      - -268 ps
      - 663,016
@@ -144,6 +171,7 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``7334807``
+     - 2,083 ps
      - -49 ps
      - -350 ps
      - 664,764
@@ -151,6 +179,7 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``619485b``
+     - 2,083 ps
      - -5 ps
      - -163 ps
      - 664,080
@@ -158,134 +187,86 @@ synth SYNTH_JOBS=2``.
      - 10
    * - small
      - ``b06b312``
+     - 2,083 ps
      - -87 ps
      - -256 ps
      - 664,129
      - 147,833
      - 10
 
-On the current RTL (``b06b312``) neither build meets the clock by the layout
-estimate, so ``make synth`` fails. The large build misses by 72 ps from
-``u_trk.u_carrier.waiting_q`` to ``u_trk.u_carrier.freq_q[31]``, the carrier
-frequency register of ``mg_trk``, and the small build by 87 ps from
-``u_cs.u_tx.pf_head_q[0]`` into the transmit CRC of ``mg_cs``
-(``u_cs.u_tx.u_crc.state_q[19]``). Neither ``mg_trk`` nor ``mg_cs`` changed
-from ``619485b``, which differs from ``b06b312`` only by one register and a
-few gates of ``mg_acq``, and there the large build missed by 103 ps on a path
-from the decoder's output beat into the receive CRC of ``mg_cs``
-(``u_ldd.u_output.beat_q[1]`` to ``u_cs.u_rx.u_crc.state_q[19]``) and the
-small build by 5 ps on the reference phase of the carrier loop
-(``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``). These are figures of a
-timing of the whole design, which moves by up to 200 ps with changes far from
-the path it names: the large build of main met the clock with 51 ps on the
-same tools (``9c42884`` and ``d3f8fd7``). A change that registers each whole
-word ahead of the CRC sum in ``mg_crc32``, tried on a side branch and passing
-the six CRC and control-sublayer loop tests, gave -4 ps in the large build on
-``u_trk.u_carrier.ref_q[0]`` to ``ref_q[30]``. It is not part of the current
-RTL, because the two-modem tests and the layout of ``mg_cs`` have not run on
-it. Both paths of the current RTL lie inside one unit. A path that crosses
-units, such as that of ``619485b`` from ``mg_ldd`` into ``mg_cs``, has not
-been timed as one routed path, because the full design has not been laid
-out. The units' own layouts time each part of it from or to a port with the
-unit budget of 417 ps.
+Synthesis trades any time that its own estimate of a path leaves for area,
+so every path ends just fast enough by that estimate. The timing of the
+whole design, with the longer wires of its die, then finds less time on
+such paths. Built for the full period, the current RTL had its latest paths
+at 23 ps to 34 ps by the estimate of each path, while the whole design
+missed the clock in both builds, in the large build from
+``u_trk.u_carrier.waiting_q`` to ``u_trk.u_carrier.freq_q[31]`` and in the
+small build from ``u_cs.u_tx.pf_head_q[0]`` to
+``u_cs.u_tx.u_crc.state_q[19]``. The loss falls on paths that move with
+changes far from them. From ``619485b`` to ``b06b312`` only one register of
+``mg_acq`` changed, and the estimate moved by 31 ps (large) and 82 ps
+(small), to latest paths in ``mg_trk`` and ``mg_cs``, which had not changed.
+Over the history rows it moved by up to 200 ps. Building for 1,979 ps keeps
+104 ps of the period for that loss wherever it falls. Synthesis gives the
+same netlist from the same sources and settings, and the runs of ``2ca20c1``
+and ``9c42884`` each gave the same figures twice.
 
-On ``7334807`` the large build missed by 145 ps from
-``u_dmp.u_front.m1_q[2]`` to ``u_dmp.u_front.diff1_o[14]``, where the
-saturation of a difference of two pair metrics waited for the comparison that
-picked it. ``619485b`` saturates every candidate difference beside the
-comparisons (see the fixes below), and in the routed ``mg_dmp`` of that
-commit the outputs ``u_front.diff0_o`` and ``u_front.diff1_o`` meet the clock
-with 464 ps or more, timed with ``syn/endpoints.tcl`` on the layout of
-``make pnr PNR_TOPS=mg_dmp``.
+Three other settings were tried on the current RTL, by ``make synth`` once
+each, and not taken. Another draw of the gate order, built for the same
+1,979 ps, moved the estimate by 16 ps (large) and 30 ps (small), so a single
+run can move that far with no change to the design. The higher synthesis
+effort, built for the full period, met the clock only just in the large
+build and missed it in the small build. A die margin, which keeps up to 10 %
+of the period free as the wires across the die grow, met the clock in both
+builds with less to spare than the current flow. ``tools/README.rst`` names
+the settings.
 
-On the RTL of main (``9c42884``) both builds met the clock, the large build
-with 51 ps and the small build with 10 ps. The large build's latest path ran
-from ``u_dmp.u_carrier.fine_o[0]`` into ``u_dmp.load_phase_q[31]``, the phase
-that the carrier estimate over the marker loads into the carrier loop, and
-the small build's from ``u_acq.freq_q[0]`` to ``u_acq.freq_q[31]``, the NCO
-frequency register of ``mg_acq``. In the routed ``mg_acq`` of ``c8cf99c``,
-whose RTL is that of main, the latest path to ``freq_q[31]`` also started at
-``freq_q[0]`` and met the clock with 272 ps in the small build and 255 ps in
-the large one (``syn/endpoints.tcl``). On ``c8cf99c`` the large build missed
-by 19 ps in the final sum of a squaring multiplier of the marker search
-(``u_dmp.u_search.g_square[1].u_square.low_q[12]`` to ``p_o[48]``), and the
-small build by 75 ps on the path of ``mg_acq`` above.
+.. list-table:: Settings tried on ``b06b312``, ``make synth``
+   :header-rows: 1
 
-On ``96425c6`` the large build met the clock with 17 ps, its latest path
-running from ``u_trk.u_refine.modulation_q[0]`` into ``u_dmp.load_span_q[31]``,
-and the small build missed it by 12 ps in the phase accumulator of the
-carrier loop in ``mg_trk`` (``u_trk.u_carrier.phase_q[0]`` to
-``u_trk.u_carrier.phase_q[30]``, a ripple adder of 30 full adders). On
-``caf8dbd`` the small build missed by 73 ps in the carrier frequency register
-of ``mg_trk`` (``u_trk.u_engine.stage_q[18]`` to
-``u_trk.u_carrier.freq_q[31]``). In the routed small-build ``mg_trk``
-(``make pnr PNR_BUILD=small PNR_TOPS=mg_trk``) the latest path to
-``u_trk.u_carrier.freq_q[31]`` starts at ``u_carrier.ready_q`` and meets the
-clock with 236 ps, timed with ``syn/endpoints.tcl``. The phase register has
-not been timed in that layout. None of these paths is among the ten latest
-paths of the current ``report.txt``. Over the earlier runs on RTL that
-differed elsewhere the small build's estimate moved between +127 ps and
--162 ps, and its latest path between the lag correlator's angle, ``mg_acq``'s
-frequency register, the bound multiplier and the carrier frequency register
-of ``mg_trk``.
+   * - Setting
+     - Build
+     - Estimate slack
+     - Netlist slack
+     - Cells
+   * - built for 1,979 ps, another gate order
+     - large
+     - 102 ps
+     - -209 ps
+     - 760,637
+   * - built for 1,979 ps, another gate order
+     - small
+     - 99 ps
+     - -290 ps
+     - 662,434
+   * - higher effort, built for 2,083 ps
+     - large
+     - 2 ps
+     - -330 ps
+     - 755,917
+   * - higher effort, built for 2,083 ps
+     - small
+     - -33 ps
+     - -321 ps
+     - 650,271
+   * - die margin, built for 2,083 ps
+     - large
+     - 11 ps
+     - -11 ps
+     - 769,148
+   * - die margin, built for 2,083 ps
+     - small
+     - 53 ps
+     - -144 ps
+     - 666,883
 
-Note that the list of latest paths in ``report.txt`` does not always agree
-with the row ``worst slack, estimate``. In the run of ``619485b`` it listed
-no negative slack in either build, the closest path at 77 ps (large) and
-43 ps (small), in the run of ``b06b312`` the closest path is at 29 ps (large)
-and 23 ps (small), and in the run of ``2ca20c1`` it did not list the bound
-multiplier at all. Read the row and the path that it names.
+With two jobs of two threads on the shared machine, ``make synth`` took
+about 7 minutes for both builds, against about 4 minutes when built for the
+full period.
 
-The paths below were shortened in the RTL after earlier misses:
-
-* The marker search squares its three bin metrics with a squarer of the
-  unsigned 24-bit metric (``mg_dmp_square``) in three clocks, with its final
-  sum split in halves, in place of a signed multiplier whose last sum missed
-  by 19 ps in the large build on ``c8cf99c``. The search also reads its
-  window group and reference signs a clock ahead from the next modulation,
-  its four rotor multipliers take three clocks, the front end of ``mg_dmp``
-  registers its pair sums as each symbol arrives, and the carrier estimate
-  registers its segment offset and lag count and forms the phase at the
-  load in three clocks. Every decision of the search is unchanged, and the
-  step schedule keeps its 14 steps.
-
-* The bound of the marker search (threshold times window power,
-  ``u_dmp.u_search.u_bound``) is formed in four clocks. With ``STAGES`` set to
-  4, ``mg_mult`` adds the low halves of its two partial products first and the
-  high halves with the registered carry a clock later, so no carry chain is
-  longer than 24 bits (it had been 44 bits, and missed by 125 ps in the small
-  build). The power is complete at step 5 of a search and the bound now at
-  step 9, still ahead of the compare at step 12, so no other operand was
-  delayed and the search finds the same markers at the same symbols. In the
-  routed ``mg_dmp`` the two new stages meet the clock with 599 ps or more.
-  The test ``trk_mult`` checks the four-clock multiplier against the exact
-  product at the widths of the bound and at an odd width.
-* The front end of ``mg_dmp`` halves and saturates each of the seven
-  candidate differences of the pair metrics beside the comparisons, which
-  then pick one, so no saturation waits for a comparison (the large build
-  had missed by 145 ps on ``7334807``). The values are unchanged.
-* The carrier phase of ``mg_trk`` adds both refine estimates before choosing
-  between them, so the late flag no longer leads the carry chain (it had
-  missed by 38 ps).
-* ``mg_acq`` applies a tracking adjustment of the NCO frequency one clock
-  after its sum, so the sum and its saturation no longer share a clock (it
-  had missed by 41 ps in the small build).
-* The angle unit iterates on the top 22 bits of the normalized vector only,
-  which shortens each iteration's adders from 32 to 26 bits (a stage had
-  missed by 162 ps in the small build, and ``mg_trk`` alone went from -4 ps
-  to 0 ps by ``make synth-unit U=trk``).
-
-The unit tests of the demapper, the tracking loops, the decoder and the LDPC
-code, the receive-chain tests, ``top_large_session`` and ``top_small_session``
-passed on the RTL with these fixes (``make test``). On the shared machine the
-two-modem tests needed more than the default limit of 1,800 s of wall time
-(``TEST_TIMEOUT=2700``), with 439 s and 706 s of processor time.
-
-Synthesis spends the time it has to spare on area, so most paths end close to
-zero slack, and a small slack shows no margin by itself. The estimate of the
-whole moves by up to about 200 ps, and its latest path between units, when
-the RTL changes elsewhere, so read the estimate of every run and not only the
-named path.
+Every unit layout in this document was made from a netlist built for the
+full period. ``make pnr`` lays out every unit of both builds again from
+netlists built for 1,979 ps, and its results are not in this document yet.
 
 Reset release
 -------------
@@ -304,8 +285,8 @@ unbuffered, so the router's repair first gives every net buffers for load and
 slew, with no cell placed and wires from the wire load model. The worst
 recovery path is then timed with the slow-corner cells (``WC``) and the worst
 removal path with the fast-corner cells (``BC``), both with an ideal clock.
-The figures below are from the synthesis runs of commit ``b06b312`` in the
-results above.
+The figures below are from the current runs of ``make synth`` (see Results).
+Both slacks are the same as in the runs built for the full period.
 
 .. list-table:: Reset release, ``make synth`` on commit ``b06b312``
    :header-rows: 1
@@ -321,22 +302,22 @@ results above.
      - ``u_host.u_cfg.g_reg[12].live_par_q`` (preset)
      - 92 ps
      - ``tick_count_q[1]``
-     - 4,283
+     - 4,353
    * - small
      - 1,777 ps
      - ``u_host.u_cfg.g_reg[17].shadow_par_q`` (preset)
      - 99 ps
-     - ``u_arq.u_edge.g_copy[2].u_copy.value_q[10]``
-     - 3,721
+     - ``tick_count_q[0]``
+     - 3,657
 
 Both builds meet both checks. In the run of ``c8cf99c`` the large build's latest release passed
 the inverter and four buffers and arrived 296 ps after the clock edge, so
 recovery has most of the period to spare. The earliest arrived 116 ps after
 the edge at the fast corner, through the inverter and three buffers, against
 a removal time of 22 ps. Removal is the closer check, and these figures leave
-out what decides it in silicon: the skew of the clock tree, of which 94 ps
-between the synchronizer and a clear that it reaches early would use up
-most of the large build's slack, and the wire of a reset tree that spans the die.
+out what decides it in silicon: the skew of the clock tree, which takes its
+removal slack from a clear that the synchronizer reaches early, and the wire
+of a reset tree that spans the die.
 They come from the netlist of the whole design, which has not been laid out
 as one block. In the layout of a unit the reset port stands for the
 synchronizer, and ``make pnr`` times recovery and removal there with the
@@ -347,58 +328,56 @@ Worst paths
 
 ``report.txt`` lists the ten latest paths of the top by the layout estimate
 (four between registers, four to outputs and two from inputs). In the run of
-the RTL of commit ``0c5a609``, before the changes above, the four rows
-between registers were border rows between voted copies (see
-below): bits 88 to 91 of ``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at
-19 and 20 ps in the large build, and bits 44, 45, 46 and 51 of
-``u_arq.u_rx.u_release`` from copy 1 to copy 0 at 16 ps in the small build.
+the RTL of commit ``0c5a609`` the four rows between registers were border
+rows between voted copies (see below): bits 88 to 91 of
+``u_arq.u_xfer.u_request`` from copy 1 to copy 0 at 19 and 20 ps in the
+large build, and bits 44, 45, 46 and 51 of ``u_arq.u_rx.u_release`` from
+copy 1 to copy 0 at 16 ps in the small build.
 The output rows started at 426 ps (large) and 405 ps (small), and the input
 rows at 1,195 ps.
 
-On the current RTL (``b06b312``) no register row is a border row. In the
-large build they end in the reference phase of the carrier loop
-(``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]``, 29 ps), in
-``u_ldd.u_back.iter_ok_q`` behind a read of the register-file FIFO of the
-decoder's back end (``u_ldd.u_back.u_fifo``, 29 ps), in ``u_dmp.u_carrier.half_span_q[31]`` behind
-``u_trk.u_refine.modulation_q[0]`` (34 ps, the one row that crosses units)
-and in ``u_trk.u_engine.sector_q[13]`` (34 ps). In the small build the same
-row from ``u_trk.u_refine.modulation_q[0]`` comes first (23 ps), and the
-other three end in the decoder front end's ``u_ldd.u_front.pass_mag_o``
-(30 ps to 31 ps). The output rows start at 442 ps (large) and 472 ps
-(small), and the input rows at 963 ps and 1,194 ps.
+In the current run (``b06b312``) no register row is a border row. In the
+large build they end in the step search of ``mg_acq`` (``u_acq.entry_q[0]``
+to ``u_acq.u_step.best_freq_q[31]``, 29 ps), in the reference phase of the
+carrier loop (``u_trk.u_carrier.ref_q[0]`` to ``ref_q[31]`` and
+``ref_q[30]``, 36 ps and 38 ps) and in a product of the marker search
+(``u_dmp.u_search.pair_add_q[11]`` to ``prod_re_q[1][11][16]``, 50 ps). In
+the small build two run from the decoder's output beat into the receive CRC
+of ``mg_cs`` (``u_ldd.u_output.beat_q[0]`` to ``u_cs.u_rx.u_crc.state_q[18]``
+and ``state_q[5]``, 8 ps and 11 ps), one from
+``u_trk.u_refine.modulation_q[0]`` into ``u_dmp.u_carrier.half_span_q[31]``
+(10 ps), which cross units, and one through the reference phase of the
+carrier loop (10 ps). The output rows start at 450 ps (large) and 437 ps
+(small), and the input rows at 1,118 ps and 1,106 ps.
 
-In the run of ``619485b`` no register row was a border row either. In the
-large build they ended in the CRC register of ``u_cs.u_tx``
-behind ``u_cs.u_tx.pf_head_q[0]`` (77 ps), in
-``u_dmp.u_carrier.half_span_q[31]`` behind
-``u_trk.u_refine.modulation_q[0]`` (79 ps, the one row that crosses units),
-and in the step search of ``mg_acq``, into
-``u_acq.u_step.next_magnitude_q[31]`` (91 ps) and
-``u_acq.u_step.step_freq_q[30]`` (92 ps). In the small build two ended in the
-decoder front end's ``u_ldd.u_front.pass_mag_o`` (43 and 69 ps), one in a
-refine multiplier of ``mg_trk``
-(``u_trk.u_refine.u_three_eighths_mult.low_q[24]``, 57 ps) and one in
-``u_trk.u_engine.sector_q[13]`` (68 ps). The output rows started at 448 ps
-(large) and 536 ps (small), and the input rows at 1,192 ps and 1,205 ps.
+These rows come from the estimate of each path, which synthesis takes
+against the period it builds for, and ``estimate.txt`` gives the time that
+this leaves unused, about 91 ps in both builds. Their slack therefore reads
+about 91 ps lower than against the full period. The list need not hold the
+path that the row ``worst slack, estimate`` names, and in the current run it
+does not in either build. Read the row and the path that it names.
 
 Worst netlist endpoints
 -----------------------
 
 ``report.txt`` also lists the ten worst endpoints of each netlist with an
-ideal clock and unbuffered nets. Each was timed again in the routed layout of
-its unit at the slow corner with ``syn/endpoints.tcl``, run on the unit as
-``make timing-endpoints`` runs it, because the target stops when any unit of
-the list has no finished layout. The unit was synthesized alone for its
+ideal clock and unbuffered nets. In the runs of ``2ca20c1`` and ``caf8dbd``
+each was timed again in the routed layout of its unit at the slow corner
+with ``syn/endpoints.tcl``, run on the unit as ``make timing-endpoints`` runs
+it, because the target stops when any unit of the list has no finished
+layout. The layouts were made on the RTL of the tables from netlists built
+for the full period, by ``make pnr`` narrowed to the unit (as in
+``make pnr PNR_BUILDS=large PNR_TOPS=mg_dfe``, and with
+``PNR_BUILDS=small`` for ``mg_trk``). The unit was synthesized alone for its
 layout, so the gates of the routed path differ from those of the top netlist
 and only the registers match. The estimate gives its slack for the latest
 path of the design only, so the column gives the bound that this puts on
-every other path. The layouts were made by ``make pnr PNR_TOPS=mg_x`` (``PNR_BUILD=small``
-for ``mg_trk``) on the RTL of the tables. ``mg_dmp`` synthesizes to the same
-netlist in both builds, so its large-build layout stands for the small build,
-and the search multipliers of the endpoints of the run of ``2ca20c1`` are
-unchanged in it. In a unit layout the latest path to an endpoint often starts
-at an input of the unit, which has the unit budget of 417 ps, so the routed
-figure is at most the slack of the register path of the top netlist.
+every other path. ``mg_dmp`` synthesizes to the same netlist in both builds,
+so its large-build layout stands for the small build, and the search
+multipliers of the endpoints of the run of ``2ca20c1`` are unchanged in it.
+In a unit layout the latest path to an endpoint often starts at an input of
+the unit, which has the unit budget of 417 ps, so the routed figure is at
+most the slack of the register path of the top netlist.
 
 .. list-table:: Large build, RTL of commit ``2ca20c1``
    :header-rows: 1
@@ -738,34 +717,32 @@ cross into ``mg_cs``, so a unit layout times them from its input port with
 the unit budget of 417 ps, not as one path.
 
 The worst endpoints of the current netlists (commit ``b06b312``) lie at
--207 ps to -170 ps in the large build: six in the multipliers of the matched
-filter of ``mg_dfe`` (``u_dfe.u_matched.g_rail[*].g_slot[0].u_mult``), two
-in a refine multiplier of ``mg_trk``
-(``u_trk.u_refine.u_three_eighths_mult``) behind the angle of the lag
-correlator, one in a band-edge multiplier of ``mg_acq`` and one in the
-power level of ``mg_acq`` (``u_acq.u_power.level_q[18]``). In the small
-build they lie at -256 ps to -171 ps: four in the credit counter of the
-decoder sequencer (``u_ldd.u_ctrl.credit_q``), two in the halfband
-multipliers and one each in the matched filter and the AGC power multiplier
-of ``mg_dfe``, one in a multiplier of the lag correlator of ``u_trk.u_refine``
-and one in the interpolation multiplier of the transmit upconverter
-(``u_tx.u_upconv.u_mul_interp``). In the run of ``619485b`` all ten
-large-build endpoints were bits of the receive CRC register of ``mg_cs``
-behind ``u_ldd.u_output.beat_q[0]`` (-371 ps to -319 ps). None of these
-endpoints has been timed in routed units, and ``make timing-endpoints`` was
-not run.
+-148 ps to -107 ps in the large build. Two are in the halfband multipliers
+of ``mg_dfe`` (``u_dfe.u_halfband``), three in the CRC of the control blocks
+of ``mg_cs`` behind ``u_cs.u_tx.ctrl_fed_q[1]``, one in the carrier frequency
+register of ``mg_trk`` (``u_trk.u_carrier.freq_q[31]``, behind
+``u_trk.u_carrier.ready_q``), one in a multiplier of the lag correlator of
+the carrier estimate in ``mg_dmp`` (``u_dmp.u_carrier.u_lag``), and three in
+the free list of ``mg_buf`` (``u_buf.u_free_list``) behind
+``u_cs.u_rx.state_q[2]``, on paths that cross from ``mg_cs``. In the small
+build they lie at -147 ps to -94 ps. Two are in the mixer multiplier of
+``mg_dfe`` (``u_dfe.u_mixer.u_mult``), five in the multipliers of the
+tracking engine (``u_trk.u_engine.u_mul_a`` and ``u_mul_b``) and one in the
+interpolator (``u_trk.u_farrow``) of ``mg_trk``, one in the gain multiplier
+of the transmit upconverter (``u_tx.u_upconv.u_mul_gain``) and one in the
+rotator of ``mg_dmp`` (``u_dmp.u_turn``). None of these endpoints has been
+timed in routed units, and ``make timing-endpoints`` was not run.
 
 The front end of the decoder (``u_ldd.u_front.pass_mag_o``) filled five of
 the ten small-build rows in the run of commit ``0c5a609``, where the ten
 large-build endpoints were ``u_ldd.u_ctrl.credit_q``, ``rd_ptr_q`` and
 ``wb_left_q`` of ``mg_ldd``, behind one unbuffered net with a fan-out of 27.
 Those ten met the clock with 617 ps or more in the routed large-build
-``mg_ldd``. The front end is in neither list of ``619485b`` or ``b06b312``,
-and it has not been pipelined. It remains deep logic of 39 cells, which the
-estimate put at 65 ps in the run of ``0c5a609``, at 43 ps in that of
-``619485b`` and at 30 ps in that of ``b06b312``. It meets the clock in the
-routed small-build ``mg_ldd``, whose worst setup slack at ``WC`` is 253 ps
-(``syn/README.rst``).
+``mg_ldd``. The front end has not been pipelined. It remains deep logic of
+39 cells, which the estimate of each path put at 30 ps to 65 ps in the runs
+built for the full period, and it is in neither list of the current run. It
+meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack
+at ``WC`` is 253 ps (``syn/README.rst``).
 
 Paths between voted copies
 --------------------------
@@ -792,11 +769,12 @@ and each starts at the same bit of a peer copy. The search for a copy's tie
 cell passes over the buffers that layout adds for hold, because a bit whose
 next value comes straight from an input port can have several of them
 between the voter and the flip-flop. Both sets meet the clock in both builds
-(``make timing-voted`` and ``make timing-voted PNR_BUILD=small``). They were
-timed on the layouts of ``mg_mac`` in the results table of ``syn/README.rst``,
-from commit ``38baa32``, and on layouts of ``mg_arq`` from commit
-``dc3ecfc``. The RTL of ``mg_arq`` in that commit is the one of its rows in
-that table, and these layouts gave the same cell counts and slacks.
+(``make timing-voted``, which covers both builds). They were timed on
+layouts made from netlists built for the full period, those of ``mg_mac`` in
+the results table of ``syn/README.rst``, from commit ``38baa32``, and layouts
+of ``mg_arq`` from commit ``dc3ecfc``. The RTL of ``mg_arq`` in that commit
+is the one of its rows in that table, and these layouts gave the same cell
+counts and slacks.
 
 .. list-table:: Setup slack at ``WC``, ``make timing-voted``
    :header-rows: 1
@@ -851,7 +829,7 @@ copies. The figures below are those of the results table of
 both builds with no DRC violation, and each routed netlist was proved equal
 to its RTL.
 
-.. list-table:: Routed voted units, ``make pnr`` and ``make pnr PNR_BUILD=small``
+.. list-table:: Routed voted units, ``make pnr``, netlists built for the full period
    :header-rows: 1
 
    * - Build
@@ -919,7 +897,7 @@ at 827 ps, against a required 404 ps, and recovery is still met by 731 ps.
 ``reset_release.txt`` in each unit's reports folder holds the worst recovery
 and removal path at each corner.
 
-.. list-table:: Reset release in the routed units, ``make pnr``
+.. list-table:: Reset release in the routed units, ``make pnr``, netlists built for the full period
    :header-rows: 1
 
    * - Build
@@ -1059,18 +1037,18 @@ of ``619485b``, ``mg_acq`` of ``b06b312`` and the other units of ``e0b9cfc``, la
 What has not been run
 ---------------------
 
-The full design has not been placed and routed as one block. Of the units,
-every unit of both builds is laid out on its own (``syn/README.rst``). The
-voter paths were timed in the routed ``mg_arq`` and ``mg_mac`` of both builds
-(``make timing-voted``). The latest paths of the current estimate, into
-the carrier frequency register of ``mg_trk`` in the large build and into the
-transmit CRC of ``mg_cs`` in the small build, each lie inside one unit. The
-routed large-build ``mg_trk`` and the routed ``mg_cs`` meet setup at ``WC``
-with 199 ps and 142 ps over all their paths, but they come from synthesis
-runs of the unit alone, and neither path has been timed on its own in them.
-No change to the RTL or to the synthesis effort has been made for these
-paths. The worst netlist endpoints of the current RTL have not been timed in
-the routed units, and the front end of the decoder has not been pipelined.
+The full design has not been placed and routed as one block. ``make pnr``
+lays out every unit of both builds on its own (``syn/README.rst``), and no
+unit layout in this document comes from a netlist built for 1,979 ps. The
+latest paths of the current estimate lie inside ``mg_cs`` (large) and
+``mg_dmp`` (small), and neither has been timed in a routed unit. Nor have the
+worst netlist endpoints of the current run, because ``make timing-endpoints``
+was not run. A path that crosses units, such as those of the small build from
+``mg_ldd`` into the receive CRC of ``mg_cs``, has not been timed as one
+routed path. The units' own layouts time each part of it from or to a port
+with the unit budget of 417 ps. The settings tried beside the current one
+were run once each and not repeated, and the front end of the decoder has
+not been pipelined.
 
 Keeping paths short
 -------------------
@@ -1096,6 +1074,53 @@ follow these rules, and you should follow them in new RTL.
 
 Paths fixed in the RTL
 ----------------------
+
+The paths below were shortened in the RTL after earlier misses:
+
+* The marker search squares its three bin metrics with a squarer of the
+  unsigned 24-bit metric (``mg_dmp_square``) in three clocks, with its final
+  sum split in halves, in place of a signed multiplier whose last sum missed
+  by 19 ps in the large build on ``c8cf99c``. The search also reads its
+  window group and reference signs a clock ahead from the next modulation,
+  its four rotor multipliers take three clocks, the front end of ``mg_dmp``
+  registers its pair sums as each symbol arrives, and the carrier estimate
+  registers its segment offset and lag count and forms the phase at the
+  load in three clocks. Every decision of the search is unchanged, and the
+  step schedule keeps its 14 steps.
+
+* The bound of the marker search (threshold times window power,
+  ``u_dmp.u_search.u_bound``) is formed in four clocks. With ``STAGES`` set to
+  4, ``mg_mult`` adds the low halves of its two partial products first and the
+  high halves with the registered carry a clock later, so no carry chain is
+  longer than 24 bits (it had been 44 bits, and missed by 125 ps in the small
+  build). The power is complete at step 5 of a search and the bound now at
+  step 9, still ahead of the compare at step 12, so no other operand was
+  delayed and the search finds the same markers at the same symbols. In the
+  routed ``mg_dmp`` the two new stages meet the clock with 599 ps or more.
+  The test ``trk_mult`` checks the four-clock multiplier against the exact
+  product at the widths of the bound and at an odd width.
+* The front end of ``mg_dmp`` halves and saturates each of the seven
+  candidate differences of the pair metrics beside the comparisons, which
+  then pick one, so no saturation waits for a comparison (the large build
+  had missed by 145 ps on ``7334807``). The values are unchanged.
+* The carrier phase of ``mg_trk`` adds both refine estimates before choosing
+  between them, so the late flag no longer leads the carry chain (it had
+  missed by 38 ps).
+* ``mg_acq`` applies a tracking adjustment of the NCO frequency one clock
+  after its sum, so the sum and its saturation no longer share a clock (it
+  had missed by 41 ps in the small build).
+* The angle unit iterates on the top 22 bits of the normalized vector only,
+  which shortens each iteration's adders from 32 to 26 bits (a stage had
+  missed by 162 ps in the small build, and ``mg_trk`` alone went from -4 ps
+  to 0 ps by ``make synth-unit U=trk``).
+
+The unit tests of the demapper, the tracking loops, the decoder and the LDPC
+code, the receive-chain tests, ``top_large_session`` and ``top_small_session``
+passed on the RTL with these fixes (``make test``). On the shared machine the
+two-modem tests needed more than the default limit of 1,800 s of wall time
+(``TEST_TIMEOUT=2700``), with 439 s and 706 s of processor time.
+
+The table lists the paths fixed in the RTL by unit.
 
 .. list-table::
    :header-rows: 1
