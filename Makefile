@@ -306,7 +306,7 @@ synth:
 	[ $$failed -eq 0 ]
 
 # Defines of a build, and the sources of the top or of one unit alone
-build_defines = $(patsubst +define+%,%,$(filter +define+%,$(file <$(FLIST_$(1)))))
+build_defines = $(if $(FLIST_$(1)),$(patsubst +define+%,%,$(filter +define+%,$(file <$(FLIST_$(1))))))
 top_sources = $(if $(filter $(TOP),$(2)),$(FLIST_$(1)),rtl/mg_pkg.sv rtl/common/common.f rtl/$(2:mg_%=%)/$(2:mg_%=%).f)
 
 synth-run-%: SYNTH_BUILD = $(basename $*)
@@ -326,6 +326,9 @@ synth-run-%:
 # syn/pnr_result.py reads the reports and fails on a missing one, and make
 # pnr-table prints the table of every unit laid out.
 PNR_BUILDS ?= $(BUILDS)
+ifneq ($(filter command line environment,$(origin PNR_BUILD)),)
+  $(error PNR_BUILD is not read, name the builds with PNR_BUILDS)
+endif
 PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
 EQUIV_WALL ?= 3600
 
@@ -387,6 +390,8 @@ pnr-check-%: PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)/$(PNR_TOP)
 pnr-check-%: PNR_SYNTH = $(BUILD)/synth/$(PNR_BUILD)/$(PNR_TOP)
 pnr-check-%: PNR_ROUTED = $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v
 pnr-check-%:
+	@[ -n "$(filter $(PNR_BUILD),$(BUILDS))" ] && [ -n "$(PNR_TOP)" ] \
+	  || { echo "pnr: $* names no build and unit, use pnr-check-<build>.<top>"; exit 1; }
 	@cmp -s $(PNR_SYNTH)/$(PNR_TOP).v $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/1_2_yosys.v \
 	  || { echo "FAIL pnr $(PNR_BUILD) $(PNR_TOP): the layout is not of the last synthesized netlist"; exit 1; }
 	@$(call pnr_script,$(PNR_DIR),$(PNR_TOP),$(PNR_SYNTH)/$(PNR_TOP).v,syn/signoff.tcl) > $(PNR_DIR)/signoff.log 2>&1 \
