@@ -19,6 +19,10 @@ set column_gap 2.7
 set column_channel 30.0
 set pin_side_keepout 5.0
 
+# The pin edge of each column lies this far left of a track of M3, so that
+# the via on that track covers the pin and its M4 end stays out of the macro
+set pin_track_offset 0.008
+
 set block [ord::get_db_block]
 
 # Collect the register files
@@ -68,6 +72,17 @@ if {[llength $regfiles] > 0} {
   set y0 [expr {max($y0, $core_ly + $column_gap)}]
   set y0 [expr {min($y0, $core_ly + $core_h - $column_gap - $height)}]
   puts "macro_place: [llength $regfiles] register files in $columns columns of up to $per_column"
+
+  # Move the columns left onto the track grid of M3
+  set tracks [[ord::get_db_block] findTrackGrid [[ord::get_db_tech] findLayer M3]]
+  if {$tracks eq "NULL" || [$tracks getNumGridPatternsX] < 1} {
+    error "macro_place: no track grid on M3"
+  }
+  lassign [$tracks getGridPatternX 0] track_origin track_count track_step
+  set edge [expr {[ord::microns_to_dbu [expr {$x0 + $width}]] - $track_origin \
+    + [ord::microns_to_dbu $pin_track_offset]}]
+  set x0 [expr {$x0 - [ord::dbu_to_microns [expr {$edge % $track_step}]]}]
+  set pitch_x [ord::dbu_to_microns [expr {int(ceil(double([ord::microns_to_dbu $pitch_x]) / $track_step)) * $track_step}]]
 
   # Place each column, pins to the right
   set index 0
