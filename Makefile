@@ -319,7 +319,9 @@ synth-run-%:
 	  $(SYNTH_THREADS),$(FAST_LIBS),$(LEFS),$(WIRE_RC)) || { echo "FAIL synth $(SYNTH_BUILD) $(SYNTH_TOP)"; exit 1; }
 
 # Lay out every unit of both builds, outside CI, each synthesized alone and
-# laid out from one configuration, one unit at a time. PNR_BUILDS and
+# laid out from one configuration, one unit at a time. A unit that passes
+# keeps its final layout and drops the layouts of the steps before it, which
+# for all 22 units would take over 50 GB. PNR_BUILDS and
 # PNR_TOPS narrow the run, as in make pnr PNR_BUILDS=small PNR_TOPS=mg_cs. A unit passes when every net is
 # routed with no DRC violation, setup, hold, recovery and removal are met at
 # both corners, and its routed netlist is proved equal to its RTL.
@@ -380,6 +382,8 @@ pnr-run-%:
 	@$(call pnr_flow,$(PNR_DIR),$(PNR_TOP),$(PNR_SYNTH)/$(PNR_TOP).v,$(JOBS)) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL pnr $(PNR_BUILD) $(PNR_TOP), see $(PNR_DIR)/flow.log"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check-$*
+	@rm -f $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/[1-5]_*.odb $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_1_* \
+	  $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/route.guide
 
 # Check a finished layout again, for example with another EQUIV_WALL:
 # make pnr-check-large.mg_cs. The netlist that synthesis last wrote must be
