@@ -261,14 +261,12 @@ synth-unit:
 	@$(MAKE) --no-print-directory synth-run-large.mg_$(U)
 	@cat $(BUILD)/synth/large/mg_$(U)/report.txt
 
-# Synthesize each build at the slow corner with the memory macros, into
-# build/synth/<build>/<top>/. Until every unit has its file list, each unit
-# that has one is synthesized alone in place of the top. A top whose layout
-# estimate misses the clock fails the target, and so does the full design
-# when the recovery (slow corner) or removal (fast corner) slack of its reset
-# synchronizer is negative or missing.
-SYNTH_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
-SYNTH_TOPS := $(if $(filter-out $(SYNTH_UNITS),$(UNITS)),$(SYNTH_UNITS:%=mg_%),$(TOP))
+# Synthesize the full design of each build at the slow corner with the memory
+# macros, into build/synth/<build>/<top>/. A top whose layout estimate misses
+# the clock fails the target, and so does the full design when the recovery
+# (slow corner) or removal (fast corner) slack of its reset synchronizer is
+# negative or missing.
+SYNTH_TOPS := $(TOP)
 SYNTH_JOBS ?= 4
 SYNTH_THREADS ?= $(if $(filter $(TOP),$(SYNTH_TOPS)),4,2)
 
@@ -331,7 +329,9 @@ PNR_BUILDS ?= $(BUILDS)
 ifneq ($(filter command line environment,$(origin PNR_BUILD)),)
   $(error PNR_BUILD is not read, name the builds with PNR_BUILDS)
 endif
-PNR_TOPS ?= $(SYNTH_UNITS:%=mg_%)
+# Every unit is named whether or not its file list exists, so that a missing
+# list fails its layout instead of leaving the unit out.
+PNR_TOPS ?= $(UNITS:%=mg_%)
 EQUIV_WALL ?= 3600
 
 pnr:
