@@ -284,8 +284,8 @@ synth:
 	      echo "FAIL synth $$build $$top: no report"; failed=$$((failed + 1)); continue; \
 	    fi; \
 	    cat $$row >> $$summary; \
-	    if [ $$slack -lt 0 ]; then \
-	      echo "FAIL synth $$build $$top: the estimate misses the clock by $$((-slack)) ps"; \
+	    if [[ $$slack == -* ]]; then \
+	      echo "FAIL synth $$build $$top: the estimate misses the clock by $${slack#-} ps"; \
 	      failed=$$((failed + 1)); \
 	    fi; \
 	    [ $$top = $(TOP) ] || continue; \
@@ -293,8 +293,8 @@ synth:
 	      set -- $$check; \
 	      if ! [[ "$$2" =~ ^-?[0-9]+$$ ]]; then \
 	        echo "FAIL synth $$build $$top: no $$1 slack of the reset synchronizer"; failed=$$((failed + 1)); \
-	      elif [ $$2 -lt 0 ]; then \
-	        echo "FAIL synth $$build $$top: the reset release misses $$1 by $$((-$$2)) ps"; failed=$$((failed + 1)); \
+	      elif [[ $$2 == -* ]]; then \
+	        echo "FAIL synth $$build $$top: the reset release misses $$1 by $${2#-} ps"; failed=$$((failed + 1)); \
 	      fi; \
 	    done; \
 	  done; \
