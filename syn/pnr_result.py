@@ -2,6 +2,7 @@
 """Layout results of the routed units"""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -98,7 +99,8 @@ def unit_row(folder, top):
     }
     if equivalence[0] == "pass":
         row["equivalence"] += f" in {int(equivalence[1]):,} s"
-    failures = [name for name in SLACKS if row[name] < 0]
+    # Sign-off prints one decimal, so a slack just under zero reads -0.0
+    failures = [name for name in SLACKS if math.copysign(1.0, row[name]) < 0]
     if unrouted:
         failures.append("unrouted nets")
     if drc:
