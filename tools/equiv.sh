@@ -9,19 +9,21 @@ while [ $# -gt 1 ]; do
   option[$1]=$2
   shift 2
 done
-for name in -top -netlist -stages -libs -sources; do
-  [ -n "${option[$name]:-}" ] || { echo "equiv: missing $name"; exit 1; }
-done
-top=${option[-top]}
 root=$PWD
 
-# The checker refuses inputs in its own folder and paths through links, so
-# copy them one folder below a real folder
+# Clear the last verdict before anything can stop the run
 rm -rf "$out"
 mkdir -p "$out/in"
 out=$(realpath "$out")
 result=$out/result.txt
 echo "fail no-run" > "$result"
+for name in -top -netlist -stages -libs -sources; do
+  [ -n "${option[$name]:-}" ] || { echo "equiv: missing $name"; exit 1; }
+done
+top=${option[-top]}
+
+# The checker refuses inputs in its own folder and paths through links, so
+# copy them one folder below a real folder
 for path in "${option[-netlist]}" "${option[-stages]}/hints.lec"; do
   [ -f "$path" ] || { echo "equiv: $top: missing $path"; exit 1; }
 done
