@@ -89,6 +89,7 @@ verilog_design2_top: '$top'
 liberty_files: [$libraries]
 mode: replace
 golden_x: $x_rule
+no_guess: true
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
