@@ -59,9 +59,12 @@ fi
 # checker drops every stage that it cannot read. Append the black boxes of the
 # reference to each stage, so that the stages guide the proof of a unit with
 # macros too. The hints are not believed, so this cannot make a proof pass.
+# Synthesis packs the stages of a large unit with gzip, where text appended
+# behind the member would leave the stage unreadable, so the boxes go inside.
 if [ -s "$out/in/ref.v.boxes" ] && [ -f "$out/in/stages/ladder.txt" ]; then
   for stage in $(awk '$1 == "stage" { print $3 }' "$out/in/stages/ladder.txt"); do
-    cat "$out/in/ref.v.boxes" >> "$out/in/stages/$stage"
+    python3 "$root/tools/extend_stage.py" "$out/in/stages/$stage" "$out/in/ref.v.boxes" \
+      || { echo "equiv: $top: the black boxes were not added to the stage $stage"; exit 1; }
   done
   echo "equiv: $top: the macros are defined in each synthesis stage as black boxes"
 fi
