@@ -56,8 +56,18 @@ if {[llength $regfiles] > 0} {
   }
   set columns [expr {int(ceil(double([llength $regfiles]) / $per_column))}]
   set per_column [expr {int(ceil(double([llength $regfiles]) / $columns))}]
-  set pitch_x [expr {$width + $pin_side_keepout + $column_channel}]
   set height [expr {$per_column * $pitch_y - $column_gap}]
+
+  # Find the track grid of M3
+  set tracks [[ord::get_db_block] findTrackGrid [[ord::get_db_tech] findLayer M3]]
+  if {$tracks eq "NULL" || [$tracks getNumGridPatternsX] < 1} {
+    error "macro_place: no track grid on M3"
+  }
+  lassign [$tracks getGridPatternX 0] track_origin track_count track_step
+
+  # Space the columns by a whole number of tracks
+  set pitch_x [expr {$width + $pin_side_keepout + $column_channel}]
+  set pitch_x [ord::dbu_to_microns [expr {int(ceil(double([ord::microns_to_dbu $pitch_x]) / $track_step)) * $track_step}]]
 
   # Start the columns left of the share point where they would pass the core
   set x0 [expr {$core_lx + $column_share_x * $core_w}]
@@ -65,6 +75,11 @@ if {[llength $regfiles] > 0} {
   if {$right > $core_lx + $core_w - $column_gap} {
     set x0 [expr {$x0 - ($right - ($core_lx + $core_w - $column_gap))}]
   }
+
+  # Move the columns left onto the track grid
+  set edge [expr {[ord::microns_to_dbu [expr {$x0 + $width}]] - $track_origin \
+    + [ord::microns_to_dbu $pin_track_offset]}]
+  set x0 [expr {$x0 - [ord::dbu_to_microns [expr {$edge % $track_step}]]}]
   if {$x0 < $core_lx + $column_gap} {
     error "macro_place: $columns columns of register files do not fit the core width"
   }
@@ -72,17 +87,6 @@ if {[llength $regfiles] > 0} {
   set y0 [expr {max($y0, $core_ly + $column_gap)}]
   set y0 [expr {min($y0, $core_ly + $core_h - $column_gap - $height)}]
   puts "macro_place: [llength $regfiles] register files in $columns columns of up to $per_column"
-
-  # Move the columns left onto the track grid of M3
-  set tracks [[ord::get_db_block] findTrackGrid [[ord::get_db_tech] findLayer M3]]
-  if {$tracks eq "NULL" || [$tracks getNumGridPatternsX] < 1} {
-    error "macro_place: no track grid on M3"
-  }
-  lassign [$tracks getGridPatternX 0] track_origin track_count track_step
-  set edge [expr {[ord::microns_to_dbu [expr {$x0 + $width}]] - $track_origin \
-    + [ord::microns_to_dbu $pin_track_offset]}]
-  set x0 [expr {$x0 - [ord::dbu_to_microns [expr {$edge % $track_step}]]}]
-  set pitch_x [ord::dbu_to_microns [expr {int(ceil(double([ord::microns_to_dbu $pitch_x]) / $track_step)) * $track_step}]]
 
   # Place each column, pins to the right
   set index 0
