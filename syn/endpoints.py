@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Worst netlist endpoints of the top, timed in the unit layouts"""
 
+import math
 import re
 import sys
 from pathlib import Path
@@ -51,7 +52,8 @@ def table(build_dir, build):
             continue
         routed = float(match.group(1))
         print(f"{slack:>8} {routed:>8.0f}  {end} ({unit})")
-        failed += routed < 0
+        # The layout prints one decimal, so a slack just under zero reads -0.0
+        failed += math.copysign(1.0, routed) < 0
     return 1 if failed else 0
 
 
