@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Routed paths between copies of voted registers"""
 
+import math
 import re
 import sys
 from pathlib import Path
@@ -87,7 +88,9 @@ def main():
     faults += [f"no voter path reaches {name}" for name in unreached]
     for fault in faults:
         print(f"voted paths: {top}: {fault}")
-    late = [row for row in peers + voters if row["slack"] is not None and row["slack"] < 0]
+    # The layout prints one decimal, so a slack just under zero reads -0.0
+    late = [row for row in peers + voters
+            if row["slack"] is not None and math.copysign(1.0, row["slack"]) < 0]
     if late:
         print(f"voted paths: {top}: {len(late)} rows miss the clock")
     return 1 if faults or late else 0
