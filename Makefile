@@ -329,6 +329,9 @@ PNR_BUILDS ?= $(BUILDS)
 ifneq ($(filter command line environment,$(origin PNR_BUILD)),)
   $(error PNR_BUILD is not read, name the builds with PNR_BUILDS)
 endif
+ifneq ($(filter command line environment,$(origin PNR_TOP)),)
+  $(error PNR_TOP is not read, name the units with PNR_TOPS)
+endif
 # Every unit is named whether or not its file list exists, so that a missing
 # list fails its layout instead of leaving the unit out.
 PNR_TOPS ?= $(UNITS:%=mg_%)

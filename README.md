@@ -106,7 +106,8 @@ time, and runs `make netlist-xstart` for both builds and `make netlist-top`
 for the large build beside the layouts. It fails if any layout or netlist
 test fails. `PNR_BUILDS` and `PNR_TOPS` narrow it to the layouts of the
 units named, as in `make pnr PNR_BUILDS=small PNR_TOPS=mg_tx`, and
-`make pnr-run-small.mg_tx` lays out one unit. `PNR_BUILD` is refused.
+`make pnr-run-small.mg_tx` lays out one unit. `PNR_BUILD` and `PNR_TOP` are
+refused.
 
 `make ci` still misses its aims of 80 minutes on 2 cores (90 at most) and 30
 minutes on 8. The 2-core run is `.ci/run` from a fresh clone of commit
