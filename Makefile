@@ -271,6 +271,7 @@ SYNTH_JOBS ?= 4
 SYNTH_THREADS ?= $(if $(filter $(TOP),$(SYNTH_TOPS)),4,2)
 
 synth:
+	@rm -f $(foreach build,$(BUILDS),$(SYNTH_TOPS:%=$(BUILD)/synth/$(build)/%/row.txt))
 	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) \
 	  $(foreach build,$(BUILDS),$(SYNTH_TOPS:%=synth-run-$(build).%)) || true
 	@failed=0; \
