@@ -347,7 +347,7 @@ pnr:
 	status=0; \
 	$(MAKE) --no-print-directory -k pnr-units || status=1; \
 	if [ -n "$(PNR_NETLISTS)" ]; then \
-	  wait $$netlists || status=1; \
+	  wait $$netlists || { status=1; echo "FAIL pnr: a netlist run failed, see $(BUILD)/pnr/netlists.log"; }; \
 	  grep -E '^(netlist-|FAIL netlist-|(PASS|FAIL) top_[a-z]+_netlist_(xstart|e2e):)' $(BUILD)/pnr/netlists.log || true; \
 	fi; \
 	exit $$status
@@ -419,7 +419,7 @@ timing-endpoints:
 	  for unit in $$units; do \
 	    PNR_ENDPOINTS_FILE=$(abspath $(BUILD))/pnr/$$build/$$unit/endpoints.in \
 	    $(call pnr_script,$(BUILD)/pnr/$$build/$$unit,$$unit,$(BUILD)/synth/$$build/$$unit/$$unit.v,syn/endpoints.tcl) \
-	      > $(BUILD)/pnr/$$build/$$unit/endpoints.log 2>&1 || echo "endpoints: $$unit of the $$build build failed to run"; \
+	      > $(BUILD)/pnr/$$build/$$unit/endpoints.log 2>&1 || { echo "endpoints: $$unit of the $$build build failed to run"; failed=1; }; \
 	  done; \
 	  echo "timing-endpoints $$build, setup slack in ps:"; \
 	  python3 syn/endpoints.py table $(BUILD) $$build || failed=1; \
