@@ -25,10 +25,10 @@ Targets
 * Recovery of SEQ delivery within four sender timeouts after a forced loss of lock: met in both builds at Es/N0 12 dB. In the large build the first SEQ delivery came 2,727.5 us, 332.5 us and 320.3 us after reacquisition with seeds 1, 2 and 3, which is 1.69, 0.21 and 0.20 sender timeouts of 1,618 us (``make test T=top_large_recovery top_large_recovery_SEEDS="1 2 3"``). In seed 1 B lost lock 114 us into the dropout and regained marker lock 35 us later. Why seed 1 waited eight times longer than seeds 2 and 3 was not traced. In the small build it came 2,380.6 us after reacquisition, 0.26 sender timeouts of 9,056 us (``make test T=top_small_recovery``, seed 1). There a dropout of 3,500 symbols took B out of lock 496 us into it, and B regained marker lock 452 us later. The small-build test runs by name, outside ``make test``.
 * Uncoded block error rate of the two builds: no requirement names one. At Es/N0 12 dB with 100 kHz and 50 ppm, the receive chain lost 11 of 400 uncoded QPSK blocks of 1,024 bits in the large build at 25 Msym/s and 26 of 400 in the small build at 4 Msym/s (``make test T="phy_rx_uncoded_12db phy_rx_uncoded_12db_small"``, run by name on commit ``b06b312`` with a carrier phase and timing drawn for each burst). An ideal receiver with Gray-mapped QPSK loses 0.0345 of such blocks at 12 dB. With 400 blocks the 95% interval of a count of 11 spans 0.014 to 0.049 and that of 26 spans 0.043 to 0.094, so neither build is shown to differ from the ideal receiver. Before each burst drew its own phase the same tests lost 24 and 19 of 400. Almost every lost block has one wrong bit.
 * Decoder throughput at 30 iterations within one codeword time at 25 Msym/s at every rate: met (``make test T=ldd_unit_cycles``).
-* Timing: met in both builds by the layout estimate. ``make synth`` on commit ``fb66cfb`` (RTL of ``b06b312``) meets the 2,083 ps clock with 86 ps to spare in the large build, from ``u_cs.u_tx.ctrl_fed_q[0]`` into ``u_cs.u_tx.u_ctrl_crc.state_q[19]``, and with 69 ps in the small build, from ``u_dmp.u_search.u_old_re_sq.p_o[2]`` into ``u_dmp.u_search.energy_old_q[32]``. Synthesis builds every path for 1,979 ps, and the slack is taken at the full period (``doc/timing.rst``). A fresh clone run with an empty ``HOME`` gave the same netlists and summaries byte for byte, and with the aim taken out of a copy of the synthesis script the small build failed at -87 ps. Another draw of the gate order under the same aim moved the estimate by 16 ps (large) and 30 ps (small), so margins of that size can change with no change to the design. Every unit synthesized alone for its layout in ``make pnr`` (commit ``fb66cfb``) meets the estimate too, by 69 ps or more (large ``mg_trk``). The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. ``make timing-voted``, which times these paths in the routed ``mg_arq`` and ``mg_mac``, has not been run on the layouts of the current netlists. On the earlier layouts, from netlists built for the full period, every voter path and every path from a peer copy met the clock in both builds, and every copy bit was reached by a voter path (``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,768 ps (large) and 1,777 ps (small) and removal at the fast corner with 92 ps and 99 ps (``make synth`` on commit ``fb66cfb``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -148 ps (large) and -147 ps (small), and ``make timing-endpoints`` has not been run on the current netlists. ``u_ldd.u_front.pass_mag_o`` stays deep logic (39 cells) that has not been pipelined. The routed large-build ``mg_ldd`` meets setup at ``WC`` with 267 ps (``make pnr``, commit ``fb66cfb``), and the small-build ``mg_ldd`` of the current netlist has no finished layout (see Layout).
-* Layout: not met in the small build. ``make pnr`` on commit ``fb66cfb`` laid out every unit of both builds, each from its own netlist of the RTL of ``b06b312``, and failed. All eleven units of the large build and ten of the small build pass, with setup, hold, recovery and removal met at both corners, no unrouted net, no DRC violation and each routed netlist proved equal to its RTL. The least setup slack is 14 ps (small ``mg_dfe``, ``WC``) and the least hold slack 14 ps (``mg_dmp``, ``BC``), and the reset release meets recovery by 470 ps or more (large ``mg_buf``, ``WC``) and removal by 30 ps or more (``mg_cs``, ``BC``). The small-build ``mg_ldd`` (298,091 cells and 6 macros after synthesis) fails. The router left 280 violations, 277 of them along the pin edge of the column of its three ``fakeregfile_128x64`` macros (``u_back.u_fifo``, at x = 110 um) and 190 of them against a supply net, mostly of spacing on M4 (130 of metal spacing, 68 of end-of-line spacing, 40 end-of-line keep-outs and 24 of corner spacing) with 11 shorts on M3. Extraction then refused 20 nets that touch another net (``RCX-0577``), so the flow stopped before sign-off and no proof ran. The RTL of ``mg_ldd`` is the one whose small-build layout passed with the same configuration from a netlist built for the full period (295,844 cells). The cause has not been traced, and no fix has been tried. ``make pnr-table`` lists only layouts that reached sign-off, so this unit is missing from its table, and the failure shows as ``FAIL pnr small mg_ldd`` in the output of ``make pnr``. ``mg_cs`` and ``mg_dmp`` synthesize to the same netlist in both builds (``cmp`` of the two netlists), and their layouts gave the same figures in both. The configuration gives every macro 10 um on its pin side and places the register files in columns with their pins towards the rows (``syn/macro_place.tcl``), because the macro placer left their pins where the router could not reach them (``syn/README.rst``). Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The wire from the synchronizer at the top to the border of each unit has not been laid out, because the full design has not been laid out as one block, so the release of the reset across the whole chip is timed only in the synthesis estimate of ``make synth``, with an ideal clock (``doc/timing.rst``). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement. Every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist.
-* The netlists of ``make synth`` on commit ``fb66cfb`` (760,009 cells in the large build and 661,249 in the small one) leave reset from X with every control output known for 10,000 clocks (``make netlist-xstart`` and ``make netlist-xstart NETLIST_BUILD=small``, run by ``make pnr``, 43 s and 37 s of wall time), with the host and DMA inputs idle and noise at the converter at each build's rate, and in each build a copy with unreset DMA read flip-flops fails the check as it must.
-* The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist as modem A and the RTL as modem B, both started from X. With the netlist of ``make synth`` on commit ``fb66cfb`` it passed in 903,434 clocks and 3,495 s of wall time (3,508 s of processor time), run by ``make pnr`` beside the layouts, with every frame delivered once each way. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it, and ``make pnr`` runs the large build only.
+* Timing: met in both builds by the layout estimate. ``make synth`` on commit ``084b4bd`` (RTL of ``b06b312``) meets the 2,083 ps clock with 86 ps to spare in the large build, from ``u_cs.u_tx.ctrl_fed_q[0]`` into ``u_cs.u_tx.u_ctrl_crc.state_q[19]``, and with 69 ps in the small build, from ``u_dmp.u_search.u_old_re_sq.p_o[2]`` into ``u_dmp.u_search.energy_old_q[32]``. Synthesis builds every path for 1,979 ps, and the slack is taken at the full period (``doc/timing.rst``). That run, from a clean clone with an empty ``HOME``, gave the netlists of the run on commit ``fb66cfb`` byte for byte, and with the aim taken out of a copy of the synthesis script the small build failed at -87 ps. Another draw of the gate order under the same aim moved the estimate by 16 ps (large) and 30 ps (small), so margins of that size can change with no change to the design. Every unit synthesized alone for its layout in ``make pnr`` (commit ``084b4bd``) meets the estimate too, by 69 ps or more (large ``mg_trk``). The rows that ``report.txt`` marks ``(border)``, between copies of a voted register, give only the share of the period between the guessed borders. ``make timing-voted`` times these paths in the routed ``mg_arq`` and ``mg_mac`` of ``make pnr`` on commit ``084b4bd``. Every voter path and every path from a peer copy meets the clock in both builds, the closest with 512 ps (large ``mg_mac``, from a peer copy as laid out), and every copy bit is reached by a voter path (``doc/timing.rst``). The release of the reset synchronizer meets recovery at the slow corner with 1,768 ps (large) and 1,777 ps (small) and removal at the fast corner with 92 ps and 99 ps (``make synth`` on commit ``084b4bd``), but only on the netlist with its nets buffered before placement and an ideal clock, because the full design has not been laid out. Clock skew and the wire of a reset tree across the die are not in these figures, and removal has the smaller margin. The netlist slack with an ideal clock is -148 ps (large) and -147 ps (small), and ``make timing-endpoints`` has not been run on the current netlists. ``u_ldd.u_front.pass_mag_o`` stays deep logic (39 cells) that has not been pipelined. The routed ``mg_ldd`` meets setup at ``WC`` with 174 ps (large) and 261 ps (small, ``make pnr`` on commit ``084b4bd``).
+* Layout: met in both builds. ``make pnr`` on commit ``084b4bd``, from a clean clone with an empty ``HOME``, laid out every unit of both builds, each from its own netlist of the RTL of ``b06b312``, and passed. All 22 layouts have setup, hold, recovery and removal met at both corners, no unrouted net, no DRC violation and each routed netlist proved equal to its RTL with ``no_guess`` (``make pnr-table``). The least setup slack is 14 ps (small ``mg_dfe``, ``WC``) and the least hold slack 14 ps (``mg_dmp``, ``BC``), and the reset release meets recovery by 358 ps or more (large ``mg_ldd``, ``WC``) and removal by 30 ps or more (``mg_cs``, ``BC``). ``mg_cs`` and ``mg_dmp`` synthesize to the same netlist in both builds, and their layouts gave the same figures in both. The configuration gives every macro 10 um on its pin side, places the register files in columns with their pins towards the rows and moves each column so that its pin edge lies 8 nm left of an M3 track (``syn/macro_place.tcl``), because the router could not reach their pins otherwise (``syn/README.rst``). The large-build ``mg_ldd`` and ``mg_host`` and the small-build ``mg_ldd`` have register files. Each unit takes its ``rst_ni`` as the output of the reset synchronizer with the unit budget (417 ps late, 20 ps early). The timing-driven floorplan repair and global placement do not see recovery and removal, because the reset net is unbuffered until the resizer buffers it after placement. Every step from there on and sign-off check them. Every proof but those of the large-build ``mg_mac`` and the small-build ``mg_arq`` and ``mg_mac`` ran with ``golden_x: dont_care``, because these units read arrays past their end somewhere (``tools/README.rst``), so an x of the RTL may take any value in the netlist. The limits of these checks are listed under Weaknesses of the checks.
+* The netlists of ``make synth`` on commit ``084b4bd`` (760,009 cells in the large build and 661,249 in the small one) leave reset from X with every control output known for 10,000 clocks (``make netlist-xstart`` and ``make netlist-xstart NETLIST_BUILD=small``, run by ``make pnr``, 57 s and 46 s of wall time), with the host and DMA inputs idle and noise at the converter at each build's rate, and in each build a copy with unreset DMA read flip-flops fails the check as it must.
+* The synthesized large-build netlist passes one top-level test. ``make netlist-top`` (``top_large_netlist_e2e``) runs the short duplex end-to-end test, uncoded, with three SEQ frames and one EXP frame each way under the scoreboard and the link check, with the large-build netlist as modem A and the RTL as modem B, both started from X. With the netlist of ``make synth`` on commit ``084b4bd`` it passed in 903,434 clocks and 3,353 s of wall time (3,550 s of processor time), run by ``make pnr`` beside the layouts, with every frame delivered once each way. The same test with the RTL, renamed, in the netlist's place (``make test T=top_large_netlist_e2e_rtl``) passes in 220 s, which checks the testbench's netlist path. With ``NETLIST_BUILD=small`` the test takes about 4.36 M clocks, five times as many, and its RTL form passes in 386 s (``make test T=top_small_netlist_e2e_rtl NETLIST_BUILD=small``), but the small-build netlist has not been run in it, and ``make pnr`` runs the large build only.
 * With a netlist as modem A, the testbench leaves out the session, periphery and renegotiation test groups (define ``MG_TOP_NETLIST_A``), because they read signals inside each modem (MAC state, restarts, marker lock, PLCWs, the counter port and the scrub reads). The probes bound into ``mg_host``, ``mg_tmr_reg`` and ``mg_tmr_copy`` find no such module in modem A, so the configuration parity and voted-register upset tests cannot run on it. The macro backdoor still binds to the macro models of the netlist. The end-to-end test uses none of these, and its scoreboard and link checks run in full on both modems. The netlist is placed by a generate branch in a wrapper (``dv/top/tb_mg_top_netlist.sv``), because a SystemVerilog configuration that bound the one instance to it made the simulator grow past 16 GB while elaborating.
 
 
@@ -42,6 +42,14 @@ Settings that differ from the specified defaults
 
 Weaknesses of the checks
 ------------------------
+
+* The top-level logic of ``mg_modem`` (the reset synchronizer, the microsecond counter and the glue between the units) is in no layout, because ``make pnr`` lays out the units alone and the full design has not been laid out as one block. Its setup and hold after layout, and the reset tree from the synchronizer to the units, are timed only by ``make synth`` before placement, with an ideal clock and no hold check.
+* The DRC count of each layout is read after detailed routing, before the filler cells are inserted, and the final database is not checked for DRC again.
+* The unrouted count of sign-off catches only nets with no wire. A net that is partly routed is caught by the flow's own routing check, not by sign-off.
+* The memory macros have one typical library, which both corners use, and one extraction serves both corners, so neither the macros nor the wires are timed at a corner of their own.
+* ``PNR_TOPS`` or ``PNR_BUILDS`` set in the environment narrows a plain ``make pnr`` and skips its netlist runs, as on the command line. Clear both before a sign-off run.
+* ``make pnr-table`` lists only units with a ``row.json``, so a unit that failed before sign-off is missing from it. Read the ``FAIL pnr`` lines of ``make pnr`` for such a unit.
+* The small-build netlist is not run in ``make netlist-top``, which ``make pnr`` runs for the large build only.
 
 * The tests of session ends (``top_large_hail_end``, ``top_small_hail_end`` and the four teardown tests) count the silence before the next session's first burst from the clock in which ``tx_on_o`` falls to the clock in which it rises, and accept it up to 1 us below the recovery time, because the timers count ticks of one microsecond. The responder's silence after its own teardown is not checked, because the chapter asks it of a caller only.
 
@@ -73,7 +81,7 @@ Weaknesses of the checks
 * The interrupt cover point ``periphery_irq_cover.bit_index`` has bins for bits 0 to 9 only. Bit 10 (``tmr_upset``) is raised, masked, enabled and cleared in ``top_*_voted`` and ``host_counters``, not in the interrupt tests.
 * The first stage of the upset reporting (``u_tmr_gather`` in each module of ``mg_arq`` and ``mg_mac``) is not voted, so an upset in one of its 23 flip-flops adds a count to ``TMR_UPSET`` without a corrected upset, or loses the count of an upset corrected in the same clock. No test upsets those flip-flops.
 * The points at which ``mg_mac`` takes its code rate controls in a session are checked through the renegotiation hold (``mac_unit`` case 25) and the pinned rate (``top_large_session_controls``). The thresholds and the hold of reports share that take in the RTL, but no test writes one of them and back between two reports, so a take of those fields alone that went wrong would not be seen. The two-modem test checks only the large build, and only a responder's enable and a caller's ``CFG_MODE`` bit 2.
-* The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``. On commit ``fb66cfb`` both passed on the large-build netlists (375 s and 1,535 s of processor time).
+* The single-upset tests on the synthesized netlists of ``mg_arq`` and ``mg_mac`` (``link_arq_netlist``, ``mac_unit_netlist``) synthesize their unit first and run by name, outside ``make test``. On commit ``fb66cfb`` both passed on the large-build netlists (375 s and 1,535 s of processor time). They were not run again on ``084b4bd``, whose RTL and synthesis settings are those of ``fb66cfb``.
 * ``make coverage`` runs in CI on 60 of the 156 unit tests. Run alone on 2 job slots (``make coverage BUILD=build/cov JOBS=2``, commit ``ddd7293``) it covered 96.8% of the RTL's lines (7,383 of 7,629) and 96.0% of its branches (2,674 of 2,784), against a goal of 90% each, with 29 cover points of the test plan hit from the coverage files and none missed. That run had no logs of the simulator, so the points read from them were reported as not run. Over every unit test that runs under the coverage simulator, ``dv/coverage/pick_tests.py`` counts 96.9% of lines and 96.3% of branches from the same kind of files.
 * Ninety-six unit tests are left out of the coverage run, and ``dv/coverage/exclusions.txt`` names each with its reason. Four cannot run under the coverage simulator. In ``link_buf``, ``link_buf_small`` and ``link_cs`` the macro backdoor's ref port is bound to a copy of the array under the coverage simulator, and ``link_arq_upset`` needs an upset in the release registers that this simulator's random stream never makes. The other 92 were left out to save time. ``dv/coverage/pick_tests.py`` chose the 60 runs that stay by a greedy cover by processor seconds over the coverage files of a full run (commit ``619485b``, with the acquisition tests, ``link_arq``, ``formal_arq_props`` and the transmit tests run again on the current RTL), keeping every test that the test plan names for a covergroup or cover property of a unit testbench. Of those left out, 69 hit nothing that the runs that stay miss, and 23 add 15 lines and 10 branches together, most of them receive-chain tests that took 129 to 547 s each. Every test left out still runs under the simulator in ``make test``. The cover points of the framing, frame store, acquisition and receive-chain tests are read from the logs of ``make test``. The acquisition, angle, marker-load and ``mac_unit`` tests failed under the coverage simulator through faults of their testbenches (two nonblocking writes of one signal in one time step, checks run past ``$finish``, and a code-rate model not restarted with a new session), and run there again.
 * The cover points of the two-modem tests are read from the passing logs of ``make test`` or ``make top`` that are newer than the sources, and such a point is hit only when one test covers every bin, because the logs give no bins to merge. Where a point's tests are not all part of ``make test`` (the periphery, session-end, corner-case and renegotiation points of the long runs, and the points of the tests that run in ``make top``), ``make coverage`` in CI reports it as not run unless a test that ran hits it. ``recovery_cover.resumed`` is named for ``top_large_recovery`` alone, so CI now reports it as not run. How many of the 55 points that CI hit before are hit now was not known when this was written, because the 2-core run below had not ended. ``periphery_end_cover.cause`` (one end cause a test) and ``periphery_parity_cover.kind_by_pending`` (62.5% in ``top_large_parity_session``) cannot reach 100% in one run. ``session_cover.revert`` is reached by ``top_large_reneg_revert``, a long form of ``make reneg-long``, so CI reports it as not run, and ``reneg_cover.reverse_down_full`` is printed but not named in the plan, because no test fills the reverse window at a switch.

@@ -22,7 +22,9 @@ Results
 -------
 
 Both builds of the current RTL (commit ``b06b312``) meet the clock by the
-layout estimate, and ``make synth`` passes. The large build has 86 ps to
+layout estimate, and ``make synth`` passes (commit ``084b4bd``, from a clean
+clone with an empty ``HOME``, whose netlists are those of commit ``fb66cfb``
+byte for byte). The large build has 86 ps to
 spare, on a path from ``u_cs.u_tx.ctrl_fed_q[0]`` into the CRC that the
 transmitter of ``mg_cs`` keeps for control blocks
 (``u_cs.u_tx.u_ctrl_crc.state_q[19]``). The small build has 69 ps to spare,
@@ -264,9 +266,10 @@ With two jobs of two threads on the shared machine, ``make synth`` took
 about 7 minutes for both builds, against about 4 minutes when built for the
 full period.
 
-Every unit layout in this document was made from a netlist built for the
-full period. ``make pnr`` lays out every unit of both builds again from
-netlists built for 1,979 ps, and its results are not in this document yet.
+The unit layouts in this document come from ``make pnr`` on commit
+``084b4bd``, in which every unit was synthesized alone for 1,979 ps
+(``syn/README.rst``). Only the routed endpoints of the runs of ``2ca20c1``
+and ``caf8dbd`` (see Worst netlist endpoints) come from older layouts.
 
 Reset release
 -------------
@@ -288,7 +291,7 @@ removal path with the fast-corner cells (``BC``), both with an ideal clock.
 The figures below are from the current runs of ``make synth`` (see Results).
 Both slacks are the same as in the runs built for the full period.
 
-.. list-table:: Reset release, ``make synth`` on commit ``b06b312``
+.. list-table:: Reset release, ``make synth`` on commit ``084b4bd`` (RTL of ``b06b312``)
    :header-rows: 1
 
    * - Build
@@ -742,7 +745,7 @@ Those ten met the clock with 617 ps or more in the routed large-build
 39 cells, which the estimate of each path put at 30 ps to 65 ps in the runs
 built for the full period, and it is in neither list of the current run. It
 meets the clock in the routed small-build ``mg_ldd``, whose worst setup slack
-at ``WC`` is 253 ps (``syn/README.rst``).
+at ``WC`` is 261 ps (``make pnr`` on commit ``084b4bd``, ``syn/README.rst``).
 
 Paths between voted copies
 --------------------------
@@ -769,12 +772,9 @@ and each starts at the same bit of a peer copy. The search for a copy's tie
 cell passes over the buffers that layout adds for hold, because a bit whose
 next value comes straight from an input port can have several of them
 between the voter and the flip-flop. Both sets meet the clock in both builds
-(``make timing-voted``, which covers both builds). They were timed on
-layouts made from netlists built for the full period, those of ``mg_mac`` in
-the results table of ``syn/README.rst``, from commit ``38baa32``, and layouts
-of ``mg_arq`` from commit ``dc3ecfc``. The RTL of ``mg_arq`` in that commit
-is the one of its rows in that table, and these layouts gave the same cell
-counts and slacks.
+(``make timing-voted`` on the layouts of ``make pnr`` on commit ``084b4bd``,
+the rows of ``mg_arq`` and ``mg_mac`` in the results table of
+``syn/README.rst``).
 
 .. list-table:: Setup slack at ``WC``, ``make timing-voted``
    :header-rows: 1
@@ -788,26 +788,26 @@ counts and slacks.
    * - large
      - ``mg_arq``
      - 14,343
-     - 559 ps, ``u_tx.u_state`` copy 2 bit 127 to copy 0 bit 59
-     - 1,663 ps, ``u_rx.u_state`` copy 1 bit 106 to copy 2 bit 106
-     - 28,703
+     - 553 ps, ``u_tx.u_state`` copy 1 bit 119 to copy 2 bit 121
+     - 1,503 ps, ``u_edge`` copy 0 bit 118 to copy 1 bit 118
+     - 28,701
    * - large
      - ``mg_mac``
      - 4,722
-     - 485 ps, ``u_words.u_airtime`` copy 0 bit 80 to copy 2 bit 67
-     - 1,646 ps, ``u_ladder.u_state`` copy 1 bit 53 to copy 0 bit 53
+     - 512 ps, ``u_words.u_airtime`` copy 0 bit 70 to copy 1 bit 44
+     - 1,653 ps, ``u_ladder.u_state`` copy 0 bit 50 to copy 1 bit 50
      - 9,498
    * - small
      - ``mg_arq``
      - 3,795
-     - 599 ps, ``u_edge`` copy 1 bit 127 to copy 2 bit 98
-     - 1,602 ps, ``u_edge`` copy 0 bit 134 to copy 2 bit 134
+     - 602 ps, ``u_edge`` copy 2 bit 127 to copy 1 bit 89
+     - 1,603 ps, ``u_edge`` copy 0 bit 147 to copy 2 bit 147
      - 7,605
    * - small
      - ``mg_mac``
      - 4,722
-     - 433 ps, ``u_words.u_airtime`` copy 0 bit 70 to copy 1 bit 45
-     - 1,716 ps, ``u_words.u_collect`` copy 2 bit 84 to copy 1 bit 84
+     - 518 ps, ``u_words.u_airtime`` copy 0 bit 70 to copy 2 bit 45
+     - 1,758 ps, ``u_cfg`` copy 0 bit 52 to copy 1 bit 52
      - 9,486
 
 The voter paths reach every copy bit of both units in both builds. As laid
@@ -824,12 +824,11 @@ Layout of the voted units
 synthesized alone and placed and routed at both corners with ``make pnr``,
 and the layout times the flat netlist, with no guessed borders between the
 copies. The figures below are those of the results table of
-``syn/README.rst``, where ``mg_arq`` is of the RTL of commit ``e0b9cfc`` and
-``mg_mac`` of ``38baa32``. Both units meet setup and hold at both corners in
-both builds with no DRC violation, and each routed netlist was proved equal
-to its RTL.
+``syn/README.rst`` (``make pnr`` on commit ``084b4bd``). Both units meet setup
+and hold at both corners in both builds with no DRC violation, and each
+routed netlist was proved equal to its RTL.
 
-.. list-table:: Routed voted units, ``make pnr``, netlists built for the full period
+.. list-table:: Routed voted units, ``make pnr`` on commit ``084b4bd``
    :header-rows: 1
 
    * - Build
@@ -839,38 +838,35 @@ to its RTL.
      - Hold slack WC
      - Setup slack BC
      - Hold slack BC
-   * - large
-     - ``mg_arq``
-     - 135,631
-     - 519 ps
-     - 138 ps
-     - 942 ps
-     - 60 ps
-   * - large
-     - ``mg_mac``
-     - 50,038
-     - 452 ps
-     - 80 ps
-     - 1,040 ps
-     - 23 ps
-   * - small
-     - ``mg_arq``
-     - 35,826
-     - 599 ps
-     - 104 ps
-     - 1,067 ps
-     - 36 ps
-   * - small
-     - ``mg_mac``
-     - 50,101
-     - 409 ps
-     - 87 ps
-     - 1,050 ps
-     - 33 ps
 
-An earlier large-build layout of both units on the RTL of commit ``2ca20c1``
-gave 198 ps (``mg_arq``, 105,669 cells) and 136 ps (``mg_mac``, 37,489
-cells) by the layout estimate before layout.
+   * - large
+     - ``mg_arq``
+     - 135,457
+     - 543 ps
+     - 110 ps
+     - 964 ps
+     - 42 ps
+   * - large
+     - ``mg_mac``
+     - 50,322
+     - 482 ps
+     - 85 ps
+     - 1,074 ps
+     - 30 ps
+   * - small
+     - ``mg_arq``
+     - 35,870
+     - 602 ps
+     - 93 ps
+     - 1,056 ps
+     - 32 ps
+   * - small
+     - ``mg_mac``
+     - 49,974
+     - 497 ps
+     - 79 ps
+     - 1,058 ps
+     - 26 ps
 
 Reset release in the unit layouts
 ---------------------------------
@@ -888,16 +884,17 @@ leaves reset. The path from the reset net through those gates to the ready
 outputs is timed for setup and hold like any other.
 
 Removal is the closer check, because the clock reaches each flip-flop
-through the clock tree (365 ps after the edge at the flip-flop of the worst
+through the clock tree (380 ps after the edge at the flip-flop of the worst
 removal path of the large-build ``mg_ldd`` at ``WC``), while the early release
-leaves the port 20 ps after the edge. Hold repair after the
-clock tree mends this with delay buffers at the root of the reset tree. In
-the large-build ``mg_ldd`` the worst removal path at ``WC`` reaches its clear
-at 827 ps, against a required 404 ps, and recovery is still met by 731 ps.
+leaves the port 20 ps after the edge. Hold repair after the clock tree mends
+this with delay buffers at the root of the reset tree. In the large-build
+``mg_ldd`` the worst removal path at ``WC`` reaches its clear at 771 ps,
+against a required 421 ps, through 21 such buffers, and the delay buffers of
+its reset tree leave recovery met by 358 ps, the least of any unit.
 ``reset_release.txt`` in each unit's reports folder holds the worst recovery
 and removal path at each corner.
 
-.. list-table:: Reset release in the routed units, ``make pnr``, netlists built for the full period
+.. list-table:: Reset release in the routed units, ``make pnr`` on commit ``084b4bd``
    :header-rows: 1
 
    * - Build
@@ -906,144 +903,157 @@ and removal path at each corner.
      - Removal ``WC``
      - Recovery ``BC``
      - Removal ``BC``
+
    * - large
      - ``mg_acq``
-     - 1,204 ps
-     - 87 ps
-     - 1,458 ps
-     - 42 ps
-   * - large
-     - ``mg_arq``
-     - 606 ps
-     - 257 ps
-     - 1,170 ps
-     - 113 ps
-   * - large
-     - ``mg_buf``
-     - 634 ps
-     - 331 ps
-     - 1,186 ps
-     - 139 ps
-   * - large
-     - ``mg_cs``
-     - 1,242 ps
-     - 78 ps
-     - 1,476 ps
-     - 29 ps
-   * - large
-     - ``mg_dfe``
-     - 952 ps
-     - 177 ps
-     - 1,328 ps
-     - 83 ps
-   * - large
-     - ``mg_dmp``
-     - 732 ps
-     - 283 ps
-     - 1,226 ps
-     - 129 ps
-   * - large
-     - ``mg_host``
-     - 790 ps
+     - 1,250 ps
      - 90 ps
-     - 1,252 ps
+     - 1,477 ps
      - 40 ps
    * - large
+     - ``mg_arq``
+     - 698 ps
+     - 189 ps
+     - 1,209 ps
+     - 82 ps
+   * - large
+     - ``mg_buf``
+     - 470 ps
+     - 285 ps
+     - 1,112 ps
+     - 128 ps
+   * - large
+     - ``mg_cs``
+     - 1,201 ps
+     - 71 ps
+     - 1,448 ps
+     - 30 ps
+   * - large
+     - ``mg_dfe``
+     - 1,096 ps
+     - 143 ps
+     - 1,406 ps
+     - 62 ps
+   * - large
+     - ``mg_dmp``
+     - 1,113 ps
+     - 219 ps
+     - 1,419 ps
+     - 92 ps
+   * - large
+     - ``mg_host``
+     - 800 ps
+     - 110 ps
+     - 1,230 ps
+     - 46 ps
+   * - large
      - ``mg_ldd``
-     - 731 ps
-     - 422 ps
-     - 1,233 ps
-     - 186 ps
+     - 358 ps
+     - 350 ps
+     - 1,057 ps
+     - 143 ps
    * - large
      - ``mg_mac``
-     - 1,056 ps
-     - 80 ps
-     - 1,392 ps
-     - 26 ps
+     - 1,060 ps
+     - 92 ps
+     - 1,397 ps
+     - 36 ps
    * - large
      - ``mg_trk``
-     - 1,016 ps
-     - 148 ps
-     - 1,364 ps
-     - 64 ps
+     - 768 ps
+     - 216 ps
+     - 1,250 ps
+     - 92 ps
    * - large
      - ``mg_tx``
-     - 934 ps
-     - 198 ps
-     - 1,318 ps
-     - 89 ps
+     - 1,113 ps
+     - 160 ps
+     - 1,415 ps
+     - 68 ps
    * - small
      - ``mg_acq``
-     - 1,246 ps
-     - 87 ps
-     - 1,470 ps
-     - 37 ps
+     - 1,195 ps
+     - 98 ps
+     - 1,452 ps
+     - 45 ps
    * - small
      - ``mg_arq``
-     - 1,007 ps
-     - 128 ps
-     - 1,366 ps
-     - 56 ps
+     - 945 ps
+     - 132 ps
+     - 1,330 ps
+     - 55 ps
    * - small
      - ``mg_buf``
-     - 1,000 ps
-     - 181 ps
-     - 1,342 ps
-     - 85 ps
+     - 860 ps
+     - 184 ps
+     - 1,296 ps
+     - 88 ps
+   * - small
+     - ``mg_cs``
+     - 1,201 ps
+     - 71 ps
+     - 1,448 ps
+     - 30 ps
    * - small
      - ``mg_dfe``
-     - 1,014 ps
-     - 139 ps
-     - 1,367 ps
-     - 65 ps
+     - 1,023 ps
+     - 134 ps
+     - 1,376 ps
+     - 60 ps
+   * - small
+     - ``mg_dmp``
+     - 1,113 ps
+     - 219 ps
+     - 1,419 ps
+     - 92 ps
    * - small
      - ``mg_host``
-     - 927 ps
-     - 88 ps
-     - 1,332 ps
-     - 36 ps
+     - 706 ps
+     - 134 ps
+     - 1,233 ps
+     - 52 ps
    * - small
      - ``mg_ldd``
-     - 791 ps
-     - 362 ps
-     - 1,280 ps
-     - 158 ps
+     - 520 ps
+     - 350 ps
+     - 1,094 ps
+     - 157 ps
    * - small
      - ``mg_mac``
-     - 1,169 ps
-     - 87 ps
-     - 1,442 ps
-     - 38 ps
+     - 940 ps
+     - 107 ps
+     - 1,336 ps
+     - 44 ps
    * - small
      - ``mg_trk``
-     - 938 ps
-     - 186 ps
-     - 1,325 ps
-     - 85 ps
+     - 1,014 ps
+     - 149 ps
+     - 1,354 ps
+     - 64 ps
    * - small
      - ``mg_tx``
-     - 1,158 ps
-     - 178 ps
-     - 1,433 ps
-     - 74 ps
+     - 1,081 ps
+     - 189 ps
+     - 1,403 ps
+     - 84 ps
 
-The least recovery slack is 606 ps (large ``mg_arq``, ``WC``) and the least
-removal slack 26 ps (large ``mg_mac``, ``BC``). ``mg_tx`` is of the RTL of
-commit ``7d9ba71``, ``mg_cs`` of ``dc3ecfc``, ``mg_mac`` of ``38baa32``,
-``mg_dfe`` of ``7334807`` (the RTL of ``619485b``), ``mg_dmp``
-of ``619485b``, ``mg_acq`` of ``b06b312`` and the other units of ``e0b9cfc``, laid out as
-``syn/README.rst`` gives.
+The least recovery slack is 358 ps (large ``mg_ldd``, ``WC``) and the least
+removal slack 30 ps (``mg_cs``, ``BC``). Every unit is of the RTL of commit
+``b06b312``, laid out as ``syn/README.rst`` gives.
 
 What has not been run
 ---------------------
 
 The full design has not been placed and routed as one block. ``make pnr``
-lays out every unit of both builds on its own (``syn/README.rst``), and no
-unit layout in this document comes from a netlist built for 1,979 ps. The
-latest paths of the current estimate lie inside ``mg_cs`` (large) and
-``mg_dmp`` (small), and neither has been timed in a routed unit. Nor have the
-worst netlist endpoints of the current run, because ``make timing-endpoints``
-was not run. A path that crosses units, such as those of the small build from
+lays out every unit of both builds on its own (``syn/README.rst``), so the
+logic of ``mg_modem`` itself and the reset tree from the synchronizer to the
+units are timed only by ``make synth``, before placement. The latest paths of
+the current estimate lie inside ``mg_cs`` (large) and ``mg_dmp`` (small).
+The routed units meet setup by 261 ps (``mg_cs``) and 252 ps (``mg_dmp``),
+but each was synthesized alone, so its gates differ from those of the top
+netlist, and neither path was timed by name in it. Nor were the worst netlist
+endpoints of the current run, because ``make timing-endpoints`` was not run.
+A path that crosses units, such as those of the small build from
 ``mg_ldd`` into the receive CRC of ``mg_cs``, has not been timed as one
 routed path. The units' own layouts time each part of it from or to a port
 with the unit budget of 417 ps. The settings tried beside the current one

@@ -77,6 +77,7 @@ make scenario-image     # the same with the whole image in one session per code 
 make reneg-long         # renegotiation down and up the ladder, both builds
 make phy-long           # receive-chain acquisition, marker search and implementation loss, in parallel parts
 make pnr                # layout, sign-off and equivalence of every unit of both builds, and the netlist tests below
+make pnr-table          # the results of every unit laid out in build/, as an RST table
 make timing-voted       # routed paths between the copies of the voted registers, both builds
 make netlist-xstart     # the synthesized large-build netlist leaving reset from X (NETLIST_BUILD=small for the small build)
 make netlist-top        # the short duplex end-to-end test with that netlist as modem A and the RTL as modem B
@@ -107,7 +108,10 @@ for the large build beside the layouts. It fails if any layout or netlist
 test fails. `PNR_BUILDS` and `PNR_TOPS` narrow it to the layouts of the
 units named, as in `make pnr PNR_BUILDS=small PNR_TOPS=mg_tx`, and
 `make pnr-run-small.mg_tx` lays out one unit. `PNR_BUILD` and `PNR_TOP` are
-refused.
+refused. From a clean clone of commit `084b4bd` with an empty `HOME`, on 5 of
+the 8 cores beside a CI run on the other 3, `make synth` took 5.5 minutes
+and then `make pnr` 72 minutes, with `mg_ldd` the longest unit (16 minutes
+large, 9.4 minutes small).
 
 `make ci` still misses its aims of 80 minutes on 2 cores (90 at most) and 30
 minutes on 8. The 2-core run is `.ci/run` from a fresh clone of commit
@@ -172,14 +176,14 @@ below is taken against the full period (`doc/timing.rst`).
 | Session protocol model | no error, no deadlock | 8,902,467 states, passed | `make model` |
 | Receive pipeline model | no error, no deadlock | 18,989 states, passed | `make model` |
 | Proofs of `mg_arq` (3-bit sequence numbers, window 4) and `mg_buf`, small build | ordering, exclusive ownership, nothing lost or duplicated and progress within a bound proved | all proved unbounded, sequence wrap shown reachable by covers; 4 of 4 deliberate faults caught | `make formal`, `make formal-faults` |
-| Full design, worst setup slack (layout estimate) | 0 ps or more | large +86 ps (control-block CRC of the transmitter in `mg_cs`), small +69 ps (marker search of `mg_dmp`), synthesis built for 1,979 ps; a fresh clone with an empty `HOME` gave the same netlists byte for byte; see `doc/timing.rst` | `make synth` (commit `fb66cfb`, RTL of `b06b312`) |
-| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,768 ps, small +1,777 ps; removal: large +92 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `fb66cfb`, RTL of `b06b312`) |
-| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass, each from its own netlist of the RTL of commit `b06b312`, worst setup +24 ps (`mg_dfe`, slow corner), worst hold +14 ps (`mg_dmp`, fast corner), worst recovery +470 ps (`mg_buf`, slow corner), worst removal +30 ps (`mg_cs`, fast corner); `mg_ldd` 355,145 cells with 24 macros | `make pnr` (commit `fb66cfb`) |
-| Every unit placed and routed, small build (the same units) | the same | not met: ten of eleven pass, each from its own netlist of the RTL of commit `b06b312`, worst setup +14 ps (`mg_dfe`, slow corner), worst hold +14 ps (`mg_dmp`, fast corner), worst recovery +706 ps (`mg_host`, slow corner), worst removal +30 ps (`mg_cs`, fast corner); `mg_ldd` fails, because the router left 280 violations at the pins of its register files and the flow stopped before sign-off (see `doc/known_issues.rst`) | `make pnr` (commit `fb66cfb`) |
-| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | not run on the layouts of the two rows above; met in both builds on earlier layouts from netlists built for the full period (`doc/timing.rst`) | `make timing-voted` |
-| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 43 s of wall time (75 s of processor time), netlist of `make synth` (760,009 cells); a copy with unreset DMA read flip-flops fails | `make netlist-xstart`, run by `make pnr` (commit `fb66cfb`) |
-| The same, small build | the same | all 14 known in every clock, 37 s of wall time (60 s of processor time), netlist of `make synth` (661,249 cells); the planted copy fails | `make netlist-xstart NETLIST_BUILD=small`, run by `make pnr` (commit `fb66cfb`) |
-| Synthesized large-build netlist in one top-level test | passes | passed: 3 SEQ and 1 EXP frames delivered each way under the scoreboard and the link check, netlist of `make synth` as modem A and RTL as modem B, 903,434 clocks in 3,495 s (3,508 s of processor time) on a shared machine; the small-build netlist has not been run in it | `make netlist-top`, run by `make pnr` (commit `fb66cfb`) |
+| Full design, worst setup slack (layout estimate) | 0 ps or more | large +86 ps (control-block CRC of the transmitter in `mg_cs`), small +69 ps (marker search of `mg_dmp`), synthesis built for 1,979 ps; a clean clone run with an empty `HOME` gave the netlists of the run on commit `fb66cfb` byte for byte; see `doc/timing.rst` | `make synth` (commit `084b4bd`, RTL of `b06b312`) |
+| Full design, release of the reset synchronizer (reset net buffered before placement, ideal clock) | recovery (slow corner) and removal (fast corner) slack 0 ps or more | recovery: large +1,768 ps, small +1,777 ps; removal: large +92 ps, small +99 ps; clock skew and the placed reset tree not included (see `doc/timing.rst`) | `make synth` (commit `084b4bd`, RTL of `b06b312`) |
+| Every unit placed and routed, large build (`mg_acq`, `mg_arq`, `mg_buf`, `mg_cs`, `mg_dfe`, `mg_dmp`, `mg_host`, `mg_ldd`, `mg_mac`, `mg_trk`, `mg_tx`) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at either corner, routed netlist proved equal to the RTL | all eleven pass, each from its own netlist of the RTL of commit `b06b312`, worst setup +24 ps (`mg_dfe`, slow corner), worst hold +14 ps (`mg_dmp`, fast corner), worst recovery +358 ps (`mg_ldd`, slow corner), worst removal +30 ps (`mg_cs`, fast corner); `mg_ldd` 357,235 cells with 24 macros | `make pnr`, `make pnr-table` (commit `084b4bd`) |
+| Every unit placed and routed, small build (the same units) | the same | all eleven pass, each from its own netlist of the RTL of commit `b06b312`, worst setup +14 ps (`mg_dfe`, slow corner), worst hold +14 ps (`mg_dmp`, fast corner), worst recovery +520 ps (`mg_ldd`, slow corner), worst removal +30 ps (`mg_cs`, fast corner); `mg_ldd` 342,485 cells with 6 macros, setup +261 ps (slow corner), hold +15 ps (fast corner) | `make pnr`, `make pnr-table` (commit `084b4bd`) |
+| Paths between the copies of each voted register, routed `mg_arq` and `mg_mac` | no negative setup slack, every copy bit reached | met in both builds on the layouts of the two rows above: latest path from a peer copy as laid out +512 ps (large `mg_mac`), latest voter path +1,503 ps (large `mg_arq`), every copy bit reached by a voter path (`doc/timing.rst`) | `make timing-voted` (commit `084b4bd`) |
+| Synthesized large-build netlist started from X | every control output known in every clock for 10,000 clocks after reset | all 14 known in every clock, 57 s of wall time (90 s of processor time), netlist of `make synth` (760,009 cells); a copy with unreset DMA read flip-flops fails | `make netlist-xstart`, run by `make pnr` (commit `084b4bd`) |
+| The same, small build | the same | all 14 known in every clock, 46 s of wall time (73 s of processor time), netlist of `make synth` (661,249 cells); the planted copy fails | `make netlist-xstart NETLIST_BUILD=small`, run by `make pnr` (commit `084b4bd`) |
+| Synthesized large-build netlist in one top-level test | passes | passed: 3 SEQ and 1 EXP frames delivered each way under the scoreboard and the link check, netlist of `make synth` as modem A and RTL as modem B, 903,434 clocks in 3,353 s (3,550 s of processor time) beside the layouts; the small-build netlist has not been run in it | `make netlist-top`, run by `make pnr` (commit `084b4bd`) |
 | Single upsets in the synthesized large-build `mg_arq` and `mg_mac`, started from X | the unit test passes with every upset hidden by the vote and reported once | passed: 862 and 937 upsets in the two `mg_arq` instances and 5,737 and 5,533 on the two sides of `mg_mac`, each reported once; 375 s and 1,535 s of processor time | `make test T=link_arq_netlist`, `make test T=mac_unit_netlist` (commit `fb66cfb`) |
 
 The counter rows of `make scenario-image SIM_THREADS=1` (commit `e31332b`) are those of
@@ -247,19 +251,21 @@ only 749 of 795 markers (94.2%) at 25 Msym/s against the 99.5% of the
 acquisition chapter (`make phy-long`), and the floating-point model finds 789
 of 794 (99.4%, `make phy-model`). Both builds of the whole design meet the
 clock by the layout estimate of synthesis, with 86 ps (large) and 69 ps
-(small) to spare (`make synth`, commit `fb66cfb`, see `doc/timing.rst`).
+(small) to spare (`make synth`, commit `084b4bd`, see `doc/timing.rst`).
 
 Each unit is laid out alone from its own netlist of the current RTL. Every
-unit of the large build and ten of the eleven of the small build meet setup,
-hold and the recovery and removal of the reset release at both corners, each
-with its routed netlist proved equal to its RTL. The small-build `mg_ldd`
-does not route cleanly at the pins of its register files, so `make pnr`
-fails (commit `fb66cfb`, see `doc/known_issues.rst`). The full design has
-not been laid out as one block. The synthesized netlists of the current RTL
-leave reset from X with every control output known in both builds
-(`make netlist-xstart`), and the large-build netlist as modem A of a
-two-modem test carries SEQ and EXP frames both ways with the RTL as modem B
-(`make netlist-top`).
+unit of both builds routes with no DRC violation and meets setup, hold and
+the recovery and removal of the reset release at both corners, each with its
+routed netlist proved equal to its RTL, and `make pnr` passes (commit
+`084b4bd`). The paths between the copies of every voted register meet the
+clock in the routed `mg_arq` and `mg_mac` of both builds
+(`make timing-voted`). The full design has not been laid out as one block,
+so the logic of `mg_modem` itself and the reset tree from its synchronizer
+to the units are timed only before placement (`doc/known_issues.rst`). The
+synthesized netlists of the current RTL leave reset from X with every
+control output known in both builds (`make netlist-xstart`), and the
+large-build netlist as modem A of a two-modem test carries SEQ and EXP frames
+both ways with the RTL as modem B (`make netlist-top`).
 
 `doc/known_issues.rst` lists every failing test, unmet target, missing
 feature and known weakness of the checks. `doc/design_review.rst` keeps the
