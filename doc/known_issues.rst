@@ -97,7 +97,7 @@ Weaknesses of the checks
 * ``make scenario-image`` sends the whole image in one session per code rate, as two jobs outside CI. It ran once, at commit ``e31332b`` with ``SIM_THREADS=1``, on a machine shared with other simulations (load average 25 to 75). While both jobs ran, the simulator fell back to slower modes (``tools/README.rst``) and reached 1,000 to 6,000 clocks per second. The rate 4/5 job passed in 3,789 s of wall time (1,805 s of processor time, 19.1 M clocks), and the uncoded job passed in 6,528 s (4,155 s of processor time, 56.6 M clocks), at up to 17,000 clocks per second once it ran alone. The wall-clock limit of each job (25,527 s) assumes 6,100 clocks per second, the slowest speed seen for a passing slice, so the uncoded job can fail on time on a machine as busy as this one.
 * Each scenario job allows one SEQ frame from a modem to arrive ahead of that modem's last EXP frame (test plan). In ``make scenario-image`` the rate 4/5 job met this bound exactly in both directions, with one SEQ frame each way delivered within the first 1.1 M clocks of the transfer, and the uncoded job met it exactly from B to A. A second SEQ frame sent before the EXP frames, for example behind a first EXP fetch slower than a whole frame on air, would fail it. The six slices of ``make scenario`` carry the same check but have not been run with it.
 * No drawn mutant is waived. M22 and M25, the two that were, count as equivalent on proofs that SymbiYosys runs on the mutated copy in ``make mutants`` (``dv/mutants/equiv/M22.sby``, ``M25.sby``), not on an eqy equivalence check. M22 writes all ones into the lock count of ``mg_trk_carrier`` at a start, and its proof shows that the value a start writes is never read before a hold or a load clears it. eqy with its sby strategy (depth 10) proved 149 of the unit's 150 partitions but not the lock count, because a partition cannot carry the rule that the two copies differ only while the loop is held. M25 adds a pass for edge number 103 to the sign read of ``mg_ldd_front``, and its proof shows, with the sequencer ``mg_ldd_ctrl`` feeding the front end and every other input free, that an active pass holds only edges below 103. eqy with its sat strategy (depth 5) on ``mg_ldd_front`` did not finish partitioning within 15 minutes, and its cut at the issue registers would leave the edge number free. That a value never read, or a loop pass that never matches, leaves the outputs unchanged was checked by reading the RTL, not by a tool.
-* ``make ci`` misses its time aims of 80 minutes on 2 cores (90 at most) and 30 minutes on 8 cores. CI now runs 25 two-modem tests (about 1,050 s of processor time by ``.ci/job_seconds.txt``) besides the scenario slices, the other 31 run with ``make top``, and the coverage step runs 60 unit tests on 24 models. A 2-core ``.ci/run`` of commit ``ddd7293`` from a fresh clone (``taskset -c 6,7 env HOME= .ci/run``, from 17:55 UTC, other simulations on the machine, some not pinned to their cores) was stopped unfinished after 100 minutes, when the shell that ran it ended. After 86 minutes the coverage step had ended (1,244 s of processor time for the models and 879 s for the runs, 2,565 s of wall time), with lint, elab, the TMR checks, 25 unit tests, 2 proofs and three scenario slices (1,541 s, 2,008 s and 2,046 s of processor time), and nothing had failed. At that rate the six slices need about 10,000 s of processor time, 83 minutes of 2 cores on their own, so the 2-core aims cannot be met while the slices run in CI as they are. The jobs not yet ended needed about 6,800 s more by ``.ci/job_seconds.txt``, which puts the run near 140 minutes on 2 cores, past the two hours at which CI stops a run (an estimate). A fourth slice passed after 1,755 s before the run was stopped. On two free cores of an earlier run five slices took 765 to 1,421 s each, so a quiet 2-core machine would need less, but no complete 2-core run has been made. The 8-core time was not measured.
+* ``make ci`` misses its time aim of 80 minutes on 2 cores (90 at most), which has not been met in any run. On 8 cores a ``.ci/run`` of commit ``985bfd0`` from a fresh clone with an empty ``HOME``, on an otherwise idle machine, passed in 1,677 s, inside the 30-minute aim, and one on 3 cores (``taskset -c 5-7``) of commit ``95f7884``, beside layouts on the other 5, passed in 3,739 s. CI now runs 25 two-modem tests (about 1,050 s of processor time by ``.ci/job_seconds.txt``) besides the scenario slices, the other 31 run with ``make top``, and the coverage step runs 60 unit tests on 24 models. A 2-core ``.ci/run`` of commit ``ddd7293`` from a fresh clone (``taskset -c 6,7 env HOME= .ci/run``, from 17:55 UTC, other simulations on the machine, some not pinned to their cores) was stopped unfinished after 100 minutes, when the shell that ran it ended. After 86 minutes the coverage step had ended (1,244 s of processor time for the models and 879 s for the runs, 2,565 s of wall time), with lint, elab, the TMR checks, 25 unit tests, 2 proofs and three scenario slices (1,541 s, 2,008 s and 2,046 s of processor time), and nothing had failed. At that rate the six slices need about 10,000 s of processor time, 83 minutes of 2 cores on their own, so the 2-core aims cannot be met while the slices run in CI as they are. The jobs not yet ended needed about 6,800 s more by ``.ci/job_seconds.txt``, which puts the run near 140 minutes on 2 cores, past the two hours at which CI stops a run (an estimate). A fourth slice passed after 1,755 s before the run was stopped. On two free cores of an earlier run five slices took 765 to 1,421 s each, so a quiet 2-core machine would need less, but no complete 2-core run has been made.
 * A two-modem bring-up takes about 0.9 M clocks in the large build, of which the caller's silent recovery time before its first hail is 0.29 M, and 94 to 158 s on a free core, and every two-modem test and scenario slice has its own. In the three uncoded scenario slices that ended, the transfer itself took 9.5 to 19.8 M clocks, because about two frames in three are lost at 12 dB and go-back-n resends them. The coverage run of ``formal_arq_props`` takes 218 s of processor time under the coverage simulator against 9 s under the simulator of ``make test``.
 * ``make job-seconds`` records the processor seconds of each test and coverage model and run, the wall-clock seconds of each proof, of the deliberate faults and of the mutants, and drops the entries of jobs that no longer exist. ``.ci/job_seconds.txt`` was written from the unfinished 2-core run above where its jobs had ended, and keeps the older entries of the rest. Its coverage models took 0.9 to 10.6 times the processor time of the older entries, which appear to come from a run whose compile cache was already warm.
 * The simulator's threads burn no processor time on busy cores (``tools/README.rst``), so they were left at their default. A compile cache shared between tests would save a few processor minutes at most, so each test keeps its own. The yices engine of ``mg_arq.lead_rx_wrap`` was run beside bitwuzla and boolector on the shared machine. It passed in 502 s of wall time (179 s of processor time), close to the limit below, while the other two were behind it after five minutes and were stopped, so it stays.

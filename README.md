@@ -113,8 +113,11 @@ the 8 cores beside a CI run on the other 3, `make synth` took 5.5 minutes
 and then `make pnr` 72 minutes, with `mg_ldd` the longest unit (16 minutes
 large, 9.4 minutes small).
 
-`make ci` still misses its aims of 80 minutes on 2 cores (90 at most) and 30
-minutes on 8. The 2-core run is `.ci/run` from a fresh clone of commit
+`make ci` still misses its aim of 80 minutes on 2 cores (90 at most). On 8
+cores `.ci/run` of commit `985bfd0` from a fresh clone with an empty `HOME`
+passed in 1,677 s on an otherwise idle machine, inside the 30-minute aim, and
+on 3 cores (`taskset -c 5-7`) that of commit `95f7884` passed in 3,739 s
+beside layouts on the other 5. The 2-core run is `.ci/run` from a fresh clone of commit
 `ddd7293`, run as `taskset -c 6,7 env HOME= .ci/run` (so `nproc` gives 2) from
 17:55 UTC, while other simulations, some of them not pinned to their cores,
 kept the machine busy (load average 11 to 27). It was stopped after 100
@@ -124,7 +127,6 @@ slices, 25 of the 156 unit tests and 2 of the 10 proofs had passed, none had
 failed, and none of the two-modem tests of `make test` had started. A fourth
 slice (`top_large_scenario_rate45_0`, 1,755 s) passed before it was stopped. The table gives the processor time of the jobs
 that had ended, as `tools/run_test.sh` and the coverage script record them.
-The 8-core time was not measured.
 
 | Step | Jobs | Processor time | Longest job | Measured by |
 |---|---|---|---|---|
